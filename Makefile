@@ -1,0 +1,62 @@
+# Bressay-FTL build, lint and test entry points
+SHELL        := /bin/bash
+TOP          := bft_top
+BUILD        := build
+FILELIST     := rtl/bft.f
+VERILATOR    ?= verilator
+YOSYS        ?= yosys
+SLANG        ?= slang
+JOBS         ?= $(shell nproc)
+export TMPDIR := /tmp
+
+# Sources named in the file list, for dependencies
+RTL_SRCS     := $(shell grep -v '^+' $(FILELIST))
+UNIT_MKS     := $(wildcard dv/unit/*/unit.mk)
+UNITS        := $(patsubst dv/unit/%/unit.mk,%,$(UNIT_MKS))
+
+.PHONY: all lint lint-verilator lint-slang elab test test-units model sim test-top measure \
+        synth pnr mutants clean help
+
+all: lint elab test
+
+help:
+	@echo "lint elab test model sim test-top measure synth pnr mutants clean"
+
+# Lint: Verilator -Wall and slang on the shipped build
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	$(VERILATOR) --lint-only -Wall -f $(FILELIST) rtl/lint.vlt --top-module $(TOP)
+	@echo "lint-verilator: clean"
+
+lint-slang:
+	$(SLANG) -f $(FILELIST) --top $(TOP) -Weverything -Wno-unused -Wno-implicit-conv \
+	  -Wno-width-trunc -Wno-width-expand -Wno-arith-op-mismatch \
+	  -Wno-sign-conversion -Wno-unused-but-set-net -Wno-case-default -Werror
+	@echo "lint-slang: clean"
+
+# Elaboration: latches, loops, undriven and multiply driven nets
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/elab.log -s syn/elab.ys
+	@echo "elab: clean"
+
+# Tests: unit testbenches and the top-level harness
+test:
+	python3 scripts/run_tests.py --jobs $(JOBS) $(addprefix unit-,$(UNITS)) test-top
+
+include $(UNIT_MKS)
+-include dv/sim/sim.mk
+-include dv/model/model.mk
+
+synth:
+	bash syn/run_synth.sh
+
+pnr:
+	bash syn/run_pnr.sh
+
+mutants:
+	python3 scripts/mutants.py run
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,190 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it.
+They worked concrete cases through it (operations meeting on one state, full
+queues, errors and resets in mid-operation) and recomputed its budgets. Every
+fault below was shown with a failing case, and the plan was fixed. The last
+column names the test or run that covers the fault, or says that none exists
+yet. Rows DR-16 to DR-21 come from a second review of the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test
+   * - DR-01
+     - With the free pool at reserve, pacing stops host writes. A host slot
+       whose previous value lies in victim V waits in a partial group that
+       never fills, so V never empties and GC hangs.
+     - critical
+     - Partial groups are padded and issued on FLUSH, when pacing stops host
+       writes, and after a register timeout.
+     - no test yet
+   * - DR-02
+     - A checkpoint page copied from DDR holds BUFRES(s). After a cut, replay
+       loads a slot number, the flushed value is lost and its superblock can
+       be erased.
+     - critical
+     - Each map page is copied to DDR staging with every BUFRES(s) replaced
+       by the slot's previous value (ordering rule 8).
+     - no test yet
+   * - DR-03
+     - Mixed traffic keeps every die busy with reads, so programs and the
+       forced journal program never run. Slots fill, writes stall and commits
+       miss their bound.
+     - major
+     - Bounded suspend time, a passed-over program or erase goes next after a
+       limit, urgent journal groups.
+     - no test yet
+   * - DR-04
+     - Sequential commands in one granule wait for the whole map-cache latency
+       of their predecessor, about 12 cycles each against a budget of 4.
+     - major
+     - The tracker releases a successor once the map cache has accepted the
+       predecessor's last operation.
+     - no test yet
+   * - DR-05
+     - A relocation slot expects A in victim V. The host overwrites, V empties,
+       is erased and reused, A is written again, and the stale relocation CAS
+       succeeds.
+     - major
+     - A superblock is erased only when no live GC slot expects a PUA in it
+       (ordering rule 6).
+     - no test yet
+   * - DR-06
+     - A journal unit's program fails while a later unit succeeds. Replay
+       stops at the hole and loses flushed records.
+     - critical
+     - The failed unit and every later issued journal unit are issued again in
+       order. The walk skips unreadable, foreign and out-of-sequence positions
+       and the durable prefix counts every position of the stream.
+     - no test yet
+   * - DR-07
+     - Under full traffic the config record's journal unit waits behind many
+       reads and a suspended erase, about 62,000 cycles.
+     - critical
+     - Urgent journal groups go ahead of reads, suspend erases and can be
+       suspended only a bounded number of times.
+     - no test yet
+   * - DR-08
+     - With one-port macros and no write mask, a row read-modify-write loses
+       the update of the operation before it, and an 8-unit WRITE costs 16
+       array cycles.
+     - critical
+     - Whole-row reads and writes, a merging row buffer with whole-row
+       forwarding, banking, and fills and write-backs counted in the budget.
+     - no test yet
+   * - DR-09
+     - A checkpoint round on the default geometry writes hundreds of thousands
+       of units, and priority for map pages starves host programs for
+       millions of cycles.
+     - critical
+     - Map-page programs get a die share, and CHECKPOINT completes at its
+       round-start record and reports the root later.
+     - no test yet
+   * - DR-10
+     - Held superblocks (spare, map/journal stream and reserve, second GC
+       stream) take several of the small geometry's superblocks and push WA
+       past 1.10 times the model's.
+     - major
+     - The spare and the map/journal reserve count inside the GC reserve,
+       streams open lazily, and the held superblocks are listed.
+     - no test yet
+   * - DR-11
+     - GC lookups and relocation CASes walk cold map space. Allocating them
+       needs 25 to 32 MSHRs and over one AXI read beat a cycle.
+     - major
+     - GC accesses that miss do not allocate and cost one beat each.
+     - no test yet
+   * - DR-12
+     - An epoch e+1 write flips and is flushed before the NS_RESIZE config
+       record, which waited for an older write. A cut restores the old size
+       with a live entry in a free extent.
+     - critical
+     - The config record is appended in the cycle the bank flips.
+     - no test yet
+   * - DR-13
+     - A superblock opened just before a cut has programmed pages but its open
+       record was lost, so replay frees it and its next programs hit written
+       pages.
+     - major
+     - Replay marks free superblocks unclean, and an unclean superblock is
+       erased before it opens.
+     - no test yet
+   * - DR-14
+     - A root block fails, roots move to the other block, which fills and is
+       erased. A cut then leaves no valid root and replay formats the drive.
+     - critical
+     - Four root candidates, a root block erased only while another good
+       candidate holds the newest root, failed candidates replaced.
+     - no test yet
+   * - DR-15
+     - A commit waits for every older-epoch write of the namespace, which
+       pacing can hold for over 56,000 cycles.
+     - major
+     - Commits wait for no command. The removed range goes to the trim engine,
+       which ordering rule 2 places after older commands.
+     - no test yet
+   * - DR-16
+     - After a first cut, REPLAY closes the old map/journal superblock and the
+       journal continues in a new one. A FLUSH completes there, and a second
+       cut comes before the next root. The second REPLAY takes the old root,
+       stops where the first did and loses the flushed write. After a format
+       no root exists, so the second REPLAY formats again.
+     - critical
+     - REPLAY writes a root that keeps the old checkpoint and journal span and
+       names the start of the new journal before it completes and before GC
+       starts, and a format writes a first root.
+     - no test yet (replay rebuild not built)
+   * - DR-17
+     - With free superblocks at reserve + 1, two streams admit 256-unit WRITEs
+       but only one can open a superblock. The other's slots hold BUFRES
+       entries whose old units pin most victims, GC never empties one, and
+       writes and FLUSH hang.
+     - critical
+     - Pacing grants host units only against PUAs already reserved in the
+       stream's open or newly taken superblock, and each host stream keeps
+       room for reprogramming after PROGRAM_FAIL.
+     - no test yet (GC and pacing not built)
+   * - DR-18
+     - A superblock with a PROGRAM_FAIL closes while its last host group is
+       still queued. GC skips the BUFRES entries, the count reaches zero, the
+       erase is queued, and then the program completes and its flips point
+       into the erased superblock.
+     - critical
+     - A superblock is a GC candidate only when it is closed and no live slot
+       has its destination PUA in it, and ordering rule 6 adds the same
+       condition.
+     - no test yet (GC not built)
+   * - DR-19
+     - DIE_RETIRE moves the next journal position from die 5 to die 6. After
+       a cut, REPLAY still walks the old die population, finds die 5's
+       position erased and stops before the config record.
+     - critical
+     - The replay walk ends only after a full stripe of erased positions.
+       Until then it skips erased positions and accepts only the next expected
+       sequence number.
+     - no test yet (replay rebuild not built)
+   * - DR-20
+     - DIE_RETIRE drains host data through the P2L, but checkpointed map
+       pages and roots on the die are not referenced by the L2P and stay
+       there. After the die is taken out, REPLAY cannot read them.
+     - critical
+     - Before the drain completes, every live map/journal-stream unit on the
+       die is rewritten, a checkpoint round finishes, and the valid roots are
+       placed on other dies.
+     - no test yet (DIE_RETIRE not built)
+   * - DR-21
+     - A shrink inside one extent is recorded, then power is cut before the
+       background unmap finishes. REPLAY restarts unmaps only for removed
+       extents, so old entries stay mapped and a later grow exposes them.
+     - major
+     - The removed LBA range, including a partial extent, is recorded as
+       unmapping in the config record and the config snapshot until its
+       unmap records are durable, and REPLAY restarts its unmap.
+     - no test yet (NS_RESIZE not built)

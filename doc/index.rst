@@ -1,0 +1,13 @@
+Bressay-FTL
+===========
+
+.. toctree::
+   :maxdepth: 1
+
+   interface
+   registers
+   formats
+   microarchitecture
+   design_review
+   model_checking
+   verification

@@ -1,0 +1,433 @@
+Bressay-FTL interface specification
+===================================
+
+Bressay-FTL sits between the NVMe front end, the firmware, the DDR5 controller
+and eight NAND channel controllers. It moves addresses and buffer handles,
+never data. Everything here is what can be seen at the ports of ``bft_top``,
+and a testbench can be written from this page, the register map
+(:doc:`registers`) and the NAND-resident formats (:doc:`formats`) alone.
+
+There is one clock (``clk``, 575 MHz target) and one synchronous active-low
+reset (``rst_n``). Every valid/ready port follows the usual rules: a transfer
+happens in a cycle where both are high, and a source that raised valid keeps
+it and its payload stable until the transfer.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - width
+     - content
+   * - ``s_cmd_valid``, ``s_cmd_ready``, ``s_cmd_data``
+     - in
+     - 128
+     - host command descriptors
+   * - ``m_cpl_valid``, ``m_cpl_ready``, ``m_cpl_data``
+     - out
+     - 64
+     - completion records
+   * - ``s_cfg_valid``, ``s_cfg_ready``, ``s_cfg_data``
+     - in
+     - 128
+     - config operations
+   * - ``s_apb_*``
+     - in
+     - 32 data, 12 address
+     - APB3 slave for registers (``psel``, ``penable``, ``pwrite``,
+       ``paddr``, ``pwdata``, ``prdata``, ``pready``, ``pslverr``)
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, high while any unmasked status bit is set
+   * - ``m_axi_*``
+     - out
+     - 256 data, 40 address, 4 ID
+     - AXI4 master to the DDR5 controller
+   * - ``m_nand_valid[c]``, ``m_nand_ready[c]``, ``m_nand_data[64c+63:64c]``
+     - out
+     - 8 x 64
+     - NAND command beats to channel controller c
+   * - ``s_nstat_valid[c]``, ``s_nstat_ready[c]``, ``s_nstat_data[32c+31:32c]``
+     - in
+     - 8 x 32
+     - NAND status from channel controller c
+
+Addresses and map values
+------------------------
+
+A namespace LBA is a 32-bit number of 4 KiB units. A namespace is a list of
+extents of 2^20 units, so its LBA l maps to the global map index (GMI)
+``extent[ns][l >> 20] * 2^20 + (l & 0xFFFFF)``. A physical unit address (PUA)
+is 32 bits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 31:26
+     - die (die d is on channel d mod 8)
+   * - 25:24
+     - plane
+   * - 23:14
+     - block, which is also the superblock number
+   * - 13:2
+     - page
+   * - 1:0
+     - 4 KiB unit within the 16 KiB page
+
+Page 4,095 never addresses NAND. Map entries with that page field are special:
+all ones is UNMAPPED, ``0xFFFFFFFE`` is LOST (data lost to an uncorrectable
+relocation read), and a value whose bits 31:24 are zero is BUFRES(s), the data
+of write-buffer slot ``s = {bits 23:14, bits 1:0}``. Superblock 0 is never
+used for data, and block 0 of plane 0 on dies 0 to 3 holds the root
+candidates.
+
+Host commands
+-------------
+
+.. list-table:: s_cmd descriptor
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 103:100
+     - opcode: 1 READ, 2 WRITE, 3 TRIM, 4 FLUSH
+   * - 99:96
+     - stream (WRITE), 0 to 15
+   * - 94:90
+     - namespace
+   * - 89:80
+     - tag, unique among commands in flight
+   * - 79:64
+     - count minus one
+   * - 63:32
+     - first LBA
+   * - 31:0
+     - buffer handle of unit 0 (READ destination, WRITE source)
+
+Bits 127:104 and 95 are reserved and ignored. READ and WRITE carry 1 to 256
+units and unit i uses handle ``buf + i``. TRIM carries 1 to 65,536 units.
+FLUSH ignores namespace, LBA, count and buffer, and is global.
+
+``s_cmd_ready`` is low during reset, while the block initialises its tables
+after reset, and until a REPLAY has completed (``cfg_io_enable`` in the status
+register). After that the block accepts a burst of commands at one a cycle.
+
+Completion records
+------------------
+
+.. list-table:: m_cpl record
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 63:60
+     - type: 1 DONE, 2 READ_UNIT, 3 RELEASE
+   * - 59:56
+     - DONE: status. READ_UNIT: outcome
+   * - 55
+     - READ_UNIT: last record of the command
+   * - 53:50
+     - DONE: opcode of the command
+   * - 49:40
+     - tag (DONE, READ_UNIT)
+   * - 39:32
+     - READ_UNIT: unit index within the command
+   * - 31:0
+     - READ_UNIT, RELEASE: buffer handle
+
+.. list-table:: DONE status
+   :header-rows: 1
+
+   * - code
+     - name
+     - meaning
+   * - 0
+     - OK
+     - WRITE acknowledged, TRIM finished, FLUSH durable
+   * - 1
+     - BAD_OPCODE
+     - opcode not 1 to 4
+   * - 2
+     - NS_INACTIVE
+     - namespace not active in the command's epoch
+   * - 3
+     - LBA_RANGE
+     - last LBA at or past the namespace size
+   * - 4
+     - BAD_COUNT
+     - READ or WRITE of more than 256 units
+   * - 5
+     - DUP_TAG
+     - the tag is already in flight; the command in flight is unaffected
+   * - 7
+     - FATAL
+     - the block saw an AXI error and refuses commands until reset
+
+.. list-table:: READ_UNIT outcome
+   :header-rows: 1
+
+   * - code
+     - name
+     - handle field
+   * - 0
+     - NAND
+     - the READ's own ``buf + i``, which now holds the data
+   * - 1
+     - HIT
+     - the write buffer that holds the data; copy it before its RELEASE
+   * - 2
+     - ZERO
+     - the READ's own ``buf + i``; the unit is unmapped and reads as zeros
+   * - 3
+     - MEDIA
+     - the READ's own ``buf + i``; uncorrectable or LOST, no data
+
+A READ gets exactly one READ_UNIT record per unit, in any order, and the last
+one emitted has bit 55 set. A READ has no DONE record unless it fails
+acceptance checks, in which case it gets one DONE with the error and no unit
+records. WRITE, TRIM and FLUSH get exactly one DONE each. A rejected command
+changes nothing.
+
+Every unit of an acknowledged WRITE produces exactly one RELEASE of its handle,
+once the unit is on NAND or has been overwritten or trimmed. The host must not
+reuse a write handle before its RELEASE. A HIT record for a handle is always
+emitted before the RELEASE of that handle.
+
+Read and write ordering
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Overlapping commands take effect in acceptance order. For every unit, a READ
+returns the data of the latest WRITE accepted before the READ on that LBA, or
+ZERO if a TRIM was accepted after that WRITE, or ZERO if the LBA has never been
+written since its namespace was created. Commands accepted after the READ never
+affect it. The same rule orders WRITE after WRITE and TRIM after WRITE. Only the
+completion order is free: DONE and READ_UNIT records of different commands may
+come in any order.
+
+A FLUSH completes when every WRITE and TRIM accepted before it, and the map
+change it made, is durable on NAND, so it survives a power cut. A command
+accepted after a FLUSH that overlaps a not yet durable write of an older flush
+generation waits until that FLUSH completes. At most four flush generations are
+open, and a fifth FLUSH waits in acceptance.
+
+.. list-table:: Requests meeting on one address or resource
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - READ and WRITE on one LBA
+     - acceptance order decides, as above
+   * - two WRITEs on one LBA
+     - the later accepted wins; both get DONE and release their handles
+   * - TRIM and WRITE on one LBA
+     - acceptance order decides
+   * - READ of a unit whose WRITE is still buffered
+     - HIT with the write handle, before that handle's RELEASE
+   * - two commands with one tag in flight
+     - the second gets DONE with DUP_TAG
+   * - READs to a die whose queue is full
+     - they wait; reads of other dies continue
+   * - FLUSH while writes are in the buffer
+     - partial program groups are padded and programmed
+   * - config commit and commands of the changed namespace
+     - commands keep the epoch and translation of their acceptance; order free
+       between commands of different epochs that do not overlap
+
+Config operations
+-----------------
+
+.. list-table:: s_cfg descriptor
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 7:0
+     - operation
+   * - 23:8
+     - sequence number, returned in the completion
+   * - 28:24
+     - namespace
+   * - 63:32
+     - argument 0
+   * - 95:64
+     - argument 1
+   * - 127:96
+     - argument 2
+
+.. list-table:: operations
+   :header-rows: 1
+
+   * - code
+     - operation
+     - arguments
+     - built now
+   * - 1
+     - NS_CREATE
+     - ns, arg0 = size in units
+     - yes
+   * - 2
+     - NS_RESIZE
+     - ns, arg0 = new size
+     - no, completes UNSUPPORTED
+   * - 3
+     - NS_DELETE
+     - ns
+     - no, completes UNSUPPORTED
+   * - 4
+     - GC_TUNE
+     - arg0 = low, high, reserve in bytes 0 to 2; arg1 = policy (0 greedy, 1
+       cost-benefit)
+     - no, completes UNSUPPORTED
+   * - 5
+     - DIE_RETIRE
+     - arg0 = die
+     - no, completes UNSUPPORTED
+   * - 6
+     - STREAM_MAP
+     - arg0 = stream 0 to 15, arg1 = host open superblock 0 to 3
+     - yes
+   * - 7
+     - CHECKPOINT
+     - none
+     - see the journal unit description
+   * - 8
+     - REPLAY
+     - none; accepted only while I/O is disabled
+     - format path only
+
+Every operation ends with a 64-bit completion in the config completion FIFO,
+read over APB, and raises the config interrupt: bits 15:0 sequence, 23:16
+operation, 27:24 status, 28 set on the second completion of a CHECKPOINT,
+63:32 information (the new epoch, or the root information). Statuses are 0 OK,
+1 BAD_OP, 2 BAD_ARG, 3 NO_CAPACITY, 4 UNSUPPORTED, 5 BAD_STATE, 6 FATAL.
+
+An operation that changes the configuration commits at an epoch boundary.
+Commands accepted in the cycle after the commit see the new configuration, and
+commands accepted before keep the translation they took. The commit waits for
+no command. Its completion is posted when the journal record of the change is
+durable. NS_CREATE fails with NO_CAPACITY when the active sizes plus the new
+size exceed the user capacity register, and with BAD_ARG when the namespace is
+already active or the size is zero.
+
+REPLAY with no valid root formats the drive: every superblock but 0 becomes
+free and is erased before first use, no namespace is active, the factory bad
+blocks loaded over APB are kept, and the DDR map region of the user capacity
+is filled with UNMAPPED. Its completion enables I/O.
+
+Map memory (m_axi)
+------------------
+
+Every burst is INCR with 32-byte beats (``awsize`` = ``arsize`` = 5). Each
+internal client has its own AXI ID, and the block accepts any interleaving of
+read data between IDs. The DDR regions are set by registers as 4 KiB-aligned
+bases:
+
+.. list-table::
+   :header-rows: 1
+
+   * - region
+     - content
+   * - L2P
+     - map entry of GMI g at ``base + 4 g``, little-endian 32-bit words
+   * - P2L
+     - GMI of each unit of the open superblocks (:doc:`unit_alloc`)
+   * - journal ring
+     - journal units waiting to be programmed (:doc:`formats`)
+   * - checkpoint staging
+     - map pages copied for a checkpoint program
+
+An SLVERR or DECERR response sets the fatal status and interrupt, and every
+later command completes with FATAL until reset.
+
+NAND command beats (m_nand)
+---------------------------
+
+Each operation is a header beat followed by its data beats, sent without
+interleaving on one channel. Bits 63:60 give the kind.
+
+.. list-table:: header beat
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 63:60
+     - 1 READ, 2 PROGRAM, 3 ERASE, 4 SUSPEND, 5 RESUME
+   * - 59:56
+     - plane mask (PROGRAM, ERASE)
+   * - 47:32
+     - op id, returned in the status
+   * - 31:0
+     - PUA: die, plane and unit (READ), block and page
+
+.. list-table:: data beat
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 63:60
+     - 8 DATA
+   * - 59
+     - reference kind: 0 buffer handle, 1 DDR unit address (byte address
+       divided by 4,096)
+   * - 58
+     - last beat of the operation
+   * - 31:0
+     - reference
+
+A READ has one data beat, the destination of the unit. A PROGRAM writes one
+page on every plane of its mask, and has four data beats per plane, in
+ascending plane and then unit order, each naming the source of the unit. An
+ERASE erases the block on every plane of its mask and has no data beat.
+SUSPEND and RESUME carry only the die and have no data beat and no status. The
+block sends at most one READ, PROGRAM or ERASE to a die until its status
+returns, except that after a SUSPEND it may send READs to the die, followed by
+a RESUME. A SUSPEND that finds nothing running and a RESUME that finds nothing
+suspended are ignored by the channel controller.
+
+Pages of a block are programmed in ascending order. The channel controller
+moves the data between NAND and the buffer manager or DDR by the reference.
+
+NAND status (s_nstat)
+---------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 15:0
+     - op id
+   * - 19:16
+     - 0 OK, 1 PROGRAM_FAIL, 2 ERASE_FAIL, 3 UNCORRECTABLE
+   * - 25:20
+     - die
+   * - 27:26
+     - failing plane
+
+Every READ, PROGRAM and ERASE gets exactly one status. The channel
+controller may hold a status while ``s_nstat_ready`` is low.
+
+Reset
+-----
+
+The reset is synchronous and clears every control state. While ``rst_n`` is
+low and until the block has initialised its RAM-backed tables, ``s_cmd_ready``
+and ``s_cfg_ready`` are low, ``m_cpl_valid``, ``m_axi_*valid`` and
+``m_nand_valid`` are low, and APB reads return the reset values. After reset
+the block accepts APB and s_cfg only, until a REPLAY completes. DDR and buffer
+contents are not assumed to survive a reset. A reset in the middle of traffic
+abandons every command in flight without completion, as a power cut does.
+
+Start-up
+--------
+
+The firmware programs the geometry, the DDR region bases and the pad handle,
+loads the factory bad blocks, sends REPLAY, waits for its completion, and then
+creates namespaces. The small simulation geometry is 8 dies, 4 planes, 128
+blocks and 16 pages.

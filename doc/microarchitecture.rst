@@ -1,0 +1,339 @@
+Bressay-FTL microarchitecture
+=============================
+
+Bressay-FTL is built from twelve units and a DDR arbiter, all instantiated by
+``bft_top`` with no logic of their own. Every unit runs on the one clock and
+the one synchronous active-low reset. Widths, codes and record formats are
+defined once in ``rtl/include/bft_defs.vh`` and every unit includes it.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - role
+     - main storage
+   * - bft_cmd_in
+     - host command acceptance, tag table, translation, granule tracker,
+       active-trim table, flush generations, read pool, completion merge
+     - tag table 1,024 entries, tracker 4,096 buckets, read pool 1,024 entries
+   * - bft_cfg
+     - config queue, namespace and extent tables, epoch commit
+     - extent table 2 banks x 2,048 x 11 bits
+   * - bft_mapc
+     - the map cache and the only place where map entries change
+     - data 8,192 x 256 bits, tags 128 x 8, 32 MSHRs
+   * - bft_wbuf
+     - write-buffer slots, previous-value chain, flips, generation counts
+     - 4,096 slots
+   * - bft_alloc
+     - open superblocks, striping, program groups, P2L logging
+     - group table 256 x 16 units
+   * - bft_sbt
+     - superblock table, valid counts, free pool, bad maps, erases
+     - 1,024 entries, bad maps 1,024 x 256 bits
+   * - bft_sched
+     - die queues, channel arbitration, suspend, status routing
+     - 64 x 16 queue entries
+   * - bft_jrnl
+     - journal records and units, durability, checkpoint, replay
+     - 2 x 4 KiB staging in DDR
+   * - bft_trim
+     - background unmap of trimmed ranges
+     - current range
+   * - bft_csr
+     - APB registers, counters, interrupts, debug window
+     - registers
+   * - bft_ddr_arb
+     - merges the DDR clients onto m_axi
+     - per-client response routing
+
+Conventions
+-----------
+
+Every inter-unit transfer is a valid/ready handshake unless the table says
+"pulse" (a one-cycle strobe with no backpressure) or "read port" (a request in
+one cycle and the answer in the next, with no backpressure). A valid, once
+asserted, holds with stable payload until ready. Units register their outputs
+at the boundary wherever the stage budget allows.
+
+Map operations
+--------------
+
+Every map-cache client drives the same bundle: ``*_map_valid``,
+``*_map_ready``, ``*_map_op``, ``*_map_gmi``, ``*_map_value``,
+``*_map_expect`` and ``*_map_ctx``. The context is returned untouched with the
+result and means what the client wants it to mean.
+
+.. list-table::
+   :header-rows: 1
+
+   * - op
+     - fields used
+     - effect and result
+   * - LOOKUP
+     - gmi
+     - ``old`` is the entry
+   * - UPDATE
+     - gmi, value
+     - entry := value; ``old`` is the previous entry
+   * - CAS
+     - gmi, value, expect
+     - if entry = expect then entry := value and ``ok`` = 1; ``old`` is the
+       entry before
+   * - UNMAP
+     - gmi (segment and first entry), value[5:0] (last entry)
+     - entries first..last of the segment := UNMAPPED; one result per 256-bit
+       row touched with ``row`` holding the eight old entries and
+       ``row_mask`` the entries changed; ``last`` on the final row. Does not
+       allocate on a miss.
+   * - CLEAN
+     - gmi (segment)
+     - write back the segment if dirty and keep it
+   * - COPY
+     - gmi (segment), value (DDR unit address of the staging page)
+     - copy the segment to DDR staging with every BUFRES(s) replaced by the
+       previous value that ``bft_wbuf`` holds for slot s (ordering rule 8)
+   * - RAW_WRITE
+     - gmi, value
+     - entry := value, no result effects elsewhere (replay)
+   * - CLEAN_ALL
+     - none
+     - write back every dirty segment; one result when done
+   * - INVAL_ALL
+     - none
+     - drop every segment without write-back; one result when done
+   * - GC_LOOKUP
+     - gmi
+     - as LOOKUP, non-allocating
+   * - GC_CAS
+     - gmi, value, expect
+     - as CAS, non-allocating
+
+Results leave ``bft_mapc`` in one stream in pipeline order (``mres_*``) with
+the client id of the request (``mres_client``). Each consumer drives its own
+ready (``cmd_mres_ready``, ``wbuf_mres_ready``, ``trim_mres_ready``,
+``jrnl_mres_ready``, ``csr_mres_ready``) and a result moves only when all of
+them are high, so the pipeline stalls rather than drop a result. ``bft_mapc``
+raises ``mres_valid`` only in a cycle where every ready is high, so
+``mres_valid`` is itself the transfer strobe and every consumer takes the
+result in that cycle. A consumer must not make its ready depend on
+``mres_valid``. ``mres_new`` is the value
+written (or the value offered, for a failed CAS). Every row result of an UNMAP
+carries the request's ``gmi`` and ``value`` in ``mres_gmi`` and ``mres_new``,
+so a consumer knows the segment and the entry range from any row.
+
+Consumers of the result stream:
+
+.. list-table::
+   :header-rows: 1
+
+   * - consumer
+     - takes
+   * - bft_cmd_in
+     - host LOOKUP results (read dispatch, ZERO, HIT, media error), host UPDATE
+       results (write acknowledgement), WBUF CAS results of host slots (buffer
+       release record)
+   * - bft_wbuf
+     - host UPDATE results (previous-value chain), WBUF CAS results (counts,
+       slot free)
+   * - bft_trim
+     - TRIM UNMAP row results (count decrements, BUFRES previous-value drops)
+   * - bft_jrnl
+     - successful WBUF and GC CAS results (map-set record), last UNMAP row of
+       a segment (trim record), JRNL results
+   * - bft_csr
+     - CSR results (clean-all done)
+
+Host write path
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - bundle
+     - from, to
+     - kind
+     - meaning
+   * - wslot
+     - wbuf to cmd_in
+     - valid/ready
+     - a free slot id; ready takes it
+   * - wsinit
+     - cmd_in to wbuf
+     - pulse
+     - fill slot: GMI, buffer handle, flush generation, host stream. Sent at
+       or before the UPDATE for that slot
+   * - host UPDATE
+     - cmd_in to mapc
+     - map op
+     - value = BUFRES(slot), ctx = {tag, slot}
+   * - wa
+     - wbuf to alloc
+     - valid/ready
+     - slot ready for a PUA, after its UPDATE result: slot, host stream (or
+       GC), handle, GMI
+   * - flip
+     - alloc to wbuf
+     - valid/ready
+     - slot programmed at pua; wbuf sends the CAS
+   * - wcnt
+     - wbuf to sbt
+     - valid/ready
+     - one valid-count increment (dec = 0) or decrement (dec = 1) of sb
+   * - whrd
+     - cmd_in to wbuf
+     - read port
+     - buffer handle of a slot (for HIT and release records)
+   * - wbuf_gen_busy
+     - wbuf to cmd_in
+     - level
+     - bit g set while any live slot belongs to flush generation g
+   * - pv_rd
+     - mapc to wbuf
+     - read port
+     - previous value of a slot, for COPY
+   * - tdrop
+     - trim to wbuf
+     - valid/ready
+     - a trim replaced BUFRES(slot): wbuf decrements the count of the slot's
+       previous NAND value, if any, and sets the previous value to UNMAPPED
+
+A slot's context on the CAS result is its slot number in ``ctx[11:0]``; bit 23
+of the context marks a GC slot, whose buffer is not released on m_cpl.
+
+Program path
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - bundle
+     - from, to
+     - kind
+     - meaning
+   * - prg
+     - alloc to sched
+     - valid/ready
+     - one program group for a die: plane mask, block, page, group id, class
+       (host, GC, map/journal), urgent. Its op id is {PROGRAM, group}
+   * - gt_rd
+     - sched to alloc
+     - read port (combinational index, data next cycle)
+     - data reference of unit ``index`` of ``group`` (plane-major then unit);
+       kind 0 is a buffer handle, 1 a DDR unit address
+   * - pst
+     - sched to alloc
+     - valid/ready
+     - status of a program op id, die and failing plane
+   * - jal
+     - jrnl to alloc
+     - valid/ready
+     - one 4 KiB map/journal-stream unit staged in DDR (ref = DDR unit
+       address), jrnl's id for it, urgent if a FLUSH or commit waits on it
+   * - jpos
+     - alloc to jrnl
+     - pulse
+     - the stream position and PUA given to a jal unit when its group is
+       handed to sched
+   * - mj_durable_pos
+     - alloc to jrnl, csr
+     - level
+     - every map/journal-stream position below this value is programmed
+   * - mj_urgent
+     - jrnl to alloc, sched
+     - level
+     - a FLUSH or commit waits on the map/journal stream; alloc pads and
+       issues its partial group, and sched treats queued map/journal groups
+       as urgent
+   * - take, got
+     - alloc to sbt, sbt to alloc
+     - valid/ready then pulse
+     - take a free superblock (cold selects a high erase count); got returns
+       it already erased
+   * - close
+     - alloc to sbt
+     - pulse
+     - superblock closed
+   * - badrd
+     - alloc to sbt
+     - read port
+     - bad map of a superblock, bit (die * 4 + plane)
+   * - badmark
+     - alloc to sbt
+     - valid/ready
+     - mark block (sb, die * 4 + plane) bad after PROGRAM_FAIL
+   * - arec, srec
+     - alloc, sbt to jrnl
+     - valid/ready
+     - superblock open, close, erase and bad-block records
+   * - ers, est
+     - sbt to sched, sched to sbt
+     - valid/ready
+     - erase of one die's planes of a block, and its status
+
+Host reads
+----------
+
+``bft_cmd_in`` sends a translated host read (``hrd``) with its PUA, op id
+{HOST_READ, pool entry} and destination handle. ``hrd_space`` has bit d set
+while die queue d can take a host read, and ``hrd_ready`` is asserted only for
+a read whose die has space, so a full die queue never blocks another die's
+reads. Status comes back on ``hrst``.
+
+Journal and flush
+-----------------
+
+``bft_wbuf`` updates ``wbuf_gen_busy`` and ``bft_jrnl`` updates
+``jrnl_append_count`` in the cycle after they consume the same map result,
+and ``bft_trim`` pulses ``trdone`` no earlier than the cycle after the
+journal consumed the last row result of the trim. ``jrnl_append_count`` counts records appended and ``jrnl_durable_count``
+counts records whose journal unit lies below the durable position. A unit that
+needs a record durable takes ``jrnl_append_count`` after its record went in
+and waits until ``jrnl_durable_count`` reaches it. ``jforce_host`` is a pulse
+from ``bft_cmd_in`` asking the journal to close and issue its open unit as
+urgent. ``flush_pad`` is a pulse asking ``bft_alloc`` to pad and issue every
+partial host and GC group.
+
+The config record (``cfgrec``) has priority over every other record source,
+and ``bft_cfg`` flips the epoch in the cycle the record is accepted.
+
+DDR client port
+---------------
+
+``bft_mapc``, ``bft_alloc`` and ``bft_jrnl`` each drive a simplified AXI
+port (``m_ddr_*``): ``ar`` (address, len = beats - 1), ``r`` (data, last, err),
+``aw``, ``w`` (data, strobe, last) and ``b`` (err). ``bft_ddr_arb`` gives each
+client one AXI ID, so each client sees its reads and its writes complete in
+order.
+
+Rules for the units still to come
+---------------------------------
+
+Garbage collection, wear leveling, the replay rebuild and the remaining config
+operations come later. Their interfaces to the units above are the tied-off
+ports of ``bft_top`` (``gc_map_*`` on the map cache, ``s3_*`` on the DDR
+arbiter, ``gcr_*`` and ``gst_*`` on the scheduler, ``pace_allow`` on the front
+end and ``pace_stop`` on the allocator), and they must keep these rules.
+
+* Pacing grants host units only against PUAs already reserved in the stream's
+  open or newly taken superblock, so an admitted WRITE never waits for a
+  superblock that GC must free first. Each host stream keeps room for
+  reprogramming the slots of a failed group.
+* A superblock becomes a GC candidate only once it is closed and no live slot
+  has its destination PUA in it. Ordering rule 6 also waits for that.
+* REPLAY writes a root before it completes and before GC starts. That root
+  keeps the old checkpoint and journal span and names the start of the new
+  journal. A format writes a first root.
+* The replay walk ends only after a full stripe of erased positions. Before
+  that it skips erased positions and accepts only the next expected journal
+  sequence number.
+* DIE_RETIRE completes only after every live map/journal-stream unit on the
+  die has been rewritten elsewhere, a checkpoint round has finished and the
+  valid roots lie on other dies.
+* A shrink records the removed LBA range, including a partial extent, as
+  unmapping in its config record and in the config snapshot until the unmap
+  records of the range are durable. REPLAY restarts the unmap of every such
+  range.

@@ -1,0 +1,173 @@
+#!/usr/bin/env python3
+"""Draw and run one-line RTL mutants.
+
+draw: pick lines with shuf across the named units and give each the first
+operator of a fixed list that applies to it; new rows are appended to the
+table, existing rows are never changed.
+run: apply each active mutant to a copy of the repository and run its test;
+the mutant is killed when the test reports a failure or its watchdog fires.
+"""
+import argparse
+import csv
+import os
+import random
+import re
+import shutil
+import subprocess
+import sys
+
+TABLE = "dv/mutants/mutants.tsv"
+FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "active"]
+
+# Fixed operator list, tried in order from a random start for each line
+OPERATORS = [
+    ("eq_to_ne", r"(?<![=!<>])==(?!=)", "!="),
+    ("ne_to_eq", r"!=(?!=)", "=="),
+    ("and_to_or", r"&&", "||"),
+    ("or_to_and", r"\|\|", "&&"),
+    ("drop_not", r"!(?=[a-z_(])", ""),
+    ("lt_to_le", r"(?<![<=])<(?![<=])", "<="),
+    ("ge_to_gt", r">=", ">"),
+    ("one_to_zero", r"1'b1", "1'b0"),
+    ("zero_to_one", r"1'b0", "1'b1"),
+    ("plus_to_minus", r"\+ 1'b1", "- 1'b1"),
+    ("minus_to_plus", r"- 1'b1", "+ 1'b1"),
+]
+
+CONTROL = re.compile(r"\b(if|case|state|valid|ready|busy|full|empty|grant)\b")
+SKIP = re.compile(r"^\s*(//|`|module|input|output|wire|reg|localparam|parameter|end|begin|\)|\.)")
+
+
+def candidate_lines(path):
+    lines = []
+    for number, text in enumerate(open(path), 1):
+        if SKIP.match(text) or "assert" in text or not text.strip():
+            continue
+        if any(re.search(pattern, text) for _, pattern, _ in OPERATORS):
+            lines.append((number, text.rstrip("\n")))
+    return lines
+
+
+def load_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def save_table(rows):
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def draw(args):
+    rows = load_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    next_id = 1 + max([int(row["id"]) for row in rows] or [0])
+    pool = []
+    for unit in args.units:
+        for root, _, files in os.walk(os.path.join("rtl", unit)):
+            for name in sorted(files):
+                if name.endswith(".v"):
+                    path = os.path.join(root, name)
+                    pool += [(unit, path, n, t) for n, t in candidate_lines(path)]
+    listing = "\n".join(f"{i}" for i in range(len(pool)))
+    os.makedirs("build", exist_ok=True)
+    source = os.path.join("build", "mutant_seed.bin")
+    with open(source, "wb") as handle:
+        handle.write(random.Random(args.seed).randbytes(1 << 16))
+    picked = subprocess.run(["shuf", f"--random-source={source}"],
+                            input=listing, capture_output=True, text=True, check=True)
+    order = [int(x) for x in picked.stdout.split()]
+    rng = random.Random(args.seed)
+    wanted = {"control": args.count // 2, "data": args.count - args.count // 2}
+    added = 0
+    for index in order:
+        unit, path, number, text = pool[index]
+        kind = "control" if CONTROL.search(text) else "data"
+        if wanted[kind] == 0 or (path, str(number)) in taken:
+            continue
+        start = rng.randrange(len(OPERATORS))
+        for step in range(len(OPERATORS)):
+            name, pattern, replacement = OPERATORS[(start + step) % len(OPERATORS)]
+            if re.search(pattern, text):
+                new = re.sub(pattern, replacement, text, count=1)
+                rows.append({"id": str(next_id), "unit": unit, "file": path, "line": str(number),
+                             "kind": kind, "operator": name, "old": text.strip(),
+                             "new": new.strip(), "test": args.test_for.get(unit, f"unit-{unit}"),
+                             "active": "yes"})
+                next_id += 1
+                wanted[kind] -= 1
+                added += 1
+                taken.add((path, str(number)))
+                break
+        if added == args.count:
+            break
+    save_table(rows)
+    print(f"drew {added} mutants into {TABLE}")
+
+
+def run(args):
+    rows = [row for row in load_table() if row["active"] == "yes"]
+    if args.only:
+        rows = [row for row in rows if row["id"] in args.only]
+    if not rows:
+        print("mutants: table is empty")
+        return 1
+    killed = survived = 0
+    base = os.path.abspath(os.path.join("build", "mutants"))
+    for row in rows:
+        copy = os.path.join(base, row["id"])
+        shutil.rmtree(copy, ignore_errors=True)
+        shutil.copytree(".", copy, ignore=shutil.ignore_patterns("build", ".git"))
+        path = os.path.join(copy, row["file"])
+        lines = open(path).read().split("\n")
+        number = int(row["line"]) - 1
+        if lines[number].strip() != row["old"]:
+            print(f"RESULT mutant/{row['id']} FAIL line changed since the draw")
+            survived += 1
+            continue
+        indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
+        lines[number] = indent + row["new"]
+        open(path, "w").write("\n".join(lines))
+        proc = subprocess.run(["make", "--no-print-directory", row["test"]], cwd=copy,
+                              capture_output=True, text=True)
+        output = proc.stdout + proc.stderr
+        built = "RESULT " in output
+        caught = built and (proc.returncode != 0 or " FAIL" in output)
+        if not built:
+            print(f"RESULT mutant/{row['id']} FAIL did not build, see its copy")
+            survived += 1
+        elif caught:
+            print(f"RESULT mutant/{row['id']} PASS killed by {row['test']}")
+            killed += 1
+        else:
+            print(f"RESULT mutant/{row['id']} FAIL survived {row['test']}")
+            survived += 1
+        shutil.rmtree(copy, ignore_errors=True)
+    print(f"mutants: {killed} killed, {survived} survived")
+    return 0 if survived == 0 else 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    parser_draw = sub.add_parser("draw")
+    parser_draw.add_argument("--count", type=int, required=True)
+    parser_draw.add_argument("--seed", type=int, default=1)
+    parser_draw.add_argument("units", nargs="+")
+    parser_run = sub.add_parser("run")
+    parser_run.add_argument("only", nargs="*")
+    args = parser.parse_args()
+    if args.command == "draw":
+        args.test_for = {}
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
