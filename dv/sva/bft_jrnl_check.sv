@@ -1,0 +1,229 @@
+// Journal invariants: handshakes, record order, durable bound, ring ownership
+// Wrapping distances are compared by their sign or low bits only.
+/* verilator lint_off UNUSEDSIGNAL */
+`include "bft_defs.vh"
+
+module bft_jrnl_check #(
+    parameter RING_W = 6
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [27:0] reg_jrnl_base,
+    input wire        replay_busy,
+
+    input wire                       jal_valid,
+    input wire                       jal_ready,
+    input wire [  `BFT_HANDLE_W-1:0] jal_ref,
+    input wire [                7:0] jal_id,
+    input wire                       jal_urgent,
+    input wire                       jrnl_map_valid,
+    input wire                       jrnl_map_ready,
+    input wire [     `BFT_MOP_W-1:0] jrnl_map_op,
+    input wire [     `BFT_GMI_W-1:0] jrnl_map_gmi,
+    input wire                       m_ddr_aw_valid,
+    input wire                       m_ddr_aw_ready,
+    input wire [`BFT_DDR_ADDR_W-1:0] m_ddr_aw_addr,
+    input wire [ `BFT_DDR_LEN_W-1:0] m_ddr_aw_len,
+    input wire                       m_ddr_w_valid,
+    input wire                       m_ddr_w_ready,
+    input wire [`BFT_DDR_DATA_W-1:0] m_ddr_w_data,
+    input wire                       m_ddr_w_last,
+    input wire                       jop_valid,
+
+    input wire                  cfgrec_valid,
+    input wire                  cfgrec_ready,
+    input wire [`BFT_REC_W-1:0] cfgrec_data,
+    input wire                  arec_valid,
+    input wire                  arec_ready,
+    input wire [`BFT_REC_W-1:0] arec_data,
+    input wire                  srec_valid,
+    input wire                  srec_ready,
+    input wire [`BFT_REC_W-1:0] srec_data,
+    input wire                  rpl_req_valid,
+    input wire                  rpl_req_ready,
+    input wire                  ckpt_req_valid,
+    input wire                  ckpt_req_ready,
+    input wire                  jpos_valid,
+    input wire [           7:0] jpos_id,
+
+    input wire [          31:0] append_count,
+    input wire [          31:0] durable_count,
+    input wire                  take_cfg,
+    input wire                  take_any,
+    input wire                  rec_valid,
+    input wire                  rec_real,
+    input wire [`BFT_REC_W-1:0] rec_data,
+    input wire                  close_valid,
+    input wire [    RING_W-1:0] open_slot,
+    input wire [      RING_W:0] in_use,
+    input wire [    RING_W-1:0] tail_slot,
+    input wire [      RING_W:0] issued_in_use,
+    input wire                  beat_push,
+    input wire                  beat_in_ready,
+    input wire                  aw_push,
+    input wire                  aw_in_ready
+);
+
+  localparam RING = 1 << RING_W;
+
+  // -------------------------------------------------------------------------
+  // Handshakes
+  // -------------------------------------------------------------------------
+  bft_hs_check #(
+      .WIDTH(`BFT_HANDLE_W + 9)
+  ) u_jal_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (jal_valid),
+      .ready  (jal_ready),
+      .payload({jal_ref, jal_id, jal_urgent})
+  );
+
+  bft_hs_check #(
+      .WIDTH(`BFT_MOP_W + `BFT_GMI_W)
+  ) u_map_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (jrnl_map_valid),
+      .ready  (jrnl_map_ready),
+      .payload({jrnl_map_op, jrnl_map_gmi})
+  );
+
+  bft_hs_check #(
+      .WIDTH(`BFT_DDR_ADDR_W + `BFT_DDR_LEN_W)
+  ) u_aw_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (m_ddr_aw_valid),
+      .ready  (m_ddr_aw_ready),
+      .payload({m_ddr_aw_addr, m_ddr_aw_len})
+  );
+
+  bft_hs_check #(
+      .WIDTH(`BFT_DDR_DATA_W + 1)
+  ) u_w_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (m_ddr_w_valid),
+      .ready  (m_ddr_w_ready),
+      .payload({m_ddr_w_data, m_ddr_w_last})
+  );
+
+  bft_hs_check #(
+      .WIDTH(`BFT_REC_W)
+  ) u_cfgrec_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (cfgrec_valid),
+      .ready  (cfgrec_ready),
+      .payload(cfgrec_data)
+  );
+
+  bft_hs_check #(
+      .WIDTH(`BFT_REC_W)
+  ) u_arec_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (arec_valid),
+      .ready  (arec_ready),
+      .payload(arec_data)
+  );
+
+  bft_hs_check #(
+      .WIDTH(`BFT_REC_W)
+  ) u_srec_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (srec_valid),
+      .ready  (srec_ready),
+      .payload(srec_data)
+  );
+
+  bft_hs_check #(
+      .WIDTH(1)
+  ) u_rpl_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (rpl_req_valid),
+      .ready  (rpl_req_ready),
+      .payload(1'b0)
+  );
+
+  bft_hs_check #(
+      .WIDTH(1)
+  ) u_ckpt_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (ckpt_req_valid),
+      .ready  (ckpt_req_ready),
+      .payload(1'b0)
+  );
+
+  a_jop_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !jop_valid);
+
+  // -------------------------------------------------------------------------
+  // Record order and counts
+  // -------------------------------------------------------------------------
+  a_count_step :
+  assert property (@(posedge clk) disable iff (!rst_n) take_any |=> append_count == $past(
+      append_count
+  ) + 32'd1);
+  a_count_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !take_any |=> append_count == $past(
+      append_count
+  ));
+
+  // the config record is the only one taken in its cycle and is next in line
+  a_cfg_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_cfg |=> rec_valid && rec_real && rec_data == $past(
+      cfgrec_data
+  ));
+  a_cfg_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_cfg |-> !(arec_valid && arec_ready) && !(srec_valid && srec_ready));
+
+  wire [31:0] count_gap = append_count - durable_count;
+  a_durable_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !count_gap[31]);
+  a_durable_step :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 (durable_count - $past(
+      durable_count
+  )) <= `BFT_JRNL_RECS);
+
+  // -------------------------------------------------------------------------
+  // Ring ownership
+  // -------------------------------------------------------------------------
+  a_ring_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) in_use <= RING);
+  a_issued_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) issued_in_use <= in_use);
+  a_take_room :
+  assert property (@(posedge clk) disable iff (!rst_n) take_any |-> in_use < RING);
+
+  wire [RING_W:0] open_at = {1'b0, tail_slot} + in_use;
+  a_open_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !close_valid && !replay_busy |-> open_slot == open_at[RING_W-1:0]);
+
+  // a staging write never lands in a unit that bft_alloc may still read
+  wire [      27:0] aw_page = m_ddr_aw_addr[39:12] - reg_jrnl_base;
+  wire [RING_W-1:0] aw_lead = aw_page[RING_W-1:0] - tail_slot;
+  a_ring_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_ddr_aw_valid && !replay_busy |-> {1'b0, aw_lead} >= issued_in_use);
+
+  a_beat_room :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_push |-> beat_in_ready);
+  a_aw_room :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_push |-> aw_in_ready);
+
+  // positions come only for units that were handed over and not yet retired
+  wire [RING_W-1:0] jpos_lead = jpos_id[RING_W-1:0] - tail_slot;
+  a_jpos_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jpos_valid && jpos_id[7:RING_W] == 0 |-> {1'b0, jpos_lead} < issued_in_use);
+
+endmodule

@@ -1,0 +1,1218 @@
+// Unit testbench of bft_jrnl: result stream, side records, DDR, allocator and scheduler models
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <algorithm>
+#include <cstring>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+#include "Vbft_jrnl.h"
+#include "verilated.h"
+
+namespace {
+
+// Journal unit format, as written in the formats document
+constexpr uint32_t kMagic = 0x4A524E4Cu;
+constexpr int kRecs = 510;
+constexpr int kRing = 64;
+constexpr int kUnitBytes = 4096;
+constexpr uint16_t kFlagForced = 0x0001;
+
+// Map-cache codes
+constexpr int kClHost = 0, kClWbuf = 1, kClTrim = 2, kClJrnl = 3, kClGc = 4, kClCsr = 5;
+constexpr int kOpLookup = 0, kOpUpdate = 1, kOpCas = 2, kOpUnmap = 3, kOpCleanAll = 7,
+              kOpInvalAll = 8, kOpGcLookup = 9, kOpGcCas = 10;
+
+// Record types
+constexpr int kRtTrim = 1, kRtSbOpen = 2, kRtSbClose = 3, kRtSbErase = 4, kRtBadBlock = 5,
+              kRtConfig = 6, kRtCkptStart = 8;
+
+constexpr uint64_t kJrnlBase = 0x00123;  // 4 KiB pages
+constexpr uint64_t kL2pBase = 0x40000;   // 4 KiB pages
+
+struct Knobs {
+  double p_result = 0.25;
+  double p_others_ready = 0.9;
+  double p_cfg = 0.0005;
+  double p_arec = 0.002;
+  double p_srec = 0.002;
+  double p_jal_ready = 0.7;
+  double p_aw_ready = 0.8;
+  double p_w_ready = 0.8;
+  double p_map_ready = 0.5;
+  int b_delay_max = 20;
+  int tprog_min = 400;
+  int tprog_max = 3000;
+  int group_units = 16;
+  uint64_t group_timeout = 6000;
+  double p_fail = 0.0;
+  double p_foreign = 0.0;
+  int dies = 8;
+  double p_force = 0.0;
+  bool fixed_rate = false;  // one map-set result every 4 cycles
+};
+
+struct Result {
+  int client, op;
+  uint32_t gmi, oldv, newv;
+  bool ok, last;
+};
+
+struct Position {
+  int state;  // 0 in flight, 1 programmed, 2 failed awaiting reissue, 3 failed and passed
+  int kind;   // 0 journal, 1 pad, 2 other map/journal content
+  int slot;
+  std::vector<uint8_t> data;
+};
+
+struct Group {
+  std::vector<uint32_t> pos;
+  int die;
+  uint64_t done_at;
+  bool started;
+};
+
+class Bench {
+ public:
+  Bench(const std::string& name, uint64_t seed, const Knobs& k, int argc, char** argv)
+      : name_(name), k_(k), rng_(seed) {
+    ctx_ = std::make_unique<VerilatedContext>();
+    ctx_->commandArgs(argc, argv);
+    ctx_->fatalOnError(false);
+    ctx_->randSeed(static_cast<int>(seed & 0x7fffffff));
+    dut_ = std::make_unique<Vbft_jrnl>(ctx_.get(), "dut");
+    die_free_.assign(64, 0);
+    die_queue_.assign(64, {});
+    if (const char* d = std::getenv("JRNL_DEBUG")) debug_ = std::strtoull(d, nullptr, 10);
+    DriveIdle();
+  }
+  ~Bench() { dut_->final(); }
+
+  bool failed() const { return !error_.empty(); }
+  const std::string& error() const { return error_; }
+  void Fail(const std::string& why) {
+    if (error_.empty()) error_ = why + " at cycle " + std::to_string(cycle_);
+  }
+
+  Knobs& knobs() { return k_; }
+  uint64_t cycle() const { return cycle_; }
+  uint64_t appended() const { return exp_.size(); }
+  uint64_t decoded() const { return dec_records_; }
+  uint32_t dut_durable() const { return dut_->jrnl_durable_count; }
+  uint32_t dut_append() const { return dut_->jrnl_append_count; }
+  bool mj_urgent() const { return dut_->mj_urgent; }
+  bool alloc_idle() const {
+    return pend_.empty() && jpos_q_.empty() && durable_pos_ == stream_.size();
+  }
+  uint64_t max_backlog() const { return max_backlog_; }
+  uint64_t max_ring() const { return max_ring_; }
+  uint64_t stall_cycles() const { return stall_cycles_; }
+  uint64_t record_results() const { return record_results_; }
+  uint64_t units_decoded() const { return dec_units_; }
+  uint64_t forced_units() const { return forced_units_; }
+  uint64_t reissues() const { return reissues_; }
+  uint64_t jal_urgent_seen() const { return jal_urgent_count_; }
+  bool generate = true;
+  bool side_records = true;
+
+  // -------------------------------------------------------------------------
+  // Reset, with the block idle and the models cleared
+  // -------------------------------------------------------------------------
+  void Reset(int cycles) {
+    dut_->rst_n = 0;
+    ClearModels();
+    for (int i = 0; i < cycles; ++i) {
+      Step();
+      if (i > 0) CheckQuietInReset();
+    }
+    dut_->rst_n = 1;
+  }
+
+  void ClearModels() {
+    results_.clear();
+    cfg_q_.clear();
+    arec_q_.clear();
+    srec_q_.clear();
+    exp_.clear();
+    exp_fixed_.clear();
+    aw_q_.clear();
+    b_due_.clear();
+    wbeat_ = 0;
+    pend_.clear();
+    pend_reissue_ = 0;
+    jpos_q_.clear();
+    stream_.clear();
+    groups_.clear();
+    for (auto& q : die_queue_) q.clear();
+    std::fill(die_free_.begin(), die_free_.end(), 0);
+    slot_pos_.assign(kRing, -1);
+    durable_pos_ = 0;
+    scan_pos_ = 0;
+    dec_seq_ = 0;
+    dec_records_ = 0;
+    jal_next_slot_ = 0;
+    ck_pending_ = 0;
+    flushes_.clear();
+    map_due_.clear();
+    fmt_due_ = 0;
+    last_durable_ = 0;
+    jal_count_ = 0;
+    dec_units_ = 0;
+    forced_units_ = 0;
+    fmt_starts_ = 0;
+    inval_count_ = 0;
+    inval_results_ = 0;
+    inval_early_ = false;
+    replay_done_ = false;
+    in_replay_ = false;
+    rpl_req_ = false;
+    ckpt_req_ = false;
+    rpl_status_ = -1;
+  }
+
+  void CheckQuietInReset() {
+    if (dut_->jrnl_mres_ready || dut_->cfgrec_ready || dut_->arec_ready || dut_->srec_ready ||
+        dut_->rpl_req_ready || dut_->ckpt_req_ready || dut_->m_ddr_b_ready)
+      Fail("a ready is high during reset");
+    if (dut_->jal_valid || dut_->m_ddr_aw_valid || dut_->m_ddr_w_valid || dut_->jrnl_map_valid ||
+        dut_->jop_valid || dut_->rpl_done_valid || dut_->fmt_start)
+      Fail("a valid is high during reset");
+  }
+
+  // -------------------------------------------------------------------------
+  // Stimulus helpers
+  // -------------------------------------------------------------------------
+  void PushMapSet(bool gc) {
+    Result r{};
+    r.client = gc ? kClGc : kClWbuf;
+    r.op = gc ? kOpGcCas : kOpCas;
+    r.gmi = static_cast<uint32_t>(rng_() & 0x7fffffff);
+    r.newv = static_cast<uint32_t>(rng_());
+    r.oldv = static_cast<uint32_t>(rng_());
+    r.ok = true;
+    r.last = false;
+    results_.push_back(r);
+  }
+
+  void PushRandomResult() {
+    int kind = static_cast<int>(rng_() % 10);
+    Result r{};
+    r.gmi = static_cast<uint32_t>(rng_() & 0x7fffffff);
+    r.newv = static_cast<uint32_t>(rng_());
+    r.oldv = static_cast<uint32_t>(rng_());
+    r.ok = (rng_() & 1) != 0;
+    r.last = (rng_() & 1) != 0;
+    switch (kind) {
+      case 0:
+      case 1:
+        r.client = kClHost;
+        r.op = (rng_() & 1) ? kOpLookup : kOpUpdate;
+        results_.push_back(r);
+        break;
+      case 2:
+      case 3:
+        r.client = kClWbuf;
+        r.op = kOpCas;
+        r.ok = (rng_() % 4) != 0;
+        results_.push_back(r);
+        break;
+      case 4:
+        r.client = kClGc;
+        r.op = (rng_() & 1) ? kOpGcCas : kOpGcLookup;
+        results_.push_back(r);
+        break;
+      case 5:
+      case 6: {
+        // one segment of a trim: one result per row touched, last on the final row
+        uint32_t first = static_cast<uint32_t>(rng_() % 64);
+        uint32_t lastent = first + static_cast<uint32_t>(rng_() % (64 - first));
+        uint32_t seg = static_cast<uint32_t>(rng_() & 0x1ffffff);
+        uint32_t rows = lastent / 8 - first / 8 + 1;
+        for (uint32_t i = 0; i < rows; ++i) {
+          Result t{};
+          t.client = kClTrim;
+          t.op = kOpUnmap;
+          t.gmi = (seg << 6) | first;
+          t.newv = (static_cast<uint32_t>(rng_()) & ~0x3fu) | lastent;
+          t.oldv = static_cast<uint32_t>(rng_());
+          t.ok = (rng_() & 1) != 0;
+          t.last = (i + 1 == rows);
+          results_.push_back(t);
+        }
+        break;
+      }
+      case 7:
+        r.client = kClCsr;
+        r.op = kOpCleanAll;
+        results_.push_back(r);
+        break;
+      default:
+        r.client = kClWbuf;
+        r.op = kOpUpdate;
+        results_.push_back(r);
+        break;
+    }
+  }
+
+  uint64_t RandomSide(int type) {
+    uint64_t v = rng_() & ((1ull << 58) - 1);
+    return (static_cast<uint64_t>(type) << 58) | v;
+  }
+
+  void PushConfig() { cfg_q_.push_back(RandomSide(kRtConfig)); }
+  void PushArec() { arec_q_.push_back(RandomSide((rng_() & 1) ? kRtSbOpen : kRtSbClose)); }
+  void PushSrec() { srec_q_.push_back(RandomSide((rng_() & 1) ? kRtSbErase : kRtBadBlock)); }
+
+  // A FLUSH as bft_cmd_in issues it: sample the append count, then pulse.
+  void Force() {
+    force_next_ = true;
+    flushes_.push_back({dut_->jrnl_append_count, cycle_ + 1});
+  }
+
+  bool FlushesDone() const { return flushes_.empty(); }
+  uint64_t max_flush_latency() const { return max_flush_latency_; }
+
+  void RequestReplay(uint32_t capacity) {
+    capacity_ = capacity;
+    dut_->reg_user_capacity = capacity;
+    rpl_req_ = true;
+  }
+  bool replay_done() const { return replay_done_; }
+  void RequestCheckpoint() { ckpt_req_ = true; }
+  int ckpt_starts() const { return ckpt_starts_; }
+  int ckpt_roots() const { return ckpt_roots_; }
+  uint32_t ckpt_root_info() const { return ckpt_root_info_; }
+
+  // -------------------------------------------------------------------------
+  // One clock cycle
+  // -------------------------------------------------------------------------
+  void Cycle() {
+    if (dut_->rst_n) Generate();
+    DriveInputs();
+    dut_->clk = 0;
+    dut_->eval();
+
+    // the map cache raises valid only when every consumer is ready
+    bool others = rng_.operator()() % 1000 < k_.p_others_ready * 1000;
+    bool ready_before = dut_->jrnl_mres_ready;
+    bool have = !results_.empty() && dut_->rst_n;
+    dut_->mres_valid = have && others && ready_before;
+    dut_->eval();
+    if (dut_->jrnl_mres_ready != ready_before) Fail("jrnl_mres_ready depends on mres_valid");
+    if (have && IsRecord(results_.front()) && !ready_before) ++stall_cycles_;
+
+    if (debug_ && cycle_ % debug_ == 0)
+      std::printf("dbg c=%llu res=%zu ready=%d app=%u dur=%u jal=%d aw=%d w=%d urg=%d dpos=%llu pend=%zu\n",
+                  static_cast<unsigned long long>(cycle_), results_.size(), ready_before,
+                  dut_->jrnl_append_count, dut_->jrnl_durable_count, dut_->jal_valid,
+                  dut_->m_ddr_aw_valid, dut_->m_ddr_w_valid, dut_->mj_urgent,
+                  static_cast<unsigned long long>(durable_pos_), pend_.size());
+    Sample();
+    Step();
+    if (dut_->rst_n) AfterEdge();
+  }
+
+  void Step() {
+    dut_->clk = 1;
+    dut_->eval();
+    dut_->clk = 0;
+    dut_->eval();
+    ++cycle_;
+    ctx_->timeInc(1);
+    if (ctx_->gotError() && error_.empty()) Fail("assertion failed");
+  }
+
+  // -------------------------------------------------------------------------
+  // Final drain: stop traffic, force the open unit out, wait for durability
+  // -------------------------------------------------------------------------
+  bool Drain(uint64_t limit) {
+    generate = false;
+    side_records = false;
+    uint64_t end = cycle_ + limit;
+    while (cycle_ < end && !failed() &&
+           (!results_.empty() || !cfg_q_.empty() || !arec_q_.empty() || !srec_q_.empty()))
+      Cycle();
+    for (int i = 0; i < 8; ++i) Cycle();
+    Force();
+    while (cycle_ < end && !failed()) {
+      Cycle();
+      if (flushes_.empty() && dec_records_ == exp_.size() &&
+          dut_->jrnl_durable_count == static_cast<uint32_t>(exp_.size()) && alloc_idle() &&
+          !dut_->mj_urgent)
+        break;
+    }
+    if (failed()) return false;
+    if (dec_records_ != exp_.size()) {
+      Fail("drain: decoded " + std::to_string(dec_records_) + " of " +
+           std::to_string(exp_.size()) + " records");
+      return false;
+    }
+    if (dut_->jrnl_durable_count != static_cast<uint32_t>(exp_.size())) {
+      Fail("drain: durable count " + std::to_string(dut_->jrnl_durable_count) + " expected " +
+           std::to_string(exp_.size()));
+      return false;
+    }
+    if (dut_->jrnl_append_count != static_cast<uint32_t>(exp_.size())) {
+      Fail("drain: append count mismatch");
+      return false;
+    }
+    if (dut_->mj_urgent) {
+      Fail("drain: mj_urgent still high");
+      return false;
+    }
+    return true;
+  }
+
+  // DDR image access for the format checks
+  bool BeatAllOnes(uint64_t addr) const {
+    auto it = mem_.find(addr >> 5);
+    if (it == mem_.end()) return false;
+    for (uint32_t w : it->second)
+      if (w != 0xffffffffu) return false;
+    return true;
+  }
+  const std::vector<uint64_t>& replay_writes() const { return replay_writes_; }
+  int fmt_starts() const { return fmt_starts_; }
+  int inval_count() const { return inval_count_; }
+  bool inval_before_fill_end() const { return inval_early_; }
+  int rpl_status() const { return rpl_status_; }
+
+ private:
+  static bool IsRecord(const Result& r) {
+    if ((r.client == kClWbuf || r.client == kClGc) && (r.op == kOpCas || r.op == kOpGcCas) && r.ok)
+      return true;
+    return r.client == kClTrim && r.op == kOpUnmap && r.last;
+  }
+
+  static uint64_t RecordOf(const Result& r) {
+    if (r.client == kClTrim) {
+      uint64_t seg = r.gmi >> 6;
+      return (static_cast<uint64_t>(kRtTrim) << 58) | (seg << 33) |
+             (static_cast<uint64_t>(r.gmi & 63) << 6) | (r.newv & 63);
+    }
+    return (1ull << 63) | (static_cast<uint64_t>(r.gmi & 0x7fffffff) << 32) | r.newv;
+  }
+
+  bool Chance(double p) { return (rng_() % 1000000) < static_cast<uint64_t>(p * 1e6); }
+
+  void Generate() {
+    if (generate) {
+      if (k_.fixed_rate) {
+        if (cycle_ % 4 == 0) {
+          PushMapSet(false);
+          ++offered_;
+        }
+      } else if (Chance(k_.p_result)) {
+        PushRandomResult();
+      }
+      if (results_.size() > max_backlog_) max_backlog_ = results_.size();
+      if (Chance(k_.p_force)) Force();
+    }
+    if (side_records) {
+      if (Chance(k_.p_cfg)) PushConfig();
+      if (Chance(k_.p_arec)) PushArec();
+      if (Chance(k_.p_srec)) PushSrec();
+    }
+  }
+
+  void DriveIdle() {
+    dut_->clk = 0;
+    dut_->rst_n = 0;
+    dut_->reg_geom_dies = 8;
+    dut_->reg_geom_planes = 4;
+    dut_->reg_geom_pages = 16;
+    dut_->reg_l2p_base = kL2pBase;
+    dut_->reg_jrnl_base = kJrnlBase;
+    dut_->reg_ckpt_base = 0x80000;
+    dut_->reg_ckpt_length = 100000;
+    dut_->reg_user_capacity = 0;
+    dut_->mres_valid = 0;
+    dut_->cfgrec_valid = 0;
+    dut_->arec_valid = 0;
+    dut_->srec_valid = 0;
+    dut_->jforce_host = 0;
+    dut_->jrnl_map_ready = 0;
+    dut_->jal_ready = 0;
+    dut_->jpos_valid = 0;
+    dut_->mj_durable_pos = 0;
+    dut_->jop_ready = 0;
+    dut_->jst_valid = 0;
+    dut_->rpl_req_valid = 0;
+    dut_->ckpt_req_valid = 0;
+    dut_->fmt_done = 0;
+    dut_->m_ddr_ar_ready = 0;
+    dut_->m_ddr_r_valid = 0;
+    dut_->m_ddr_aw_ready = 0;
+    dut_->m_ddr_w_ready = 0;
+    dut_->m_ddr_b_valid = 0;
+    dut_->m_ddr_b_err = 0;
+    dut_->m_ddr_r_last = 0;
+    dut_->m_ddr_r_err = 0;
+  }
+
+  void DriveInputs() {
+    bool run = dut_->rst_n;
+    // result payload of the head result
+    if (!results_.empty()) {
+      const Result& r = results_.front();
+      dut_->mres_client = r.client;
+      dut_->mres_op = r.op;
+      dut_->mres_gmi = r.gmi;
+      dut_->mres_old = r.oldv;
+      dut_->mres_new = r.newv;
+      dut_->mres_ok = r.ok;
+      dut_->mres_last = r.last;
+      dut_->mres_ctx = static_cast<uint32_t>(rng_() & 0xffffff);
+    } else {
+      dut_->mres_client = static_cast<uint32_t>(rng_() % 8);
+      dut_->mres_op = static_cast<uint32_t>(rng_() % 16);
+      dut_->mres_ok = rng_() & 1;
+      dut_->mres_last = rng_() & 1;
+    }
+    dut_->cfgrec_valid = run && !cfg_q_.empty();
+    dut_->cfgrec_data = cfg_q_.empty() ? rng_() : cfg_q_.front();
+    dut_->arec_valid = run && !arec_q_.empty();
+    dut_->arec_data = arec_q_.empty() ? rng_() : arec_q_.front();
+    dut_->srec_valid = run && !srec_q_.empty();
+    dut_->srec_data = srec_q_.empty() ? rng_() : srec_q_.front();
+    dut_->jforce_host = run && force_next_;
+    force_next_ = false;
+
+    dut_->jal_ready = run && Chance(k_.p_jal_ready);
+    dut_->m_ddr_aw_ready = run && Chance(k_.p_aw_ready);
+    dut_->m_ddr_w_ready = run && Chance(k_.p_w_ready);
+    dut_->jrnl_map_ready = run && Chance(k_.p_map_ready);
+    dut_->m_ddr_b_valid = run && !b_due_.empty() && b_due_.front() <= cycle_;
+
+    // positions, one a cycle
+    dut_->jpos_valid = run && !jpos_q_.empty();
+    if (!jpos_q_.empty()) {
+      dut_->jpos_id = jpos_q_.front().first;
+      dut_->jpos_pos = jpos_q_.front().second;
+      dut_->jpos_pua = static_cast<uint32_t>(rng_());
+    }
+    dut_->mj_durable_pos = static_cast<uint32_t>(durable_pos_);
+
+    dut_->fmt_done = run && fmt_due_ != 0 && fmt_due_ == cycle_;
+    dut_->rpl_req_valid = run && rpl_req_;
+    dut_->ckpt_req_valid = run && ckpt_req_;
+  }
+
+  // handshakes seen before the edge
+  void Sample() {
+    if (!dut_->rst_n) return;
+    int taken = 0;
+    bool cfg_taken = false;
+    if (dut_->cfgrec_valid && dut_->cfgrec_ready) {
+      exp_fixed_[exp_.size()] = true;
+      exp_.push_back(cfg_q_.front());
+      cfg_q_.pop_front();
+      ++taken;
+      cfg_taken = true;
+    }
+    if (dut_->mres_valid && dut_->jrnl_mres_ready) {
+      const Result r = results_.front();
+      results_.pop_front();
+      if (IsRecord(r)) {
+        exp_.push_back(RecordOf(r));
+        ++taken;
+        ++record_results_;
+        if (cfg_taken) Fail("a result record was taken with the config record");
+      }
+      if (r.client == kClJrnl && r.op == kOpInvalAll) ++inval_results_;
+    }
+    if (dut_->arec_valid && dut_->arec_ready) {
+      exp_.push_back(arec_q_.front());
+      arec_q_.pop_front();
+      ++taken;
+    }
+    if (dut_->srec_valid && dut_->srec_ready) {
+      exp_.push_back(srec_q_.front());
+      srec_q_.pop_front();
+      ++taken;
+    }
+    if (taken > 1) Fail("more than one record taken in a cycle");
+    if (dut_->jforce_host) ++forces_sent_;
+
+    // allocator hand-off
+    if (dut_->jal_valid && dut_->jal_ready) {
+      uint32_t id = dut_->jal_id;
+      if (id != jal_next_slot_) Fail("jal out of ring order");
+      if (dut_->jal_ref != kJrnlBase + id) Fail("jal ref is not the ring slot address");
+      jal_next_slot_ = (jal_next_slot_ + 1) % kRing;
+      if (dut_->jal_urgent) ++jal_urgent_count_;
+      if (pend_.empty()) pend_since_ = cycle_;
+      pend_.push_back({static_cast<int>(id), false});
+      ++jal_count_;
+    }
+    if (dut_->jpos_valid) jpos_q_.pop_front();
+
+    // DDR writes
+    if (dut_->m_ddr_aw_valid && dut_->m_ddr_aw_ready) {
+      aw_q_.push_back({dut_->m_ddr_aw_addr, static_cast<int>(dut_->m_ddr_aw_len)});
+      if (dut_->m_ddr_aw_addr & 31) Fail("unaligned DDR write");
+    }
+    if (dut_->m_ddr_w_valid && dut_->m_ddr_w_ready) {
+      if (aw_q_.empty()) {
+        Fail("W beat before its address");
+      } else {
+        uint64_t addr = aw_q_.front().first + 32ull * wbeat_;
+        if (dut_->m_ddr_w_strb != 0xffffffffu) Fail("partial strobe");
+        std::array<uint32_t, 8> d;
+        for (int i = 0; i < 8; ++i) d[i] = dut_->m_ddr_w_data[i];
+        mem_[addr >> 5] = d;
+        if (in_replay_) replay_writes_.push_back(addr);
+        bool last = (wbeat_ == aw_q_.front().second);
+        if (dut_->m_ddr_w_last != last) Fail("wlast does not match the burst length");
+        if (last) {
+          aw_q_.pop_front();
+          wbeat_ = 0;
+          b_due_.push_back(cycle_ + 1 + rng_() % (k_.b_delay_max + 1));
+        } else {
+          ++wbeat_;
+        }
+      }
+    }
+    if (dut_->m_ddr_b_valid) b_due_.pop_front();
+
+    // map operations
+    if (dut_->jrnl_map_valid && dut_->jrnl_map_ready) {
+      if (dut_->jrnl_map_op != kOpInvalAll) Fail("unexpected map operation");
+      ++inval_count_;
+      if (!aw_q_.empty() || !b_due_.empty()) inval_early_ = true;
+      map_due_.push_back(cycle_ + 5 + rng_() % 40);
+    }
+
+    if (dut_->rpl_req_valid && dut_->rpl_req_ready) {
+      rpl_req_ = false;
+      in_replay_ = true;
+      replay_writes_.clear();
+    }
+    if (dut_->ckpt_req_valid && dut_->ckpt_req_ready) {
+      ckpt_req_ = false;
+      ++ck_pending_;
+    }
+  }
+
+  void AfterEdge() {
+    // registered append count, moved by the handshakes before this edge
+    uint64_t want = exp_.size();
+    uint32_t got = dut_->jrnl_append_count;
+    if (got != static_cast<uint32_t>(want) &&
+        !(ck_pending_ && got == static_cast<uint32_t>(want + 1)))
+      Fail("append count " + std::to_string(got) + " expected " + std::to_string(want));
+    if (got == static_cast<uint32_t>(want + 1) && ck_pending_) ck_hidden_ = true;
+
+    if (dut_->ckpt_start_valid) {
+      // the round-start record sits just below the reported count
+      uint32_t at = dut_->ckpt_start_count - 1;
+      if (!ck_pending_ || !ck_hidden_ || at > exp_.size()) {
+        Fail("checkpoint start without its record");
+      } else {
+        uint64_t rec = (static_cast<uint64_t>(kRtCkptStart) << 58) |
+                       (static_cast<uint64_t>(ckpt_starts_) << 10);
+        exp_.insert(exp_.begin() + at, rec);
+        std::map<uint64_t, bool> moved;
+        for (auto& e : exp_fixed_) moved[e.first >= at ? e.first + 1 : e.first] = true;
+        exp_fixed_.swap(moved);
+        exp_fixed_[at] = true;
+        --ck_pending_;
+        ck_hidden_ = false;
+        ++ckpt_starts_;
+      }
+    }
+    if (dut_->ckpt_root_valid) {
+      ++ckpt_roots_;
+      ckpt_root_info_ = dut_->ckpt_root_info;
+    }
+    if (dut_->fmt_start) {
+      ++fmt_starts_;
+      fmt_due_ = cycle_ + 20 + rng_() % 3000;
+    }
+    if (dut_->rpl_done_valid) {
+      replay_done_ = true;
+      in_replay_ = false;
+      rpl_status_ = dut_->rpl_done_status;
+    }
+    while (!map_due_.empty() && map_due_.front() <= cycle_) {
+      Result r{};
+      r.client = kClJrnl;
+      r.op = kOpInvalAll;
+      results_.push_back(r);
+      map_due_.pop_front();
+    }
+
+    // durable count: monotonic, never ahead of the decoded prefix
+    uint32_t dur = dut_->jrnl_durable_count;
+    if (static_cast<int32_t>(dur - last_durable_) < 0) Fail("durable count went back");
+    last_durable_ = dur;
+    if (static_cast<int32_t>(got - dur) < 0) Fail("durable count passed the append count");
+
+    Allocator();
+    Decode();
+    if (dur > dec_records_) {
+      Fail("durable count " + std::to_string(dur) + " ahead of the decoded prefix " +
+           std::to_string(dec_records_));
+    }
+    if (jal_count_ >= dec_units_ && jal_count_ - dec_units_ > max_ring_)
+      max_ring_ = jal_count_ - dec_units_;
+
+    while (!flushes_.empty() && static_cast<int32_t>(dur - flushes_.front().first) >= 0) {
+      uint64_t lat = cycle_ - flushes_.front().second;
+      if (lat > max_flush_latency_) max_flush_latency_ = lat;
+      flushes_.pop_front();
+    }
+    if (!flushes_.empty() && cycle_ - flushes_.front().second > 400000) Fail("FLUSH never durable");
+  }
+
+  // -------------------------------------------------------------------------
+  // Allocator and scheduler model of the map/journal stream
+  // -------------------------------------------------------------------------
+  void Allocator() {
+    // a group goes out when full, when urgent or a reissue waits, or on timeout
+    bool urgent = dut_->mj_urgent || pend_reissue_ > 0;
+    if (!pend_.empty() &&
+        (static_cast<int>(pend_.size()) >= k_.group_units || urgent ||
+         cycle_ - pend_since_ > k_.group_timeout)) {
+      IssueGroup();
+    }
+
+    // program start and completion per die
+    for (int d = 0; d < k_.dies; ++d) {
+      auto& q = die_queue_[d];
+      if (q.empty()) continue;
+      Group& g = groups_[q.front()];
+      if (!g.started) {
+        if (die_free_[d] <= cycle_) {
+          g.started = true;
+          g.done_at = cycle_ + 16 * 64 + k_.tprog_min +
+                      rng_() % static_cast<uint64_t>(k_.tprog_max - k_.tprog_min + 1);
+        }
+      } else if (g.done_at <= cycle_) {
+        Complete(q.front());
+        die_free_[d] = cycle_ + 1;
+        q.pop_front();
+      }
+    }
+
+    // a failed position is passed once every reissued unit has its new position
+    if (pend_reissue_ == 0 && jpos_q_.empty()) {
+      for (uint64_t p = durable_pos_; p < stream_.size(); ++p)
+        if (stream_[p].state == 2) stream_[p].state = 3;
+    }
+    while (durable_pos_ < stream_.size() &&
+           (stream_[durable_pos_].state == 1 || stream_[durable_pos_].state == 3))
+      ++durable_pos_;
+  }
+
+  void IssueGroup() {
+    Group g;
+    g.die = next_die_;
+    next_die_ = (next_die_ + 1) % k_.dies;
+    g.started = false;
+    g.done_at = 0;
+    int n = 0;
+    while (n < k_.group_units) {
+      if (!pend_.empty() && !Chance(k_.p_foreign)) {
+        auto u = pend_.front();
+        pend_.pop_front();
+        if (u.second) --pend_reissue_;
+        Position p;
+        p.state = 0;
+        p.kind = 0;
+        p.slot = u.first;
+        p.data = ReadUnit(u.first);
+        uint32_t pos = static_cast<uint32_t>(stream_.size());
+        stream_.push_back(std::move(p));
+        slot_pos_[u.first] = pos;
+        jpos_q_.push_back({static_cast<uint32_t>(u.first), pos});
+        g.pos.push_back(pos);
+      } else {
+        Position p;
+        p.state = 0;
+        p.kind = pend_.empty() ? 1 : 2;
+        p.slot = -1;
+        g.pos.push_back(static_cast<uint32_t>(stream_.size()));
+        stream_.push_back(std::move(p));
+      }
+      ++n;
+    }
+    pend_since_ = cycle_;
+    die_queue_[g.die].push_back(groups_.size());
+    groups_.push_back(std::move(g));
+  }
+
+  std::vector<uint8_t> ReadUnit(int slot) {
+    std::vector<uint8_t> out(kUnitBytes, 0);
+    uint64_t base = (kJrnlBase + slot) << 12;
+    for (int b = 0; b < kUnitBytes / 32; ++b) {
+      auto it = mem_.find((base >> 5) + b);
+      if (it == mem_.end()) continue;
+      std::memcpy(&out[b * 32], it->second.data(), 32);
+    }
+    return out;
+  }
+
+  void Complete(size_t gi) {
+    Group& g = groups_[gi];
+    bool fail = Chance(k_.p_fail);
+    if (!fail) {
+      for (uint32_t p : g.pos) {
+        Position& pp = stream_[p];
+        if (pp.kind == 0 && ReadUnit(pp.slot) != pp.data && slot_pos_[pp.slot] == static_cast<int>(p))
+          Fail("ring slot " + std::to_string(pp.slot) + " changed before its unit was durable");
+        pp.state = 1;
+      }
+      return;
+    }
+
+    // The failed units and every later journal unit already issued go again in order.
+    ++reissues_;
+    uint32_t first = UINT32_MAX;
+    for (uint32_t p : g.pos) {
+      stream_[p].state = 2;
+      if (stream_[p].kind == 0 && slot_pos_[stream_[p].slot] == static_cast<int>(p) && p < first)
+        first = p;
+    }
+    if (first == UINT32_MAX) {
+      for (uint32_t p : g.pos) stream_[p].state = 3;
+      return;
+    }
+    std::vector<std::pair<uint32_t, int>> again;
+    for (int s = 0; s < kRing; ++s)
+      if (slot_pos_[s] >= static_cast<int>(first)) again.push_back({slot_pos_[s], s});
+    std::sort(again.begin(), again.end());
+    std::deque<std::pair<int, bool>> fresh;
+    for (auto& a : again) {
+      fresh.push_back({a.second, true});
+      slot_pos_[a.second] = -1;
+      ++pend_reissue_;
+    }
+    for (auto& u : pend_) fresh.push_back(u);
+    pend_.swap(fresh);
+    pend_since_ = cycle_;
+  }
+
+  // -------------------------------------------------------------------------
+  // Independent decoder of the durable prefix
+  // -------------------------------------------------------------------------
+  static uint32_t Le32(const std::vector<uint8_t>& d, int at) {
+    return d[at] | (d[at + 1] << 8) | (d[at + 2] << 16) | (static_cast<uint32_t>(d[at + 3]) << 24);
+  }
+  static uint64_t Le64(const std::vector<uint8_t>& d, int at) {
+    return Le32(d, at) | (static_cast<uint64_t>(Le32(d, at + 4)) << 32);
+  }
+
+  void Decode() {
+    while (scan_pos_ < durable_pos_) {
+      const Position& p = stream_[scan_pos_++];
+      if (p.state != 1 || p.kind != 0) continue;
+      const auto& d = p.data;
+      if (Le32(d, 0) != kMagic) {
+        Fail("journal unit without magic");
+        return;
+      }
+      uint32_t seq = Le32(d, 4);
+      uint32_t count = d[8] | (d[9] << 8);
+      uint16_t flags = d[10] | (d[11] << 8);
+      uint32_t first = Le32(d, 12);
+      if (seq != dec_seq_) continue;  // a copy left by a reissue
+      if (count == 0 || count > kRecs) {
+        Fail("bad record count " + std::to_string(count));
+        return;
+      }
+      if (first != static_cast<uint32_t>(dec_records_)) {
+        Fail("header first-record number " + std::to_string(first) + " expected " +
+             std::to_string(dec_records_));
+        return;
+      }
+      if (count < kRecs && !(flags & kFlagForced)) Fail("partial unit without the forced flag");
+      if (flags & kFlagForced) ++forced_units_;
+      for (uint32_t i = 0; i < count; ++i) {
+        uint64_t rec = Le64(d, 16 + 8 * i);
+        uint64_t at = dec_records_ + i;
+        if (at >= exp_.size()) {
+          Fail("durable record that was never appended");
+          return;
+        }
+        if (rec != exp_[at]) {
+          char buf[160];
+          std::snprintf(buf, sizeof buf, "record %llu is %016llx, expected %016llx",
+                        static_cast<unsigned long long>(at), static_cast<unsigned long long>(rec),
+                        static_cast<unsigned long long>(exp_[at]));
+          Fail(buf);
+          return;
+        }
+        // config and round-start records close their unit
+        if (exp_fixed_.count(at) && i + 1 != count) Fail("config record not last in its unit");
+      }
+      dec_records_ += count;
+      ++dec_seq_;
+      ++dec_units_;
+    }
+  }
+
+  uint64_t debug_ = 0;
+  std::string name_;
+  Knobs k_;
+  std::mt19937_64 rng_;
+  std::unique_ptr<VerilatedContext> ctx_;
+  std::unique_ptr<Vbft_jrnl> dut_;
+  std::string error_;
+  uint64_t cycle_ = 0;
+
+  std::deque<Result> results_;
+  std::deque<uint64_t> cfg_q_, arec_q_, srec_q_;
+  std::vector<uint64_t> exp_;
+  std::map<uint64_t, bool> exp_fixed_;
+  bool force_next_ = false;
+  std::deque<std::pair<uint32_t, uint64_t>> flushes_;
+  uint64_t max_flush_latency_ = 0;
+  uint64_t forces_sent_ = 0;
+
+  std::unordered_map<uint64_t, std::array<uint32_t, 8>> mem_;
+  std::deque<std::pair<uint64_t, int>> aw_q_;
+  std::deque<uint64_t> b_due_;
+  int wbeat_ = 0;
+
+  std::deque<std::pair<int, bool>> pend_;
+  int pend_reissue_ = 0;
+  uint64_t pend_since_ = 0;
+  std::deque<std::pair<uint32_t, uint32_t>> jpos_q_;
+  std::vector<Position> stream_;
+  std::vector<Group> groups_;
+  std::vector<std::deque<size_t>> die_queue_;
+  std::vector<uint64_t> die_free_;
+  std::vector<int> slot_pos_ = std::vector<int>(kRing, -1);
+  int next_die_ = 0;
+  uint64_t durable_pos_ = 0;
+  uint32_t jal_next_slot_ = 0;
+  uint64_t jal_count_ = 0;
+  uint64_t jal_urgent_count_ = 0;
+
+  uint64_t scan_pos_ = 0;
+  uint32_t dec_seq_ = 0;
+  uint64_t dec_records_ = 0;
+  uint64_t dec_units_ = 0;
+  uint64_t forced_units_ = 0;
+  uint64_t reissues_ = 0;
+  uint32_t last_durable_ = 0;
+
+  uint64_t max_backlog_ = 0;
+  uint64_t max_ring_ = 0;
+  uint64_t stall_cycles_ = 0;
+  uint64_t record_results_ = 0;
+  uint64_t offered_ = 0;
+
+  int ck_pending_ = 0;
+  bool ck_hidden_ = false;
+  bool ckpt_req_ = false;
+  int ckpt_starts_ = 0;
+  int ckpt_roots_ = 0;
+  uint32_t ckpt_root_info_ = 0;
+
+  bool rpl_req_ = false;
+  bool replay_done_ = false;
+  bool in_replay_ = false;
+  uint32_t capacity_ = 0;
+  std::vector<uint64_t> replay_writes_;
+  std::deque<uint64_t> map_due_;
+  uint64_t fmt_due_ = 0;
+  int fmt_starts_ = 0;
+  int inval_count_ = 0;
+  int inval_results_ = 0;
+  bool inval_early_ = false;
+  int rpl_status_ = -1;
+};
+
+// ---------------------------------------------------------------------------
+// Tests
+// ---------------------------------------------------------------------------
+int g_argc;
+char** g_argv;
+int g_fail = 0;
+
+void Report(const std::string& name, bool pass, const std::string& why) {
+  std::printf("RESULT jrnl/%s %s %s\n", name.c_str(), pass ? "PASS" : "FAIL", why.c_str());
+  std::fflush(stdout);
+  if (!pass) ++g_fail;
+}
+
+void Finish(const std::string& name, Bench& b, const std::string& info) {
+  Report(name, !b.failed(), b.failed() ? b.error() : info);
+}
+
+std::string Stats(Bench& b) {
+  return "records=" + std::to_string(b.appended()) + " units=" + std::to_string(b.units_decoded()) +
+         " forced=" + std::to_string(b.forced_units()) + " reissues=" +
+         std::to_string(b.reissues()) + " max_flush=" + std::to_string(b.max_flush_latency()) +
+         " max_ring=" + std::to_string(b.max_ring()) + " cycles=" + std::to_string(b.cycle());
+}
+
+void TestRecords(const std::string& name, uint64_t seed, Knobs k, uint64_t cycles) {
+  Bench b(name, seed, k, g_argc, g_argv);
+  b.Reset(4);
+  for (uint64_t i = 0; i < cycles && !b.failed(); ++i) b.Cycle();
+  b.Drain(600000);
+  Finish(name, b, Stats(b));
+}
+
+void TestFlushLatency(uint64_t seed) {
+  Knobs k;
+  k.p_result = 0.02;
+  k.p_cfg = 0;
+  k.p_arec = 0;
+  k.p_srec = 0;
+  k.p_jal_ready = 1;
+  k.p_aw_ready = 1;
+  k.p_w_ready = 1;
+  k.b_delay_max = 10;
+  k.tprog_min = 8000;
+  k.tprog_max = 8000;
+  k.group_timeout = 1000000;
+  Bench b("flush_latency", seed, k, g_argc, g_argv);
+  b.Reset(4);
+  const uint64_t bound = 8000 + 16 * 64 + 400;
+  for (int f = 0; f < 12 && !b.failed(); ++f) {
+    for (int i = 0; i < 3000; ++i) b.Cycle();
+    uint64_t start = b.cycle();
+    b.Force();
+    while (!b.FlushesDone() && !b.failed() && b.cycle() - start < 100000) b.Cycle();
+    if (!b.FlushesDone()) b.Fail("FLUSH not durable");
+  }
+  // with everything durable, an empty force must not raise urgency
+  b.generate = false;
+  for (int i = 0; i < 100 && !b.failed(); ++i) b.Cycle();
+  b.Force();
+  while ((!b.FlushesDone() || !b.alloc_idle() || b.mj_urgent()) && !b.failed()) b.Cycle();
+  for (int i = 0; i < 100 && !b.failed(); ++i) b.Cycle();
+  b.Force();
+  for (int i = 0; i < 50 && !b.failed(); ++i) {
+    b.Cycle();
+    if (b.mj_urgent()) b.Fail("urgent with nothing left to make durable");
+  }
+  if (!b.failed() && b.max_flush_latency() > bound)
+    b.Fail("FLUSH latency " + std::to_string(b.max_flush_latency()) + " over " +
+           std::to_string(bound));
+  if (!b.failed() && b.jal_urgent_seen() == 0) b.Fail("no forced unit was handed over urgent");
+  Finish("flush_latency", b,
+         "max_latency=" + std::to_string(b.max_flush_latency()) + " bound=" + std::to_string(bound));
+}
+
+void TestThroughput(uint64_t seed) {
+  Knobs k;
+  k.fixed_rate = true;
+  k.p_others_ready = 1.0;
+  k.p_cfg = 0;
+  k.p_arec = 0;
+  k.p_srec = 0;
+  k.p_jal_ready = 1;
+  k.p_aw_ready = 1;
+  k.p_w_ready = 1;
+  k.tprog_min = 8000;
+  k.tprog_max = 8000;
+  k.group_timeout = 1000000;
+  Bench b("throughput", seed, k, g_argc, g_argv);
+  b.Reset(4);
+  const uint64_t cycles = 600000;
+  for (uint64_t i = 0; i < cycles && !b.failed(); ++i) b.Cycle();
+  double rate = static_cast<double>(b.record_results()) / cycles;
+  if (!b.failed() && b.max_backlog() > 8)
+    b.Fail("result backlog reached " + std::to_string(b.max_backlog()));
+  if (!b.failed() && rate < 0.2495) b.Fail("record rate " + std::to_string(rate));
+  if (!b.failed() && b.max_ring() >= static_cast<uint64_t>(kRing))
+    b.Fail("ring filled");
+  b.Drain(200000);
+  char buf[200];
+  std::snprintf(buf, sizeof buf, "rate=%.4f max_backlog=%llu max_ring_units=%llu stall_cycles=%llu",
+                rate, static_cast<unsigned long long>(b.max_backlog()),
+                static_cast<unsigned long long>(b.max_ring()),
+                static_cast<unsigned long long>(b.stall_cycles()));
+  Finish("throughput", b, buf);
+}
+
+bool CheckFormat(Bench& b, uint32_t capacity) {
+  uint64_t extents = (static_cast<uint64_t>(capacity) + 0xfffff) >> 20;
+  uint64_t lo = kL2pBase << 12;
+  uint64_t hi = lo + extents * (1ull << 22);
+  const auto& w = b.replay_writes();
+  std::vector<uint8_t> seen((hi - lo) >> 5, 0);
+  for (uint64_t a : w) {
+    if (a < lo || a >= hi) {
+      b.Fail("format wrote outside the map region");
+      return false;
+    }
+    seen[(a - lo) >> 5] = 1;
+  }
+  for (uint64_t i = 0; i < seen.size(); ++i) {
+    if (!seen[i] || !b.BeatAllOnes(lo + 32 * i)) {
+      b.Fail("map region beat not UNMAPPED");
+      return false;
+    }
+  }
+  if (w.size() != seen.size()) {
+    b.Fail("format rewrote beats: " + std::to_string(w.size()) + " writes");
+    return false;
+  }
+  if (b.fmt_starts() != 1) b.Fail("fmt_start pulses " + std::to_string(b.fmt_starts()));
+  if (b.inval_count() != 1) b.Fail("INVAL_ALL count " + std::to_string(b.inval_count()));
+  if (b.inval_before_fill_end()) b.Fail("INVAL_ALL before the fill was written");
+  if (b.rpl_status() != 0) b.Fail("REPLAY status " + std::to_string(b.rpl_status()));
+  return !b.failed();
+}
+
+void TestFormat(const std::string& name, uint64_t seed, uint32_t capacity, bool cut) {
+  Knobs k;
+  Bench b(name, seed, k, g_argc, g_argv);
+  b.generate = false;
+  b.side_records = false;
+  b.Reset(4);
+  if (cut) {
+    // a cut in mid-format, then REPLAY again from the start
+    b.RequestReplay(capacity);
+    uint64_t at = 2000 + b.cycle() % 5000;
+    for (uint64_t i = 0; i < at && !b.failed(); ++i) b.Cycle();
+    b.Reset(3);
+  }
+  b.RequestReplay(capacity);
+  uint64_t limit = b.cycle() + 4000000;
+  while (!b.replay_done() && !b.failed() && b.cycle() < limit) b.Cycle();
+  if (!b.replay_done()) b.Fail("REPLAY never completed");
+  if (!b.failed()) CheckFormat(b, capacity);
+
+  // the journal starts over at sequence 0 after the format
+  if (!b.failed()) {
+    b.generate = true;
+    b.side_records = true;
+    for (int i = 0; i < 30000 && !b.failed(); ++i) b.Cycle();
+    b.Drain(400000);
+  }
+  Finish(name, b,
+         "capacity=" + std::to_string(capacity) + " beats=" +
+             std::to_string(b.replay_writes().size()) + " " + Stats(b));
+}
+
+void TestResetMid(uint64_t seed) {
+  Knobs k;
+  k.p_result = 0.5;
+  k.p_cfg = 0.002;
+  k.p_force = 0.0005;
+  k.tprog_min = 300;
+  k.tprog_max = 2000;
+  Bench b("reset_mid", seed, k, g_argc, g_argv);
+  b.Reset(4);
+  for (int round = 0; round < 4 && !b.failed(); ++round) {
+    uint64_t run = 5000 + (seed * 7919 + round * 104729) % 20000;
+    for (uint64_t i = 0; i < run && !b.failed(); ++i) b.Cycle();
+    b.Reset(1 + round);
+    // an access in the first cycle after reset: every source presents at once
+    b.PushConfig();
+    b.PushArec();
+    b.PushSrec();
+    b.PushMapSet(false);
+    b.Force();
+    b.Cycle();
+  }
+  for (int i = 0; i < 20000 && !b.failed(); ++i) b.Cycle();
+  b.Drain(400000);
+  Finish("reset_mid", b, Stats(b));
+}
+
+void TestCheckpointStart(uint64_t seed) {
+  Knobs k;
+  k.p_result = 0.3;
+  Bench b("checkpoint_start", seed, k, g_argc, g_argv);
+  b.Reset(4);
+  for (int r = 0; r < 3 && !b.failed(); ++r) {
+    for (int i = 0; i < 4000; ++i) b.Cycle();
+    b.RequestCheckpoint();
+    uint64_t start = b.cycle();
+    while (b.ckpt_roots() <= r && !b.failed() && b.cycle() - start < 200000) b.Cycle();
+    if (b.ckpt_roots() <= r) b.Fail("no root report");
+  }
+  if (!b.failed() && b.ckpt_starts() != 3) b.Fail("round starts " + std::to_string(b.ckpt_starts()));
+  if (!b.failed() && (b.ckpt_root_info() >> 28) != 4) b.Fail("root report is not UNSUPPORTED");
+  b.Drain(400000);
+  Finish("checkpoint_start", b, Stats(b));
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  g_argc = argc;
+  g_argv = argv;
+  std::string only;
+  for (int i = 1; i < argc; ++i) {
+    if (std::strncmp(argv[i], "+test=", 6) == 0) only = argv[i] + 6;
+  }
+  auto want = [&](const std::string& n) { return only.empty() || only == n; };
+
+  if (want("records_basic")) {
+    Knobs k;
+    k.p_cfg = 0;
+    k.p_arec = 0;
+    k.p_srec = 0;
+    k.p_jal_ready = 1;
+    k.p_aw_ready = 1;
+    k.p_w_ready = 1;
+    k.p_others_ready = 1;
+    TestRecords("records_basic", 1, k, 100000);
+  }
+  if (want("records_random")) {
+    for (uint64_t seed = 11; seed < 14; ++seed) {
+      Knobs k;
+      k.p_result = 0.6;
+      k.p_force = 0.0003;
+      k.p_foreign = 0.2;
+      k.p_others_ready = 0.7;
+      k.p_jal_ready = 0.3;
+      k.p_aw_ready = 0.4;
+      k.p_w_ready = 0.5;
+      k.b_delay_max = 60;
+      TestRecords("records_random_s" + std::to_string(seed), seed, k, 150000);
+    }
+  }
+  if (want("program_fail")) {
+    for (uint64_t seed = 21; seed < 24; ++seed) {
+      Knobs k;
+      k.p_result = 0.5;
+      k.p_force = 0.0005;
+      k.p_fail = 0.08;
+      k.p_foreign = 0.1;
+      k.group_units = 4;
+      k.tprog_min = 200;
+      k.tprog_max = 6000;
+      TestRecords("program_fail_s" + std::to_string(seed), seed, k, 150000);
+    }
+  }
+  if (want("config_force")) {
+    Knobs k;
+    k.p_result = 0.4;
+    k.p_cfg = 0.002;
+    k.p_arec = 0.005;
+    k.p_srec = 0.005;
+    k.tprog_min = 1000;
+    k.tprog_max = 8000;
+    TestRecords("config_force", 31, k, 150000);
+  }
+  if (want("flush_latency")) TestFlushLatency(41);
+  if (want("throughput")) TestThroughput(51);
+  if (want("format")) {
+    TestFormat("format_1extent", 61, 300000, false);
+    TestFormat("format_2extent", 62, (1u << 20) + 1, false);
+    TestFormat("format_empty", 63, 0, false);
+  }
+  if (want("format_cut")) TestFormat("format_cut", 64, 1u << 20, true);
+  if (want("reset_mid")) TestResetMid(71);
+  if (want("checkpoint_start")) TestCheckpointStart(81);
+
+  std::printf("jrnl unit tests: %s\n", g_fail ? "FAIL" : "PASS");
+  return g_fail ? 1 : 0;
+}
