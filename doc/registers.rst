@@ -1,0 +1,489 @@
+Register map
+============
+
+The registers sit behind the APB3 slave ``s_apb``. Addresses are 12-bit byte
+addresses of 32-bit registers, word aligned. ``pready`` is always high, so
+every transfer takes the two cycles of the APB setup and access phases with no
+wait state. An access to an address that the map below does not list, or a
+geometry write outside its range, is answered with ``pslverr`` and changes
+nothing. Writes to read-only registers and read-only bits are ignored without
+an error, and unlisted bits read as zero. The C header
+``sw/include/bft_regs.h`` carries every offset, reset value and field below.
+
+After reset every register holds a value that runs the default geometry. The
+simulation testbench writes the four geometry registers (8 dies, 4 planes, 128
+blocks, 16 pages) and the user capacity, and leaves the rest at reset.
+
+Configuration
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - bits
+     - access
+     - reset
+     - meaning
+   * - 0x000
+     - ID
+     - 31:0
+     - RO
+     - 0x4246544C
+     - block identification ("BFTL")
+   * - 0x004
+     - VERSION
+     - 31:0
+     - RO
+     - 0x00010000
+     - major version in 31:16, minor in 15:0
+   * - 0x008
+     - CONTROL
+     - 0
+     - RO
+     - 0
+     - FATAL: an AXI SLVERR or DECERR was seen, cleared only by reset
+   * -
+     -
+     - 1
+     - WO
+     - 0
+     - COUNTER_CLEAR: writing 1 zeroes every event counter, reads 0
+   * - 0x010
+     - GEOM_DIES
+     - 6:0
+     - RW
+     - 64
+     - dies, 1 to 64
+   * - 0x014
+     - GEOM_PLANES
+     - 2:0
+     - RW
+     - 4
+     - planes per die, 1 to 4
+   * - 0x018
+     - GEOM_BLOCKS
+     - 10:0
+     - RW
+     - 1,024
+     - blocks per plane, 1 to 1,024
+   * - 0x01C
+     - GEOM_PAGES
+     - 11:0
+     - RW
+     - 2,304
+     - pages per block, 1 to 4,094
+   * - 0x020
+     - L2P_BASE
+     - 27:0
+     - RW
+     - 0x0000000
+     - byte address bits 39:12 of the L2P table
+   * - 0x024
+     - P2L_BASE
+     - 27:0
+     - RW
+     - 0x0200000
+     - byte address bits 39:12 of the P2L area (8 GiB)
+   * - 0x028
+     - JRNL_BASE
+     - 27:0
+     - RW
+     - 0x0600000
+     - byte address bits 39:12 of the journal ring (24 GiB)
+   * - 0x02C
+     - CKPT_BASE
+     - 27:0
+     - RW
+     - 0x0700000
+     - byte address bits 39:12 of the checkpoint staging area (28 GiB)
+   * - 0x030
+     - GC_BUF_BASE
+     - 31:0
+     - RW
+     - 0xC0000000
+     - first buffer handle of the GC buffer pool
+   * - 0x034
+     - GC_BUF_COUNT
+     - 15:0
+     - RW
+     - 64
+     - handles in the GC buffer pool
+   * - 0x038
+     - PAD_HANDLE
+     - 31:0
+     - RW
+     - 0xBFFF0000
+     - buffer handle programmed into padding units
+   * - 0x040
+     - GROUP_TIMEOUT
+     - 23:0
+     - RW
+     - 16,384
+     - cycles a program group may stay partial before it is padded
+   * - 0x044
+     - SUSPEND_WAIT
+     - 15:0
+     - RW
+     - 1,024
+     - cycles a read waits behind a program or erase before SUSPEND is sent
+   * - 0x048
+     - SUSPEND_LIMIT
+     - 15:0
+     - RW
+     - 4,096
+     - cycles an operation may stay suspended before RESUME is forced
+   * - 0x04C
+     - STARVE_LIMIT
+     - 15:0
+     - RW
+     - 16,384
+     - cycles a program or erase may be passed over before it goes first
+   * - 0x050
+     - URGENT_SUSPENDS
+     - 3:0
+     - RW
+     - 2
+     - times an urgent map/journal program may be suspended by reads
+   * - 0x054
+     - HOST_SHARE
+     - 7:0
+     - RW
+     - 3
+     - host grants per GC grant on a die
+   * - 0x058
+     - MAP_SHARE
+     - 7:0
+     - RW
+     - 4
+     - data-program grants per map-page program grant on a die
+   * - 0x05C
+     - CKPT_LENGTH
+     - 23:0
+     - RW
+     - 65,536
+     - journal records since the last round start that start a checkpoint
+       round
+   * - 0x060
+     - USER_CAPACITY
+     - 30:0
+     - RW
+     - 0x78000000
+     - units that the active namespaces may hold in total (7.5 GB of map)
+   * - 0x064
+     - BAD_LOAD
+     - see below
+     - RW
+     - 0
+     - factory bad-block load
+
+A write to BAD_LOAD sends one bad-block update to the superblock table in the
+next cycle. The fields are the superblock in bits 9:0, the block index (die
+\* 4 + plane) in bits 23:16 and the new bad bit in bit 31. A read returns the
+fields last written. As an example, marking plane 2 of die 5 bad in
+superblock 17 is a write of 0x80160011.
+
+Changing the geometry or a DDR base is allowed only while I/O is disabled,
+that is, after reset and before REPLAY completes. The block does not check this.
+
+Interrupts
+----------
+
+The ``irq`` output is ``|(IRQ_STATUS & IRQ_MASK)``. A pulse source is
+registered once on its way in, so its status bit is set two cycles after the
+pulse, and it stays set until software writes 1 to it. A level source (CFGC
+and FATAL) sets its status bit again in every cycle in which it is present, so
+clearing it takes effect only once the cause has gone (the FIFO is empty, or
+the block is reset). IRQ_RAW shows the sources as they reach the status
+register in the current cycle, which for a pulse source is normally 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+   * - 0x080
+     - IRQ_STATUS
+     - RW1C
+     - 0
+   * - 0x084
+     - IRQ_MASK
+     - RW
+     - 0
+   * - 0x088
+     - IRQ_RAW
+     - RO
+     - 0
+
+.. list-table:: interrupt sources
+   :header-rows: 1
+
+   * - bit
+     - name
+     - kind
+     - source
+   * - 0
+     - CFGC
+     - level
+     - the config completion FIFO is not empty
+   * - 1
+     - FATAL
+     - level
+     - AXI SLVERR or DECERR seen by the map cache
+   * - 2
+     - DUP_TAG
+     - pulse
+     - a command arrived with a tag already in flight
+   * - 3
+     - PROGRAM_FAIL
+     - pulse
+     - a program group reported PROGRAM_FAIL
+   * - 4
+     - ERASE_FAIL
+     - pulse
+     - an erase reported ERASE_FAIL
+   * - 5
+     - CMD_ERROR
+     - pulse
+     - a command completed with an error status
+   * - 6
+     - CKPT_DONE
+     - pulse
+     - a checkpoint round wrote its root
+   * - 7
+     - REPLAY_DONE
+     - pulse
+     - REPLAY finished
+
+Event counters
+--------------
+
+Each counter is 64 bits wide and counts one event a cycle from reset, or from
+the last COUNTER_CLEAR. An event reaches its counter two cycles after its
+pulse. The low word is at the listed offset and the high word
+at offset + 4. Reading a low word copies the high word of the same counter
+into a shadow register in the same cycle, and reading any high word returns
+that shadow. Software therefore reads LO and then HI for a consistent value.
+Counters are read-only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - counts
+   * - 0x100
+     - CMD_READ
+     - READ commands accepted
+   * - 0x108
+     - CMD_WRITE
+     - WRITE commands accepted
+   * - 0x110
+     - CMD_TRIM
+     - TRIM commands accepted
+   * - 0x118
+     - CMD_FLUSH
+     - FLUSH commands accepted
+   * - 0x120
+     - UNITS_READ
+     - host units read
+   * - 0x128
+     - UNITS_WRITTEN
+     - host units written
+   * - 0x130
+     - NAND_READS
+     - NAND READ operations issued
+   * - 0x138
+     - PROGRAMS
+     - NAND PROGRAM operations issued
+   * - 0x140
+     - ERASES
+     - NAND ERASE operations issued
+   * - 0x148
+     - MAP_HITS
+     - map-cache hits
+   * - 0x150
+     - MAP_MISSES
+     - map-cache misses
+   * - 0x158
+     - ERRORS
+     - commands completed with an error status
+   * - 0x160
+     - DUP_TAGS
+     - duplicate-tag commands
+   * - 0x168
+     - PROGRAM_FAILS
+     - PROGRAM_FAIL statuses
+   * - 0x170
+     - ERASE_FAILS
+     - ERASE_FAIL statuses
+   * - 0x178
+     - FLIPS_OK
+     - slot flips whose CAS succeeded
+   * - 0x180
+     - FLIPS_DEAD
+     - slot flips whose CAS failed
+   * - 0x188
+     - PAD_UNITS
+     - padding units programmed
+   * - 0x190
+     - JRNL_UNITS
+     - journal units issued
+   * - 0x198
+     - TRIMS_DONE
+     - trim ranges finished
+   * - 0x1A0
+     - MAP_WRITEBACKS
+     - dirty map segments written back
+   * - 0x1A8
+     - SUSPENDS
+     - SUSPEND commands sent
+   * - 0x1B0
+     - TRIM_SEGMENTS
+     - segment unmaps issued by the trim engine
+   * - 0x1B8
+     - JRNL_RECORDS
+     - journal records appended
+
+Status
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - bits
+     - meaning
+   * - 0x200
+     - CFG_EPOCH
+     - 7:0
+     - current configuration epoch
+   * - 0x204
+     - IO_ENABLE
+     - 0
+     - host commands are accepted (set by a successful REPLAY)
+   * - 0x208
+     - FREE_SBS
+     - 10:0
+     - superblocks in the free pool
+   * - 0x20C
+     - LIVE_SLOTS
+     - 12:0
+     - write-buffer slots in use
+   * - 0x210
+     - JRNL_APPEND
+     - 31:0
+     - journal records appended
+   * - 0x214
+     - JRNL_DURABLE
+     - 31:0
+     - journal records durable on NAND
+   * - 0x218
+     - MJ_DURABLE_POS
+     - 31:0
+     - map/journal stream position below which everything is programmed
+
+All status registers are read-only and read 0 in the cycle after reset.
+
+Debug window
+------------
+
+The superblock table entry of one superblock is read in three steps. Software
+writes the superblock number to DBG_SBT_CTRL, polls until DONE is set, and
+reads the 64-bit entry from DBG_SBT_LO and DBG_SBT_HI. A write while BUSY is
+set is ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - bits
+     - meaning
+   * - 0x300
+     - DBG_SBT_CTRL
+     - 9:0
+     - superblock (RW)
+   * -
+     -
+     - 30
+     - BUSY (RO), the read is in progress
+   * -
+     -
+     - 31
+     - DONE (RO), the entry registers hold the last read; cleared by the next
+       write
+   * - 0x304
+     - DBG_SBT_LO
+     - 19:0
+     - valid count
+   * -
+     -
+     - 23:20
+     - state
+   * -
+     -
+     - 24
+     - unclean
+   * - 0x308
+     - DBG_SBT_HI
+     - 15:0
+     - erase count
+   * -
+     -
+     - 23:16
+     - bad blocks in the superblock
+   * - 0x310
+     - DBG_CLEAN
+     - 0
+     - START (WO): write back every dirty map segment
+   * -
+     -
+     - 30
+     - BUSY (RO)
+   * -
+     -
+     - 31
+     - DONE (RO), cleared by the next START
+
+Writing START sends one CLEAN_ALL operation to the map cache. DONE is set
+when its result comes back, and at that point every segment that was dirty
+when the operation was accepted has been written to DDR. A START while BUSY is
+set is ignored. The register block takes its result in the cycle in which
+``mres_valid`` is high for client CSR, which the map cache raises only in the
+cycle that the result moves.
+
+Config completion FIFO
+----------------------
+
+Completions of config operations wait in a 16-entry FIFO. The config unit
+stalls its completions while the FIFO is full, so software must drain it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - bits
+     - meaning
+   * - 0x400
+     - CFGC_STATUS
+     - 4:0
+     - entries in the FIFO (RO)
+   * - 0x404
+     - CFGC_DATA_LO
+     - 31:0
+     - bits 31:0 of the oldest completion (RO)
+   * - 0x408
+     - CFGC_DATA_HI
+     - 31:0
+     - bits 63:32 of the oldest completion (RO); the read removes it
+
+Reading the data registers of an empty FIFO returns 0 and removes nothing. The
+completion holds the sequence number in bits 15:0, the operation in 23:16, the
+status in 27:24, the second-completion flag in bit 28 and the information word
+in 63:32.

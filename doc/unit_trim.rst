@@ -1,0 +1,121 @@
+Trim engine (bft_trim)
+======================
+
+``bft_trim`` unmaps GMI ranges in the background. ``bft_cmd_in`` hands it a
+range on ``trq`` once ordering rule 2 allows (the architecture, Ordering), and
+gets ``trdone`` back when the range is unmapped and every count decrement it
+caused has been handed over. The engine cuts a range into segment UNMAP
+operations, issues them back to back, and turns the old values that the map
+cache returns into valid-count decrements and previous-value drops.
+
+Interfaces
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - bundle
+     - kind
+     - content
+   * - ``trq``
+     - valid/ready
+     - id (3 bits), first GMI, count 1 to 65,536
+   * - ``trdone``
+     - pulse
+     - id of a finished range
+   * - ``trim_map``
+     - map operation
+     - UNMAP, ``gmi`` = segment base + first entry, ``value[5:0]`` = last
+       entry, ``ctx[2:0]`` = id
+   * - ``mres``
+     - result stream
+     - one result per row touched, taken when ``mres_valid`` is high with
+       client TRIM and op UNMAP
+   * - ``tcnt``
+     - valid/ready
+     - decrement the valid count of superblock ``sb``
+   * - ``tdrop``
+     - valid/ready
+     - a trim replaced BUFRES(``slot``)
+   * - ``trim_events``
+     - pulses
+     - SEGMENT per operation issued, DONE per ``trdone``
+
+Up to eight ranges wait in the range queue, and the id of a range must not be
+reused before its ``trdone``. For example, a TRIM of 200 units from GMI 0x3C
+becomes five operations: entries 60 to 63 of segment 0, all of segments 1, 2
+and 3, and entries 0 to 3 of segment 4 (GMI 0x100, value 3).
+
+Issue and the row buffer
+------------------------
+
+Operations of the range at the head of the queue are issued one a cycle into
+an output register. Each one first reserves a place in the 16-row buffer for
+every row result it will return, which is the number of 8-entry rows between
+its first and last entry (one to eight). An operation is issued only while the
+rows held plus the rows reserved leave room for its own, so every row result
+finds a place, ``trim_mres_ready`` is tied high outside reset, and the map-cache
+result stream never waits on this unit. Results of different operations may
+come back in any order.
+
+A result is taken in every cycle in which ``mres_valid`` is high for client
+TRIM, because ``bft_mapc`` raises ``mres_valid`` only in the cycle that its
+result moves. Each row is packed into the buffer as one entry per masked old
+value: a NAND value becomes a decrement of its block field, which is the
+superblock, and BUFRES(s) becomes a drop of slot s. UNMAPPED and LOST values
+need nothing, and entries outside ``mres_row_mask`` are ignored.
+
+Drain and completion
+--------------------
+
+The head row gives up one decrement or drop a cycle, into the ``tcnt`` or
+``tdrop`` output register, so with both readies high the engine delivers one
+a cycle. The drain never stalls the result stream, only the issue of further
+operations once the buffer is full of reservations.
+
+Each range keeps a count of operations in flight and a flag set when its last
+segment has been issued. The row that carries ``mres_last`` of the range's
+last outstanding operation is marked final when it enters the buffer. When
+that row leaves the buffer, the drain pauses until the output registers have
+handed over every entry, and ``trdone`` pulses in the next cycle. So
+``trdone`` comes at least two cycles after the last row result of the range,
+after the journal has taken that row, and after every decrement and drop of
+the range has been accepted.
+
+Reset
+-----
+
+Reset empties the range queue and the row buffer and drops every reservation
+and pending ``trdone``. ``trq_ready`` is low while ``rst_n`` is low and in the
+first cycle after it.
+
+Verification
+------------
+
+``make unit-trim`` runs ``dv/unit/trim/tb_trim.cpp`` with assertions on and
+from random initial state. Its map model returns the rows of each operation
+in order but interleaves operations at random latency, mixes in results of
+other clients, and puts NAND values outside the row mask. It checks every
+operation against the segments of its range, every decrement and drop against
+the old values exactly once, and each ``trdone``: after every result of the
+range, after every decrement of the range was accepted, and not in the cycle
+of its last row. The bound checker keeps the rows held plus reserved within
+16 and ``trim_mres_ready`` high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - content
+   * - edges
+     - counts 1, 2, 7 to 9, 63 to 65, 127 to 129 and 65,536 at five alignments
+   * - random
+     - 200 random ranges, some overlapping, with backpressure
+   * - random_slow_consumers
+     - 80 ranges with ``tcnt_ready`` and ``tdrop_ready`` at 10%
+   * - drain_rate
+     - one range of 65,536 units with both readies high, measures the drain
+       rate (must be at least 0.9 a cycle)
+   * - reset_mid_traffic
+     - five resets in the middle of traffic, then ranges offered from the first
+       cycle after reset

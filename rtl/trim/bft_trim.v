@@ -1,0 +1,348 @@
+// Background unmap engine. Each queued range is cut into segment UNMAP
+// operations, which are issued back to back while the row buffer has room
+// reserved for every row result they will return, so the map-cache result
+// stream never waits on this unit. Row results are packed into the buffer and
+// drained one entry a cycle into count decrements (NAND values) and
+// previous-value drops (BUFRES values). A range is reported done once the last
+// row of its last outstanding operation has drained and its decrements and
+// drops have been handed over.
+`include "bft_defs.vh"
+
+module bft_trim (
+    input wire clk,
+    input wire rst_n,
+
+    // ranges from the front end
+    input  wire                      trq_valid,
+    output wire                      trq_ready,
+    input  wire [`BFT_TRIM_ID_W-1:0] trq_id,
+    input  wire [    `BFT_GMI_W-1:0] trq_gmi,
+    input  wire [              16:0] trq_count,
+    output wire                      trdone_valid,
+    output wire [`BFT_TRIM_ID_W-1:0] trdone_id,
+
+    // segment unmaps
+    output wire                   trim_map_valid,
+    input  wire                   trim_map_ready,
+    output wire [ `BFT_MOP_W-1:0] trim_map_op,
+    output wire [ `BFT_GMI_W-1:0] trim_map_gmi,
+    output wire [ `BFT_PUA_W-1:0] trim_map_value,
+    output wire [ `BFT_PUA_W-1:0] trim_map_expect,
+    output wire [`BFT_MCTX_W-1:0] trim_map_ctx,
+
+    // map-cache results
+    input  wire                        mres_valid,
+    input  wire [      `BFT_MCL_W-1:0] mres_client,
+    input  wire [      `BFT_MOP_W-1:0] mres_op,
+    input  wire [      `BFT_GMI_W-1:0] mres_gmi,
+    input  wire [     `BFT_MCTX_W-1:0] mres_ctx,
+    input  wire [      `BFT_ROW_W-1:0] mres_row,
+    input  wire [`BFT_ROW_ENTRIES-1:0] mres_row_mask,
+    input  wire                        mres_last,
+    output wire                        trim_mres_ready,
+
+    // valid-count decrements and previous-value drops
+    output wire                   tcnt_valid,
+    input  wire                   tcnt_ready,
+    output wire [  `BFT_SB_W-1:0] tcnt_sb,
+    output wire                   tdrop_valid,
+    input  wire                   tdrop_ready,
+    output wire [`BFT_SLOT_W-1:0] tdrop_slot,
+
+    output wire [`BFT_TRIM_EVT_W-1:0] trim_events
+);
+
+  localparam ID_W = `BFT_TRIM_ID_W;
+  localparam IDS = `BFT_TRIMS;
+  localparam ROWS = `BFT_ROW_ENTRIES;
+  localparam RANGE_W = ID_W + `BFT_GMI_W + 17;
+  localparam ROW_DEPTH = 16;
+  localparam ROW_CNT_W = 5;
+  localparam OUT_W = 5;
+
+  // packed row: final flag, id, pending mask, BUFRES mask, value bits 23:14 and 1:0
+  localparam ROW_HI = `BFT_SB_W;
+  localparam ENTRY_W = 1 + ID_W + 2 * ROWS + ROWS * (ROW_HI + 2);
+
+  reg alive_reg;
+  always @(posedge clk) begin
+    if (!rst_n) alive_reg <= 1'b0;
+    else alive_reg <= 1'b1;
+  end
+
+  // range queue
+  wire               range_ready;
+  wire               range_valid;
+  wire [RANGE_W-1:0] range_data;
+  wire               range_pop;
+  wire [        3:0] range_count;
+
+  bft_fifo #(
+      .WIDTH(RANGE_W),
+      .DEPTH(IDS)
+  ) u_ranges (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(trq_valid && alive_reg),
+      .s_ready(range_ready),
+      .s_data ({trq_id, trq_gmi, trq_count}),
+      .m_valid(range_valid),
+      .m_ready(range_pop),
+      .m_data (range_data),
+      .count  (range_count)
+  );
+
+  assign trq_ready = range_ready && alive_reg && rst_n;
+
+  // segment generator
+  reg                   seg_active_reg;
+  reg  [      ID_W-1:0] seg_id_reg;
+  reg  [`BFT_GMI_W-1:0] seg_gmi_reg;
+  reg  [          16:0] seg_left_reg;
+
+  wire [           5:0] seg_first = seg_gmi_reg[5:0];
+  wire [           6:0] seg_room = 7'd64 - {1'b0, seg_first};
+  wire                  seg_final = (seg_left_reg <= {10'd0, seg_room});
+  wire [           5:0] seg_left_m1 = seg_left_reg[5:0] - 6'd1;
+  wire [           5:0] seg_last = seg_final ? (seg_first + seg_left_m1) : 6'd63;
+  wire [           3:0] seg_rows = {1'b0, seg_last[5:3]} - {1'b0, seg_first[5:3]} + 4'd1;
+
+  // row buffer credit: rows held plus rows reserved by operations in flight
+  wire [ ROW_CNT_W-1:0] buf_count;
+  reg  [ ROW_CNT_W-1:0] reserved_reg;
+  wire [   ROW_CNT_W:0] credit_need = {1'b0, buf_count} + {1'b0, reserved_reg} + {2'b00, seg_rows};
+  wire                  credit_ok = (credit_need <= ROW_DEPTH[ROW_CNT_W:0]);
+
+  reg                   map_valid_reg;
+  reg  [`BFT_GMI_W-1:0] map_gmi_reg;
+  reg  [           5:0] map_last_reg;
+  reg  [      ID_W-1:0] map_id_reg;
+
+  wire                  map_free = !map_valid_reg || trim_map_ready;
+  wire                  issue = seg_active_reg && map_free && credit_ok;
+  assign range_pop = !seg_active_reg && range_valid;
+
+  // per-range bookkeeping
+  reg [OUT_W-1:0] outstanding_reg[0:IDS-1];
+  reg [IDS-1:0] issued_all_reg;
+
+  wire             take = mres_valid && trim_mres_ready && (mres_client == `BFT_MCL_TRIM) &&
+                          (mres_op == `BFT_MOP_UNMAP);
+  wire [ID_W-1:0] take_id = mres_ctx[ID_W-1:0];
+  wire             take_final = mres_last && issued_all_reg[take_id] &&
+                                (outstanding_reg[take_id] == {{(OUT_W - 1) {1'b0}}, 1'b1});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seg_active_reg <= 1'b0;
+      seg_id_reg     <= {ID_W{1'b0}};
+      seg_gmi_reg    <= {`BFT_GMI_W{1'b0}};
+      seg_left_reg   <= 17'd0;
+    end else if (range_pop) begin
+      seg_active_reg <= 1'b1;
+      seg_id_reg     <= range_data[RANGE_W-1-:ID_W];
+      seg_gmi_reg    <= range_data[16+`BFT_GMI_W-:`BFT_GMI_W];
+      seg_left_reg   <= range_data[16:0];
+    end else if (issue) begin
+      seg_gmi_reg  <= {seg_gmi_reg[`BFT_GMI_W-1:6] + 1'b1, 6'd0};
+      seg_left_reg <= seg_left_reg - {10'd0, seg_room};
+      if (seg_final) seg_active_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      map_valid_reg <= 1'b0;
+      map_gmi_reg   <= {`BFT_GMI_W{1'b0}};
+      map_last_reg  <= 6'd0;
+      map_id_reg    <= {ID_W{1'b0}};
+    end else if (issue) begin
+      map_valid_reg <= 1'b1;
+      map_gmi_reg   <= seg_gmi_reg;
+      map_last_reg  <= seg_last;
+      map_id_reg    <= seg_id_reg;
+    end else if (trim_map_ready) begin
+      map_valid_reg <= 1'b0;
+    end
+  end
+
+  integer k;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      issued_all_reg <= {IDS{1'b0}};
+      for (k = 0; k < IDS; k = k + 1) outstanding_reg[k] <= {OUT_W{1'b0}};
+    end else begin
+      for (k = 0; k < IDS; k = k + 1) begin
+        if (issue && (seg_id_reg == k[ID_W-1:0]) && !(take && mres_last && (take_id == k[ID_W-1:0])))
+          outstanding_reg[k] <= outstanding_reg[k] + 1'b1;
+        else if (!(issue && (seg_id_reg == k[ID_W-1:0])) && take && mres_last &&
+                 (take_id == k[ID_W-1:0]))
+          outstanding_reg[k] <= outstanding_reg[k] - 1'b1;
+      end
+      if (range_pop) issued_all_reg[range_data[RANGE_W-1-:ID_W]] <= 1'b0;
+      else if (issue && seg_final) issued_all_reg[seg_id_reg] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) reserved_reg <= {ROW_CNT_W{1'b0}};
+    else
+      reserved_reg <= reserved_reg + (issue ? {1'b0, seg_rows} : {ROW_CNT_W{1'b0}}) -
+                         (take ? {{(ROW_CNT_W - 1) {1'b0}}, 1'b1} : {ROW_CNT_W{1'b0}});
+  end
+
+  assign trim_map_valid  = map_valid_reg;
+  assign trim_map_op     = `BFT_MOP_UNMAP;
+  assign trim_map_gmi    = map_gmi_reg;
+  assign trim_map_value  = {{(`BFT_PUA_W - 6) {1'b0}}, map_last_reg};
+  assign trim_map_expect = {`BFT_PUA_W{1'b0}};
+  assign trim_map_ctx    = {{(`BFT_MCTX_W - ID_W) {1'b0}}, map_id_reg};
+  assign trim_mres_ready = rst_n;
+
+  // pack each row result
+  reg     [       ROWS-1:0] pack_pending;
+  reg     [       ROWS-1:0] pack_bufres;
+  reg     [ROWS*ROW_HI-1:0] pack_hi;
+  reg     [     ROWS*2-1:0] pack_lo;
+  reg     [ `BFT_PUA_W-1:0] old_value;
+
+  integer                   r;
+  always @(*) begin
+    for (r = 0; r < ROWS; r = r + 1) begin
+      old_value = mres_row[r*`BFT_PUA_W+:`BFT_PUA_W];
+      pack_bufres[r] = mres_row_mask[r] && `BFT_IS_BUFRES(old_value);
+      pack_pending[r] = mres_row_mask[r] && (`BFT_IS_BUFRES(old_value) || `BFT_IS_NAND(old_value));
+      pack_hi[r*ROW_HI+:ROW_HI] = old_value[`BFT_PUA_BLOCK];
+      pack_lo[r*2+:2] = old_value[`BFT_PUA_UNIT];
+    end
+  end
+
+  wire               buf_ready;
+  wire               head_valid;
+  wire [ENTRY_W-1:0] head;
+  wire               head_pop;
+
+  bft_fifo #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(ROW_DEPTH)
+  ) u_rows (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(take),
+      .s_ready(buf_ready),
+      .s_data ({take_final, take_id, pack_pending, pack_bufres, pack_hi, pack_lo}),
+      .m_valid(head_valid),
+      .m_ready(head_pop),
+      .m_data (head),
+      .count  (buf_count)
+  );
+
+  wire                      head_final = head[ENTRY_W-1];
+  wire    [       ID_W-1:0] head_id = head[ENTRY_W-2-:ID_W];
+  wire    [       ROWS-1:0] head_pending = head[ENTRY_W-2-ID_W-:ROWS];
+  wire    [       ROWS-1:0] head_bufres = head[ENTRY_W-2-ID_W-ROWS-:ROWS];
+  wire    [ROWS*ROW_HI-1:0] head_hi = head[ROWS*2+:ROWS*ROW_HI];
+  wire    [     ROWS*2-1:0] head_lo = head[ROWS*2-1:0];
+
+  // drain, one entry a cycle
+  reg     [       ROWS-1:0] done_mask_reg;
+  reg                       done_wait_reg;
+  reg     [       ID_W-1:0] done_id_reg;
+  reg                       trdone_reg;
+  reg     [       ID_W-1:0] trdone_id_reg;
+  reg                       tcnt_valid_reg;
+  reg     [  `BFT_SB_W-1:0] tcnt_sb_reg;
+  reg                       tdrop_valid_reg;
+  reg     [`BFT_SLOT_W-1:0] tdrop_slot_reg;
+
+  wire    [       ROWS-1:0] left = head_pending & ~done_mask_reg;
+  reg     [            2:0] sel;
+  integer                   e;
+  always @(*) begin
+    sel = 3'd0;
+    for (e = ROWS - 1; e >= 0; e = e - 1) begin
+      if (left[e]) sel = e[2:0];
+    end
+  end
+
+  wire [ROWS-1:0] sel_bit = {{(ROWS - 1) {1'b0}}, 1'b1} << sel;
+  wire sel_bufres = head_bufres[sel];
+  wire [ROW_HI-1:0] sel_hi = head_hi[sel*ROW_HI+:ROW_HI];
+  wire [1:0] sel_lo = head_lo[sel*2+:2];
+  wire tcnt_free = !tcnt_valid_reg || tcnt_ready;
+  wire tdrop_free = !tdrop_valid_reg || tdrop_ready;
+  wire drain_on = head_valid && !done_wait_reg;
+  wire emit = drain_on && (left != {ROWS{1'b0}}) && (sel_bufres ? tdrop_free : tcnt_free);
+  wire [ROWS-1:0] left_after = left & ~(emit ? sel_bit : {ROWS{1'b0}});
+  assign head_pop = drain_on && (left_after == {ROWS{1'b0}});
+  wire done_fire = done_wait_reg && tcnt_free && tdrop_free;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      done_mask_reg <= {ROWS{1'b0}};
+      done_wait_reg <= 1'b0;
+      done_id_reg   <= {ID_W{1'b0}};
+      trdone_reg    <= 1'b0;
+      trdone_id_reg <= {ID_W{1'b0}};
+    end else begin
+      trdone_reg <= done_fire;
+      if (done_fire) begin
+        done_wait_reg <= 1'b0;
+        trdone_id_reg <= done_id_reg;
+      end
+      if (head_pop) begin
+        done_mask_reg <= {ROWS{1'b0}};
+        if (head_final) begin
+          done_wait_reg <= 1'b1;
+          done_id_reg   <= head_id;
+        end
+      end else if (emit) begin
+        done_mask_reg <= done_mask_reg | sel_bit;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tcnt_valid_reg  <= 1'b0;
+      tcnt_sb_reg     <= {`BFT_SB_W{1'b0}};
+      tdrop_valid_reg <= 1'b0;
+      tdrop_slot_reg  <= {`BFT_SLOT_W{1'b0}};
+    end else begin
+      if (emit && !sel_bufres) begin
+        tcnt_valid_reg <= 1'b1;
+        tcnt_sb_reg    <= sel_hi;
+      end else if (tcnt_ready) begin
+        tcnt_valid_reg <= 1'b0;
+      end
+      if (emit && sel_bufres) begin
+        tdrop_valid_reg <= 1'b1;
+        tdrop_slot_reg  <= {sel_hi, sel_lo};
+      end else if (tdrop_ready) begin
+        tdrop_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  assign tcnt_valid   = tcnt_valid_reg;
+  assign tcnt_sb      = tcnt_sb_reg;
+  assign tdrop_valid  = tdrop_valid_reg;
+  assign tdrop_slot   = tdrop_slot_reg;
+  assign trdone_valid = trdone_reg;
+  assign trdone_id    = trdone_id_reg;
+
+  // events
+  reg segment_event_reg;
+  always @(posedge clk) begin
+    if (!rst_n) segment_event_reg <= 1'b0;
+    else segment_event_reg <= map_valid_reg && trim_map_ready;
+  end
+
+  assign trim_events = {trdone_reg, segment_event_reg};
+
+  // the segment number is carried in the context and the request, not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_inputs = &{mres_gmi, mres_ctx[`BFT_MCTX_W-1:ID_W], range_count, buf_ready};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
