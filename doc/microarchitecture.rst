@@ -201,8 +201,11 @@ Host write path
      - a trim replaced BUFRES(slot): wbuf decrements the count of the slot's
        previous NAND value, if any, and sets the previous value to UNMAPPED
 
-A slot's context on the CAS result is its slot number in ``ctx[11:0]``; bit 23
-of the context marks a GC slot, whose buffer is not released on m_cpl.
+A slot's context on the CAS result is its slot number in ``ctx[11:0]`` and its
+flush generation in ``ctx[13:12]``. Bit 23 of the context marks a GC slot,
+whose buffer is not released on m_cpl, and for a GC slot ``wa_stream[0]``
+selects the cold (1) or hot (0) GC stream. A ``pv_rd`` answer includes every
+UPDATE result and trim drop taken up to and including the request cycle.
 
 Program path
 ------------

@@ -1,0 +1,961 @@
+// Write-buffer and allocator unit test: models of cmd_in, mapc, trim, sbt, sched, jrnl and DDR
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <map>
+#include <random>
+#include <set>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+#include "Vtb_wbuf_alloc.h"
+#include "verilated.h"
+
+static Vtb_wbuf_alloc* dut;
+static std::mt19937_64 rng;
+static uint64_t cyc;
+static bool failed;
+static std::string reason;
+
+#define CHECK(cond, ...)                                    \
+  do {                                                      \
+    if (!(cond) && !failed) {                               \
+      char buf_[256];                                       \
+      snprintf(buf_, sizeof buf_, __VA_ARGS__);             \
+      failed = true;                                        \
+      reason = std::string(buf_) + " @" + std::to_string(cyc); \
+    }                                                       \
+  } while (0)
+
+// map values and PUA fields
+static const uint32_t UNMAPPED = 0xFFFFFFFFu;
+static bool is_special(uint32_t v) { return ((v >> 2) & 0xFFF) == 0xFFF; }
+static bool is_bufres(uint32_t v) { return is_special(v) && (v >> 24) == 0; }
+static bool is_nand(uint32_t v) { return !is_special(v); }
+static uint32_t bufres(uint32_t s) { return ((s >> 2) << 14) | (0xFFFu << 2) | (s & 3); }
+static uint32_t slot_of(uint32_t v) { return (((v >> 14) & 0x3FF) << 2) | (v & 3); }
+static int sb_of(uint32_t v) { return (v >> 14) & 0x3FF; }
+static uint32_t make_pua(int die, int plane, int block, int page, int unit) {
+  return (uint32_t(die) << 26) | (uint32_t(plane) << 24) | (uint32_t(block) << 14) |
+         (uint32_t(page) << 2) | uint32_t(unit);
+}
+
+static double urand() { return std::uniform_real_distribution<double>(0, 1)(rng); }
+static uint32_t rnd(uint32_t n) { return n ? uint32_t(rng() % n) : 0; }
+static bool chance(double p) { return urand() < p; }
+
+// map-cache op codes and clients
+enum { MOP_UPDATE = 1, MOP_CAS = 2, MOP_UNMAP = 3, MOP_GC_CAS = 10 };
+enum { MCL_HOST = 0, MCL_WBUF = 1, MCL_TRIM = 2 };
+static const uint32_t PAD_HANDLE = 0xBFFF0000u;
+static const uint32_t P2L_BASE = 0x0200000u;
+
+struct Cfg {
+  int dies = 8, planes = 4, pages = 4;
+  int timeout = 400;
+  double ready = 1.0;      // probability each ready or valid of the environment is high
+  double pfail = 0.0;      // program failure per group
+  double mjfail = 0.0;     // program failure per map/journal group
+  double trim = 0.0;       // trims per host write
+  int writes = 2000;
+  int gmis = 300;
+  int jal = 0;
+  int pool = 60;
+  double bad = 0.05;       // bad (die, plane) probability
+  bool bad_die = true;     // one die of some superblocks fully bad
+  int prog_min = 30, prog_max = 300;
+  int max_cycles = 400000;
+  bool hold_pool = false;  // free pool starts empty and opens later
+  bool pv_checks = true;
+  int streams = 16;
+  std::set<int> mj_fail_at;  // map/journal groups, counted from one, that fail
+};
+
+struct Slot {
+  bool live = false, inited = false, updated = false;
+  uint32_t gmi = 0, handle = 0, prev = 0;
+  int gen = 0, stream = 0;
+};
+
+struct MapOp {
+  int client, op;
+  uint32_t gmi, value, expect, ctx;
+  uint64_t t;
+};
+struct MapRes {
+  int client, op;
+  uint32_t gmi, old_v, new_v, ctx;
+  bool ok;
+  uint64_t t;
+};
+
+struct Group {
+  int die, pmask, block, page, cls, urgent;
+  uint32_t ref[16];
+  int kind[16];
+  int read_index = 0;
+  bool read_done = false;
+  uint64_t t_done = 0;
+  bool fail = false;
+  int fail_plane = 0;
+};
+
+struct Env {
+  Cfg c;
+  // host
+  Slot slots[4096];
+  std::deque<std::pair<uint64_t, uint32_t>> init_q;  // time, slot
+  std::unordered_map<uint32_t, uint32_t> handle_slot;
+  uint32_t next_handle = 0x10000000u;
+  int writes_left = 0, live_model = 0;
+  int gen_model[4] = {0, 0, 0, 0};
+  int smap[16];
+  // mapc
+  std::unordered_map<uint32_t, uint32_t> map;
+  std::deque<MapOp> in_q;
+  std::deque<MapRes> res_q;
+  std::deque<std::pair<uint64_t, uint32_t>> drop_q;
+  std::unordered_map<uint32_t, uint32_t> expect_cas;
+  int cas_ok = 0, cas_dead = 0, drops = 0;
+  // sbt
+  std::map<int, long> count;
+  std::deque<int> pool;
+  std::set<int> opened, closed;
+  std::map<int, std::vector<uint8_t>> bad;  // per sb, 256 entries
+  int got_delay = -1, got_sb = -1;
+  int badrd_pending = -1;
+  std::deque<std::pair<int, int>> badmarks;
+  std::set<int> open_records;
+  // sched
+  std::map<int, Group> groups;
+  std::deque<int> gt_q;
+  int gt_cur = -1;
+  std::deque<int> pst_q;
+  std::map<int, long> sb_last_slot;
+  std::map<int, int> sb_groups, sb_pending;
+  std::set<int> sb_failed;
+  std::map<uint32_t, int> pua_status;  // 1 ok, 2 failed
+  int pads = 0, prg_count = 0, mj_groups = 0;
+  uint64_t last_prg = 0;
+  // jrnl
+  int jal_sent = 0;
+  uint32_t ann_next = 0, dur_checked = 0;
+  std::map<uint32_t, std::pair<int, uint32_t>> pos_info;
+  std::map<int, uint32_t> jal_ref_of;
+  bool mj_urgent = false;
+  // ddr
+  std::unordered_map<uint64_t, uint32_t> mem;
+  bool aw_pending = false;
+  uint64_t aw_addr = 0;
+  // misc
+  int whrd_slot = -1, pv_slot = -1;
+  uint32_t pv_expect = 0;
+  bool flush_pulse = false, pace_stop = false;
+  int events_pad = 0, events_open = 0, events_close = 0, events_fail = 0;
+  int flips_ok_ev = 0, flips_dead_ev = 0;
+  bool drive_traffic = true;
+};
+
+static Env* e;
+static bool debug = getenv("WA_DEBUG") != nullptr;
+
+static void init_env(const Cfg& c) {
+  delete e;
+  e = new Env();
+  e->c = c;
+  e->writes_left = c.writes;
+  for (int s = 0; s < 16; s++) e->smap[s] = s % 4;
+  // random initial map: old data sits in superblocks 500..519
+  for (int g = 0; g < c.gmis; g++) {
+    uint32_t v = UNMAPPED;
+    if (chance(0.7)) {
+      int sb = 500 + rnd(20);
+      v = make_pua(rnd(c.dies), rnd(c.planes), sb, rnd(c.pages), rnd(4));
+      e->count[sb]++;
+    }
+    e->map[g] = v;
+  }
+  for (int i = 0; i < c.pool; i++) {
+    int sb = 1 + i;
+    e->pool.push_back(sb);
+    std::vector<uint8_t> b(256, 0);
+    for (int d = 0; d < 64; d++)
+      for (int p = 0; p < 4; p++) b[d * 4 + p] = chance(c.bad);
+    if (c.bad_die && chance(0.3)) {
+      int d = rnd(c.dies);
+      for (int p = 0; p < 4; p++) b[d * 4 + p] = 1;
+    }
+    e->bad[sb] = b;
+  }
+  if (c.hold_pool) e->pool.clear();
+}
+
+static bool good_plane(int sb, int d, int p) {
+  return d < e->c.dies && p < e->c.planes && !e->bad[sb][d * 4 + p];
+}
+
+// ---------------------------------------------------------------------------
+// Drive inputs for this cycle from model state
+// ---------------------------------------------------------------------------
+static bool rdy() { return chance(e->c.ready); }
+
+static void drive() {
+  Env& m = *e;
+  dut->reg_geom_dies = m.c.dies;
+  dut->reg_geom_planes = m.c.planes;
+  dut->reg_geom_pages = m.c.pages;
+  dut->reg_p2l_base = P2L_BASE;
+  dut->reg_pad_handle = PAD_HANDLE;
+  dut->reg_group_timeout = m.c.timeout;
+  dut->smap_wr_valid = 0;
+  dut->flush_pad = m.flush_pulse;
+  m.flush_pulse = false;
+  dut->pace_stop = m.pace_stop;
+  dut->mj_urgent = m.mj_urgent;
+
+  // slot requests and inits
+  dut->wslot_ready = m.drive_traffic && m.writes_left > 0 && rdy();
+  dut->wsinit_valid = 0;
+  if (!m.init_q.empty() && m.init_q.front().first <= cyc) {
+    uint32_t s = m.init_q.front().second;
+    m.init_q.pop_front();
+    Slot& sl = m.slots[s];
+    dut->wsinit_valid = 1;
+    dut->wsinit_slot = s;
+    dut->wsinit_gmi = sl.gmi;
+    dut->wsinit_handle = sl.handle;
+    dut->wsinit_gen = sl.gen;
+    dut->wsinit_stream = sl.stream;
+    sl.inited = true;
+    m.gen_model[sl.gen]++;
+    m.in_q.push_back({MCL_HOST, MOP_UPDATE, sl.gmi, bufres(s), 0, s, cyc + 1 + rnd(3)});
+  }
+
+  // handle and previous-value reads of live slots
+  dut->whrd_valid = 0;
+  m.whrd_slot = -1;
+  dut->pv_rd_valid = 0;
+  m.pv_slot = -1;
+  if (chance(0.2)) {
+    uint32_t s = rnd(4096);
+    if (m.slots[s].live && m.slots[s].inited) {
+      dut->whrd_valid = 1;
+      dut->whrd_slot = s;
+      m.whrd_slot = s;
+    }
+  }
+  if (m.c.pv_checks && chance(0.1)) {
+    uint32_t s = rnd(4096);
+    if (m.slots[s].live && m.slots[s].updated) {
+      dut->pv_rd_valid = 1;
+      dut->pv_rd_slot = s;
+      m.pv_slot = s;
+    }
+  }
+
+  // map-cache results, gated by the other consumers as the map cache does
+  dut->mres_valid = 0;
+  if (!m.res_q.empty() && m.res_q.front().t <= cyc && rdy() && dut->wbuf_mres_ready) {
+    MapRes& r = m.res_q.front();
+    dut->mres_valid = 1;
+    dut->mres_client = r.client;
+    dut->mres_op = r.op;
+    dut->mres_gmi = r.gmi;
+    dut->mres_old = r.old_v;
+    dut->mres_new = r.new_v;
+    dut->mres_ok = r.ok;
+    dut->mres_ctx = r.ctx;
+  }
+  dut->wbuf_map_ready = rdy();
+
+  // trim drops arrive some time after their UNMAP result
+  dut->tdrop_valid = 0;
+  if (!m.drop_q.empty() && m.drop_q.front().first <= cyc) {
+    dut->tdrop_valid = 1;
+    dut->tdrop_slot = m.drop_q.front().second;
+  }
+
+  // sbt
+  dut->wcnt_ready = rdy();
+  dut->take_ready = !m.pool.empty() && m.got_delay < 0 && rdy();
+  dut->got_valid = 0;
+  if (m.got_delay == 0) {
+    dut->got_valid = 1;
+    dut->got_sb = m.got_sb;
+  }
+  if (m.badrd_pending >= 0) {
+    std::vector<uint8_t>& b = m.bad[m.badrd_pending];
+    for (int w = 0; w < 8; w++) {
+      uint32_t word = 0;
+      for (int i = 0; i < 32; i++) word |= uint32_t(b[w * 32 + i]) << i;
+      dut->badrd_map[w] = word;
+    }
+  }
+  dut->badmark_ready = rdy();
+  dut->arec_ready = rdy();
+
+  // sched
+  dut->prg_ready = rdy();
+  if (m.gt_cur < 0 && !m.gt_q.empty()) {
+    m.gt_cur = m.gt_q.front();
+    m.gt_q.pop_front();
+  }
+  if (m.gt_cur >= 0) {
+    dut->gt_rd_group = m.gt_cur;
+    dut->gt_rd_index = m.groups[m.gt_cur].read_index;
+  }
+  dut->pst_valid = 0;
+  if (!m.pst_q.empty()) {
+    Group& g = m.groups[m.pst_q.front()];
+    dut->pst_valid = rdy();
+    dut->pst_opid = (1u << 13) | uint32_t(m.pst_q.front());
+    dut->pst_status = g.fail ? 1 : 0;
+    dut->pst_die = g.die;
+    dut->pst_plane = g.fail_plane;
+  }
+
+  // jrnl
+  dut->jal_valid = 0;
+  if (m.drive_traffic && m.jal_sent < m.c.jal && (m.ann_next - m.dur_checked) < 150) {
+    dut->jal_valid = rdy();
+    dut->jal_ref = 0x00800000u + m.jal_sent;
+    dut->jal_id = m.jal_sent & 0xFF;
+    dut->jal_urgent = (m.jal_sent % 7) == 0;
+  }
+
+  // ddr
+  dut->m_ddr_ar_ready = 1;
+  dut->m_ddr_r_valid = 0;
+  dut->m_ddr_aw_ready = rdy();
+  dut->m_ddr_w_ready = rdy();
+  dut->m_ddr_b_valid = 0;
+  dut->m_ddr_b_err = 0;
+}
+
+// ---------------------------------------------------------------------------
+// Sample the transfers of this cycle and update the models
+// ---------------------------------------------------------------------------
+static void map_accept() {
+  Env& m = *e;
+  if (dut->wbuf_map_valid && dut->wbuf_map_ready) {
+    uint32_t slot = dut->wbuf_map_ctx & 0xFFF;
+    Slot& sl = m.slots[slot];
+    CHECK(dut->wbuf_map_op == MOP_CAS, "CAS op %d", int(dut->wbuf_map_op));
+    CHECK(sl.live, "CAS for dead slot %u", slot);
+    CHECK(dut->wbuf_map_gmi == sl.gmi, "CAS gmi %x want %x", dut->wbuf_map_gmi, sl.gmi);
+    CHECK(dut->wbuf_map_expect == bufres(slot), "CAS expect %x", dut->wbuf_map_expect);
+    CHECK(((dut->wbuf_map_ctx >> 12) & 3) == uint32_t(sl.gen), "CAS ctx gen");
+    auto it = m.expect_cas.find(slot);
+    CHECK(it != m.expect_cas.end(), "unexpected flip of slot %u", slot);
+    if (it != m.expect_cas.end()) {
+      CHECK(it->second == dut->wbuf_map_value, "flip pua %08x want %08x", dut->wbuf_map_value,
+            it->second);
+      m.expect_cas.erase(it);
+    }
+    uint32_t old_v = m.map[dut->wbuf_map_gmi];
+    bool ok = old_v == dut->wbuf_map_expect;
+    if (ok) m.map[dut->wbuf_map_gmi] = dut->wbuf_map_value;
+    m.res_q.push_back({MCL_WBUF, MOP_CAS, dut->wbuf_map_gmi, old_v, dut->wbuf_map_value,
+                       dut->wbuf_map_ctx, ok, cyc + 2 + rnd(6)});
+    return;
+  }
+  if (!m.in_q.empty() && m.in_q.front().t <= cyc) {
+    MapOp op = m.in_q.front();
+    m.in_q.pop_front();
+    uint32_t old_v = m.map[op.gmi];
+    if (op.op == MOP_UPDATE) {
+      m.map[op.gmi] = op.value;
+      m.res_q.push_back({op.client, op.op, op.gmi, old_v, op.value, op.ctx, true, cyc + 2 + rnd(6)});
+    } else {
+      m.map[op.gmi] = UNMAPPED;
+      m.res_q.push_back({op.client, op.op, op.gmi, old_v, UNMAPPED, 0, true, cyc + 2 + rnd(6)});
+    }
+  }
+}
+
+static void result_taken(const MapRes& r) {
+  Env& m = *e;
+  if (r.client == MCL_HOST && r.op == MOP_UPDATE) {
+    Slot& sl = m.slots[r.ctx];
+    sl.prev = is_bufres(r.old_v) ? m.slots[slot_of(r.old_v)].prev : r.old_v;
+    sl.updated = true;
+    if (m.c.trim > 0 && chance(m.c.trim)) {
+      m.in_q.push_back({MCL_TRIM, MOP_UNMAP, uint32_t(rnd(m.c.gmis)), 0, 0, 0, cyc + rnd(20)});
+    }
+  } else if (r.client == MCL_WBUF) {
+    uint32_t s = r.ctx & 0xFFF;
+    Slot& sl = m.slots[s];
+    if (r.ok) {
+      m.cas_ok++;
+    } else {
+      m.cas_dead++;
+    }
+    sl.live = false;
+    m.live_model--;
+    m.gen_model[sl.gen]--;
+    m.handle_slot.erase(sl.handle);
+  } else if (r.client == MCL_TRIM) {
+    if (is_bufres(r.old_v)) {
+      m.drop_q.push_back({cyc + 1 + rnd(40), slot_of(r.old_v)});
+    } else if (is_nand(r.old_v)) {
+      m.count[sb_of(r.old_v)]--;
+    }
+  }
+}
+
+static void group_status(int gid) {
+  Env& m = *e;
+  Group& g = m.groups[gid];
+  for (int p = 0; p < 4; p++) {
+    if (!(g.pmask >> p & 1)) continue;
+    for (int u = 0; u < 4; u++) {
+      int i = p * 4 + u;
+      uint32_t pua = make_pua(g.die, p, g.block, g.page, u);
+      m.pua_status[pua] = g.fail ? 2 : 1;
+      if (g.fail) continue;
+      uint64_t idx = (uint64_t(g.page) << 10) | (uint64_t(g.die) << 4) | (p << 2) | u;
+      uint32_t want;
+      int osb;
+      if (g.kind[i]) {
+        want = 0xFFFFFFFEu;
+        osb = 6;
+      } else if (g.ref[i] == PAD_HANDLE) {
+        want = 0xFFFFFFFFu;
+        osb = -1;
+      } else {
+        auto it = m.handle_slot.find(g.ref[i]);
+        CHECK(it != m.handle_slot.end(), "programmed handle %08x has no slot", g.ref[i]);
+        if (it == m.handle_slot.end()) continue;
+        uint32_t s = it->second;
+        CHECK(m.slots[s].live, "programmed slot %u not live", s);
+        CHECK(!m.expect_cas.count(s), "slot %u programmed twice", s);
+        m.expect_cas[s] = pua;
+        want = m.slots[s].gmi;
+        osb = m.smap[m.slots[s].stream];
+      }
+      if (osb >= 0) {
+        uint64_t addr = (uint64_t(P2L_BASE) << 12) + (uint64_t(osb) << 24) + (idx << 2);
+        auto it = m.mem.find(addr);
+        CHECK(it != m.mem.end() && it->second == want, "P2L at %llx is %08x want %08x",
+              (unsigned long long)addr, it == m.mem.end() ? 0u : it->second, want);
+      }
+    }
+  }
+  if (g.fail) m.badmarks.push_back({g.block, g.die * 4 + g.fail_plane});
+  m.sb_pending[g.block]--;
+}
+
+static void sample() {
+  Env& m = *e;
+  // slots
+  if (dut->wslot_valid && dut->wslot_ready) {
+    uint32_t s = dut->wslot_id;
+    Slot& sl = m.slots[s];
+    CHECK(!sl.live, "slot %u handed out twice", s);
+    sl = Slot();
+    sl.live = true;
+    sl.gmi = rnd(m.c.gmis);
+    sl.handle = m.next_handle++;
+    sl.gen = rnd(4);
+    sl.stream = rnd(m.c.streams);
+    m.handle_slot[sl.handle] = s;
+    m.live_model++;
+    m.writes_left--;
+    m.init_q.push_back({cyc + 1 + rnd(3), s});
+  }
+  map_accept();
+  if (dut->mres_valid) {
+    MapRes r = m.res_q.front();
+    m.res_q.pop_front();
+    result_taken(r);
+  }
+  if (dut->tdrop_valid && dut->tdrop_ready) {
+    uint32_t s = m.drop_q.front().second;
+    m.drop_q.pop_front();
+    m.slots[s].prev = UNMAPPED;
+    m.drops++;
+  }
+  if (dut->wcnt_valid && dut->wcnt_ready) {
+    long& cnt = m.count[dut->wcnt_sb];
+    cnt += dut->wcnt_dec ? -1 : 1;
+    CHECK(cnt >= 0, "count of superblock %d below zero", int(dut->wcnt_sb));
+  }
+  // superblock table
+  if (m.got_delay > 0) m.got_delay--;
+  else if (m.got_delay == 0) m.got_delay = -1;
+  if (dut->take_valid && dut->take_ready) {
+    m.got_sb = m.pool.front();
+    m.pool.pop_front();
+    m.got_delay = rnd(4);
+    m.opened.insert(m.got_sb);
+  }
+  m.badrd_pending = dut->badrd_valid ? int(dut->badrd_sb) : -1;
+  if (dut->badrd_valid) CHECK(m.opened.count(dut->badrd_sb), "bad map read of sb %d", int(dut->badrd_sb));
+  if (dut->arec_valid && dut->arec_ready) {
+    uint64_t r = dut->arec_data;
+    int type = (r >> 58) & 31;
+    int sb = r & 0x3FF;
+    if (type == 2) {
+      CHECK(m.opened.count(sb) && !m.open_records.count(sb), "SB_OPEN for %d", sb);
+      m.open_records.insert(sb);
+    } else {
+      CHECK(type == 3, "record type %d", type);
+      CHECK(m.open_records.count(sb) && m.sb_pending[sb] == 0, "SB_CLOSE for %d", sb);
+    }
+  }
+  if (dut->close_valid) {
+    int sb = dut->close_sb;
+    CHECK(m.opened.count(sb) && !m.closed.count(sb), "close of %d", sb);
+    CHECK(m.sb_pending[sb] == 0, "close of %d with %d groups in flight", sb, m.sb_pending[sb]);
+    if (!m.sb_failed.count(sb)) {
+      int want = 0;
+      for (int d = 0; d < m.c.dies; d++) {
+        bool any = false;
+        for (int p = 0; p < m.c.planes; p++) any |= good_plane(sb, d, p);
+        want += any;
+      }
+      CHECK(m.sb_groups[sb] == want * m.c.pages, "sb %d closed with %d groups want %d", sb,
+            m.sb_groups[sb], want * m.c.pages);
+    }
+    m.closed.insert(sb);
+  }
+  if (dut->badmark_valid && dut->badmark_ready) {
+    CHECK(!m.badmarks.empty() && m.badmarks.front().first == int(dut->badmark_sb) &&
+              m.badmarks.front().second == int(dut->badmark_index),
+          "badmark %d/%d", int(dut->badmark_sb), int(dut->badmark_index));
+    if (!m.badmarks.empty()) m.badmarks.pop_front();
+  }
+  // scheduler
+  if (dut->prg_valid && dut->prg_ready) {
+    int gid = dut->prg_group;
+    CHECK(!m.groups.count(gid), "group %d issued while in flight", gid);
+    Group g;
+    g.die = dut->prg_die;
+    g.pmask = dut->prg_pmask;
+    g.block = dut->prg_block;
+    g.page = dut->prg_page;
+    g.cls = dut->prg_class;
+    g.urgent = dut->prg_urgent;
+    CHECK(m.open_records.count(g.block), "program to sb %d before its open record", g.block);
+    for (int p = 0; p < 4; p++)
+      if (g.pmask >> p & 1) CHECK(good_plane(g.block, g.die, p), "program to bad plane");
+    long slot_pos = long(g.page) * 64 + g.die;
+    auto it = m.sb_last_slot.find(g.block);
+    CHECK(it == m.sb_last_slot.end() || it->second < slot_pos, "sb %d out of order %d/%d", g.block,
+          g.page, g.die);
+    m.sb_last_slot[g.block] = slot_pos;
+    m.sb_groups[g.block]++;
+    m.sb_pending[g.block]++;
+    g.fail = chance(g.cls == 2 ? m.c.mjfail : m.c.pfail);
+    if (g.cls == 2 && m.c.mj_fail_at.count(++m.mj_groups)) g.fail = true;
+    if (g.fail) {
+      int planes[4], n = 0;
+      for (int p = 0; p < 4; p++)
+        if (g.pmask >> p & 1) planes[n++] = p;
+      g.fail_plane = planes[rnd(n)];
+      m.sb_failed.insert(g.block);
+    }
+    g.t_done = cyc + m.c.prog_min + rnd(m.c.prog_max - m.c.prog_min);
+    m.groups[gid] = g;
+    m.gt_q.push_back(gid);
+    m.prg_count++;
+    m.last_prg = cyc;
+  }
+  if (dut->pst_valid && dut->pst_ready) {
+    int gid = m.pst_q.front();
+    if (debug && m.groups[gid].cls == 2)
+      printf("%llu pst mj group %d die %d page %d fail %d\n", (unsigned long long)cyc, gid,
+             m.groups[gid].die, m.groups[gid].page, m.groups[gid].fail);
+    m.pst_q.pop_front();
+    group_status(gid);
+    m.groups.erase(gid);
+  }
+  // jrnl
+  if (dut->jal_valid && dut->jal_ready) {
+    m.jal_ref_of[m.jal_sent] = dut->jal_ref;
+    m.jal_sent++;
+  }
+  if (dut->jpos_valid) {
+    CHECK(dut->jpos_pos == m.ann_next, "jpos %u want %u", dut->jpos_pos, m.ann_next);
+    m.pos_info[dut->jpos_pos] = {int(dut->jpos_id), dut->jpos_pua};
+    if (debug)
+      printf("%llu jpos %u id %u pua %08x\n", (unsigned long long)cyc, dut->jpos_pos,
+             unsigned(dut->jpos_id), dut->jpos_pua);
+    m.ann_next++;
+  }
+  // ddr
+  if (dut->m_ddr_aw_valid && dut->m_ddr_aw_ready) {
+    CHECK(!m.aw_pending, "second address before data");
+    m.aw_pending = true;
+    m.aw_addr = dut->m_ddr_aw_addr;
+    CHECK(dut->m_ddr_aw_len == 0, "P2L burst length");
+  }
+  if (dut->m_ddr_w_valid && dut->m_ddr_w_ready) {
+    CHECK(m.aw_pending && dut->m_ddr_w_last, "data beat without address");
+    for (int l = 0; l < 8; l++) {
+      if ((dut->m_ddr_w_strb >> (l * 4)) & 1) m.mem[m.aw_addr + l * 4] = dut->m_ddr_w_data[l];
+    }
+    m.aw_pending = false;
+  }
+  // events
+  m.events_pad += (dut->alloc_events >> 1) & 1;
+  m.events_open += (dut->alloc_events >> 2) & 1;
+  m.events_close += (dut->alloc_events >> 3) & 1;
+  m.events_fail += dut->alloc_events & 1;
+  m.flips_ok_ev += dut->wbuf_events & 1;
+  m.flips_dead_ev += (dut->wbuf_events >> 1) & 1;
+}
+
+// after the clock edge: read-port data and the registered outputs
+static void post() {
+  Env& m = *e;
+  if (m.whrd_slot >= 0)
+    CHECK(dut->whrd_handle == m.slots[m.whrd_slot].handle, "whrd of slot %d", m.whrd_slot);
+  if (m.pv_slot >= 0)
+    CHECK(dut->pv_rd_value == m.slots[m.pv_slot].prev, "pv_rd of slot %d is %08x want %08x",
+          m.pv_slot, dut->pv_rd_value, m.slots[m.pv_slot].prev);
+  CHECK(dut->wbuf_live_count == uint32_t(m.live_model), "live count %u want %d",
+        dut->wbuf_live_count, m.live_model);
+  for (int g = 0; g < 4; g++)
+    CHECK(((dut->wbuf_gen_busy >> g) & 1) == (m.gen_model[g] != 0), "generation %d busy", g);
+  if (m.gt_cur >= 0) {
+    Group& g = m.groups[m.gt_cur];
+    g.ref[g.read_index] = dut->gt_rd_ref;
+    g.kind[g.read_index] = dut->gt_rd_kind;
+    if (g.pmask >> (g.read_index >> 2) & 1) {
+      if (g.kind[g.read_index] == 0 && g.ref[g.read_index] == PAD_HANDLE) m.pads++;
+    }
+    if (++g.read_index == 16) {
+      g.read_done = true;
+      m.gt_cur = -1;
+    }
+  }
+  // groups finish in time order
+  for (auto& kv : m.groups) {
+    Group& g = kv.second;
+    if (g.read_done && g.t_done && g.t_done <= cyc) {
+      m.pst_q.push_back(kv.first);
+      g.t_done = 0;
+    }
+  }
+  // durable prefix of the map/journal stream
+  uint32_t dur = dut->mj_durable_pos;
+  if (debug && dur != m.dur_checked) printf("%llu durable %u\n", (unsigned long long)cyc, dur);
+  CHECK(dur >= m.dur_checked, "durable position moved back %u < %u", dur, m.dur_checked);
+  while (m.dur_checked < dur && !failed) {
+    uint32_t p = m.dur_checked;
+    auto it = m.pos_info.find(p);
+    CHECK(it != m.pos_info.end(), "durable past unannounced position %u", p);
+    if (it == m.pos_info.end()) break;
+    int st = m.pua_status.count(it->second.second) ? m.pua_status[it->second.second] : 0;
+    if (st != 1) {
+      bool covered = false;
+      for (uint32_t q = p + 1; q < dur; q++) {
+        auto jt = m.pos_info.find(q);
+        if (jt != m.pos_info.end() && jt->second.first == it->second.first &&
+            m.pua_status.count(jt->second.second) && m.pua_status[jt->second.second] == 1)
+          covered = true;
+      }
+      CHECK(st == 2 && covered, "durable past position %u (status %d) without a programmed copy", p,
+            st);
+    }
+    m.dur_checked++;
+  }
+}
+
+static void cycle() {
+  drive();
+  dut->clk = 0;
+  dut->eval();
+  sample();
+  dut->clk = 1;
+  dut->eval();
+  cyc++;
+  post();
+}
+
+static void reset(int n) {
+  dut->rst_n = 0;
+  for (int i = 0; i < n; i++) {
+    drive();
+    dut->wslot_ready = 0;
+    dut->jal_valid = 0;
+    dut->mres_valid = 0;
+    dut->tdrop_valid = 0;
+    dut->pst_valid = 0;
+    dut->clk = 0;
+    dut->eval();
+    CHECK(i == 0 || (!dut->wbuf_mres_ready && !dut->jal_ready && !dut->pst_ready), "ready in reset");
+    dut->clk = 1;
+    dut->eval();
+    cyc++;
+  }
+  dut->rst_n = 1;
+}
+
+static bool quiet() {
+  Env& m = *e;
+  return m.writes_left <= 0 && m.live_model == 0 && m.init_q.empty() && m.in_q.empty() &&
+         m.res_q.empty() && m.drop_q.empty() && m.groups.empty() && m.expect_cas.empty() &&
+         m.jal_sent == m.c.jal && m.dur_checked == m.ann_next &&
+         m.ann_next >= uint32_t(m.jal_sent) && !dut->wcnt_valid;
+}
+
+// run traffic to the end, padding partial groups now and then, then audit
+static bool drain_and_audit(uint64_t limit) {
+  Env& m = *e;
+  uint64_t start = cyc;
+  while (!quiet() && !failed && cyc - start < limit) {
+    if ((cyc % 500) == 0) m.flush_pulse = true;
+    m.mj_urgent = m.writes_left <= 0 && m.jal_sent == m.c.jal;
+    cycle();
+  }
+  CHECK(quiet(), "no drain: writes %d live %d groups %zu cas %zu jal %d/%u/%u", m.writes_left,
+        m.live_model, m.groups.size(), m.expect_cas.size(), m.jal_sent, m.ann_next, m.dur_checked);
+  for (int i = 0; i < 20; i++) cycle();
+  // counts against the references in the final map
+  std::map<int, long> ref;
+  for (auto& kv : m.map)
+    if (is_nand(kv.second)) ref[sb_of(kv.second)]++;
+  for (auto& kv : m.count)
+    CHECK(ref[kv.first] == kv.second, "sb %d count %ld refs %ld", kv.first, kv.second, ref[kv.first]);
+  for (auto& kv : ref)
+    CHECK(m.count[kv.first] == kv.second, "sb %d count %ld refs %ld", kv.first, m.count[kv.first],
+          kv.second);
+  CHECK(dut->wbuf_live_count == 0 && dut->wbuf_gen_busy == 0, "slots left live");
+  CHECK(m.flips_ok_ev == m.cas_ok && m.flips_dead_ev == m.cas_dead, "flip events %d/%d want %d/%d",
+        m.flips_ok_ev, m.flips_dead_ev, m.cas_ok, m.cas_dead);
+  CHECK(m.events_pad == m.pads, "pad events %d want %d", m.events_pad, m.pads);
+  return !failed;
+}
+
+static void report(const char* name) {
+  Env& m = *e;
+  printf("  %s: %llu cycles, %d groups, %d flips ok, %d dead, %d drops, %d pads, %d fails, %zu closed, "
+         "%u positions\n",
+         name, (unsigned long long)cyc, m.prg_count, m.cas_ok, m.cas_dead, m.drops, m.pads,
+         m.events_fail, m.closed.size(), m.ann_next);
+  printf("RESULT wbuf_alloc/%s %s %s\n", name, failed ? "FAIL" : "PASS",
+         failed ? reason.c_str() : "");
+  fflush(stdout);
+}
+
+static void start(const Cfg& c, uint64_t seed) {
+  rng.seed(seed);
+  failed = false;
+  reason.clear();
+  init_env(c);
+  reset(4);
+}
+
+// ---------------------------------------------------------------------------
+// Tests
+// ---------------------------------------------------------------------------
+static bool test_chain() {
+  Cfg c;
+  c.gmis = 40;  // many overwrites in the buffer
+  c.writes = 1500;
+  c.prog_min = 400;
+  c.prog_max = 900;
+  start(c, 101);
+  return drain_and_audit(200000);
+}
+
+static bool test_flips() {
+  Cfg c;
+  c.writes = 4000;
+  c.gmis = 200;
+  c.trim = 0.2;
+  start(c, 202);
+  bool ok = drain_and_audit(300000);
+  CHECK(e->cas_dead > 50 && e->cas_ok > 1000, "too few flips %d ok %d dead", e->cas_ok, e->cas_dead);
+  return ok && !failed;
+}
+
+static bool test_trim() {
+  Cfg c;
+  c.writes = 2000;
+  c.gmis = 60;
+  c.trim = 0.8;
+  c.prog_min = 200;
+  c.prog_max = 600;
+  start(c, 303);
+  bool ok = drain_and_audit(300000);
+  CHECK(e->drops > 100, "too few drops %d", e->drops);
+  return ok && !failed;
+}
+
+static bool test_stripe() {
+  Cfg c;
+  c.writes = 6000;
+  c.gmis = 5000;
+  c.bad = 0.15;
+  c.planes = 3;
+  c.dies = 6;
+  start(c, 404);
+  bool ok = drain_and_audit(400000);
+  CHECK(e->closed.size() >= 3, "only %zu superblocks closed", e->closed.size());
+  return ok && !failed;
+}
+
+// a few units, then a pad request; the group must leave soon with pads
+static bool pad_case(int mode) {
+  Cfg c;
+  c.writes = 3;
+  c.streams = 1;
+  c.timeout = mode == 1 ? 300 : 0;
+  c.bad = 0;
+  c.bad_die = false;
+  start(c, 505 + mode);
+  Env& m = *e;
+  for (int i = 0; i < 100; i++) cycle();
+  CHECK(m.prg_count == 0, "group issued before the pad request");
+  uint64_t t0 = cyc;
+  if (mode == 0) m.flush_pulse = true;
+  if (mode == 2) m.pace_stop = true;
+  while (m.prg_count == 0 && cyc - t0 < 2000 && !failed) cycle();
+  uint64_t took = cyc - t0;
+  if (mode == 1)
+    CHECK(took >= 150 && took < 300, "timeout pad after %llu cycles", (unsigned long long)took);
+  else
+    CHECK(took < 60, "pad after %llu cycles", (unsigned long long)took);
+  for (int i = 0; i < 40; i++) cycle();
+  CHECK(m.pads == 13, "pads %d want 13", m.pads);
+  m.pace_stop = false;
+  return drain_and_audit(50000);
+}
+
+static bool test_program_fail() {
+  Cfg c;
+  c.writes = 5000;
+  c.gmis = 1000;
+  c.pfail = 0.08;
+  c.prog_min = 100;
+  c.prog_max = 1500;
+  start(c, 606);
+  bool ok = drain_and_audit(500000);
+  CHECK(e->events_fail > 5, "only %d failures", e->events_fail);
+  return ok && !failed;
+}
+
+static bool test_mj() {
+  Cfg c;
+  c.writes = 800;
+  c.jal = 600;
+  c.mjfail = 0.03;
+  c.mj_fail_at = {3, 9, 10, 20};
+  c.prog_min = 50;
+  c.prog_max = 1200;
+  start(c, 707);
+  bool ok = drain_and_audit(500000);
+  CHECK(e->ann_next > 600 && e->events_fail >= 4, "no reissue seen (%u positions)", e->ann_next);
+  return ok && !failed;
+}
+
+static bool test_pool_empty() {
+  Cfg c;
+  c.writes = 3000;
+  c.hold_pool = true;
+  start(c, 808);
+  Env& m = *e;
+  for (int i = 0; i < 3000; i++) cycle();
+  CHECK(m.writes_left > 0 && m.prg_count == 0, "progress without a superblock");
+  CHECK(!dut->take_valid || !dut->take_ready, "take with an empty pool");
+  for (int i = 0; i < 60; i++) m.pool.push_back(1 + i);
+  return drain_and_audit(300000);
+}
+
+static bool test_backpressure() {
+  Cfg c;
+  c.ready = 0.35;
+  c.writes = 3000;
+  c.gmis = 150;
+  c.trim = 0.2;
+  c.jal = 300;
+  c.pfail = 0.03;
+  c.mjfail = 0.05;
+  start(c, 909);
+  return drain_and_audit(900000);
+}
+
+static bool test_reset() {
+  Cfg c;
+  c.writes = 100000;
+  c.jal = 100000;
+  c.trim = 0.1;
+  start(c, 1010);
+  for (int i = 0; i < 3000 + int(rnd(500)); i++) cycle();
+  // new traffic after the reset, with a slot request and a journal unit in the first cycle
+  Cfg c2;
+  c2.writes = 1500;
+  c2.jal = 100;
+  init_env(c2);
+  reset(3);
+  drive();
+  dut->wslot_ready = 1;
+  dut->jal_valid = 1;
+  dut->jal_ref = 0x00800000u;
+  dut->jal_id = 0;
+  dut->clk = 0;
+  dut->eval();
+  CHECK(dut->jal_ready, "no journal unit taken in the first cycle after reset");
+  sample();
+  dut->clk = 1;
+  dut->eval();
+  cyc++;
+  post();
+  return drain_and_audit(300000);
+}
+
+static bool test_random(uint64_t seed) {
+  Cfg c;
+  c.ready = 0.5 + 0.5 * (seed % 2);
+  c.writes = 4000;
+  c.gmis = 100 + (seed % 5) * 200;
+  c.trim = 0.15;
+  c.jal = 400;
+  c.pfail = 0.03;
+  c.mjfail = 0.05;
+  c.timeout = 200 + (seed % 3) * 500;
+  start(c, seed);
+  return drain_and_audit(900000);
+}
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  Verilated::randReset(2);
+  dut = new Vtb_wbuf_alloc;
+  int fails = 0;
+  struct T {
+    const char* name;
+    bool (*fn)();
+  } tests[] = {
+      {"update_chain", test_chain},
+      {"flip_cas_counts", test_flips},
+      {"trim_drop", test_trim},
+      {"stripe_badmap", test_stripe},
+      {"pad_flush", [] { return pad_case(0); }},
+      {"pad_timeout", [] { return pad_case(1); }},
+      {"pad_pace_stop", [] { return pad_case(2); }},
+      {"program_fail", test_program_fail},
+      {"mj_durable", test_mj},
+      {"pool_empty", test_pool_empty},
+      {"backpressure", test_backpressure},
+      {"reset_mid_traffic", test_reset},
+      {"random_1", [] { return test_random(11); }},
+      {"random_2", [] { return test_random(12); }},
+  };
+  const char* only = argc > 1 && argv[argc - 1][0] != '+' ? argv[argc - 1] : nullptr;
+  for (auto& t : tests) {
+    if (only && strcmp(only, t.name)) continue;
+    t.fn();
+    report(t.name);
+    fails += failed;
+  }
+  dut->final();
+  delete dut;
+  return fails ? 1 : 0;
+}

@@ -1,0 +1,160 @@
+// P2L logging: per open superblock beat assembly and single-beat DDR writes
+`include "bft_defs.vh"
+
+module bft_alloc_p2l (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       active,
+    input  wire [               27:0] reg_p2l_base,
+    output wire                       in_room,
+    input  wire                       in_valid,
+    input  wire [     `BFT_OSB_W-1:0] in_osb,
+    input  wire [               21:0] in_index,
+    input  wire [               31:0] in_entry,
+    input  wire                       in_beat_end,
+    output wire                       m_ddr_ar_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire                       m_ddr_ar_ready,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire [`BFT_DDR_ADDR_W-1:0] m_ddr_ar_addr,
+    output wire [ `BFT_DDR_LEN_W-1:0] m_ddr_ar_len,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire                       m_ddr_r_valid,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                       m_ddr_r_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [`BFT_DDR_DATA_W-1:0] m_ddr_r_data,
+    input  wire                       m_ddr_r_last,
+    input  wire                       m_ddr_r_err,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                       m_ddr_aw_valid,
+    input  wire                       m_ddr_aw_ready,
+    output wire [`BFT_DDR_ADDR_W-1:0] m_ddr_aw_addr,
+    output wire [ `BFT_DDR_LEN_W-1:0] m_ddr_aw_len,
+    output wire                       m_ddr_w_valid,
+    input  wire                       m_ddr_w_ready,
+    output wire [`BFT_DDR_DATA_W-1:0] m_ddr_w_data,
+    output wire [`BFT_DDR_STRB_W-1:0] m_ddr_w_strb,
+    output wire                       m_ddr_w_last,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire                       m_ddr_b_valid,
+    input  wire                       m_ddr_b_err,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                       m_ddr_b_ready
+);
+
+  localparam OSBS = 8;
+  localparam LANES = 8;
+  localparam OUT_DEPTH = 4;
+  localparam BEAT_W = 19;
+  localparam OUT_W = `BFT_DDR_ADDR_W + `BFT_DDR_DATA_W + LANES;
+
+  // assembly
+  reg     [`BFT_DDR_DATA_W-1:0] acc_reg              [0:OSBS-1];
+  reg     [          LANES-1:0] lanes_reg            [0:OSBS-1];
+
+  wire    [                2:0] lane = in_index[2:0];
+  reg     [`BFT_DDR_DATA_W-1:0] merged;
+
+  integer                       l_1;
+  always @(*) begin
+    merged = acc_reg[in_osb];
+    for (l_1 = 0; l_1 < LANES; l_1 = l_1 + 1) begin
+      if (lane == l_1[2:0]) merged[l_1*32+:32] = in_entry;
+    end
+  end
+
+  reg                           e1_valid_reg;
+  reg     [     `BFT_OSB_W-1:0] e1_osb_reg;
+  reg     [         BEAT_W-1:0] e1_beat_reg;
+  reg     [`BFT_DDR_DATA_W-1:0] e1_data_reg;
+  reg     [          LANES-1:0] e1_lanes_reg;
+
+
+  integer                       o_2;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (o_2 = 0; o_2 < OSBS; o_2 = o_2 + 1) lanes_reg[o_2] <= {LANES{1'b0}};
+      e1_valid_reg <= 1'b0;
+    end else begin
+      e1_valid_reg <= in_valid && in_beat_end;
+      if (in_valid) begin
+        if (in_beat_end) lanes_reg[in_osb] <= {LANES{1'b0}};
+        else lanes_reg[in_osb] <= lanes_reg[in_osb] | (8'd1 << lane);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (in_valid) acc_reg[in_osb][lane*32+:32] <= in_entry;
+    if (in_valid && in_beat_end) begin
+      e1_osb_reg   <= in_osb;
+      e1_beat_reg  <= in_index[21:3];
+      e1_data_reg  <= merged;
+      e1_lanes_reg <= lanes_reg[in_osb] | (8'd1 << lane);
+    end
+  end
+
+  // Each open superblock owns a 16 MiB area, so the beat offset is a plain
+  // concatenation and only the base needs an add.
+  wire [`BFT_DDR_ADDR_W-1:0] e1_addr = {reg_p2l_base, 12'h000} +
+      {13'd0, e1_osb_reg, e1_beat_reg, 5'd0};
+
+  wire [OUT_W-1:0] out_head;
+  wire out_valid;
+  wire [2:0] out_count;
+  wire out_push_ready;
+  reg aw_done_reg;
+
+  bft_fifo #(
+      .WIDTH(OUT_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(e1_valid_reg),
+      .s_ready(out_push_ready),
+      .s_data ({e1_addr, e1_data_reg, e1_lanes_reg}),
+      .m_valid(out_valid),
+      .m_ready(m_ddr_w_valid && m_ddr_w_ready),
+      .m_data (out_head),
+      .count  (out_count)
+  );
+
+  assign in_room = active && (out_count < OUT_DEPTH - 2);
+
+  // address first, then the beat
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_done_reg <= 1'b0;
+    end else if (m_ddr_w_valid && m_ddr_w_ready) begin
+      aw_done_reg <= 1'b0;
+    end else if (m_ddr_aw_valid && m_ddr_aw_ready) begin
+      aw_done_reg <= 1'b1;
+    end
+  end
+
+  genvar b;
+  generate
+    for (b = 0; b < LANES; b = b + 1) begin : g_strb
+      assign m_ddr_w_strb[b*4+:4] = {4{out_head[b]}};
+    end
+  endgenerate
+
+  assign m_ddr_aw_valid = out_valid && !aw_done_reg && active;
+  assign m_ddr_aw_addr  = out_head[OUT_W-1-:`BFT_DDR_ADDR_W];
+  assign m_ddr_aw_len   = {`BFT_DDR_LEN_W{1'b0}};
+  assign m_ddr_w_valid  = out_valid && aw_done_reg && active;
+  assign m_ddr_w_data   = out_head[LANES+:`BFT_DDR_DATA_W];
+  assign m_ddr_w_last   = 1'b1;
+  assign m_ddr_b_ready  = 1'b1;
+  assign m_ddr_ar_valid = 1'b0;
+  assign m_ddr_ar_addr  = {`BFT_DDR_ADDR_W{1'b0}};
+  assign m_ddr_ar_len   = {`BFT_DDR_LEN_W{1'b0}};
+  assign m_ddr_r_ready  = 1'b1;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ok = &{1'b0, out_push_ready};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

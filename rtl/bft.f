@@ -1,0 +1,25 @@
++incdir+rtl/include
+rtl/common/bft_fifo.v
+rtl/common/bft_skid.v
+rtl/common/bft_rr_arb.v
+rtl/common/bft_wrr_arb.v
+rtl/common/bft_ffs.v
+rtl/common/bft_ram_1p.v
+rtl/common/bft_ram_1r1w.v
+rtl/jrnl/bft_jrnl_collect.v
+rtl/jrnl/bft_jrnl_units.v
+rtl/jrnl/bft_jrnl_replay.v
+rtl/jrnl/bft_jrnl_ckpt.v
+rtl/jrnl/bft_jrnl.v
+rtl/cfg/bft_cfg_tables.v
+rtl/cfg/bft_cfg.v
+rtl/csr/bft_csr.v
+rtl/trim/bft_trim.v
+rtl/wbuf/bft_wbuf_free.v
+rtl/wbuf/bft_wbuf.v
+rtl/alloc/bft_alloc_p2l.v
+rtl/alloc/bft_alloc_open.v
+rtl/alloc/bft_alloc_walk.v
+rtl/alloc/bft_alloc_mj.v
+rtl/alloc/bft_alloc.v
+rtl/top/bft_top.v

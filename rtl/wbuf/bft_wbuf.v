@@ -1,0 +1,610 @@
+// Write buffer: slot table, previous-value chain, flips by compare-and-swap and count transfers.
+// Host UPDATE and WBUF CAS results from the map cache and trim drops share one two-stage event
+// pipeline that reads the previous value and the slot flags in the first stage and writes them in
+// the second, with one level of forwarding. Flips read the slot's GMI and send the CAS on their
+// own path. A slot whose CAS failed because a trim replaced it frees only once its drop is in.
+`include "bft_defs.vh"
+
+module bft_wbuf (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    output wire                       wslot_valid,
+    input  wire                       wslot_ready,
+    output wire [    `BFT_SLOT_W-1:0] wslot_id,
+    input  wire                       wsinit_valid,
+    input  wire [    `BFT_SLOT_W-1:0] wsinit_slot,
+    input  wire [     `BFT_GMI_W-1:0] wsinit_gmi,
+    input  wire [  `BFT_HANDLE_W-1:0] wsinit_handle,
+    input  wire [     `BFT_GEN_W-1:0] wsinit_gen,
+    input  wire [  `BFT_STREAM_W-1:0] wsinit_stream,
+    input  wire                       whrd_valid,
+    input  wire [    `BFT_SLOT_W-1:0] whrd_slot,
+    output wire [  `BFT_HANDLE_W-1:0] whrd_handle,
+    output wire [      `BFT_GENS-1:0] wbuf_gen_busy,
+    output wire [      `BFT_SLOT_W:0] wbuf_live_count,
+    input  wire                       mres_valid,
+    input  wire [     `BFT_MCL_W-1:0] mres_client,
+    input  wire [     `BFT_MOP_W-1:0] mres_op,
+    input  wire [     `BFT_GMI_W-1:0] mres_gmi,
+    input  wire [     `BFT_PUA_W-1:0] mres_old,
+    // only the block field of a CAS result and the slot of an UPDATE result are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [     `BFT_PUA_W-1:0] mres_new,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                       mres_ok,
+    input  wire [    `BFT_MCTX_W-1:0] mres_ctx,
+    output wire                       wbuf_mres_ready,
+    output wire                       wbuf_map_valid,
+    input  wire                       wbuf_map_ready,
+    output wire [     `BFT_MOP_W-1:0] wbuf_map_op,
+    output wire [     `BFT_GMI_W-1:0] wbuf_map_gmi,
+    output wire [     `BFT_PUA_W-1:0] wbuf_map_value,
+    output wire [     `BFT_PUA_W-1:0] wbuf_map_expect,
+    output wire [    `BFT_MCTX_W-1:0] wbuf_map_ctx,
+    output wire                       wa_valid,
+    input  wire                       wa_ready,
+    output wire [    `BFT_SLOT_W-1:0] wa_slot,
+    output wire [  `BFT_STREAM_W-1:0] wa_stream,
+    output wire                       wa_gc,
+    output wire [  `BFT_HANDLE_W-1:0] wa_handle,
+    output wire [     `BFT_GMI_W-1:0] wa_gmi,
+    input  wire                       flip_valid,
+    output wire                       flip_ready,
+    input  wire [    `BFT_SLOT_W-1:0] flip_slot,
+    input  wire [     `BFT_PUA_W-1:0] flip_pua,
+    output wire                       wcnt_valid,
+    input  wire                       wcnt_ready,
+    output wire [      `BFT_SB_W-1:0] wcnt_sb,
+    output wire                       wcnt_dec,
+    input  wire                       tdrop_valid,
+    output wire                       tdrop_ready,
+    input  wire [    `BFT_SLOT_W-1:0] tdrop_slot,
+    input  wire                       pv_rd_valid,
+    input  wire [    `BFT_SLOT_W-1:0] pv_rd_slot,
+    output wire [     `BFT_PUA_W-1:0] pv_rd_value,
+    output reg  [`BFT_WBUF_EVT_W-1:0] wbuf_events
+);
+
+  localparam WA_DEPTH = 8;
+  localparam CNT_DEPTH = 8;
+  localparam CAS_DEPTH = 4;
+
+  // event kinds of the slot pipeline
+  localparam EV_UPDATE = 2'd0;
+  localparam EV_CAS = 2'd1;
+  localparam EV_DROP = 2'd2;
+
+  // slot flags: how BUFRES(slot) left the map, or that the slot waits for its drop
+  localparam FL_NONE = 2'd0;
+  localparam FL_SUPERSEDED = 2'd1;
+  localparam FL_DROPPED = 2'd2;
+  localparam FL_WAIT_DROP = 2'd3;
+
+  // context fields of our CAS
+  localparam CTX_GC = 23;
+  localparam CTX_GEN_LO = 12;
+
+  localparam WA_W = `BFT_SLOT_W + `BFT_STREAM_W + 1 + `BFT_HANDLE_W + `BFT_GMI_W;
+  localparam CNT_W = 2 * (`BFT_SB_W + 1);
+  localparam CAS_W = `BFT_MOP_W + `BFT_GMI_W + 2 * `BFT_PUA_W + `BFT_MCTX_W;
+  localparam DESC_W = `BFT_STREAM_W + `BFT_HANDLE_W;
+  localparam FLIPINFO_W = 1 + `BFT_GEN_W + `BFT_GMI_W;
+
+  // No port takes a transfer while reset is asserted. The state behind every
+  // port is already reset in the first cycle after it, so that cycle accepts.
+  wire                   active = rst_n;
+
+  // -------------------------------------------------------------------------
+  // Free list and live count
+  // -------------------------------------------------------------------------
+  wire                   free_out_valid;
+  wire                   slot_take = wslot_valid && wslot_ready;
+  reg                    free_push_reg;
+  reg  [`BFT_SLOT_W-1:0] free_slot_reg;
+
+  assign wslot_valid = free_out_valid && active;
+
+  // The flag RAM is cleared after reset one slot a cycle, and fresh slots are
+  // handed out only behind the sweep.
+  reg  [`BFT_SLOT_W:0] sweep_reg;
+  wire                 sweep_busy = (sweep_reg != `BFT_SLOTS);
+
+  bft_wbuf_free u_free (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .active     (active),
+      .fresh_limit(sweep_reg),
+      .out_valid  (free_out_valid),
+      .out_ready  (slot_take),
+      .out_id     (wslot_id),
+      .free_valid (free_push_reg),
+      .free_id    (free_slot_reg)
+  );
+
+  // -------------------------------------------------------------------------
+  // Slot fields written at init
+  // -------------------------------------------------------------------------
+  wire [    DESC_W-1:0] desc_rdata;
+  wire [FLIPINFO_W-1:0] flipinfo_rdata;
+
+  bft_ram_1r1w #(
+      .WIDTH(`BFT_HANDLE_W),
+      .DEPTH(`BFT_SLOTS)
+  ) u_handle_ram (
+      .clk    (clk),
+      .rd_en  (whrd_valid),
+      .rd_addr(whrd_slot),
+      .rd_data(whrd_handle),
+      .wr_en  (wsinit_valid),
+      .wr_addr(wsinit_slot),
+      .wr_data(wsinit_handle)
+  );
+
+  // -------------------------------------------------------------------------
+  // Result and drop acceptance
+  // -------------------------------------------------------------------------
+  wire [3:0] wa_count;
+  wire [3:0] cnt_count;
+  wire [2:0] cas_count;
+
+  // One event a cycle enters the pipeline and the one ahead of it may still
+  // push, so each queue keeps two places free.
+  wire queue_room = (wa_count < WA_DEPTH - 1) && (cnt_count < CNT_DEPTH - 1);
+
+  assign wbuf_mres_ready = active && queue_room;
+
+  wire mres_update = (mres_client == `BFT_MCL_HOST) && (mres_op == `BFT_MOP_UPDATE);
+  wire mres_cas = (mres_client == `BFT_MCL_WBUF) &&
+      ((mres_op == `BFT_MOP_CAS) || (mres_op == `BFT_MOP_GC_CAS));
+  wire mres_fire = mres_valid && wbuf_mres_ready;
+  wire update_fire = mres_fire && mres_update;
+  wire cas_fire = mres_fire && mres_cas;
+
+  assign tdrop_ready = active && queue_room && !(mres_fire && (mres_update || mres_cas));
+
+  wire drop_fire = tdrop_valid && tdrop_ready;
+  wire event_fire = update_fire || cas_fire || drop_fire;
+
+  wire [`BFT_SLOT_W-1:0] cas_slot = mres_ctx[`BFT_SLOT_W-1:0];
+  wire [`BFT_SLOT_W-1:0] update_slot = `BFT_BUFRES_SLOT(mres_new);
+  wire [`BFT_SLOT_W-1:0] chain_slot = `BFT_BUFRES_SLOT(mres_old);
+
+  reg [`BFT_SLOT_W-1:0] prev_rd_addr;
+
+  always @(*) begin
+    if (update_fire) prev_rd_addr = chain_slot;
+    else if (cas_fire) prev_rd_addr = cas_slot;
+    else prev_rd_addr = tdrop_slot;
+  end
+
+  // -------------------------------------------------------------------------
+  // Event stage 1 registers
+  // -------------------------------------------------------------------------
+  reg                   s1_valid_reg;
+  reg [            1:0] s1_kind_reg;
+  reg [`BFT_SLOT_W-1:0] s1_slot_reg;
+  reg [`BFT_SLOT_W-1:0] s1_src_reg;
+  reg [ `BFT_PUA_W-1:0] s1_old_reg;
+  reg                   s1_chain_reg;
+  reg [  `BFT_SB_W-1:0] s1_new_sb_reg;
+  reg                   s1_ok_reg;
+  reg [ `BFT_GMI_W-1:0] s1_gmi_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid_reg <= 1'b0;
+    end else begin
+      s1_valid_reg <= event_fire;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (event_fire) begin
+      s1_kind_reg  <= update_fire ? EV_UPDATE : (cas_fire ? EV_CAS : EV_DROP);
+      s1_slot_reg  <= update_fire ? update_slot : (cas_fire ? cas_slot : tdrop_slot);
+      s1_src_reg   <= prev_rd_addr;
+      s1_old_reg   <= mres_old;
+      s1_chain_reg <= `BFT_IS_BUFRES(mres_old);
+      s1_new_sb_reg <= mres_new[`BFT_PUA_BLOCK];
+      s1_ok_reg    <= mres_ok;
+      s1_gmi_reg   <= mres_gmi;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Previous values: one copy for the event pipeline, one for pv_rd and flips
+  // -------------------------------------------------------------------------
+  wire [ `BFT_PUA_W-1:0] prev_a_rdata;
+  wire [ `BFT_PUA_W-1:0] prev_b_rdata;
+  reg                    prev_we;
+  reg  [ `BFT_PUA_W-1:0] prev_wdata;
+  reg                    w1_valid_reg;
+  reg  [`BFT_SLOT_W-1:0] w1_addr_reg;
+  reg  [ `BFT_PUA_W-1:0] w1_data_reg;
+
+  wire                   flip_fire = flip_valid && flip_ready;
+
+  bft_ram_1r1w #(
+      .WIDTH(`BFT_PUA_W),
+      .DEPTH(`BFT_SLOTS)
+  ) u_prev_a_ram (
+      .clk    (clk),
+      .rd_en  (event_fire),
+      .rd_addr(prev_rd_addr),
+      .rd_data(prev_a_rdata),
+      .wr_en  (prev_we),
+      .wr_addr(s1_slot_reg),
+      .wr_data(prev_wdata)
+  );
+
+  bft_ram_1r1w #(
+      .WIDTH(`BFT_PUA_W),
+      .DEPTH(`BFT_SLOTS)
+  ) u_prev_b_ram (
+      .clk    (clk),
+      .rd_en  (pv_rd_valid || flip_fire),
+      .rd_addr(pv_rd_valid ? pv_rd_slot : flip_slot),
+      .rd_data(prev_b_rdata),
+      .wr_en  (prev_we),
+      .wr_addr(s1_slot_reg),
+      .wr_data(prev_wdata)
+  );
+
+  bft_ram_1r1w #(
+      .WIDTH(DESC_W),
+      .DEPTH(`BFT_SLOTS)
+  ) u_desc_ram (
+      .clk    (clk),
+      .rd_en  (update_fire),
+      .rd_addr(update_slot),
+      .rd_data(desc_rdata),
+      .wr_en  (wsinit_valid),
+      .wr_addr(wsinit_slot),
+      .wr_data({wsinit_stream, wsinit_handle})
+  );
+
+  // forward the write of the event just ahead
+  wire [`BFT_PUA_W-1:0] s1_prev = (w1_valid_reg && (w1_addr_reg == s1_src_reg)) ?
+      w1_data_reg : prev_a_rdata;
+
+  wire [1:0] flags_rdata;
+  reg flags_we;
+  reg [1:0] flags_wdata;
+  reg s1_free;
+  reg wf_valid_reg;
+  reg [`BFT_SLOT_W-1:0] wf_addr_reg;
+  reg [1:0] wf_data_reg;
+  wire sweep_write = sweep_busy && !flags_we;
+
+  bft_ram_1r1w #(
+      .WIDTH(2),
+      .DEPTH(`BFT_SLOTS)
+  ) u_flags_ram (
+      .clk    (clk),
+      .rd_en  (event_fire),
+      .rd_addr(prev_rd_addr),
+      .rd_data(flags_rdata),
+      .wr_en  (flags_we || sweep_write),
+      .wr_addr(flags_we ? s1_src_reg : sweep_reg[`BFT_SLOT_W-1:0]),
+      .wr_data(flags_we ? flags_wdata : FL_NONE)
+  );
+
+  wire [1:0] s1_flags = (wf_valid_reg && (wf_addr_reg == s1_src_reg)) ? wf_data_reg : flags_rdata;
+
+  // An UPDATE that overwrites BUFRES(s') marks s' superseded, so no drop can
+  // follow its failed CAS. Without the mark a failed CAS means a trim got
+  // there first and its drop may still be on the way.
+  always @(*) begin
+    flags_we    = 1'b0;
+    flags_wdata = FL_NONE;
+    s1_free     = 1'b0;
+    if (s1_valid_reg) begin
+      case (s1_kind_reg)
+        EV_UPDATE: begin
+          flags_we    = s1_chain_reg;
+          flags_wdata = FL_SUPERSEDED;
+        end
+        EV_CAS: begin
+          flags_we = 1'b1;
+          if (s1_ok_reg || (s1_flags == FL_SUPERSEDED) || (s1_flags == FL_DROPPED)) begin
+            flags_wdata = FL_NONE;
+            s1_free     = 1'b1;
+          end else begin
+            flags_wdata = FL_WAIT_DROP;
+          end
+        end
+        default: begin
+          flags_we = 1'b1;
+          if (s1_flags == FL_WAIT_DROP) begin
+            flags_wdata = FL_NONE;
+            s1_free     = 1'b1;
+          end else begin
+            flags_wdata = FL_DROPPED;
+          end
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wf_valid_reg <= 1'b0;
+      sweep_reg    <= {(`BFT_SLOT_W + 1) {1'b0}};
+    end else begin
+      wf_valid_reg <= flags_we;
+      if (sweep_write) sweep_reg <= sweep_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    wf_addr_reg <= s1_src_reg;
+    wf_data_reg <= flags_wdata;
+  end
+
+  always @(*) begin
+    prev_we    = 1'b0;
+    prev_wdata = s1_old_reg;
+    if (s1_valid_reg) begin
+      case (s1_kind_reg)
+        EV_UPDATE: begin
+          prev_we    = 1'b1;
+          prev_wdata = s1_chain_reg ? s1_prev : s1_old_reg;
+        end
+        EV_DROP: begin
+          prev_we    = 1'b1;
+          prev_wdata = `BFT_MAP_UNMAPPED;
+        end
+        default: prev_we = 1'b0;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w1_valid_reg <= 1'b0;
+    end else begin
+      w1_valid_reg <= prev_we;
+    end
+  end
+
+  always @(posedge clk) begin
+    w1_addr_reg <= s1_slot_reg;
+    w1_data_reg <= prev_wdata;
+  end
+
+  // -------------------------------------------------------------------------
+  // Event stage 1 results
+  // -------------------------------------------------------------------------
+  wire s1_update = s1_valid_reg && (s1_kind_reg == EV_UPDATE);
+  wire s1_cas = s1_valid_reg && (s1_kind_reg == EV_CAS);
+  wire s1_drop = s1_valid_reg && (s1_kind_reg == EV_DROP);
+  wire s1_prev_nand = `BFT_IS_NAND(s1_prev);
+
+  wire cnt_push = (s1_cas && s1_ok_reg) || (s1_drop && s1_prev_nand);
+  wire cnt_inc = s1_cas;
+  wire cnt_dec = s1_prev_nand;
+  wire [CNT_W-1:0] cnt_entry = {cnt_inc, s1_new_sb_reg, cnt_dec, s1_prev[`BFT_PUA_BLOCK]};
+
+  wire [WA_W-1:0] wa_entry = {
+    s1_slot_reg, desc_rdata[DESC_W-1:`BFT_HANDLE_W], 1'b0, desc_rdata[`BFT_HANDLE_W-1:0], s1_gmi_reg
+  };
+  wire [WA_W-1:0] wa_head;
+  wire wa_fifo_valid;
+  wire wa_push_ready;
+
+  bft_fifo #(
+      .WIDTH(WA_W),
+      .DEPTH(WA_DEPTH)
+  ) u_wa_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(s1_update),
+      .s_ready(wa_push_ready),
+      .s_data (wa_entry),
+      .m_valid(wa_fifo_valid),
+      .m_ready(wa_ready && active),
+      .m_data (wa_head),
+      .count  (wa_count)
+  );
+
+  assign wa_valid  = wa_fifo_valid && active;
+  assign wa_slot   = wa_head[WA_W-1-:`BFT_SLOT_W];
+  assign wa_stream = wa_head[WA_W-1-`BFT_SLOT_W-:`BFT_STREAM_W];
+  assign wa_gc     = wa_head[`BFT_HANDLE_W+`BFT_GMI_W];
+  assign wa_handle = wa_head[`BFT_HANDLE_W+`BFT_GMI_W-1:`BFT_GMI_W];
+  assign wa_gmi    = wa_head[`BFT_GMI_W-1:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      free_push_reg <= 1'b0;
+      wbuf_events   <= {`BFT_WBUF_EVT_W{1'b0}};
+    end else begin
+      free_push_reg                   <= s1_free;
+      wbuf_events[`BFT_WEV_FLIP_OK]   <= s1_cas && s1_ok_reg;
+      wbuf_events[`BFT_WEV_FLIP_DEAD] <= s1_cas && !s1_ok_reg;
+    end
+  end
+
+  // Slots free a cycle after stage one, which keeps the handle readable on
+  // whrd for at least three cycles after the result.
+  always @(posedge clk) begin
+    free_slot_reg <= s1_slot_reg;
+  end
+
+  // -------------------------------------------------------------------------
+  // Count transfers: an increment and a decrement may travel as one entry
+  // -------------------------------------------------------------------------
+  wire [CNT_W-1:0] cnt_head;
+  wire             cnt_fifo_valid;
+  wire             cnt_push_ready;
+  reg              cnt_half_reg;
+
+  wire             head_inc = cnt_head[CNT_W-1];
+  wire             head_dec = cnt_head[`BFT_SB_W];
+  wire             send_inc = head_inc && !cnt_half_reg;
+  wire             wcnt_fire = wcnt_valid && wcnt_ready;
+  wire             cnt_pop = wcnt_fire && !(send_inc && head_dec);
+
+  bft_fifo #(
+      .WIDTH(CNT_W),
+      .DEPTH(CNT_DEPTH)
+  ) u_cnt_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(cnt_push),
+      .s_ready(cnt_push_ready),
+      .s_data (cnt_entry),
+      .m_valid(cnt_fifo_valid),
+      .m_ready(cnt_pop),
+      .m_data (cnt_head),
+      .count  (cnt_count)
+  );
+
+  assign wcnt_valid = cnt_fifo_valid && active;
+  assign wcnt_dec   = !send_inc;
+  assign wcnt_sb    = send_inc ? cnt_head[CNT_W-2-:`BFT_SB_W] : cnt_head[`BFT_SB_W-1:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cnt_half_reg <= 1'b0;
+    end else if (wcnt_fire) begin
+      cnt_half_reg <= send_inc && head_dec;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Generation and live counts
+  // -------------------------------------------------------------------------
+  reg     [ `BFT_SLOT_W:0] gen_count_reg                                       [0:`BFT_GENS-1];
+  reg     [ `BFT_SLOT_W:0] live_count_reg;
+
+  wire                     cas_host = cas_fire && !mres_ctx[CTX_GC];
+  wire    [`BFT_GEN_W-1:0] cas_gen = mres_ctx[CTX_GEN_LO+:`BFT_GEN_W];
+
+  wire    [ `BFT_GENS-1:0] gen_up = wsinit_valid ? (4'd1 << wsinit_gen) : 4'd0;
+  wire    [ `BFT_GENS-1:0] gen_down = cas_host ? (4'd1 << cas_gen) : 4'd0;
+
+  integer                  g_1;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (g_1 = 0; g_1 < `BFT_GENS; g_1 = g_1 + 1)
+      gen_count_reg[g_1] <= {(`BFT_SLOT_W + 1) {1'b0}};
+      live_count_reg <= {(`BFT_SLOT_W + 1) {1'b0}};
+    end else begin
+      for (g_1 = 0; g_1 < `BFT_GENS; g_1 = g_1 + 1) begin
+        if (gen_up[g_1] && !gen_down[g_1]) gen_count_reg[g_1] <= gen_count_reg[g_1] + 1'b1;
+        else if (!gen_up[g_1] && gen_down[g_1]) gen_count_reg[g_1] <= gen_count_reg[g_1] - 1'b1;
+      end
+      if (slot_take && !cas_fire) live_count_reg <= live_count_reg + 1'b1;
+      else if (!slot_take && cas_fire) live_count_reg <= live_count_reg - 1'b1;
+    end
+  end
+
+  genvar gb;
+  generate
+    for (gb = 0; gb < `BFT_GENS; gb = gb + 1) begin : g_busy
+      assign wbuf_gen_busy[gb] = (gen_count_reg[gb] != 0);
+    end
+  endgenerate
+
+  assign wbuf_live_count = live_count_reg;
+
+  // -------------------------------------------------------------------------
+  // Flips: read the slot's GMI and generation, then queue the CAS
+  // -------------------------------------------------------------------------
+  reg                    f1_valid_reg;
+  reg  [`BFT_SLOT_W-1:0] f1_slot_reg;
+  reg  [ `BFT_PUA_W-1:0] f1_pua_reg;
+  wire                   cas_push_ready;
+  wire                   cas_fifo_valid;
+  wire [      CAS_W-1:0] cas_head;
+
+  assign flip_ready = active && !pv_rd_valid && (cas_count < CAS_DEPTH - 1);
+
+  bft_ram_1r1w #(
+      .WIDTH(FLIPINFO_W),
+      .DEPTH(`BFT_SLOTS)
+  ) u_flipinfo_ram (
+      .clk    (clk),
+      .rd_en  (flip_fire),
+      .rd_addr(flip_slot),
+      .rd_data(flipinfo_rdata),
+      .wr_en  (wsinit_valid),
+      .wr_addr(wsinit_slot),
+      .wr_data({1'b0, wsinit_gen, wsinit_gmi})
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      f1_valid_reg <= 1'b0;
+    end else begin
+      f1_valid_reg <= flip_fire;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (flip_fire) begin
+      f1_slot_reg <= flip_slot;
+      f1_pua_reg  <= flip_pua;
+    end
+  end
+
+  // pv_rd and a GC flip read the second copy; both see the two latest writes
+  reg [`BFT_SLOT_W-1:0] pv_addr_reg;
+
+  always @(posedge clk) begin
+    if (pv_rd_valid) pv_addr_reg <= pv_rd_slot;
+  end
+
+  function [`BFT_PUA_W-1:0] prev_forward;
+    input [`BFT_SLOT_W-1:0] addr;
+    input [`BFT_PUA_W-1:0] ram_data;
+    begin
+      if (prev_we && (s1_slot_reg == addr)) prev_forward = prev_wdata;
+      else if (w1_valid_reg && (w1_addr_reg == addr)) prev_forward = w1_data_reg;
+      else prev_forward = ram_data;
+    end
+  endfunction
+
+  assign pv_rd_value = prev_forward(pv_addr_reg, prev_b_rdata);
+
+  wire f1_gc = flipinfo_rdata[FLIPINFO_W-1];
+  wire [`BFT_GEN_W-1:0] f1_gen = flipinfo_rdata[`BFT_GMI_W+:`BFT_GEN_W];
+  wire [`BFT_PUA_W-1:0] f1_expect = f1_gc ? prev_forward(
+      f1_slot_reg, prev_b_rdata
+  ) :
+  `BFT_BUFRES(f1_slot_reg)
+  ;
+  wire [`BFT_MCTX_W-1:0] f1_ctx = {
+    f1_gc, {(`BFT_MCTX_W - 1 - CTX_GEN_LO - `BFT_GEN_W) {1'b0}}, f1_gen, f1_slot_reg
+  };
+  wire [`BFT_MOP_W-1:0] f1_op = f1_gc ? `BFT_MOP_GC_CAS : `BFT_MOP_CAS;
+
+  bft_fifo #(
+      .WIDTH(CAS_W),
+      .DEPTH(CAS_DEPTH)
+  ) u_cas_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(f1_valid_reg),
+      .s_ready(cas_push_ready),
+      .s_data ({f1_op, flipinfo_rdata[`BFT_GMI_W-1:0], f1_pua_reg, f1_expect, f1_ctx}),
+      .m_valid(cas_fifo_valid),
+      .m_ready(wbuf_map_ready && active),
+      .m_data (cas_head),
+      .count  (cas_count)
+  );
+
+  assign wbuf_map_valid  = cas_fifo_valid && active;
+  assign wbuf_map_op     = cas_head[CAS_W-1-:`BFT_MOP_W];
+  assign wbuf_map_gmi    = cas_head[CAS_W-1-`BFT_MOP_W-:`BFT_GMI_W];
+  assign wbuf_map_value  = cas_head[2*`BFT_PUA_W+`BFT_MCTX_W-1-:`BFT_PUA_W];
+  assign wbuf_map_expect = cas_head[`BFT_PUA_W+`BFT_MCTX_W-1-:`BFT_PUA_W];
+  assign wbuf_map_ctx    = cas_head[`BFT_MCTX_W-1:0];
+
+  // Push readies are covered by the room checks above.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ok = &{1'b0, wa_push_ready, cnt_push_ready, cas_push_ready};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
