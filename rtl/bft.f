@@ -1,4 +1,8 @@
 +incdir+rtl/include
++incdir+rtl/cmd_in
++incdir+rtl/mapc
++incdir+rtl/sbt
++incdir+rtl/sched
 rtl/common/bft_fifo.v
 rtl/common/bft_skid.v
 rtl/common/bft_rr_arb.v
@@ -22,4 +26,12 @@ rtl/alloc/bft_alloc_open.v
 rtl/alloc/bft_alloc_walk.v
 rtl/alloc/bft_alloc_mj.v
 rtl/alloc/bft_alloc.v
+rtl/cmd_in/bft_cmd_queue.v
+rtl/cmd_in/bft_cmd_trim.v
+rtl/cmd_in/bft_cmd_flush.v
+rtl/cmd_in/bft_cmd_tracker.v
+rtl/cmd_in/bft_cmd_issue.v
+rtl/cmd_in/bft_cmd_rpool.v
+rtl/cmd_in/bft_cmd_cpl.v
+rtl/cmd_in/bft_cmd_in.v
 rtl/top/bft_top.v
