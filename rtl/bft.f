@@ -34,4 +34,18 @@ rtl/cmd_in/bft_cmd_issue.v
 rtl/cmd_in/bft_cmd_rpool.v
 rtl/cmd_in/bft_cmd_cpl.v
 rtl/cmd_in/bft_cmd_in.v
+rtl/mapc/bft_mapc_tag.v
+rtl/mapc/bft_mapc_mshr.v
+rtl/mapc/bft_mapc_data.v
+rtl/mapc/bft_mapc_axi.v
+rtl/mapc/bft_mapc.v
+rtl/ddr_arb/bft_ddr_arb.v
+rtl/sched/bft_sched_dieq.v
+rtl/sched/bft_sched_chan.v
+rtl/sched/bft_sched_status.v
+rtl/sched/bft_sched.v
+rtl/sbt/bft_sbt_table.v
+rtl/sbt/bft_sbt_bad.v
+rtl/sbt/bft_sbt_pool.v
+rtl/sbt/bft_sbt.v
 rtl/top/bft_top.v

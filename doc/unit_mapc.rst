@@ -1,0 +1,320 @@
+bft_mapc and bft_ddr_arb
+========================
+
+``bft_mapc`` caches the L2P map in 256 KiB of on-chip SRAM and is the only
+place where map entries are read or changed. It holds 1,024 segments of 64
+entries (8 ways, 128 sets, set = segment[6:0]) and keeps each segment's data as
+eight 256-bit rows. Map entry GMI ``g`` lives in DDR at
+``(reg_l2p_base << 12) + 4 * g``, so a segment is one 256-byte, 8-beat burst.
+``bft_ddr_arb`` merges the DDR client ports of ``bft_mapc``, ``bft_alloc`` and
+``bft_jrnl`` onto ``m_axi``.
+
+The RTL is split into ``bft_mapc`` (arbitration, way compare, walker, write
+credits), ``bft_mapc_tag`` (tag RAM, line state, pseudo-LRU, write-back table),
+``bft_mapc_mshr`` (MSHRs, request lists, replay engine),
+``bft_mapc_data`` (row read, compute, row buffer, results) and
+``bft_mapc_axi`` (reads into the MSHR buffer, write bursts, copy engine, write
+responses).
+
+Pipeline
+--------
+
+Every operation passes six stages. The way compare turns it into zero or more
+row passes, one per 256-bit row the operation touches, and the later stages
+handle one pass a cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+     - deepest logic
+   * - arbitration
+     - picks one source, registers the operation
+     - 6-way round robin and a 7-way priority mux
+   * - tag read
+     - reads the set's 8 tags (one 144-bit word)
+     - RAM address
+   * - way compare
+     - 8 tag compares, MSHR and write-back table match, pseudo-LRU victim,
+       action and first pass
+     - 25-bit equality over 32 MSHRs, then the action select
+   * - row read
+     - row buffer match, array bank or MSHR buffer read
+     - 13-bit match over 4 entries
+   * - compute
+     - forwarding, entry compare and replace, unmap mask, write beat
+     - 256-bit 4:1 select and one 32-bit compare
+   * - row write and result
+     - row buffer write, result register
+     - register
+
+The arbitration order is: write-response results, walker result, fills,
+replays, walker steps, then the six clients in round robin. Internal sources
+are bounded by the misses that clients cause, so no client waits forever. A
+client request is taken only while at least as many MSHRs and list entries are
+free as client requests could still need them ahead of the way compare, so the
+way compare never finds the MSHRs full.
+
+A result moves out of the result stage only when every consumer ready is
+high. Passes that produce no result (fill rows, write-back rows, copy rows)
+retire from the compute stage and do not wait for the result stage, so fills
+and write-backs progress while consumers stall.
+
+Banking, row buffer and forwarding
+----------------------------------
+
+The data array is eight ``bft_ram_1p`` banks of 1,024 x 256 bits, bank = row of
+the segment, address = {set, way}. Rows are read and written whole because the
+macros have no write mask.
+
+A computed row is never written to the array by its pass. It goes into a
+four-entry row buffer, merging into the entry of the same row if there is one.
+An entry drains into its bank in any cycle in which the row read stage is not
+reading that bank. The rules that keep every update are:
+
+* The compute stage takes a row from the row buffer whenever the buffer holds
+  it, and from the array otherwise. The buffer always holds the newest copy of
+  a row that has not yet drained.
+* The row read stage skips the array read when the row is already in the
+  buffer. An entry that matches the row of the row read or compute stage is
+  never drained, so a skipped read always finds its entry.
+* A pass that may write the buffer leaves the row read stage only while two
+  entries are free (one for the pass ahead). A waiting pass does not read, so
+  some entry can always drain.
+* Array data is captured in a hold register in the first compute cycle, so a
+  stalled compute stage does not depend on the RAM output.
+
+So three updates to one row in three cycles cost two array reads (the second
+pass reads before the first one's row reaches the buffer and is forwarded) and
+one drain.
+
+Fills also write through the row buffer, replacing any stale entry of the
+evicted line at the same address, and write-back and copy rows are read
+through it.
+
+Misses and MSHRs
+----------------
+
+The way compare sees the tags, the line state (valid, dirty, pending per line,
+in flops) and the 32 MSHRs. A request to a segment that has an MSHR joins that
+MSHR's list, even if the line is already filled, so per-segment order is
+acceptance order. Otherwise it hits, or it allocates an MSHR:
+
+.. list-table::
+   :header-rows: 1
+
+   * - request
+     - on a miss
+   * - LOOKUP, UPDATE, CAS, RAW_WRITE
+     - picks a victim among ways with no MSHR (an invalid way first, then
+       pseudo-LRU), writes the new tag, and queues an 8-beat fill. A dirty
+       victim is first read out as eight write-back rows and sent as one burst.
+       With all eight ways pending the MSHR waits without a way and retries
+       when any line frees
+   * - GC_LOOKUP, GC_CAS
+     - non-allocating: reads the one beat that holds the entry. A successful
+       GC_CAS writes that beat back with a 4-byte strobe
+   * - UNMAP
+     - non-allocating: reads the rows it touches, produces the row results and
+       writes those rows back in one burst with strobes on the changed entries
+   * - COPY
+     - non-allocating: reads the 8 rows
+   * - CLEAN
+     - nothing to write; the result follows any write-back of the segment
+       still in flight
+
+MSHR rules:
+
+* At most one MSHR per segment. Only the way compare allocates, one request a
+  cycle, so the next request already sees the new MSHR.
+* A list is replayed in append order. A filled MSHR streams its list; any other
+  MSHR replays one request at a time, because the way compare may send that
+  request back: a non-allocating request whose rows are not in the MSHR buffer
+  starts a new read, and an allocating request behind a non-allocating one
+  turns the MSHR into a fill (it takes a way and fetches the whole segment).
+* An MSHR frees only when its list is empty, no replay of it is in flight and
+  its hold count is zero. The hold count covers passes still reading its
+  buffer and its own strobed writes until their write response.
+* A read for a segment waits until every write of that segment has its write
+  response. An evicted segment is kept in a 16-entry write-back table until its
+  response, and an MSHR allocated for it records the dependency. A
+  non-allocating MSHR's own writes are covered by its hold count.
+* A non-allocating request that changed the segment drops the MSHR buffer, so
+  the next request reads DDR again.
+
+The MSHR buffer is four ``bft_ram_1p`` banks of 64 x 256 bits (two rows per
+MSHR per bank). Read beats are written the cycle after they arrive and have
+priority; a pass that reads the same bank waits a cycle.
+
+When requests meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - operations on one row in consecutive cycles
+     - each sees the previous one's result, through the row buffer
+   * - a request to a segment with a fill outstanding
+     - joins the list and replays after the fill in acceptance order
+   * - a host UPDATE behind a GC_CAS that missed on the same segment
+     - the GC_CAS completes first (one-beat read, strobed write), then the
+       MSHR becomes a fill after the write response and the UPDATE replays on
+       the filled line
+   * - two GC accesses to one cold segment
+     - the second replays from the MSHR buffer if its row is loaded and the
+       first did not change the segment, else it reads again
+   * - a request to a segment being evicted
+     - misses, and its read waits for the write-back response
+   * - a CAS that loses a race
+     - ``ok`` = 0, ``new`` is the value offered, the entry is unchanged
+   * - CLEAN or COPY of a line with updates in flight
+     - covers every update accepted before it and none after
+   * - misses to different segments
+     - complete in any order
+
+Operations and results
+----------------------
+
+Every operation gives exactly one result with ``mres_last`` = 1, except UNMAP,
+which gives one result per row touched (``mres_gmi`` = first entry of the row,
+``mres_row`` = the eight old entries, ``mres_row_mask`` = entries in range that
+were not UNMAPPED, ``mres_last`` on the final row). UNMAP covers entries
+gmi[5:0] to value[5:0] of the segment, and a last entry below the first is
+taken as the first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - op
+     - result
+   * - LOOKUP, GC_LOOKUP
+     - ``old`` = ``new`` = entry
+   * - UPDATE, RAW_WRITE
+     - ``old`` = entry before, ``new`` = value
+   * - CAS, GC_CAS
+     - ``old`` = entry before, ``new`` = value, ``ok`` = (entry = expect)
+   * - CLEAN
+     - after the segment's write-back response (at once if clean or absent)
+   * - COPY
+     - after the staging write response. The 64 entries go to
+       ``(value[27:0] << 12) + segment[3:0] * 256``, the segment's place in
+       its 4 KiB map page, with every BUFRES(s) replaced by ``pv_rd_value``
+       of slot s
+   * - CLEAN_ALL
+     - after every dirty line was written back and every write of the cache
+       has its response
+   * - INVAL_ALL
+     - after every MSHR drained and every line was dropped without
+       write-back
+   * - codes 11 to 15
+     - ``ok`` = 0, no effect
+
+``old`` and ``new`` are zero for CLEAN, COPY, CLEAN_ALL and INVAL_ALL. CLEAN_ALL
+and INVAL_ALL stop new client requests until their result; the walk waits for
+all MSHRs to drain, then visits each set once.
+
+AXI SLVERR or DECERR on a read beat or a write response sets ``mapc_fatal``,
+which holds until reset, and pulses ``mapc_events[BFT_MEV_AXI_ERROR]``. The
+data is used as returned. ``mapc_events`` also pulses HIT and MISS for every
+client request at the way compare and WRITEBACK for every dirty-line burst.
+
+DDR traffic
+-----------
+
+Reads are accepted only against an open request, so ``m_ddr_r_ready`` stays
+high while reads are outstanding and never waits on the result stream. Write
+bursts are offered on ``m_ddr_aw`` and ``m_ddr_w`` only once all their beats
+are buffered (16 beats, 16 bursts, reserved at the way compare), so the W beats
+of an accepted address never wait either. The copy engine has its own 8-row
+buffer and looks up one BUFRES slot a cycle on ``pv_rd``.
+
+``bft_ddr_arb`` gives client i AXI ID i (``awsize`` = ``arsize`` = 5, INCR).
+Reads are granted round robin with several outstanding per client, and read
+beats and write responses are routed by ID, so each client sees its own
+responses in order. A write is granted round robin to a client that offers both
+``aw_valid`` and ``w_valid``, and the burst's beats pass through before the next
+grant, so W order follows AW order. Clients must therefore present a write
+address only with its whole burst ready, and must accept their own read beats
+and write responses without waiting on another DDR transfer, because a held
+beat holds the shared channel. ``bft_mapc`` does both.
+
+Reset
+-----
+
+Every control register resets. The client readies are low while ``rst_n`` is
+low and for the first cycle after, and the cache is empty after reset. RAM
+contents are never relied on: a line is valid only through its flop.
+
+Verification
+------------
+
+``make unit-mapc`` builds two Verilator testbenches with ``--assert`` and
+random initial state into ``build/unit/mapc``. The map model applies each
+request in acceptance order and predicts every result, and a DDR model returns
+reads after 220 cycles and applies writes when it sends the response, so a read
+issued before a write response returns stale data and fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - content
+   * - basic
+     - directed hits, CAS outcomes, same-row runs, UNMAP, GC_CAS, COPY, CLEAN,
+       an illegal code
+   * - random_mix
+     - all clients over 3,000 segments, backpressure on every channel, CLEAN_ALL
+       and DDR compare
+   * - same_row
+     - three clients on two segments at up to one request a cycle
+   * - gc_race
+     - GC_LOOKUP and GC_CAS racing host and wbuf requests on cold segments
+   * - unmap_copy
+     - UNMAP, COPY with a changing ``pv_rd`` model, CLEAN, cached and cold
+   * - consumer_stall
+     - consumer readies at 30% with stalls of up to 1,000 cycles
+   * - reset_mid
+     - four resets in mid-traffic with a request in the first cycle after
+   * - inval_all
+     - dirty lines dropped, later reads against DDR
+   * - axi_error
+     - 5% SLVERR, fatal status set and cleared only by reset
+   * - throughput
+     - host stream, 90% of requests to 512 resident segments, 10% cold
+   * - ddr_arb
+     - four clients, random bursts and backpressure, every beat and response
+       to its client once, written data checked
+
+Bound checkers (``bft_mapc_check``, ``bft_mapc_mshr_check``,
+``bft_ddr_arb_check``) cover the client, result and DDR handshakes, one grant a
+cycle, no ready in reset, the sticky fatal status, one MSHR per segment, list
+replay order, MSHR free only when drained, the pool and MSHR counts, and W
+beats against the burst length.
+
+Measured with the throughput test (host LOOKUP 55%, UPDATE 40%, CAS 5%, no
+backpressure, 220-cycle DRAM):
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - hit rate
+     - 0.88
+   * - operations per cycle
+     - 0.41
+   * - MSHRs in use, average
+     - 12.7
+   * - AXI beats per cycle (read and write)
+     - 0.55
+
+Each miss here costs about 18 pass slots (one allocation, eight write-back
+rows of a dirty victim, eight fill rows, one replay), which sets the rate. A
+one-unit read command needs one request and a one-unit write two (the UPDATE
+and the flip CAS), so one command every 4 cycles needs 0.25 to 0.5 requests a
+cycle. The measured 0.41 covers reads and a mixed stream but falls short of an
+all-write stream at this miss rate. Fill rows are the first candidate to move
+off the way compare, because they need no tag work.

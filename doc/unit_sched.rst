@@ -1,0 +1,331 @@
+bft_sched: die scheduler
+========================
+
+``bft_sched`` turns reads, program groups, erases and journal operations into
+command beats on the eight ``m_nand`` channel ports and routes the statuses
+that come back. Every die has a queue of 16 entries, decides on its own what
+it should do next, and each channel picks round robin among its idle dies.
+Die d is on channel d mod 8.
+
+The unit is split into four modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``bft_sched``
+     - source decode, admission, one enqueue per channel per cycle, group
+       table read port, event counters
+   * - ``bft_sched_dieq``
+     - one die queue (64 instances): lists, slot allocation, running and
+       suspended operation, phase timer, shares, next action
+   * - ``bft_sched_chan``
+     - one channel (8 instances): payload RAM of its eight dies, die pick,
+       beat generation, output register
+   * - ``bft_sched_status``
+     - status skids and routing by op id class
+
+Queues
+------
+
+Each die queue holds 16 slots. The payload of a slot (PUA, data reference,
+op id, plane mask and reference kind, 86 bits) sits in the channel's payload
+RAM, ``bft_ram_1r1w`` of 128 x 86 bits, at address {die / 8, slot}. The
+flops of a die hold the slot valid bits, the next pointers and four FIFO
+lists threaded through the slots:
+
+.. list-table::
+   :header-rows: 1
+
+   * - list
+     - sources
+   * - read
+     - ``hrd``, ``gcr``, ``jop`` READ
+   * - host
+     - ``prg`` with class HOST
+   * - GC
+     - ``prg`` with class GC
+   * - map/journal
+     - ``prg`` with class MJ, ``jop`` PROGRAM
+   * - erase (one slot, no list)
+     - ``ers``, ``jop`` ERASE
+
+Every list is first in, first out, so reads leave in acceptance order and
+programs of one class never overtake each other, which keeps in-order
+programming within a block. A die holds at most one queued erase.
+
+Admission is decided one cycle ahead and registered, so ``hrd_space`` is a
+register and every ``*_ready`` is a short path from the registered admission
+bit of the addressed die:
+
+.. list-table::
+   :header-rows: 1
+
+   * - work
+     - admitted when
+   * - read
+     - fewer than 12 reads queued and a slot free
+   * - host or GC program
+     - fewer than 10 host and GC programs queued, and a slot free beyond one
+       kept for map/journal and erase work while the die holds none
+   * - map/journal program
+     - a slot free
+   * - erase
+     - a slot free and no erase queued
+
+Reads therefore can never take the last four slots, and host and GC programs
+can never lock out the journal. Each input is accepted or refused by the die
+it addresses. A refused input keeps its valid up and the other inputs go on,
+and a channel takes one enqueue a cycle, chosen round robin among the inputs
+that address it. A full queue on one die never blocks another die.
+
+Choosing the next action
+------------------------
+
+Every cycle each die computes its next action from its flops and registers
+it. The channel checks the registered action against the die state of that
+cycle before it dispatches, so an action that a status has made stale is
+dropped. The rules, in priority order, are:
+
+#. An idle die takes an urgent map/journal group first. A map/journal group
+   is urgent when any group in its list came with ``prg_urgent`` (or
+   ``jop_urgent``), or while ``mj_urgent`` is high. Everything ahead of an
+   urgent group in the list is urgent with it.
+#. A program or erase that has waited longer than ``reg_starve_limit``
+   cycles behind reads goes before further reads.
+#. Reads go ahead of programs and erases.
+#. Among programs and erases, a ready erase goes first, then GC and
+   map/journal groups by their shares, then host groups.
+#. With a program or erase running, a read that has waited
+   ``reg_suspend_wait`` cycles sends SUSPEND. A running erase is also
+   suspended at once for an urgent map/journal group.
+#. While suspended, the die runs reads one at a time and, if an erase is
+   suspended, urgent map/journal groups. It sends RESUME when its reads have
+   drained or when it has been suspended for ``reg_suspend_limit`` cycles,
+   after the read in flight finishes.
+
+An urgent program is suspended by reads at most ``reg_urgent_suspends``
+times. After that the reads wait until it finishes.
+
+The share is kept per die with two credits. Each GC grant loads the GC credit
+with ``reg_host_share`` and each map/journal grant (not urgent) loads the map
+credit with ``reg_map_share``. A host grant takes one from each credit whose
+class is waiting, and GC (or map/journal) goes when its credit is zero or no
+host group waits. With both classes queued, host gets ``reg_host_share``
+grants for each GC grant (3:1 with the value 3).
+
+One timer per die serves three phases, because only one of them can be active
+at a time: the read wait behind a running program or erase, the time
+suspended, and the time a program or erase has been passed over.
+
+Read fence
+----------
+
+An erase never leaves before a read queued ahead of it on its die (ordering
+rule 6 of the architecture). When an erase is queued, the die counts the reads
+in its read list, and each read dispatch takes one off. The erase is
+dispatchable only when the count is zero. Reads queued after the erase may
+still pass it.
+
+Running, suspended and status
+-----------------------------
+
+A die is busy from the dispatch of a READ, PROGRAM or ERASE until its status
+has been taken from ``s_nstat``. SUSPEND and RESUME get no status. The die
+keeps the op id of its running operation and, when suspended, of the
+suspended one. A status whose op id matches the suspended operation ends it,
+which covers a program that finished just before its SUSPEND reached the NAND
+(the NAND ignores a SUSPEND with nothing running and a RESUME with nothing
+suspended). Any other status for the die ends the running operation.
+
+Beats
+-----
+
+The channel picks a die in the cycle its registered action is seen, reads the
+payload RAM in that cycle and writes the header beat into its four-entry
+output FIFO the cycle after. Data beats follow one a cycle while
+``m_nand_ready`` stays high:
+
+.. list-table::
+   :header-rows: 1
+
+   * - operation
+     - beats
+   * - READ
+     - header {READ, plane mask, op id, PUA}, one DATA beat with the
+       destination reference and LAST
+   * - PROGRAM from ``prg``
+     - header {PROGRAM, plane mask, {PROGRAM, group}, {die, 0, block, page,
+       0}}, then 4 DATA beats per plane of the mask, plane-major then unit
+   * - PROGRAM from ``jop``
+     - header with the journal's op id and PUA, DATA beats with DDR
+       references ``jop_ref``, ``jop_ref`` + 1, and so on
+   * - ERASE
+     - header only, PUA {die, 0, block, 0, 0}
+   * - SUSPEND, RESUME
+     - header only, op id {CTRL, 0, die}, PUA {die, 0}
+
+The k-th DATA beat of a group takes its reference from the group table at
+``gt_rd_index`` = k, counted over the planes present. The eight channels
+share the ``gt_rd`` port round robin, and a channel asks for a unit only when
+its FIFO is sure to have room for it the next cycle. A program's beats are
+never interleaved with another operation on its channel, because the channel
+picks again only when its current operation has written its last beat.
+
+Reads dispatched to a read list get a plane mask with the PUA's plane for
+``hrd`` and ``gcr``, and ``jop_pmask`` for journal reads.
+
+Statuses
+--------
+
+Each channel's status enters a two-entry skid. The op id class selects the
+destination:
+
+.. list-table::
+   :header-rows: 1
+
+   * - class
+     - port
+   * - HOST_READ
+     - ``hrst`` (to ``bft_cmd_in``)
+   * - PROGRAM
+     - ``pst`` with die and plane (to ``bft_alloc``)
+   * - ERASE
+     - ``est`` with die and plane (to ``bft_sbt``)
+   * - JRNL
+     - ``jst`` (to ``bft_jrnl``)
+   * - GC_READ
+     - ``gst``
+   * - others
+     - dropped
+
+Each destination has one output register and a round-robin arbiter over the
+channels. A channel whose destination is not ready holds only its own skid,
+so ``s_nstat_ready`` goes low for that channel alone.
+
+Events
+------
+
+``sched_events`` pulses READ, PROGRAM, ERASE and SUSPEND once per header.
+Several channels can report one kind in the same cycle, so each kind keeps a
+backlog of up to 31 and pulses once a cycle until it drains.
+
+Reset
+-----
+
+The synchronous reset clears every die queue and channel. All inputs are
+refused while ``rst_n`` is low, including its first cycle. The admission
+registers come up from reset closed and open one cycle later, so a read
+presented in the first cycle after reset is taken in the second.
+
+Latency
+-------
+
+A host read to an idle die is accepted in cycle 0, written into the queue at
+the end of that cycle, chosen by the die in cycle 1, picked and read from the
+payload RAM in cycle 2, written to the output register at the end of cycle 3
+and valid on ``m_nand`` in cycle 4. The budget is 5 cycles.
+
+Checks
+------
+
+``bft_sched_check`` is bound to the unit and checks the valid/ready rules on
+every port, that a host read is accepted only with ``hrd_space`` set, that
+statuses leave on the port of their class, beat framing per channel (headers
+only between operations, the DATA beat count and LAST), that no READ,
+PROGRAM or ERASE header goes to a die with an operation out unless a
+SUSPEND is outstanding, the read fence, at most one queued erase per die and
+the urgent suspend bound.
+
+Testbench
+---------
+
+``dv/unit/sched`` holds a C++ Verilator testbench run with ``make
+unit-sched``, built with assertions on and run from random initial state.
+It drives the five inputs, models the NAND channel per die (timing, suspend
+and resume, reads and urgent programs inside a suspension, a fault plan for
+error statuses), answers ``gt_rd`` from a fixed function of group and index,
+and checks every dispatch against a scoreboard: kind, plane mask, PUA, op id,
+every data reference, FIFO order per die and list, no erase ahead of an
+older read, and one status per operation on the right port with the NAND's
+status, die and plane.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it does
+   * - idle_latency
+     - one host read at a time to idle dies; measures acceptance to header
+   * - ordering
+     - 60,000 cycles of random traffic from all sources to all dies, with
+       ``mj_urgent`` pulsed, drained and scored
+   * - reads_first
+     - a program and later reads queue behind a running read; the reads go
+       first
+   * - suspend_resume
+     - SUSPEND after ``reg_suspend_wait``, RESUME when reads drain, and under
+       a steady read stream RESUME after ``reg_suspend_limit``
+   * - starvation
+     - a program and an erase behind a steady read stream are dispatched
+       within ``reg_starve_limit`` plus one read
+   * - urgent
+     - urgent group ahead of queued reads, ``mj_urgent``, urgent group
+       suspending an erase and running inside the suspension, reads
+       suspending an urgent program at most ``reg_urgent_suspends`` times
+   * - share
+     - host and GC groups kept queued on one die; grant ratio against
+       ``reg_host_share``
+   * - erase_fence
+     - reads then an erase with ``reg_starve_limit`` at 0, from ``hrd``,
+       ``gcr``, ``ers`` and ``jop``
+   * - full_die
+     - 12 reads and 4 programs fill die 0 behind a long program; more work
+       for die 0 is refused while reads run on other dies
+   * - nstat_errors
+     - error statuses of every class, and the program sink held shut while
+       reads complete on the other channels
+   * - backpressure
+     - random traffic with ``m_nand_ready`` low 60% of the time, statuses
+       held 40% and sinks stalled 50%
+   * - reset_midtraffic
+     - four resets at random cycles under traffic, with a read in the first
+       cycle after each
+
+Results at seed 11 (also run with seeds 1 to 3):
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - result
+   * - idle_latency
+     - PASS, 4 cycles from ``hrd`` acceptance to the header on ``m_nand``
+   * - ordering
+     - PASS, 31,520 operations
+   * - reads_first, suspend_resume, starvation, erase_fence,
+       reset_midtraffic
+     - PASS
+   * - urgent
+     - PASS, the urgent program was suspended twice with a limit of 2
+   * - share
+     - PASS, 42 host and 14 GC grants with a share of 3
+   * - full_die
+     - PASS, 2,732 reads on other dies while die 0 was full
+   * - nstat_errors
+     - PASS, 3,353 error statuses, 1,615 reads past a held sink
+   * - backpressure
+     - PASS, 24,936 operations
+
+The share test covers host against GC only. The map share uses the same
+logic with its own credit and has no directed test yet.
+
+Interface notes
+---------------
+
+An urgent map/journal group runs inside a suspended erase. A NAND model that
+allows only reads during a suspension flags that case.
+
+``reg_geom_dies`` is not used: the queues need no geometry, and a die past it
+never receives work.

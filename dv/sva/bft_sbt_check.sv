@@ -1,0 +1,157 @@
+// Superblock-table checks: handshakes, counts that never wrap, pool and format rules
+`include "bft_defs.vh"
+
+module bft_sbt_check (
+    input wire                    clk,
+    input wire                    rst_n,
+    input wire [            10:0] reg_geom_blocks,
+    input wire                    wcnt_valid,
+    input wire                    wcnt_ready,
+    input wire [   `BFT_SB_W-1:0] wcnt_sb,
+    input wire                    wcnt_dec,
+    input wire                    tcnt_valid,
+    input wire                    tcnt_ready,
+    input wire [   `BFT_SB_W-1:0] tcnt_sb,
+    input wire                    take_valid,
+    input wire                    take_ready,
+    input wire                    take_cold,
+    input wire                    got_valid,
+    input wire [   `BFT_SB_W-1:0] got_sb,
+    input wire                    close_valid,
+    input wire                    badmark_valid,
+    input wire                    badmark_ready,
+    input wire [   `BFT_SB_W-1:0] badmark_sb,
+    input wire [             7:0] badmark_index,
+    input wire                    ers_valid,
+    input wire                    ers_ready,
+    input wire [  `BFT_DIE_W-1:0] ers_die,
+    input wire [`BFT_BLOCK_W-1:0] ers_block,
+    input wire [ `BFT_PLANES-1:0] ers_pmask,
+    input wire [ `BFT_OPID_W-1:0] ers_opid,
+    input wire                    est_valid,
+    input wire                    est_ready,
+    input wire [ `BFT_OPID_W-1:0] est_opid,
+    input wire [             3:0] est_status,
+    input wire                    srec_valid,
+    input wire                    srec_ready,
+    input wire [  `BFT_REC_W-1:0] srec_data,
+    input wire                    fmt_start,
+    input wire                    fmt_done,
+    input wire [     `BFT_SB_W:0] sbt_free_count,
+    input wire                    counts_open,
+    input wire                    pool_quiet,
+    input wire                    res_valid,
+    input wire [             2:0] res_op,
+    input wire [   `BFT_SB_W-1:0] res_sb,
+    input wire [            63:0] res_old,
+    input wire                    bad_wr_overflow
+);
+
+  // table operation codes, as in the unit's local definitions
+  localparam [2:0] OP_INC = 3'd0;
+  localparam [2:0] OP_DEC = 3'd1;
+  localparam [2:0] OP_ERASED = 3'd4;
+
+  bft_hs_check #(
+      .WIDTH(11)
+  ) u_wcnt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(wcnt_valid),
+      .ready(wcnt_ready),
+      .payload({wcnt_sb, wcnt_dec})
+  );
+  bft_hs_check #(
+      .WIDTH(10)
+  ) u_tcnt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(tcnt_valid),
+      .ready(tcnt_ready),
+      .payload(tcnt_sb)
+  );
+  bft_hs_check #(
+      .WIDTH(1)
+  ) u_take (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(take_valid),
+      .ready(take_ready),
+      .payload(take_cold)
+  );
+  bft_hs_check #(
+      .WIDTH(18)
+  ) u_badmark (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(badmark_valid),
+      .ready(badmark_ready),
+      .payload({badmark_sb, badmark_index})
+  );
+  bft_hs_check #(
+      .WIDTH(36)
+  ) u_ers (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(ers_valid),
+      .ready(ers_ready),
+      .payload({ers_die, ers_block, ers_pmask, ers_opid})
+  );
+  bft_hs_check #(
+      .WIDTH(20)
+  ) u_est (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(est_valid),
+      .ready(est_ready),
+      .payload({est_opid, est_status})
+  );
+  bft_hs_check #(
+      .WIDTH(`BFT_REC_W)
+  ) u_srec (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(srec_valid),
+      .ready(srec_ready),
+      .payload(srec_data)
+  );
+
+  // counts never wrap
+  a_count_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid && res_op == OP_INC |-> res_old[19:0] != 20'hFFFFF);
+  a_count_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid && res_op == OP_DEC |-> res_old[19:0] != 20'd0);
+  a_ecount_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid && res_op == OP_ERASED |-> res_old[47:32] != 16'hFFFF);
+  a_count_in_table :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid && (res_op == OP_INC || res_op == OP_DEC) |-> {1'b0, res_sb} < reg_geom_blocks);
+
+  // pool
+  a_got_not_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      got_valid |-> got_sb != '0 && {1'b0, got_sb} < reg_geom_blocks);
+  a_take_has_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_valid && take_ready |-> sbt_free_count != '0);
+  a_erase_opid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ers_valid |-> ers_opid == {`BFT_OIC_ERASE, 3'd0, ers_block} && ers_pmask != 4'd0);
+  a_est_class :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      est_valid && est_ready |-> est_opid[`BFT_OPID_CLASS] == `BFT_OIC_ERASE);
+
+  // close and format
+  a_close_open :
+  assert property (@(posedge clk) disable iff (!rst_n) close_valid |-> counts_open);
+  a_fmt_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) fmt_done |=> !fmt_done);
+  a_fmt_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) fmt_start |-> pool_quiet);
+  a_bad_wr_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad_wr_overflow);
+
+endmodule

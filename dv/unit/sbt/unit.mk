@@ -1,0 +1,20 @@
+# Superblock table testbench
+SBT_BUILD := $(BUILD)/unit/sbt
+SBT_SEED  ?= 11
+SBT_SRCS  := rtl/common/bft_fifo.v rtl/common/bft_rr_arb.v rtl/common/bft_ffs.v \
+             rtl/common/bft_ram_1p.v rtl/common/bft_ram_1r1w.v rtl/sbt/bft_sbt_table.v \
+             rtl/sbt/bft_sbt_bad.v rtl/sbt/bft_sbt_pool.v rtl/sbt/bft_sbt.v
+SBT_SVA   := dv/sva/bft_hs_check.sv dv/sva/bft_fifo_check.sv dv/sva/bft_common_bind.sv \
+             dv/sva/bft_sbt_check.sv dv/sva/bft_sched_check.sv dv/sva/bft_sbt_sched_bind.sv
+
+.PHONY: unit-sbt
+unit-sbt: $(SBT_BUILD)/Vbft_sbt
+	$(SBT_BUILD)/Vbft_sbt +verilator+rand+reset+2 +verilator+seed+$(SBT_SEED)
+
+$(SBT_BUILD)/Vbft_sbt: $(SBT_SRCS) $(SBT_SVA) dv/unit/sbt/tb_sbt.cpp rtl/include/bft_defs.vh \
+                       rtl/sbt/bft_sbt_defs.vh
+	@mkdir -p $(SBT_BUILD)
+	$(VERILATOR) --cc --exe --build -j 2 -O2 --assert --x-assign unique --x-initial unique \
+	  -Wno-fatal -Wno-lint -Wno-style +incdir+rtl/include +incdir+rtl/sbt --top-module bft_sbt \
+	  --Mdir $(SBT_BUILD)/obj -o ../Vbft_sbt -CFLAGS -O2 \
+	  $(SBT_SRCS) $(SBT_SVA) dv/unit/sbt/tb_sbt.cpp

@@ -1,0 +1,176 @@
+// Bad maps: 1,024 rows of 256 bits (bit die * 4 + plane) in a one-port RAM.
+// bft_alloc's read port has the RAM whenever it asks. Single-bit updates (factory marks from
+// APB, grown marks) go through one read-modify-write engine that takes one update every two
+// cycles, and a read of a row with an update in the engine returns the row with that update
+// applied, so an accepted mark is visible at once. Rows never written since reset read as
+// all good.
+`include "bft_defs.vh"
+
+module bft_sbt_bad (
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire                     live,
+    input  wire                     rd_valid,
+    input  wire [    `BFT_SB_W-1:0] rd_sb,
+    output wire [`BFT_BADMAP_W-1:0] rd_map,
+    input  wire                     ird_valid,
+    output wire                     ird_ready,
+    input  wire [    `BFT_SB_W-1:0] ird_sb,
+    input  wire                     wr_valid,
+    input  wire [    `BFT_SB_W-1:0] wr_sb,
+    input  wire [              7:0] wr_index,
+    input  wire                     wr_bad,
+    input  wire                     mark_valid,
+    output wire                     mark_ready,
+    input  wire [    `BFT_SB_W-1:0] mark_sb,
+    input  wire [              7:0] mark_index,
+    output wire                     wr_overflow
+);
+
+  localparam SBS = `BFT_SBS;
+  localparam MW = `BFT_BADMAP_W;
+  localparam UW = `BFT_SB_W + 9;
+
+  reg  [SBS-1:0] live_reg;
+
+  // factory marks wait in a short queue
+  wire           factory_valid;
+  wire           factory_ready;
+  wire [ UW-1:0] factory_data;
+  wire           factory_in_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [    3:0] factory_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bft_fifo #(
+      .WIDTH(UW),
+      .DEPTH(8)
+  ) u_factory (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(wr_valid && live),
+      .s_ready(factory_in_ready),
+      .s_data ({wr_sb, wr_index, wr_bad}),
+      .m_valid(factory_valid),
+      .m_ready(factory_ready),
+      .m_data (factory_data),
+      .count  (factory_count)
+  );
+
+  assign wr_overflow = wr_valid && live && !factory_in_ready;
+
+  // -------------------------------------------------------------------------
+  // Update engine: the row is read in the cycle the update is taken, lands the cycle
+  // after and is written then, or later if bft_alloc holds the port
+  // -------------------------------------------------------------------------
+  reg                  upd_valid_reg;
+  reg                  upd_land_reg;
+  reg  [`BFT_SB_W-1:0] upd_sb_reg;
+  reg  [          7:0] upd_index_reg;
+  reg                  upd_bad_reg;
+  reg  [       MW-1:0] upd_row_reg;
+
+  wire                 engine_free = !upd_valid_reg && !rd_valid;
+  assign factory_ready = engine_free;
+  assign mark_ready    = engine_free && !factory_valid && live;
+  wire load_factory = factory_valid && factory_ready;
+  wire load_mark = mark_valid && mark_ready;
+  wire load = load_factory || load_mark;
+  wire [`BFT_SB_W-1:0] load_sb = load_factory ? factory_data[UW-1:9] : mark_sb;
+
+  // one port: alloc's read first, then the engine, then internal reads
+  wire upd_write = upd_valid_reg && !rd_valid;
+  assign ird_ready = engine_free && !factory_valid && !mark_valid;
+  wire                 ird_go = ird_valid && ird_ready;
+
+  wire                 ram_en = rd_valid || load || upd_write || ird_go;
+  reg  [`BFT_SB_W-1:0] ram_addr;
+  always @(*) begin
+    if (rd_valid) ram_addr = rd_sb;
+    else if (upd_valid_reg) ram_addr = upd_sb_reg;
+    else if (load) ram_addr = load_sb;
+    else ram_addr = ird_sb;
+  end
+
+  wire [MW-1:0] ram_rdata;
+  reg  [MW-1:0] ram_wdata;
+
+  bft_ram_1p #(
+      .WIDTH(MW),
+      .DEPTH(SBS)
+  ) u_maps (
+      .clk  (clk),
+      .en   (ram_en),
+      .we   (upd_write),
+      .addr (ram_addr),
+      .wdata(ram_wdata),
+      .rdata(ram_rdata)
+  );
+
+  // -------------------------------------------------------------------------
+  // Read result with a pending update applied
+  // -------------------------------------------------------------------------
+  reg        out_live_reg;
+  reg        out_fwd_reg;
+  reg  [7:0] out_index_reg;
+  reg        out_bad_reg;
+  wire       read_now = ram_en && !upd_write;
+
+  always @(posedge clk) begin
+    if (read_now) begin
+      out_live_reg  <= live_reg[ram_addr];
+      out_fwd_reg   <= upd_valid_reg && (upd_sb_reg == ram_addr);
+      out_index_reg <= upd_index_reg;
+      out_bad_reg   <= upd_bad_reg;
+    end
+  end
+
+  reg [MW-1:0] read_row;
+  always @(*) begin
+    read_row = out_live_reg ? ram_rdata : {MW{1'b0}};
+    if (out_fwd_reg) read_row[out_index_reg] = out_bad_reg;
+  end
+
+  assign rd_map = read_row;
+
+  // the engine's own row, with its update applied
+  reg [MW-1:0] land_row;
+  always @(*) begin
+    land_row = read_row;
+    land_row[upd_index_reg] = upd_bad_reg;
+    ram_wdata = upd_land_reg ? land_row : upd_row_reg;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      upd_valid_reg <= 1'b0;
+      upd_land_reg  <= 1'b0;
+      live_reg      <= {SBS{1'b0}};
+    end else begin
+      if (load) begin
+        upd_valid_reg <= 1'b1;
+        upd_land_reg  <= 1'b1;
+      end else if (upd_write) begin
+        upd_valid_reg <= 1'b0;
+        upd_land_reg  <= 1'b0;
+      end else begin
+        upd_land_reg <= 1'b0;
+      end
+      if (upd_write) live_reg[upd_sb_reg] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load_factory) begin
+      upd_sb_reg    <= factory_data[UW-1:9];
+      upd_index_reg <= factory_data[8:1];
+      upd_bad_reg   <= factory_data[0];
+    end else if (load_mark) begin
+      upd_sb_reg    <= mark_sb;
+      upd_index_reg <= mark_index;
+      upd_bad_reg   <= 1'b1;
+    end
+    if (upd_land_reg) upd_row_reg <= land_row;
+  end
+
+endmodule

@@ -1,0 +1,244 @@
+// One flash channel of the scheduler.
+// The channel holds the queue payload RAM of its eight dies, picks round robin among the
+// dies whose registered decision still holds, reads the payload in the pick cycle and sends
+// the header beat the cycle after. Data beats follow without a gap when the port is ready:
+// one for a READ, and for a PROGRAM one per unit, taken from the group table (read port
+// shared by the channels) or counted up from the journal's DDR base.
+`include "bft_defs.vh"
+`include "bft_sched_defs.vh"
+
+module bft_sched_chan #(
+    parameter [2:0] CHANNEL = 3'd0
+) (
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        enq_valid,
+    input  wire [                 6:0] enq_addr,
+    input  wire [      `BFT_SQP_W-1:0] enq_payload,
+    input  wire [                 7:0] dec_ok,
+    input  wire [8*`BFT_SQ_KIND_W-1:0] dec_kind,
+    input  wire [8*`BFT_SQ_SLOT_W-1:0] dec_slot,
+    output wire [                 7:0] pick,
+    output wire                        opid_valid,
+    output wire [                 2:0] opid_die,
+    output wire [     `BFT_OPID_W-1:0] opid,
+    output wire                        gt_req,
+    output wire [    `BFT_GROUP_W-1:0] gt_group,
+    output wire [    `BFT_GUNIT_W-1:0] gt_index,
+    input  wire                        gt_grant,
+    input  wire [   `BFT_HANDLE_W-1:0] gt_ref,
+    input  wire                        gt_kind,
+    output wire                        m_valid,
+    input  wire                        m_ready,
+    output wire [       `BFT_NB_W-1:0] m_data,
+    output wire                        in_program,
+    output wire [`BFT_SCHED_EVT_W-1:0] events
+);
+
+  localparam [1:0] ST_IDLE = 2'd0;
+  localparam [1:0] ST_HEAD = 2'd1;
+  localparam [1:0] ST_READ_DATA = 2'd2;
+  localparam [1:0] ST_PROG_DATA = 2'd3;
+
+  reg  [               1:0] state_reg;
+  reg  [               2:0] cur_die_reg;
+  reg  [`BFT_SQ_KIND_W-1:0] cur_kind_reg;
+  reg  [ `BFT_HANDLE_W-1:0] cur_ref_reg;
+  reg                       cur_refkind_reg;
+  reg                       cur_group_reg;
+  reg  [               4:0] beat_reg;
+  reg  [               4:0] beats_reg;
+  reg                       inflight_reg;
+  reg                       inflight_last_reg;
+
+  // output port register
+  wire                      fifo_s_valid;
+  wire                      fifo_s_ready;
+  reg  [     `BFT_NB_W-1:0] fifo_s_data;
+  wire [               2:0] fifo_count;
+
+  bft_fifo #(
+      .WIDTH(`BFT_NB_W),
+      .DEPTH(4)
+  ) u_port (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(fifo_s_valid),
+      .s_ready(fifo_s_ready),
+      .s_data (fifo_s_data),
+      .m_valid(m_valid),
+      .m_ready(m_ready),
+      .m_data (m_data),
+      .count  (fifo_count)
+  );
+
+  // -------------------------------------------------------------------------
+  // Die pick
+  // -------------------------------------------------------------------------
+  wire       can_pick = (state_reg == ST_IDLE) && fifo_s_ready;
+  wire [7:0] pick_request = can_pick ? dec_ok : 8'd0;
+  wire [7:0] pick_grant;
+  wire       pick_any;
+
+  bft_rr_arb #(
+      .N(8)
+  ) u_pick_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (pick_request),
+      .accept     (pick_any),
+      .grant      (pick_grant),
+      .grant_valid(pick_any)
+  );
+
+  reg     [               2:0] pick_die;
+  reg     [`BFT_SQ_KIND_W-1:0] pick_kind;
+  reg     [`BFT_SQ_SLOT_W-1:0] pick_slot;
+  integer                      d;
+  always @(*) begin
+    pick_die  = 3'd0;
+    pick_kind = `BFT_SQ_READ;
+    pick_slot = {`BFT_SQ_SLOT_W{1'b0}};
+    for (d = 0; d < 8; d = d + 1) begin
+      if (pick_grant[d]) begin
+        pick_die  = d[2:0];
+        pick_kind = dec_kind[d*`BFT_SQ_KIND_W+:`BFT_SQ_KIND_W];
+        pick_slot = dec_slot[d*`BFT_SQ_SLOT_W+:`BFT_SQ_SLOT_W];
+      end
+    end
+  end
+
+  assign pick = pick_any ? pick_grant : 8'd0;
+
+  // -------------------------------------------------------------------------
+  // Payload RAM of the channel's eight dies
+  // -------------------------------------------------------------------------
+  wire [`BFT_SQP_W-1:0] payload;
+
+  bft_ram_1r1w #(
+      .WIDTH(`BFT_SQP_W),
+      .DEPTH(128)
+  ) u_payload (
+      .clk    (clk),
+      .rd_en  (pick_any),
+      .rd_addr({pick_die, pick_slot}),
+      .rd_data(payload),
+      .wr_en  (enq_valid),
+      .wr_addr(enq_addr),
+      .wr_data(enq_payload)
+  );
+
+  // -------------------------------------------------------------------------
+  // Beats
+  // -------------------------------------------------------------------------
+  wire [`BFT_DIE_W-1:0] cur_die_full = {cur_die_reg, CHANNEL};
+  wire [3:0] pmask = payload[`BFT_SQP_PMASK];
+  wire [2:0] planes = {2'd0, pmask[0]} + {2'd0, pmask[1]} + {2'd0, pmask[2]} + {2'd0, pmask[3]};
+  wire head_ctrl = (cur_kind_reg == `BFT_SQ_SUSPEND) || (cur_kind_reg == `BFT_SQ_RESUME);
+  wire head_op = !head_ctrl;
+  wire head_read = cur_kind_reg == `BFT_SQ_READ;
+  wire head_erase = cur_kind_reg == `BFT_SQ_ERASE;
+  wire head_program = head_op && !head_read && !head_erase;
+
+  reg [3:0] head_nk;
+  always @(*) begin
+    case (cur_kind_reg)
+      `BFT_SQ_READ:    head_nk = `BFT_NK_READ;
+      `BFT_SQ_ERASE:   head_nk = `BFT_NK_ERASE;
+      `BFT_SQ_SUSPEND: head_nk = `BFT_NK_SUSPEND;
+      `BFT_SQ_RESUME:  head_nk = `BFT_NK_RESUME;
+      default:         head_nk = `BFT_NK_PROGRAM;
+    endcase
+  end
+
+  wire [`BFT_OPID_W-1:0] ctrl_opid = {`BFT_OIC_CTRL, 7'd0, cur_die_full};
+  wire [`BFT_NB_W-1:0] head_beat = head_ctrl ?
+      {head_nk, 4'd0, 8'd0, ctrl_opid, cur_die_full, 26'd0} :
+      {head_nk, pmask, 8'd0, payload[`BFT_SQP_OPID], payload[`BFT_SQP_PUA]};
+
+  wire last_req = beat_reg == beats_reg - 5'd1;
+  wire jrnl_beat = (state_reg == ST_PROG_DATA) && !cur_group_reg && fifo_s_ready;
+  wire read_beat = (state_reg == ST_READ_DATA) && fifo_s_ready;
+  wire [3:0] gt_load = {1'b0, fifo_count} + {3'd0, inflight_reg};
+
+  // a group-table read is issued only when its beat is sure to find room next cycle
+  assign gt_req = (state_reg == ST_PROG_DATA) && cur_group_reg && (beat_reg != beats_reg) &&
+                  (gt_load <= 4'd3);
+  assign gt_group = cur_ref_reg[`BFT_GROUP_W-1:0];
+  assign gt_index = beat_reg[`BFT_GUNIT_W-1:0];
+  wire gt_take = gt_req && gt_grant;
+
+  assign fifo_s_valid = (state_reg == ST_HEAD) || read_beat || jrnl_beat || inflight_reg;
+
+  always @(*) begin
+    if (state_reg == ST_HEAD) fifo_s_data = head_beat;
+    else if (inflight_reg) fifo_s_data = {`BFT_NK_DATA, gt_kind, inflight_last_reg, 26'd0, gt_ref};
+    else if (state_reg == ST_READ_DATA)
+      fifo_s_data = {`BFT_NK_DATA, cur_refkind_reg, 1'b1, 26'd0, cur_ref_reg};
+    else fifo_s_data = {`BFT_NK_DATA, `BFT_REF_DDR, last_req, 26'd0, cur_ref_reg};
+  end
+
+  // -------------------------------------------------------------------------
+  // Engine
+  // -------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg         <= ST_IDLE;
+      cur_die_reg       <= 3'd0;
+      cur_kind_reg      <= `BFT_SQ_READ;
+      inflight_reg      <= 1'b0;
+      inflight_last_reg <= 1'b0;
+      beat_reg          <= 5'd0;
+      beats_reg         <= 5'd0;
+    end else begin
+      inflight_reg <= gt_take;
+      if (gt_take) inflight_last_reg <= last_req;
+      case (state_reg)
+        ST_IDLE: begin
+          if (pick_any) begin
+            state_reg    <= ST_HEAD;
+            cur_die_reg  <= pick_die;
+            cur_kind_reg <= pick_kind;
+          end
+        end
+        ST_HEAD: begin
+          beat_reg  <= 5'd0;
+          beats_reg <= {planes, 2'd0};
+          if (head_read) state_reg <= ST_READ_DATA;
+          else if (head_program && planes != 3'd0) state_reg <= ST_PROG_DATA;
+          else state_reg <= ST_IDLE;
+        end
+        ST_READ_DATA: begin
+          if (read_beat) state_reg <= ST_IDLE;
+        end
+        default: begin
+          if (jrnl_beat || gt_take) beat_reg <= beat_reg + 5'd1;
+          if (jrnl_beat && last_req) state_reg <= ST_IDLE;
+          if (inflight_reg && inflight_last_reg) state_reg <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (state_reg == ST_HEAD) begin
+      cur_ref_reg     <= payload[`BFT_SQP_REF];
+      cur_refkind_reg <= payload[`BFT_SQP_REFKIND];
+      cur_group_reg   <= payload[`BFT_SQP_GROUP];
+    end else if (jrnl_beat) begin
+      cur_ref_reg <= cur_ref_reg + 32'd1;
+    end
+  end
+
+  assign opid_valid = (state_reg == ST_HEAD) && head_op;
+  assign opid_die   = cur_die_reg;
+  assign opid       = payload[`BFT_SQP_OPID];
+  assign in_program = (state_reg == ST_PROG_DATA) || ((state_reg == ST_HEAD) && head_program);
+
+  wire head_push = state_reg == ST_HEAD;
+  assign events[`BFT_SEV_READ]    = head_push && head_read;
+  assign events[`BFT_SEV_PROGRAM] = head_push && head_program;
+  assign events[`BFT_SEV_ERASE]   = head_push && head_erase;
+  assign events[`BFT_SEV_SUSPEND] = head_push && (cur_kind_reg == `BFT_SQ_SUSPEND);
+
+endmodule
