@@ -8,10 +8,10 @@ units, and every multi-byte field is little-endian. Byte *i* of a 256-bit DDR
 beat is bits ``8i+7:8i``, so a unit staged in DDR reads as the same bytes on
 NAND.
 
-The current RTL writes journal units only. The checkpoint map page, directory
-and root layouts below are the ones the checkpoint round will write, fixed now
-so that replay and the harness can be built against them. The SBT snapshot and
-the config snapshot have no layout yet.
+A checkpoint round writes map pages, directory units, index units and the
+two snapshots to the map/journal stream, and a root page to a root candidate.
+Replay from a root is not built yet, so the decoder rules below are what the
+testbench decoder implements.
 
 Journal unit
 ------------
@@ -128,25 +128,87 @@ A map page is one 4 KiB unit holding the 1,024 map entries of GMIs
 ``1024 p`` to ``1024 p + 1023`` as 32-bit words, entry *i* at byte ``4 i``. A
 page never holds a BUFRES value: each BUFRES(s) is written as the previous
 value that slot s holds, which is a NAND PUA, UNMAPPED or LOST. Sixteen
-consecutive pages form a map page group, the unit of the dirty bitmap and of
-one program group.
+consecutive pages form a map page group, the unit of the dirty bitmap, and a
+round always writes all 16 pages of a dirty group.
 
 Directory unit
 --------------
 
-Directory unit *k* is one 4 KiB unit of 1,024 32-bit PUAs. Word *j* gives the
-NAND location of the latest checkpointed copy of map page ``1024 k + j``, or
-UNMAPPED (0xFFFF_FFFF) when the page has never been checkpointed, in which
-case replay fills it with UNMAPPED. The full 1.875 Gi-entry map needs 1,920
-directory units.
+Directory unit *k* is one 4 KiB unit of 1,024 32-bit PUAs and covers the
+1,024 map pages of extent *k* (GMIs ``k << 20`` to ``(k << 20) + 2^20 - 1``).
+Word *j* gives the PUA of the newest checkpointed copy of map page
+``1024 k + j``, or UNMAPPED (0xFFFF_FFFF) when the page has never been
+checkpointed since the format, in which case every entry of that page is
+UNMAPPED. A round writes directory unit *k* only when it wrote a page of
+extent *k*.
+
+Index unit
+----------
+
+Index unit *u* (0 or 1) is one 4 KiB unit of 1,024 32-bit PUAs. Word *i*
+gives the PUA of the newest copy of directory unit ``1024 u + i``, or
+UNMAPPED when that directory unit has never been written, in which case the
+whole extent is UNMAPPED. Every round writes both index units.
+
+SBT snapshot
+------------
+
+The SBT snapshot is two 4 KiB units holding the 1,024 superblock entries as
+64-bit words, entry *b* at byte ``8 b`` of the 8 KiB pair (unit ``b >> 9``).
+Each entry is read from ``bft_sbt`` during the round:
+
+.. list-table:: SBT snapshot entry
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 19:0
+     - valid count
+   * - 23:20
+     - state
+   * - 24
+     - unclean
+   * - 47:32
+     - erase count
+   * - 55:48
+     - bad-block count
+   * - others
+     - as ``bft_sbt`` returns them (zero)
+
+Config snapshot
+---------------
+
+The config snapshot is two 4 KiB units of the active bank of ``bft_cfg``.
+Unit 0 holds the 32 namespace entries as 64-bit words, namespace *n* at byte
+``8 n``, and zero from byte 256 on. Unit 1 holds the 2,048 extent table
+entries as 16-bit words, entry *i* at byte ``2 i``, with the 11-bit extent
+index in bits 10:0 and bits 15:11 zero.
+
+.. list-table:: namespace entry
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 31:0
+     - size in LBAs
+   * - 42:32
+     - index of the namespace's first extent table entry
+   * - 54:44
+     - number of extents
+   * - 63
+     - active
+   * - others
+     - as ``bft_cfg`` returns them (zero)
 
 Root page
 ---------
 
-A root is one 16 KiB page programmed to block 0, plane 0 of one of the root
-candidates (dies 0 to 3), written to two good candidates in turn.
+A root is one 16 KiB page programmed to block 0, plane 0 of a root candidate
+(dies 0 to 3), at the next free page of that block. Its four 4 KiB units are
+identical copies. Bytes 0 to 63 of a unit hold the root, and bytes 64 to 4,095
+are undefined and must be ignored.
 
-.. list-table:: root page
+.. list-table:: root
    :header-rows: 1
 
    * - bytes
@@ -156,40 +218,68 @@ candidates (dies 0 to 3), written to two good candidates in turn.
    * - 4 to 7
      - format version, 1
    * - 8 to 11
-     - root sequence, one more than the previous root
+     - root sequence: 1 for the first root after a format, then one more per
+       root
    * - 12 to 15
      - stream position of the journal unit that holds the round's CKPT_START
    * - 16 to 19
      - sequence number of that journal unit
-   * - 20 to 21
-     - index of the CKPT_START record within that unit
-   * - 22 to 23
-     - number of directory units that follow
+   * - 20 to 23
+     - record number (append count) of the CKPT_START record
    * - 24 to 27
-     - append count of the CKPT_START record
+     - checkpoint round number, as in the CKPT_START record
    * - 28 to 31
-     - map pages covered (user capacity in whole extents times 1,024)
-   * - 32 to 35
-     - PUA of the first SBT snapshot unit
-   * - 36 to 37
-     - number of SBT snapshot units
-   * - 38 to 39
-     - next map superblock
-   * - 40 to 43
-     - PUA of the config snapshot
-   * - 44 to 59
-     - zero
+     - extents covered: ``ceil(USER_CAPACITY / 2^20)``
+   * - 32 to 35, 36 to 39
+     - PUA of index unit 0 and 1
+   * - 40 to 43, 44 to 47
+     - PUA of SBT snapshot unit 0 and 1
+   * - 48 to 51, 52 to 55
+     - PUA of config snapshot unit 0 and 1
+   * - 56 to 59
+     - flags: bit 0 set on the first root after a format, other bits zero
    * - 60 to 63
      - CRC-32 (IEEE 802.3, reflected, initial and final value 0xFFFF_FFFF) of
-       the 16 KiB page with these four bytes taken as zero
-   * - 64 to 8,255
-     - PUA of directory unit *k* at byte ``64 + 4 k``, for *k* below the count
-   * - rest
-     - zero
+       bytes 0 to 59
 
-Each root goes to the next free page of its candidate's block 0. Replay reads
-every candidate block up to its first erased page, keeps the pages that carry
-the magic, version 1 and a good CRC, and takes the one with the highest root
-sequence (compared as wrapping 32-bit numbers). It then walks the journal from
-the stream position in bytes 12 to 15 and applies records from the CKPT_START
-record on.
+A unit is a valid root when its magic, version and CRC are right. Replay reads
+every candidate block up to its first erased page, takes the valid root with
+the highest root sequence (compared as wrapping 32-bit numbers), reads both
+index units, the directory units they name for extents below the covered
+count and the map pages those name, and sets every entry that no page covers
+to UNMAPPED. It then walks the journal from the position in bytes 12 to 15,
+expecting the sequence in bytes 16 to 19, and applies every map set and trim
+record whose record number (the unit's first record number plus its index)
+is at least the one in bytes 20 to 23. Every PUA that a root names lies in the
+durable prefix of the map/journal stream when the root is programmed.
+
+Checkpoint area in DDR
+----------------------
+
+The checkpoint keeps its staging copies and its live directory in DDR at
+``CKPT_BASE << 12``, in 4 KiB pages counted from ``CKPT_BASE``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - pages
+     - content
+   * - 0 to 63
+     - map page staging, four groups of 16 pages
+   * - 64, 65
+     - SBT snapshot units 0 and 1
+   * - 66, 67
+     - config snapshot units 0 and 1
+   * - 68 to 71
+     - root staging, the four units of the root page
+   * - 72 to 125
+     - unused
+   * - 126, 127
+     - index units 0 and 1 (live, written in place)
+   * - 128 + *k*
+     - directory unit *k* (live, written in place), *k* below 2,048
+
+The area takes 2,176 pages (8.5 MiB). The index and directory pages are the
+staging copies that the round hands over, so they change only after their
+last handed-over copy is durable. A format fills pages 126 to
+``127 + extents`` with UNMAPPED.

@@ -6,10 +6,12 @@ bft_jrnl
 them to ``bft_alloc`` for the map/journal stream. A unit stays in the ring
 until its stream position is durable, and ``jrnl_durable_count`` counts the
 records of the durable units, which is what FLUSH and config commits wait on.
-REPLAY runs the format path. A CHECKPOINT appends and forces its round-start
-record, and the rest of the round is not built yet (see `What is not built`_).
+Checkpoint rounds copy the map pages dirtied since the previous round onto the
+same stream, with a directory, snapshots and a root on one of four root
+candidates. REPLAY formats and then writes a first root, and the rebuild from
+a root is not built yet (see `What is not built`_).
 
-The unit is split into four modules:
+The unit is split into these modules:
 
 .. list-table::
    :header-rows: 1
@@ -23,9 +25,20 @@ The unit is split into four modules:
    * - bft_jrnl_replay
      - REPLAY format path: SBT format, UNMAPPED fill, INVAL_ALL, journal reset
    * - bft_jrnl_ckpt
-     - CHECKPOINT round start
+     - round control, triggers, rule 7, checkpoint DDR writes
+   * - bft_jrnl_ckpt_dirty
+     - dirty bitmap of map page groups (RAM), marks, scan, format clear
+   * - bft_jrnl_ckpt_pages
+     - bitmap scan, COPY operations, staging groups
+   * - bft_jrnl_ckpt_ring
+     - checkpoint units on jal, positions, retirement, directory and index
+       writes
+   * - bft_jrnl_ckpt_snap
+     - SBT and config snapshot reads and their staging writes
+   * - bft_jrnl_ckpt_root
+     - root candidates, root header and CRC, root program and erase on jop
    * - bft_jrnl
-     - the four above, the DDR write mux and the event pulses
+     - the modules above, the jal, map and DDR write muxes and the events
 
 Records
 -------
@@ -39,7 +52,7 @@ At most one record is appended a cycle. The sources, in priority order, are:
      - record
    * - cfgrec (bft_cfg)
      - the CONFIG record, taken as it comes
-   * - checkpoint round start
+   * - checkpoint round
      - CKPT_START with the round number
    * - arec (bft_alloc)
      - SB_OPEN and SB_CLOSE, taken as they come
@@ -64,6 +77,12 @@ source is taken, and ``bft_cfg`` flips the epoch in the cycle the record is
 accepted. Every record of the new epoch comes from a map operation accepted
 after the flip, so it follows the config record in the journal (the
 architecture, Ordering, rule 5).
+
+Every map set and trim record also marks its map page group dirty (see
+`Dirty bitmap`_). The mark queue has 8 entries, and while it is full the
+collector holds ``jrnl_mres_ready`` low for record results. The queue drains
+at one row every three cycles or better, far above the record rate that NAND
+programs can sustain, so the tests never see that stall.
 
 ``jrnl_append_count`` is a register that counts appended records. It moves in
 the cycle after the handshake that appended the record, so a unit that samples
@@ -103,8 +122,8 @@ through these states:
      - the slot is free again
 
 jal carries ``ref`` = ``JRNL_BASE + s`` (the DDR unit address), ``id`` = *s*
-(ids 0 to 63 are journal units, ids with bit 7 set are reserved for checkpoint
-staging) and ``urgent``, which is set when a force is pending on this unit or
+(ids 0 to 63 are journal units, ids 0x80 to 0xFF are checkpoint units) and
+``urgent``, which is set when a force is pending on this unit or
 a later one. jpos may repeat for a unit that ``bft_alloc`` reissued after a
 program failure, and the latest position counts. ``bft_alloc`` must deliver the
 new jpos of every reissued unit before ``mj_durable_pos`` passes the failed
@@ -158,6 +177,113 @@ retires. ``bft_alloc`` then pads and issues the stream's partial group, and
 tPROG 8,000, a FLUSH is durable within 9,424 cycles of the pulse (measured
 9,046).
 
+Checkpoint rounds
+-----------------
+
+A round starts on one of three triggers, checked in this order when no round
+runs: the end of a REPLAY format, a CHECKPOINT request (``ckpt_req``), and
+the journal length, when ``CKPT_LENGTH`` is not zero and at least that many
+records were appended since the CKPT_START of the round that wrote the last
+root. A CHECKPOINT that arrives during a round waits until the round ends, so
+its own round starts after the request. Only a round started by CHECKPOINT
+pulses ``ckpt_start_valid`` and ``ckpt_root_valid``.
+
+A round runs these steps:
+
+#. Append CKPT_START (forced out, like a config record) and note its ring
+   slot, its unit sequence and its append count. ``ckpt_start_valid`` pulses
+   with that count, which bft_cfg uses for the first completion.
+#. Start the snapshot reads and prepare the root target (an erase if the
+   target block is full or in an unknown state, see `Roots`_).
+#. Wait until every mark queued before CKPT_START is in the bitmap, then scan
+   the bitmap over the covered extents, ``ceil(USER_CAPACITY / 2^20)`` rows.
+#. For each dirty group, take a free staging group of 16 DDR pages and send
+   256 COPY operations on ``jrnl_map_*`` (op COPY, gmi = segment base,
+   value = DDR unit address of the page in staging). ``bft_mapc`` writes each
+   segment with every BUFRES(s) replaced by slot s's previous value and
+   answers with a JRNL COPY result once the write is done.
+#. When all 256 COPY results of a group are back, hand its 16 pages to
+   ``bft_alloc`` on jal in page order.
+#. When the last COPY result and the last snapshot answer are in, sample
+   ``jrnl_append_count`` as the capture mark and force the open journal unit.
+#. As checkpoint units become durable they retire in hand-off order. A
+   retiring map page writes its PUA into the directory in DDR (a 32-byte beat
+   for every eight pages). After the last group of an extent retires and its
+   directory beats are acknowledged, the directory unit of that extent goes
+   on jal, and when it retires its PUA goes into the index with a 4-byte
+   strobed write.
+#. Once the snapshot beats are acknowledged, the four snapshot units go on
+   jal.
+#. With every map page, directory unit and snapshot unit retired, hand both
+   index units to jal and wait until they retire.
+#. Stage the root (below), and program it once ``jrnl_durable_count`` has
+   reached the capture mark (the architecture, Ordering, rule 7).
+#. On the program status, pulse ``ckpt_root_valid`` with ``ckpt_root_info``
+   = ``{status[31:28], root sequence[27:0]}`` and record the CKPT_START count
+   for the length trigger. ``BFT_JEV_CKPT_DONE`` pulses for every root
+   written.
+
+Records appended during a round are replayed on top of the pages the round
+wrote, so a page copied at any point after CKPT_START is consistent with its
+root. A record that dirties a group after its scan sets the bit again for the
+next round.
+
+The checkpoint units are bounded by a 128-entry ring (ids 0x80 to 0xFF) and
+four staging groups (64 pages, 256 KiB), so at most 64 map pages wait on the
+map/journal stream at a time. ``bft_sched`` applies its map share register to
+those groups, so host programs keep going during a round. A staging page,
+directory or index page changes only after the unit handed over from it is
+durable. ``bft_alloc`` may reissue a checkpoint unit after a program failure,
+and the latest jpos counts, as for journal units.
+
+The formats of every unit and the layout of the checkpoint area in DDR are in
+:doc:`formats`.
+
+Dirty bitmap
+------------
+
+The bitmap holds one bit per map page group, 64 groups (one extent) per row
+of a 2,048 x 64-bit one-port RAM, 131,072 bits for the full map space. A mark
+goes through an 8-entry queue into a merge register that collects the marks
+of one row. The merge register is then written with a read-modify-write (two
+RAM cycles), and marks to the same row that arrive meanwhile wait. The scan
+reads a row and writes it back as zero in two RAM cycles, so no mark can fall
+between the read and the clear, and it alternates with the merges when both
+want the RAM. A format clears every row, one a cycle, before REPLAY
+continues.
+
+Roots
+-----
+
+The root candidates are block 0 of plane 0 on dies 0 to 3 (dies at or above
+``GEOM_DIES`` are never used). The unit keeps, per candidate, whether it is
+good, whether its block is known to be erased and its next free page, plus
+which candidate holds the newest root.
+
+* The target of a round is the lowest good candidate that does not hold the
+  newest root, so roots alternate between the two lowest good candidates. With
+  a single good candidate left, the root goes to the next page of that same
+  block.
+* A target whose block is full, or whose state is unknown, is erased first.
+  An erase is issued only while no root was written since the format or
+  another good candidate holds the newest root.
+* A failed program or erase marks the candidate bad, and the next good
+  candidate becomes the target.
+* When no good candidate can take the root, the round ends with status
+  FATAL.
+
+The root is staged at ``CKPT_BASE + 68`` to ``+ 71``: the 64-byte header with
+its CRC (computed over 15 words, one a cycle) is written as two beats into
+each of the four units, so every unit is a copy. The program goes on jop as
+kind PROGRAM, ``pua`` = die, plane 0, block 0, next page, unit 0, ``pmask``
+= 4'b0001, ``ref`` = ``CKPT_BASE + 68``, op id ``{JRNL, 10'd0, 1, die}``. An
+erase uses kind ERASE, page 0 and op id ``{JRNL, 10'd0, 0, die}``. Statuses
+come back on jst, and ``jst_ready`` is always high. ``jop_urgent`` is low.
+
+After a format the state of every candidate block is unknown and they may hold
+roots of an earlier life with high sequence numbers, so the first round erases
+every good candidate before it programs root sequence 1.
+
 REPLAY
 ------
 
@@ -166,48 +292,44 @@ open unit, no write outstanding, an empty ring, no checkpoint in progress and
 no config record waiting. REPLAY always formats, because root reading and the
 rebuild from a root are not built:
 
-#. pulse ``fmt_start`` to ``bft_sbt``,
+#. pulse ``fmt_start`` to ``bft_sbt`` and start the bitmap clear,
 #. write UNMAPPED (all ones) over the DDR map region, which is
-   ``ceil(USER_CAPACITY / 2^20) * 4 MiB`` at ``L2P_BASE << 12``, as 4 KiB
-   bursts of 128 beats, with up to four addresses ahead of the data,
-#. wait for every B response and for ``fmt_done``,
+   ``ceil(USER_CAPACITY / 2^20) * 4 MiB`` at ``L2P_BASE << 12``, and then over
+   the index and directory pages of the checkpoint area (``CKPT_BASE + 126``
+   on, extents + 2 pages), as 4 KiB bursts of 128 beats, with up to four
+   addresses ahead of the data,
+#. wait for every B response, ``fmt_done`` and the bitmap clear,
 #. send INVAL_ALL on ``jrnl_map_*`` and wait for its result (client JRNL),
-#. reset the journal sequence to 0 and the ring to slot 0, and pulse
-   ``rpl_done_valid`` with status OK.
+#. reset the journal sequence to 0 and the ring to slot 0 and start the first
+   round,
+#. pulse ``rpl_done_valid`` when that round's root program has its status,
+   with the round's status (OK, or FATAL when no candidate took the root).
 
-While REPLAY runs, results pass with ready high and make no records, and the
-side sources are held. The format writes nothing to NAND, so a reset during it
-leaves nothing to undo and the next REPLAY formats again. The append and
-durable counts keep counting across a format.
+While REPLAY formats, results pass with ready high and make no records, and
+the side sources are held. The first round then runs with the journal open,
+but ``rpl_req_ready`` and ``ckpt_req_ready`` stay low until REPLAY completes.
+The format writes nothing to NAND, and a reset before the first root is
+programmed simply leads to another format. The append and durable counts keep
+counting across a format.
 
-Checkpoint
-----------
-
-A CHECKPOINT is accepted when no round is running and REPLAY is not. The unit
-appends a CKPT_START record carrying the round number and forces its unit out.
-In the cycle after the record's append count is visible it pulses
-``ckpt_start_valid`` with ``ckpt_start_count`` set to that count, so the round
-start is durable once ``jrnl_durable_count - ckpt_start_count`` is non-negative
-as a wrapping difference. When that holds, it pulses ``ckpt_root_valid`` with
-``ckpt_root_info`` = ``{UNSUPPORTED, 28'd0}`` (status in bits 31:28, the root
-sequence in bits 27:0), because no root is written.
+A CHECKPOINT before the first REPLAY after reset appends its CKPT_START and,
+once that is durable, reports ``{BAD_STATE, 28'd0}``, because the bitmap and
+the candidate states are unknown.
 
 What is not built
 -----------------
 
-* The checkpoint round after its start record: the dirty bitmap over 16-page
-  map groups, the COPY of dirty pages through ``bft_mapc`` into staging at
-  ``CKPT_BASE``, their hand-off on jal, the directory units, the root write on
-  jop with alternation between two good candidates, root erase and candidate
-  replacement. ``jop_valid`` is tied low and ``jst_ready`` high.
-* Rounds started by ``CKPT_LENGTH`` and after REPLAY.
-* REPLAY from a root: reading the candidates, loading the directory and the
-  map pages, and the journal walk. There are no DDR reads yet
+* REPLAY from a root: reading the candidates, loading the snapshots, the
+  directory and the map pages, the journal walk, the valid-count scan and the
+  root that a rebuild must write before it completes. There are no DDR reads
   (``m_ddr_ar_valid`` is tied low).
-* The SBT snapshot, which has no port to ``bft_sbt``, and the config snapshot.
+* Reclaiming the oldest map superblock by rewriting its live pages in the
+  next round. A round writes only dirty groups.
+* The config snapshot carries the active bank only. Ranges in the unmapping
+  state and the bad-block maps are not in the snapshots, because the snapshot
+  ports do not carry them.
 * A DDR write error on the journal's port is not reported, because the unit
   has no fatal output.
-* ``BFT_JEV_CKPT_DONE`` never pulses.
 
 Ports
 -----
@@ -227,10 +349,22 @@ Ports
      - in
      - 31
      - entries of map space that REPLAY fills
-   * - reg_geom_*, reg_ckpt_base, reg_ckpt_length
+   * - reg_ckpt_base
      - in
-     - 
-     - not used yet
+     - 28
+     - checkpoint area base, byte address bits 39:12
+   * - reg_ckpt_length
+     - in
+     - 24
+     - records between length-started rounds, 0 disables them
+   * - reg_geom_dies, reg_geom_pages
+     - in
+     - 7, 12
+     - root candidates present, pages per block
+   * - reg_geom_planes
+     - in
+     - 3
+     - not used
    * - mres_*
      - in
      - 
@@ -254,7 +388,7 @@ Ports
    * - jrnl_map_*
      - out
      - 
-     - INVAL_ALL during REPLAY
+     - INVAL_ALL during REPLAY, COPY during rounds
    * - jal_*
      - out
      - 
@@ -270,7 +404,7 @@ Ports
    * - jop_*, jst_*
      - 
      - 
-     - root operations, not used yet
+     - root programs and erases, and their status
    * - rpl_req, rpl_done
      - 
      - 
@@ -286,12 +420,34 @@ Ports
    * - m_ddr_*
      - 
      - 
-     - DDR client port, writes only
+     - DDR client port, writes only (journal ring, format fill, checkpoint
+       staging, directory and index)
    * - jrnl_events
      - out
      - 4
-     - pulses: 0 unit closed, 1 record appended, 2 checkpoint done (never), 3
-       REPLAY done
+     - pulses: 0 unit closed, 1 record appended, 2 root written, 3 REPLAY done
+   * - ssnap_valid, ssnap_sb
+     - out
+     - 1, 10
+     - SBT snapshot request, held until ``ssnap_done``
+   * - ssnap_done, ssnap_data
+     - in
+     - 1, 64
+     - answer pulse with the entry (layout in :doc:`formats`)
+   * - csnap_valid, csnap_addr
+     - out
+     - 1, 12
+     - config snapshot request (0 to 31 namespace entry, 32 + *i* extent
+       table entry *i* of the active bank), held until ``csnap_done``
+   * - csnap_done, csnap_data
+     - in
+     - 1, 64
+     - answer pulse with the entry (extent index in bits 10:0)
+
+A snapshot request holds valid with a stable address until its done pulse,
+which may come in any later cycle. Valid drops in the cycle after the done
+pulse and stays low for at least one cycle, so each valid period is one
+request and must be answered exactly once.
 
 Assertions
 ----------
@@ -308,7 +464,16 @@ Assertions
 * ring ownership: at most 64 units held, no record taken with the ring full,
   the open slot is the one after the held units, no staging write lands in an
   issued unit, the beat and burst queues never refuse a push;
-* jpos names only issued, unretired units.
+* jpos names only issued, unretired units;
+* valid/ready rules on jop, jst always taken, snapshot requests held until
+  answered and dropped after;
+* a root program only once the durable count has passed the round's capture
+  mark (rule 7);
+* a root candidate erase only while no root was written since the format or
+  another good candidate holds the newest root, and root operations only on
+  block 0 of plane 0 on dies 0 to 3;
+* a COPY never writes a staging page whose handed-over unit has not yet
+  retired.
 
 Testbench
 ---------
@@ -317,7 +482,13 @@ Testbench
 with host, WBUF, GC, TRIM, CSR and JRNL results (valid raised only when the
 modeled other consumers are ready), side record sources, a DDR model that
 stores every written beat and returns B responses after random delays, a
-``bft_sbt`` format model, and an allocator/scheduler model. The allocator
+``bft_sbt`` format model, and an allocator/scheduler model. The checkpoint
+models are a map model with write-buffer slots, BUFRES entries and previous
+values that produces host updates, flips, trims and GC relocations, a COPY
+model that captures segments at acceptance and writes them to DDR with BUFRES
+resolved, SBT and config snapshot ports with changing tables, and NAND root
+candidate blocks that start with roots of an earlier life, enforce in-order
+programming and inject program and erase failures. The allocator
 groups units (with foreign and pad positions mixed in), issues groups round
 robin to dies with random program times, so programs complete out of order,
 fails programs at random and then reissues the failed unit and every later
@@ -327,8 +498,16 @@ prefix with the rules of :doc:`formats` and checks every record against the
 expected stream, the header sequence and first record number, the forced
 flag of partial units, that config and round-start records end their unit,
 and that ``jrnl_durable_count`` never runs ahead of the decoded prefix. At
-each program completion the model also checks that the unit's ring slot still
-holds what was read at issue.
+each program completion the model also checks that the unit's ring slot or
+checkpoint staging page still holds what was read at issue, and at each root
+program completion that the root staging is unchanged.
+
+The checkpoint tests end with an independent recovery: the decoder takes the
+newest valid root on the candidate blocks, loads the index, directory and map
+pages from the durable stream, walks the journal from the root's start as
+:doc:`formats` describes, and compares every entry of the covered extents
+with the map model, where a live BUFRES(s) counts as slot s's previous value.
+It also checks both snapshots against the answers given in that round.
 
 Run it with ``make unit-jrnl``. It builds with ``--assert``,
 ``--x-assign unique`` and ``--x-initial unique`` and runs with
@@ -364,5 +543,51 @@ Run it with ``make unit-jrnl``. It builds with ``--assert``,
      - four resets in mid-traffic, with every source presenting in the first
        cycle after reset; readies and valids low during reset
    * - checkpoint_start
-     - three CHECKPOINTs: CKPT_START at the reported count, root report
-       UNSUPPORTED
+     - CHECKPOINT before REPLAY reports BAD_STATE; after REPLAY three
+       CHECKPOINTs report OK with root sequences 2 to 4
+   * - ckpt_round_s91, s92
+     - three rounds over random hot groups of two extents under traffic with
+       BUFRES entries, then recovery
+   * - ckpt_stream
+     - CHECKPOINT with 51 dirty groups during a record stream of 0.25 a
+       cycle (rate measured over the round), then two rounds started by
+       ``CKPT_LENGTH``, then recovery
+   * - ckpt_alternation
+     - nine roots with 3 pages per block: alternation between dies 0 and 1,
+       full candidates erased only while the other holds the newest root
+   * - ckpt_root_fail
+     - a root program failure on die 1 moves roots to die 2, an erase failure
+       on die 0 moves them to die 3, then recovery
+   * - ckpt_reset
+     - three resets in mid-round, each followed by REPLAY, then a round and
+       recovery
+
+Round lengths measured (cycles from the CHECKPOINT handshake to the root
+report, with the model's partial-group timeout of 6,000 cycles and tPROG of
+400 to 4,000 cycles):
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - dirty groups
+     - cycles
+   * - ckpt_round_s91, first round
+     - up to 20 of 128
+     - 127,255
+   * - ckpt_stream
+     - 51 of 128
+     - 193,085
+   * - ckpt_alternation, longest round
+     - up to 8 of 64
+     - 89,283
+
+Most of a round is program time. Each staging group waits for its program
+group and its durability before it is reused, and the round ends with three
+waits for the stream (pages, index units, then the root), each of which may
+include a partial-group timeout.
+
+Rule 7 also follows from the order of the round: the forced journal unit is
+handed over long before the index units, and the root waits for those to be
+durable. The durable-count gate and its assertion guard the rule, and a
+mutant that removes the gate is not caught by the tests.

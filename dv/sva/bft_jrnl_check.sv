@@ -30,6 +30,13 @@ module bft_jrnl_check #(
     input wire [`BFT_DDR_DATA_W-1:0] m_ddr_w_data,
     input wire                       m_ddr_w_last,
     input wire                       jop_valid,
+    input wire                       jop_ready,
+    input wire [                3:0] jop_kind,
+    input wire [     `BFT_PUA_W-1:0] jop_pua,
+    input wire                       jst_valid,
+    input wire                       jst_ready,
+    input wire                       col_aw_valid,
+    input wire [`BFT_DDR_ADDR_W-1:0] col_aw_addr,
 
     input wire                  cfgrec_valid,
     input wire                  cfgrec_ready,
@@ -62,7 +69,26 @@ module bft_jrnl_check #(
     input wire                  beat_push,
     input wire                  beat_in_ready,
     input wire                  aw_push,
-    input wire                  aw_in_ready
+    input wire                  aw_in_ready,
+
+    // checkpoint
+    input wire        ck_captured,
+    input wire [31:0] ck_capture,
+    input wire [ 3:0] cand_good,
+    input wire        newest_valid,
+    input wire [ 1:0] newest,
+    input wire        ck_map_fire,
+    input wire [27:0] ck_map_page,
+    input wire [27:0] stage_base,
+    input wire        ring_load_page,
+    input wire [ 6:0] ring_load_at,
+    input wire [ 5:0] ring_load_stage,
+    input wire        ring_retire_page,
+    input wire [ 6:0] ring_tail_at,
+    input wire        ssnap_valid,
+    input wire        ssnap_done,
+    input wire        csnap_valid,
+    input wire        csnap_done
 );
 
   localparam RING = 1 << RING_W;
@@ -160,8 +186,28 @@ module bft_jrnl_check #(
       .payload(1'b0)
   );
 
-  a_jop_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !jop_valid);
+  bft_hs_check #(
+      .WIDTH(4 + `BFT_PUA_W)
+  ) u_jop_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (jop_valid),
+      .ready  (jop_ready),
+      .payload({jop_kind, jop_pua})
+  );
+
+  a_jst_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) jst_valid |-> jst_ready);
+
+  // a snapshot request holds until its answer and is never answered twice
+  a_ssnap_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) ssnap_valid && !ssnap_done |=> ssnap_valid);
+  a_ssnap_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) ssnap_done |=> !ssnap_valid);
+  a_csnap_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) csnap_valid && !csnap_done |=> csnap_valid);
+  a_csnap_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) csnap_done |=> !csnap_valid);
 
   // -------------------------------------------------------------------------
   // Record order and counts
@@ -209,11 +255,11 @@ module bft_jrnl_check #(
       !close_valid && !replay_busy |-> open_slot == open_at[RING_W-1:0]);
 
   // a staging write never lands in a unit that bft_alloc may still read
-  wire [      27:0] aw_page = m_ddr_aw_addr[39:12] - reg_jrnl_base;
+  wire [      27:0] aw_page = col_aw_addr[39:12] - reg_jrnl_base;
   wire [RING_W-1:0] aw_lead = aw_page[RING_W-1:0] - tail_slot;
   a_ring_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_ddr_aw_valid && !replay_busy |-> {1'b0, aw_lead} >= issued_in_use);
+      col_aw_valid && !replay_busy |-> {1'b0, aw_lead} >= issued_in_use);
 
   a_beat_room :
   assert property (@(posedge clk) disable iff (!rst_n) beat_push |-> beat_in_ready);
@@ -225,5 +271,49 @@ module bft_jrnl_check #(
   a_jpos_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
       jpos_valid && jpos_id[7:RING_W] == 0 |-> {1'b0, jpos_lead} < issued_in_use);
+
+  // -------------------------------------------------------------------------
+  // Checkpoint
+  // -------------------------------------------------------------------------
+  // Rule 7: a root program only once the journal is durable past the
+  // records appended before the round's last capture.
+  wire [31:0] rule7_gap = durable_count - ck_capture;
+  wire        jop_fire = jop_valid && jop_ready;
+  a_root_rule7 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jop_fire && jop_kind == `BFT_NK_PROGRAM |-> ck_captured && !rule7_gap[31]);
+
+  // a root candidate is erased only while another good one holds the newest root
+  wire [1:0] erase_die = jop_pua[27:26];
+  a_root_erase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jop_fire && jop_kind == `BFT_NK_ERASE |->
+      !newest_valid || (cand_good[newest] && newest != erase_die));
+  a_root_place :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jop_valid |-> jop_pua[31:28] == 4'd0 && jop_pua[25:14] == 12'd0 && jop_pua[1:0] == 2'd0);
+
+  // a staging page is copied into only when no unit handed over from it is
+  // still waiting to be durable
+  reg [63:0] stage_held_reg;
+  reg [5:0] stage_of_reg[0:127];
+  wire [27:0] copy_stage = ck_map_page - stage_base;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_held_reg <= 64'd0;
+    end else begin
+      if (ring_retire_page) stage_held_reg[stage_of_reg[ring_tail_at]] <= 1'b0;
+      if (ring_load_page) stage_held_reg[ring_load_stage] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ring_load_page) stage_of_reg[ring_load_at] <= ring_load_stage;
+  end
+
+  a_stage_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ck_map_fire |-> copy_stage < 28'd64 && !stage_held_reg[copy_stage[5:0]]);
 
 endmodule

@@ -1,10 +1,11 @@
-// Map-delta journal: record collection, journal units, FLUSH durability, checkpoint start, REPLAY
+// Map-delta journal: record collection, journal units, FLUSH durability, checkpoints, REPLAY
 //
 // Records from the map results and the side sources are packed into 4 KiB
 // units in a DDR ring and handed to bft_alloc for the map/journal stream. A
 // unit leaves the ring when its stream position is durable, which is what
-// jrnl_durable_count reports. REPLAY formats for now, and a CHECKPOINT only
-// appends and forces its round-start record.
+// jrnl_durable_count reports. Checkpoint rounds share the stream and the DDR
+// write port with the journal and write their roots on jop. REPLAY formats
+// and then writes a first root.
 `include "bft_defs.vh"
 
 module bft_jrnl (
@@ -126,7 +127,17 @@ module bft_jrnl (
     output wire                       m_ddr_b_ready,
     input  wire                       m_ddr_b_err,
 
-    output wire [`BFT_JRNL_EVT_W-1:0] jrnl_events
+    output wire [`BFT_JRNL_EVT_W-1:0] jrnl_events,
+
+    // snapshot reads
+    output wire                 ssnap_valid,
+    output wire [`BFT_SB_W-1:0] ssnap_sb,
+    input  wire                 ssnap_done,
+    input  wire [         63:0] ssnap_data,
+    output wire                 csnap_valid,
+    output wire [         11:0] csnap_addr,
+    input  wire                 csnap_done,
+    input  wire [         63:0] csnap_data
 );
 
   localparam RING_W = 6;
@@ -135,7 +146,54 @@ module bft_jrnl (
   // Interconnect
   // -------------------------------------------------------------------------
   wire                       replay_busy;
+  wire                       replay_active;
   wire                       jreset;
+  wire                       fmt_begin;
+  wire                       clear_done;
+  wire                       fmt_round;
+  wire                       first_root_valid;
+  wire [                3:0] first_root_status;
+  wire                       force_ckpt;
+  wire                       mark_room;
+  wire                       mark_valid;
+  wire [               31:0] open_seq;
+  wire                       root_event;
+
+  wire                       u_jal_valid;
+  wire                       u_jal_ready;
+  wire [  `BFT_HANDLE_W-1:0] u_jal_ref;
+  wire [                7:0] u_jal_id;
+  wire                       u_jal_urgent;
+  wire                       c_jal_valid;
+  wire                       c_jal_ready;
+  wire [  `BFT_HANDLE_W-1:0] c_jal_ref;
+  wire [                7:0] c_jal_id;
+
+  wire                       rpl_map_valid;
+  wire                       rpl_map_ready;
+  wire [     `BFT_MOP_W-1:0] rpl_map_op;
+  wire [     `BFT_GMI_W-1:0] rpl_map_gmi;
+  wire [     `BFT_PUA_W-1:0] rpl_map_value;
+  wire [     `BFT_PUA_W-1:0] rpl_map_expect;
+  wire [    `BFT_MCTX_W-1:0] rpl_map_ctx;
+  wire                       ck_map_valid;
+  wire                       ck_map_ready;
+  wire [     `BFT_MOP_W-1:0] ck_map_op;
+  wire [     `BFT_GMI_W-1:0] ck_map_gmi;
+  wire [     `BFT_PUA_W-1:0] ck_map_value;
+  wire [     `BFT_PUA_W-1:0] ck_map_expect;
+  wire [    `BFT_MCTX_W-1:0] ck_map_ctx;
+
+  wire                       ck_aw_valid;
+  wire                       ck_aw_ready;
+  wire [`BFT_DDR_ADDR_W-1:0] ck_aw_addr;
+  wire [ `BFT_DDR_LEN_W-1:0] ck_aw_len;
+  wire                       ck_w_valid;
+  wire                       ck_w_ready;
+  wire [`BFT_DDR_DATA_W-1:0] ck_w_data;
+  wire [`BFT_DDR_STRB_W-1:0] ck_w_strb;
+  wire                       ck_w_last;
+  wire                       ck_b_valid;
   wire                       collect_idle;
   wire                       ring_free;
   wire                       ring_idle;
@@ -215,6 +273,8 @@ module bft_jrnl (
       .srec_data       (srec_data),
       .discard         (replay_busy),
       .force_host      (jforce_host),
+      .force_ckpt      (force_ckpt),
+      .mark_room       (mark_room),
       .ring_free       (ring_free),
       .jreset          (jreset),
       .close_valid     (close_valid),
@@ -230,6 +290,8 @@ module bft_jrnl (
       .open_slot       (open_slot),
       .take_cfg_out    (take_cfg),
       .take_any_out    (take_any),
+      .open_seq        (open_seq),
+      .mark_valid      (mark_valid),
       .m_ddr_aw_valid  (col_aw_valid),
       .m_ddr_aw_ready  (col_aw_ready),
       .m_ddr_aw_addr   (col_aw_addr),
@@ -259,11 +321,11 @@ module bft_jrnl (
       .burst_done_count(burst_done_count),
       .ring_free       (ring_free),
       .ring_idle       (ring_idle),
-      .jal_valid       (jal_valid),
-      .jal_ready       (jal_ready),
-      .jal_ref         (jal_ref),
-      .jal_id          (jal_id),
-      .jal_urgent      (jal_urgent),
+      .jal_valid       (u_jal_valid),
+      .jal_ready       (u_jal_ready),
+      .jal_ref         (u_jal_ref),
+      .jal_id          (u_jal_id),
+      .jal_urgent      (u_jal_urgent),
       .mj_urgent       (mj_urgent),
       .jpos_valid      (jpos_valid),
       .jpos_id         (jpos_id),
@@ -280,6 +342,7 @@ module bft_jrnl (
       .clk              (clk),
       .rst_n            (rst_n),
       .reg_l2p_base     (reg_l2p_base),
+      .reg_ckpt_base    (reg_ckpt_base),
       .reg_user_capacity(reg_user_capacity),
       .rpl_req_valid    (rpl_req_valid),
       .rpl_req_ready    (rpl_req_ready),
@@ -287,16 +350,22 @@ module bft_jrnl (
       .rpl_done_status  (rpl_done_status),
       .journal_idle     (collect_idle && ring_idle && !ckpt_busy && !cfgrec_valid),
       .busy             (replay_busy),
+      .active           (replay_active),
       .jreset           (jreset),
+      .fmt_begin        (fmt_begin),
+      .clear_done       (clear_done),
+      .fmt_round        (fmt_round),
+      .first_root_valid (first_root_valid),
+      .first_root_status(first_root_status),
       .fmt_start        (fmt_start),
       .fmt_done         (fmt_done),
-      .map_valid        (jrnl_map_valid),
-      .map_ready        (jrnl_map_ready),
-      .map_op           (jrnl_map_op),
-      .map_gmi          (jrnl_map_gmi),
-      .map_value        (jrnl_map_value),
-      .map_expect       (jrnl_map_expect),
-      .map_ctx          (jrnl_map_ctx),
+      .map_valid        (rpl_map_valid),
+      .map_ready        (rpl_map_ready),
+      .map_op           (rpl_map_op),
+      .map_gmi          (rpl_map_gmi),
+      .map_value        (rpl_map_value),
+      .map_expect       (rpl_map_expect),
+      .map_ctx          (rpl_map_ctx),
       .mres_valid       (mres_valid),
       .mres_client      (mres_client),
       .mres_op          (mres_op),
@@ -313,57 +382,221 @@ module bft_jrnl (
   );
 
   bft_jrnl_ckpt u_ckpt (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .blocked         (replay_busy),
-      .ckpt_req_valid  (ckpt_req_valid),
-      .ckpt_req_ready  (ckpt_req_ready),
-      .ckpt_start_valid(ckpt_start_valid),
-      .ckpt_start_count(ckpt_start_count),
-      .ckpt_root_valid (ckpt_root_valid),
-      .ckpt_root_info  (ckpt_root_info),
-      .ckrec_valid     (ckrec_valid),
-      .ckrec_ready     (ckrec_ready),
-      .ckrec_data      (ckrec_data),
-      .append_count    (jrnl_append_count),
-      .durable_count   (jrnl_durable_count),
-      .busy            (ckpt_busy)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .reg_geom_dies    (reg_geom_dies),
+      .reg_geom_pages   (reg_geom_pages),
+      .reg_ckpt_base    (reg_ckpt_base),
+      .reg_ckpt_length  (reg_ckpt_length),
+      .reg_user_capacity(reg_user_capacity),
+      .rpl_active       (replay_active),
+      .fmt_begin        (fmt_begin),
+      .clear_done       (clear_done),
+      .fmt_round        (fmt_round),
+      .first_root_valid (first_root_valid),
+      .first_root_status(first_root_status),
+      .ckpt_req_valid   (ckpt_req_valid),
+      .ckpt_req_ready   (ckpt_req_ready),
+      .ckpt_start_valid (ckpt_start_valid),
+      .ckpt_start_count (ckpt_start_count),
+      .ckpt_root_valid  (ckpt_root_valid),
+      .ckpt_root_info   (ckpt_root_info),
+      .ckrec_valid      (ckrec_valid),
+      .ckrec_ready      (ckrec_ready),
+      .ckrec_data       (ckrec_data),
+      .append_count     (jrnl_append_count),
+      .durable_count    (jrnl_durable_count),
+      .open_slot        (open_slot),
+      .open_seq         (open_seq),
+      .mark_valid       (mark_valid),
+      .mark_group       (mres_gmi[30:14]),
+      .mark_room        (mark_room),
+      .force_out        (force_ckpt),
+      .busy             (ckpt_busy),
+      .root_event       (root_event),
+      .map_valid        (ck_map_valid),
+      .map_ready        (ck_map_ready),
+      .map_op           (ck_map_op),
+      .map_gmi          (ck_map_gmi),
+      .map_value        (ck_map_value),
+      .map_expect       (ck_map_expect),
+      .map_ctx          (ck_map_ctx),
+      .mres_valid       (mres_valid),
+      .mres_client      (mres_client),
+      .mres_op          (mres_op),
+      .jal_valid        (c_jal_valid),
+      .jal_ready        (c_jal_ready),
+      .jal_ref          (c_jal_ref),
+      .jal_id           (c_jal_id),
+      .jpos_valid       (jpos_valid),
+      .jpos_id          (jpos_id),
+      .jpos_pos         (jpos_pos),
+      .jpos_pua         (jpos_pua),
+      .mj_durable_pos   (mj_durable_pos),
+      .jop_valid        (jop_valid),
+      .jop_ready        (jop_ready),
+      .jop_kind         (jop_kind),
+      .jop_pua          (jop_pua),
+      .jop_pmask        (jop_pmask),
+      .jop_ref          (jop_ref),
+      .jop_opid         (jop_opid),
+      .jop_urgent       (jop_urgent),
+      .jst_valid        (jst_valid),
+      .jst_ready        (jst_ready),
+      .jst_opid         (jst_opid),
+      .jst_status       (jst_status),
+      .ssnap_valid      (ssnap_valid),
+      .ssnap_sb         (ssnap_sb),
+      .ssnap_done       (ssnap_done),
+      .ssnap_data       (ssnap_data),
+      .csnap_valid      (csnap_valid),
+      .csnap_addr       (csnap_addr),
+      .csnap_done       (csnap_done),
+      .csnap_data       (csnap_data),
+      .m_ddr_aw_valid   (ck_aw_valid),
+      .m_ddr_aw_ready   (ck_aw_ready),
+      .m_ddr_aw_addr    (ck_aw_addr),
+      .m_ddr_aw_len     (ck_aw_len),
+      .m_ddr_w_valid    (ck_w_valid),
+      .m_ddr_w_ready    (ck_w_ready),
+      .m_ddr_w_data     (ck_w_data),
+      .m_ddr_w_strb     (ck_w_strb),
+      .m_ddr_w_last     (ck_w_last),
+      .m_ddr_b_valid    (ck_b_valid)
   );
 
   // -------------------------------------------------------------------------
-  // DDR port: the format owns the writes while REPLAY runs, and REPLAY
-  // starts only with no journal write outstanding
+  // Map operations: INVAL_ALL of the format, COPY of the rounds
   // -------------------------------------------------------------------------
-  assign m_ddr_aw_valid = replay_busy ? rpl_aw_valid : col_aw_valid;
-  assign m_ddr_aw_addr  = replay_busy ? rpl_aw_addr : col_aw_addr;
-  assign m_ddr_aw_len   = replay_busy ? rpl_aw_len : col_aw_len;
-  assign m_ddr_w_valid  = replay_busy ? rpl_w_valid : col_w_valid;
-  assign m_ddr_w_data   = replay_busy ? rpl_w_data : col_w_data;
-  assign m_ddr_w_strb   = replay_busy ? rpl_w_strb : col_w_strb;
-  assign m_ddr_w_last   = replay_busy ? rpl_w_last : col_w_last;
+  assign jrnl_map_valid  = replay_busy ? rpl_map_valid : ck_map_valid;
+  assign jrnl_map_op     = replay_busy ? rpl_map_op : ck_map_op;
+  assign jrnl_map_gmi    = replay_busy ? rpl_map_gmi : ck_map_gmi;
+  assign jrnl_map_value  = replay_busy ? rpl_map_value : ck_map_value;
+  assign jrnl_map_expect = replay_busy ? rpl_map_expect : ck_map_expect;
+  assign jrnl_map_ctx    = replay_busy ? rpl_map_ctx : ck_map_ctx;
+  assign rpl_map_ready   = replay_busy && jrnl_map_ready;
+  assign ck_map_ready    = !replay_busy && jrnl_map_ready;
+
+  // -------------------------------------------------------------------------
+  // jal: journal units first, an offer is held until taken
+  // -------------------------------------------------------------------------
+  reg  jal_lock_reg;
+  reg  jal_owner_reg;
+  wire jal_owner = jal_lock_reg ? jal_owner_reg : !u_jal_valid;
+
+  assign jal_valid   = jal_owner ? c_jal_valid : u_jal_valid;
+  assign jal_ref     = jal_owner ? c_jal_ref : u_jal_ref;
+  assign jal_id      = jal_owner ? c_jal_id : u_jal_id;
+  assign jal_urgent  = !jal_owner && u_jal_urgent;
+  assign u_jal_ready = jal_ready && !jal_owner;
+  assign c_jal_ready = jal_ready && jal_owner;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      jal_lock_reg  <= 1'b0;
+      jal_owner_reg <= 1'b0;
+    end else begin
+      jal_lock_reg  <= jal_valid && !jal_ready;
+      jal_owner_reg <= jal_owner;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // DDR writes. The format owns the port while REPLAY formats, and REPLAY
+  // starts only with no write outstanding. Otherwise the journal and the
+  // checkpoint share it: W beats and B responses follow address order, which
+  // two owner queues record.
+  // -------------------------------------------------------------------------
+  localparam ORDER_DEPTH = 32;
+
+  reg        aw_lock_reg;
+  reg        aw_owner_reg;
+  wire       aw_owner = aw_lock_reg ? aw_owner_reg : !col_aw_valid;
+  wire       w_order_room;
+  wire       b_order_room;
+  wire       order_room = w_order_room && b_order_room;
+  wire       share_aw_valid = order_room && (aw_owner ? ck_aw_valid : col_aw_valid);
+  wire       share_aw_fire = !replay_busy && share_aw_valid && m_ddr_aw_ready;
+  wire       w_head_valid;
+  wire       w_head_owner;
+  wire       b_head_valid;
+  wire       b_head_owner;
+  wire       share_w_valid = w_head_valid && (w_head_owner ? ck_w_valid : col_w_valid);
+  wire       share_w_last = w_head_owner ? ck_w_last : col_w_last;
+  wire       share_w_end = !replay_busy && share_w_valid && m_ddr_w_ready && share_w_last;
+  wire       share_b = !replay_busy && m_ddr_b_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [5:0] w_order_count;
+  wire [5:0] b_order_count;
+  wire       b_head_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bft_fifo #(
+      .WIDTH(1),
+      .DEPTH(ORDER_DEPTH)
+  ) u_w_order (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(share_aw_fire),
+      .s_ready(w_order_room),
+      .s_data (aw_owner),
+      .m_valid(w_head_valid),
+      .m_ready(share_w_end),
+      .m_data (w_head_owner),
+      .count  (w_order_count)
+  );
+
+  bft_fifo #(
+      .WIDTH(1),
+      .DEPTH(ORDER_DEPTH)
+  ) u_b_order (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(share_aw_fire),
+      .s_ready(b_order_room),
+      .s_data (aw_owner),
+      .m_valid(b_head_valid),
+      .m_ready(share_b),
+      .m_data (b_head_owner),
+      .count  (b_order_count)
+  );
+
+  assign b_head_unused = b_head_valid;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_lock_reg  <= 1'b0;
+      aw_owner_reg <= 1'b0;
+    end else begin
+      aw_lock_reg  <= !replay_busy && share_aw_valid && !m_ddr_aw_ready;
+      aw_owner_reg <= aw_owner;
+    end
+  end
+
+  assign m_ddr_aw_valid = replay_busy ? rpl_aw_valid : share_aw_valid;
+  assign m_ddr_aw_addr  = replay_busy ? rpl_aw_addr : aw_owner ? ck_aw_addr : col_aw_addr;
+  assign m_ddr_aw_len   = replay_busy ? rpl_aw_len : aw_owner ? ck_aw_len : col_aw_len;
+  assign m_ddr_w_valid  = replay_busy ? rpl_w_valid : share_w_valid;
+  assign m_ddr_w_data   = replay_busy ? rpl_w_data : w_head_owner ? ck_w_data : col_w_data;
+  assign m_ddr_w_strb   = replay_busy ? rpl_w_strb : w_head_owner ? ck_w_strb : col_w_strb;
+  assign m_ddr_w_last   = replay_busy ? rpl_w_last : share_w_last;
   assign m_ddr_b_ready  = col_b_ready;
-  assign col_aw_ready   = !replay_busy && m_ddr_aw_ready;
-  assign col_w_ready    = !replay_busy && m_ddr_w_ready;
-  assign col_b_valid    = !replay_busy && m_ddr_b_valid;
+
+  assign col_aw_ready   = !replay_busy && m_ddr_aw_ready && order_room && !aw_owner;
+  assign ck_aw_ready    = !replay_busy && m_ddr_aw_ready && order_room && aw_owner;
+  assign col_w_ready    = !replay_busy && m_ddr_w_ready && w_head_valid && !w_head_owner;
+  assign ck_w_ready     = !replay_busy && m_ddr_w_ready && w_head_valid && w_head_owner;
+  assign col_b_valid    = share_b && !b_head_owner;
+  assign ck_b_valid     = share_b && b_head_owner;
   assign rpl_aw_ready   = replay_busy && m_ddr_aw_ready;
   assign rpl_w_ready    = replay_busy && m_ddr_w_ready;
   assign rpl_b_valid    = replay_busy && m_ddr_b_valid;
 
-  // reads are for the root and the rebuild, which are not built
+  // reads are for the rebuild from a root, which is not built
   assign m_ddr_ar_valid = 1'b0;
   assign m_ddr_ar_addr  = {`BFT_DDR_ADDR_W{1'b0}};
   assign m_ddr_ar_len   = {`BFT_DDR_LEN_W{1'b0}};
   assign m_ddr_r_ready  = rst_n;
-
-  // root programs and erases are not built
-  assign jop_valid  = 1'b0;
-  assign jop_kind   = 4'd0;
-  assign jop_pua    = {`BFT_PUA_W{1'b0}};
-  assign jop_pmask  = {`BFT_PLANES{1'b0}};
-  assign jop_ref    = {`BFT_HANDLE_W{1'b0}};
-  assign jop_opid   = {`BFT_OPID_W{1'b0}};
-  assign jop_urgent = 1'b0;
-  assign jst_ready  = rst_n;
 
   // -------------------------------------------------------------------------
   // Events
@@ -377,18 +610,17 @@ module bft_jrnl (
       events_reg                       <= {`BFT_JRNL_EVT_W{1'b0}};
       events_reg[`BFT_JEV_UNIT]        <= close_valid;
       events_reg[`BFT_JEV_RECORD]      <= record_pulse;
+      events_reg[`BFT_JEV_CKPT_DONE]   <= root_event;
       events_reg[`BFT_JEV_REPLAY_DONE] <= rpl_done_valid;
     end
   end
 
   assign jrnl_events = events_reg;
 
-  // Inputs and status not used until the checkpoint round and the rebuild
-  // from a root are built.
-  wire unused_inputs = &{1'b0, reg_geom_dies, reg_geom_planes, reg_geom_pages, reg_ckpt_base,
-                        reg_ckpt_length, mres_old, mres_ctx, mres_row, mres_row_mask, jpos_pua,
-                        jop_ready, jst_valid, jst_opid, jst_status, m_ddr_ar_ready, m_ddr_r_valid,
-                        m_ddr_r_data, m_ddr_r_last, m_ddr_r_err, m_ddr_b_err, open_slot, take_cfg,
-                        take_any, in_use, tail_slot, issue_slot, issued_in_use};
+  // Inputs not used until the rebuild from a root is built.
+  wire unused_inputs = &{1'b0, reg_geom_planes, mres_old, mres_ctx, mres_row, mres_row_mask,
+                        m_ddr_ar_ready, m_ddr_r_valid, m_ddr_r_data, m_ddr_r_last, m_ddr_r_err,
+                        m_ddr_b_err, take_cfg, take_any, in_use, tail_slot, issue_slot,
+                        issued_in_use};
 
 endmodule

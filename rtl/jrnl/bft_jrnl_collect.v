@@ -42,6 +42,8 @@ module bft_jrnl_collect #(
     // control
     input wire discard,
     input wire force_host,
+    input wire force_ckpt,
+    input wire mark_room,
     input wire ring_free,
     input wire jreset,
 
@@ -60,6 +62,8 @@ module bft_jrnl_collect #(
     output wire [RING_W-1:0] open_slot,
     output wire              take_cfg_out,
     output wire              take_any_out,
+    output wire [      31:0] open_seq,
+    output wire              mark_valid,
 
     // DDR writes
     output wire                       m_ddr_aw_valid,
@@ -105,10 +109,11 @@ module bft_jrnl_collect #(
   wire side_pending = cfgrec_valid || ckrec_valid || arec_valid || srec_valid;
 
   assign cfgrec_ready = can_append;
-  assign ckrec_ready  = can_append && !cfgrec_valid;
-  assign arec_ready   = can_append && !cfgrec_valid && !ckrec_valid;
-  assign srec_ready   = can_append && !cfgrec_valid && !ckrec_valid && !arec_valid;
-  assign mres_ready   = rst_n && (discard || !mres_record || (can_append && !side_pending));
+  assign ckrec_ready = can_append && !cfgrec_valid;
+  assign arec_ready = can_append && !cfgrec_valid && !ckrec_valid;
+  assign srec_ready = can_append && !cfgrec_valid && !ckrec_valid && !arec_valid;
+  assign mres_ready   = rst_n && (discard || !mres_record ||
+                                  (can_append && mark_room && !side_pending));
 
   wire take_cfg = cfgrec_valid && cfgrec_ready;
   wire take_ck = ckrec_valid && ckrec_ready;
@@ -119,6 +124,7 @@ module bft_jrnl_collect #(
 
   assign take_cfg_out = take_cfg;
   assign take_any_out = take_any;
+  assign mark_valid   = take_m;
 
   // trim range and map-set records
   wire [`BFT_REC_W-1:0] trim_record = {
@@ -139,7 +145,7 @@ module bft_jrnl_collect #(
   // Forces close the open unit after the record taken in the same cycle, or
   // inject a close of their own, or, with the open unit empty, make the last
   // closed unit urgent.
-  wire force_now = force_pending_reg || force_host;
+  wire force_now = force_pending_reg || force_host || force_ckpt;
   wire record_force = take_cfg || take_ck || force_now;
   wire [9:0] fill_after = fill_reg + 10'd1;
   wire close_on_take = take_any && ((fill_after == RECS[9:0]) || record_force);
@@ -400,6 +406,7 @@ module bft_jrnl_collect #(
 
   assign burst_done_count = b_count_reg;
   assign open_slot = slot_reg;
+  assign open_seq = seq_reg;
 
   assign idle = (fill_reg == 10'd0) && (idx_reg == 10'd0) && !rec_valid_reg && !close_busy_reg &&
                 !hdr_phase_reg && (beat_count == 4'd0) && (aw_count == 4'd0) &&

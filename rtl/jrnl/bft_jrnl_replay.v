@@ -1,15 +1,19 @@
 // REPLAY engine, format path
 //
-// With no valid root, REPLAY formats: we start the superblock-table format,
-// fill the DDR map region of the user capacity with UNMAPPED in 4 KiB bursts,
-// drop every cached segment with INVAL_ALL, and reset the journal sequence and
-// ring. Nothing reaches NAND, so a cut during the format simply formats again.
+// With no valid root, REPLAY formats: we start the superblock-table format and
+// the dirty-bitmap clear, fill the DDR map region of the user capacity and the
+// checkpoint index and directory with UNMAPPED in 4 KiB bursts, drop every
+// cached segment with INVAL_ALL, and reset the journal sequence and ring. The
+// first checkpoint round then writes the first root, and REPLAY completes
+// when that root is on NAND, so a cut at any point before simply formats
+// again.
 `include "bft_defs.vh"
 
 module bft_jrnl_replay (
     input wire        clk,
     input wire        rst_n,
     input wire [27:0] reg_l2p_base,
+    input wire [27:0] reg_ckpt_base,
     input wire [30:0] reg_user_capacity,
 
     input  wire       rpl_req_valid,
@@ -18,7 +22,15 @@ module bft_jrnl_replay (
     output reg  [3:0] rpl_done_status,
     input  wire       journal_idle,
     output wire       busy,
+    output wire       active,
     output reg        jreset,
+
+    // checkpoint: bitmap clear, first round and its root
+    output reg        fmt_begin,
+    input  wire       clear_done,
+    output reg        fmt_round,
+    input  wire       first_root_valid,
+    input  wire [3:0] first_root_status,
 
     output reg  fmt_start,
     input  wire fmt_done,
@@ -54,6 +66,11 @@ module bft_jrnl_replay (
   localparam [2:0] ST_INVAL = 3'd3;
   localparam [2:0] ST_WAIT = 3'd4;
   localparam [2:0] ST_DONE = 3'd5;
+  localparam [2:0] ST_ROOT = 3'd6;
+  localparam [2:0] ST_SIZE2 = 3'd7;
+
+  // index and directory of the checkpoint area, in pages from CKPT_BASE
+  localparam [27:0] INDEX_OFF = 28'd126;
 
   // one burst covers one 4 KiB page of the map, 1,024 pages per extent
   localparam BURST_W = 22;
@@ -61,6 +78,8 @@ module bft_jrnl_replay (
 
   reg [        2:0] state_reg;
   reg [BURST_W-1:0] total_reg;
+  reg [BURST_W-1:0] last_map_reg;
+  reg [       27:0] ckpt_page_reg;
   reg [BURST_W-1:0] aw_sent_reg;
   reg [BURST_W-1:0] w_sent_reg;
   reg [BURST_W-1:0] b_seen_reg;
@@ -69,7 +88,9 @@ module bft_jrnl_replay (
   reg               fmt_seen_reg;
   reg [       11:0] extents_reg;
 
-  assign busy = (state_reg != ST_IDLE);
+  // the journal reset cycle still discards, so no record meets the reset
+  assign busy = ((state_reg != ST_IDLE) && (state_reg != ST_ROOT)) || jreset;
+  assign active = (state_reg != ST_IDLE);
   assign rpl_req_ready = rst_n && (state_reg == ST_IDLE) && journal_idle;
 
   wire               rpl_take = rpl_req_valid && rpl_req_ready;
@@ -112,11 +133,17 @@ module bft_jrnl_replay (
       fmt_seen_reg    <= 1'b0;
       extents_reg     <= 12'd0;
       fmt_start       <= 1'b0;
+      fmt_begin       <= 1'b0;
+      fmt_round       <= 1'b0;
+      last_map_reg    <= {BURST_W{1'b0}};
+      ckpt_page_reg   <= 28'd0;
       jreset          <= 1'b0;
       rpl_done_valid  <= 1'b0;
       rpl_done_status <= `BFT_CFGS_OK;
     end else begin
       fmt_start      <= 1'b0;
+      fmt_begin      <= 1'b0;
+      fmt_round      <= 1'b0;
       jreset         <= 1'b0;
       rpl_done_valid <= 1'b0;
       if (fmt_done) fmt_seen_reg <= 1'b1;
@@ -126,6 +153,7 @@ module bft_jrnl_replay (
           if (rpl_take) begin
             state_reg    <= ST_SIZE;
             fmt_start    <= 1'b1;
+            fmt_begin    <= 1'b1;
             fmt_seen_reg <= 1'b0;
             extents_reg  <= capacity_up[31:20];
             aw_sent_reg  <= {BURST_W{1'b0}};
@@ -135,21 +163,30 @@ module bft_jrnl_replay (
             page_reg     <= reg_l2p_base;
           end
         end
+        // the map region, then the index and directory pages
         ST_SIZE: begin
-          total_reg <= {extents_reg, 10'd0};
+          total_reg     <= {extents_reg, 10'd0} + 22'd2;
+          last_map_reg  <= {extents_reg, 10'd0} - 22'd1;
+          ckpt_page_reg <= reg_ckpt_base + INDEX_OFF;
+          state_reg     <= ST_SIZE2;
+        end
+        ST_SIZE2: begin
+          total_reg <= total_reg + {10'd0, extents_reg};
+          if (extents_reg == 12'd0) page_reg <= ckpt_page_reg;
           state_reg <= ST_FILL;
         end
         ST_FILL: begin
           if (aw_fire) begin
             aw_sent_reg <= aw_sent_reg + 1'b1;
-            page_reg    <= page_reg + 28'd1;
+            if (aw_sent_reg == last_map_reg) page_reg <= ckpt_page_reg;
+            else page_reg <= page_reg + 28'd1;
           end
           if (w_fire) begin
             beat_reg <= beat_reg + 7'd1;
             if (m_ddr_w_last) w_sent_reg <= w_sent_reg + 1'b1;
           end
           if (m_ddr_b_valid) b_seen_reg <= b_seen_reg + 1'b1;
-          if (fill_done && (fmt_seen_reg || fmt_done)) state_reg <= ST_INVAL;
+          if (fill_done && (fmt_seen_reg || fmt_done) && clear_done) state_reg <= ST_INVAL;
         end
         ST_INVAL: begin
           if (map_ready) state_reg <= ST_WAIT;
@@ -158,10 +195,16 @@ module bft_jrnl_replay (
           if (inval_result) state_reg <= ST_DONE;
         end
         ST_DONE: begin
-          jreset          <= 1'b1;
-          rpl_done_valid  <= 1'b1;
-          rpl_done_status <= `BFT_CFGS_OK;
-          state_reg       <= ST_IDLE;
+          jreset    <= 1'b1;
+          fmt_round <= 1'b1;
+          state_reg <= ST_ROOT;
+        end
+        ST_ROOT: begin
+          if (first_root_valid) begin
+            rpl_done_valid  <= 1'b1;
+            rpl_done_status <= first_root_status;
+            state_reg       <= ST_IDLE;
+          end
         end
         default: state_reg <= ST_IDLE;
       endcase

@@ -15,6 +15,9 @@
 
 #include "Vbft_jrnl.h"
 #include "verilated.h"
+#ifdef JRNL_TRACE
+#include "verilated_vcd_c.h"
+#endif
 
 namespace {
 
@@ -28,7 +31,9 @@ constexpr uint16_t kFlagForced = 0x0001;
 // Map-cache codes
 constexpr int kClHost = 0, kClWbuf = 1, kClTrim = 2, kClJrnl = 3, kClGc = 4, kClCsr = 5;
 constexpr int kOpLookup = 0, kOpUpdate = 1, kOpCas = 2, kOpUnmap = 3, kOpCleanAll = 7,
-              kOpInvalAll = 8, kOpGcLookup = 9, kOpGcCas = 10;
+              kOpInvalAll = 8, kOpGcLookup = 9, kOpGcCas = 10, kOpCopy = 5;
+constexpr int kNkProgram = 2, kNkErase = 3;
+constexpr int kNstOk = 0, kNstProgramFail = 1, kNstEraseFail = 2;
 
 // Record types
 constexpr int kRtTrim = 1, kRtSbOpen = 2, kRtSbClose = 3, kRtSbErase = 4, kRtBadBlock = 5,
@@ -36,6 +41,35 @@ constexpr int kRtTrim = 1, kRtSbOpen = 2, kRtSbClose = 3, kRtSbErase = 4, kRtBad
 
 constexpr uint64_t kJrnlBase = 0x00123;  // 4 KiB pages
 constexpr uint64_t kL2pBase = 0x40000;   // 4 KiB pages
+constexpr uint64_t kCkptBase = 0x80000;  // 4 KiB pages
+constexpr int kIds = 256;
+
+// Checkpoint area and root format, as written in the formats document
+constexpr uint64_t kCkptPages = 128 + 2048;
+constexpr uint64_t kSnapOff = 64, kRootOff = 68, kIndexOff = 126, kDirOff = 128;
+constexpr uint32_t kRootMagic = 0x52544642u;
+constexpr uint32_t kUnmapped = 0xFFFFFFFFu;
+
+// Position p of the modeled stream sits at a made-up PUA that never has page 4,095.
+uint32_t PuaOf(uint64_t pos) {
+  return 0x80000000u | (static_cast<uint32_t>(pos / 4000) << 14) |
+         (static_cast<uint32_t>(pos % 4000) << 2);
+}
+int64_t PosOf(uint32_t pua) {
+  if ((pua & 0x80000003u) != 0x80000000u) return -1;
+  uint32_t page = (pua >> 2) & 0xfff;
+  if (page >= 4000) return -1;
+  return static_cast<int64_t>(((pua & 0x7fffffffu) >> 14)) * 4000 + page;
+}
+
+uint32_t Crc32(const uint8_t* d, size_t n) {
+  uint32_t c = 0xFFFFFFFFu;
+  for (size_t i = 0; i < n; ++i) {
+    c ^= d[i];
+    for (int b = 0; b < 8; ++b) c = (c >> 1) ^ (0xEDB88320u & (0u - (c & 1u)));
+  }
+  return ~c;
+}
 
 struct Knobs {
   double p_result = 0.25;
@@ -56,6 +90,7 @@ struct Knobs {
   double p_foreign = 0.0;
   int dies = 8;
   double p_force = 0.0;
+  double p_root_fail = 0.0;
   bool fixed_rate = false;  // one map-set result every 4 cycles
 };
 
@@ -152,7 +187,8 @@ class Bench {
     groups_.clear();
     for (auto& q : die_queue_) q.clear();
     std::fill(die_free_.begin(), die_free_.end(), 0);
-    slot_pos_.assign(kRing, -1);
+    slot_pos_.assign(kIds, -1);
+    id_ref_.assign(kIds, 0);
     durable_pos_ = 0;
     scan_pos_ = 0;
     dec_seq_ = 0;
@@ -175,6 +211,7 @@ class Bench {
     rpl_req_ = false;
     ckpt_req_ = false;
     rpl_status_ = -1;
+    ClearCheckpointModels();
   }
 
   void CheckQuietInReset() {
@@ -182,7 +219,8 @@ class Bench {
         dut_->rpl_req_ready || dut_->ckpt_req_ready || dut_->m_ddr_b_ready)
       Fail("a ready is high during reset");
     if (dut_->jal_valid || dut_->m_ddr_aw_valid || dut_->m_ddr_w_valid || dut_->jrnl_map_valid ||
-        dut_->jop_valid || dut_->rpl_done_valid || dut_->fmt_start)
+        dut_->jop_valid || dut_->rpl_done_valid || dut_->fmt_start || dut_->ssnap_valid ||
+        dut_->csnap_valid || dut_->ckpt_start_valid || dut_->ckpt_root_valid)
       Fail("a valid is high during reset");
   }
 
@@ -309,8 +347,10 @@ class Bench {
     if (have && IsRecord(results_.front()) && !ready_before) ++stall_cycles_;
 
     if (debug_ && cycle_ % debug_ == 0)
-      std::printf("dbg c=%llu res=%zu ready=%d app=%u dur=%u jal=%d aw=%d w=%d urg=%d dpos=%llu pend=%zu\n",
-                  static_cast<unsigned long long>(cycle_), results_.size(), ready_before,
+      std::printf("dbg c=%llu copies=%llu ckunits=%llu stream=%zu res=%zu ready=%d app=%u dur=%u jal=%d aw=%d w=%d urg=%d dpos=%llu pend=%zu\n",
+                  static_cast<unsigned long long>(cycle_), static_cast<unsigned long long>(copies_),
+                  static_cast<unsigned long long>(ck_units_), stream_.size(),
+                  results_.size(), ready_before,
                   dut_->jrnl_append_count, dut_->jrnl_durable_count, dut_->jal_valid,
                   dut_->m_ddr_aw_valid, dut_->m_ddr_w_valid, dut_->mj_urgent,
                   static_cast<unsigned long long>(durable_pos_), pend_.size());
@@ -320,6 +360,17 @@ class Bench {
   }
 
   void Step() {
+#ifdef JRNL_TRACE
+    if (const char* t = std::getenv("JRNL_TRACE_FROM")) {
+      if (!tfp_ && cycle_ >= std::strtoull(t, nullptr, 10)) {
+        Verilated::traceEverOn(true);
+        tfp_ = std::make_unique<VerilatedVcdC>();
+        dut_->trace(tfp_.get(), 99);
+        tfp_->open("/tmp/jrnl_trace.vcd");
+      }
+    }
+    if (tfp_) tfp_->dump(cycle_ * 10);
+#endif
     dut_->clk = 1;
     dut_->eval();
     dut_->clk = 0;
@@ -403,7 +454,10 @@ class Bench {
   bool Chance(double p) { return (rng_() % 1000000) < static_cast<uint64_t>(p * 1e6); }
 
   void Generate() {
-    if (generate) {
+    if (generate && map_model_) {
+      MapTraffic();
+      if (Chance(k_.p_force)) Force();
+    } else if (generate) {
       if (k_.fixed_rate) {
         if (cycle_ % 4 == 0) {
           PushMapSet(false);
@@ -430,8 +484,10 @@ class Bench {
     dut_->reg_geom_pages = 16;
     dut_->reg_l2p_base = kL2pBase;
     dut_->reg_jrnl_base = kJrnlBase;
-    dut_->reg_ckpt_base = 0x80000;
-    dut_->reg_ckpt_length = 100000;
+    dut_->reg_ckpt_base = kCkptBase;
+    dut_->reg_ckpt_length = 0;
+    dut_->ssnap_done = 0;
+    dut_->csnap_done = 0;
     dut_->reg_user_capacity = 0;
     dut_->mres_valid = 0;
     dut_->cfgrec_valid = 0;
@@ -496,11 +552,12 @@ class Bench {
     if (!jpos_q_.empty()) {
       dut_->jpos_id = jpos_q_.front().first;
       dut_->jpos_pos = jpos_q_.front().second;
-      dut_->jpos_pua = static_cast<uint32_t>(rng_());
+      dut_->jpos_pua = PuaOf(jpos_q_.front().second);
     }
     dut_->mj_durable_pos = static_cast<uint32_t>(durable_pos_);
 
     dut_->fmt_done = run && fmt_due_ != 0 && fmt_due_ == cycle_;
+    DriveCheckpoint(run);
     dut_->rpl_req_valid = run && rpl_req_;
     dut_->ckpt_req_valid = run && ckpt_req_;
   }
@@ -544,13 +601,21 @@ class Bench {
     // allocator hand-off
     if (dut_->jal_valid && dut_->jal_ready) {
       uint32_t id = dut_->jal_id;
-      if (id != jal_next_slot_) Fail("jal out of ring order");
-      if (dut_->jal_ref != kJrnlBase + id) Fail("jal ref is not the ring slot address");
-      jal_next_slot_ = (jal_next_slot_ + 1) % kRing;
+      if (id < 128) {
+        if (id != jal_next_slot_) Fail("jal out of ring order");
+        if (dut_->jal_ref != kJrnlBase + id) Fail("jal ref is not the ring slot address");
+        jal_next_slot_ = (jal_next_slot_ + 1) % kRing;
+      } else {
+        if (dut_->jal_ref < kCkptBase || dut_->jal_ref >= kCkptBase + kCkptPages)
+          Fail("checkpoint jal ref outside the checkpoint area");
+        if (dut_->jal_urgent) Fail("checkpoint unit handed over urgent");
+        ++ck_units_;
+      }
+      id_ref_[id] = dut_->jal_ref;
       if (dut_->jal_urgent) ++jal_urgent_count_;
       if (pend_.empty()) pend_since_ = cycle_;
       pend_.push_back({static_cast<int>(id), false});
-      ++jal_count_;
+      if (id < 128) ++jal_count_;
     }
     if (dut_->jpos_valid) jpos_q_.pop_front();
 
@@ -564,11 +629,21 @@ class Bench {
         Fail("W beat before its address");
       } else {
         uint64_t addr = aw_q_.front().first + 32ull * wbeat_;
-        if (dut_->m_ddr_w_strb != 0xffffffffu) Fail("partial strobe");
-        std::array<uint32_t, 8> d;
-        for (int i = 0; i < 8; ++i) d[i] = dut_->m_ddr_w_data[i];
-        mem_[addr >> 5] = d;
-        if (in_replay_) replay_writes_.push_back(addr);
+        uint32_t strb = dut_->m_ddr_w_strb;
+        uint64_t page = addr >> 12;
+        bool index_area = page >= kCkptBase + kIndexOff && page < kCkptBase + kDirOff;
+        if (strb != 0xffffffffu && !index_area) Fail("partial strobe outside the index");
+        auto& d = mem_[addr >> 5];
+        for (int i = 0; i < 8; ++i) {
+          uint32_t w = dut_->m_ddr_w_data[i];
+          uint32_t m = 0;
+          for (int b = 0; b < 4; ++b)
+            if (strb & (1u << (4 * i + b))) m |= 0xffu << (8 * b);
+          d[i] = (d[i] & ~m) | (w & m);
+        }
+        bool map_area = page >= kL2pBase && page < kCkptBase;
+        bool dir_area = page >= kCkptBase + kIndexOff && page < kCkptBase + kCkptPages;
+        if (in_replay_ && (map_area || dir_area)) replay_writes_.push_back(addr);
         bool last = (wbeat_ == aw_q_.front().second);
         if (dut_->m_ddr_w_last != last) Fail("wlast does not match the burst length");
         if (last) {
@@ -584,10 +659,15 @@ class Bench {
 
     // map operations
     if (dut_->jrnl_map_valid && dut_->jrnl_map_ready) {
-      if (dut_->jrnl_map_op != kOpInvalAll) Fail("unexpected map operation");
-      ++inval_count_;
-      if (!aw_q_.empty() || !b_due_.empty()) inval_early_ = true;
-      map_due_.push_back(cycle_ + 5 + rng_() % 40);
+      if (dut_->jrnl_map_op == kOpCopy) {
+        AcceptCopy(dut_->jrnl_map_gmi, dut_->jrnl_map_value);
+      } else if (dut_->jrnl_map_op != kOpInvalAll) {
+        Fail("unexpected map operation");
+      } else {
+        ++inval_count_;
+        if (!aw_q_.empty() || !b_due_.empty()) inval_early_ = true;
+        map_due_.push_back(cycle_ + 5 + rng_() % 40);
+      }
     }
 
     if (dut_->rpl_req_valid && dut_->rpl_req_ready) {
@@ -598,41 +678,56 @@ class Bench {
     if (dut_->ckpt_req_valid && dut_->ckpt_req_ready) {
       ckpt_req_ = false;
       ++ck_pending_;
+      ck_req_cycle_ = cycle_;
     }
+    SampleCheckpoint();
   }
 
   void AfterEdge() {
     // registered append count, moved by the handshakes before this edge
     uint64_t want = exp_.size();
     uint32_t got = dut_->jrnl_append_count;
-    if (got != static_cast<uint32_t>(want) &&
-        !(ck_pending_ && got == static_cast<uint32_t>(want + 1)))
+    // The round-start record is the one record the testbench does not offer,
+    // and it is taken alone, so it is the last one of the cycle.
+    if (got == static_cast<uint32_t>(want + 1)) {
+      uint64_t rec = (static_cast<uint64_t>(kRtCkptStart) << 58) |
+                     (static_cast<uint64_t>(rounds_seen_ & 0xffffffffu) << 10);
+      exp_fixed_[exp_.size()] = true;
+      exp_.push_back(rec);
+      ++rounds_seen_;
+      round_started_ = true;
+      want = exp_.size();
+    } else if (got != static_cast<uint32_t>(want)) {
       Fail("append count " + std::to_string(got) + " expected " + std::to_string(want));
-    if (got == static_cast<uint32_t>(want + 1) && ck_pending_) ck_hidden_ = true;
+    }
 
     if (dut_->ckpt_start_valid) {
       // the round-start record sits just below the reported count
       uint32_t at = dut_->ckpt_start_count - 1;
-      if (!ck_pending_ || !ck_hidden_ || at > exp_.size()) {
+      if (!ck_pending_ || at >= exp_.size() || (exp_[at] >> 58) != kRtCkptStart) {
         Fail("checkpoint start without its record");
       } else {
-        uint64_t rec = (static_cast<uint64_t>(kRtCkptStart) << 58) |
-                       (static_cast<uint64_t>(ckpt_starts_) << 10);
-        exp_.insert(exp_.begin() + at, rec);
-        std::map<uint64_t, bool> moved;
-        for (auto& e : exp_fixed_) moved[e.first >= at ? e.first + 1 : e.first] = true;
-        exp_fixed_.swap(moved);
-        exp_fixed_[at] = true;
         --ck_pending_;
-        ck_hidden_ = false;
         ++ckpt_starts_;
       }
     }
     if (dut_->ckpt_root_valid) {
       ++ckpt_roots_;
       ckpt_root_info_ = dut_->ckpt_root_info;
+      if (ck_req_cycle_ != 0) {
+        last_round_cycles_ = cycle_ - ck_req_cycle_;
+        ck_req_cycle_ = 0;
+      }
     }
+    if (dut_->jrnl_events & 4) ++roots_done_;
+    CheckpointModels();
     if (dut_->fmt_start) {
+      // the journal starts over at sequence 0 and ring slot 0; REPLAY waited
+      // for everything before to be durable
+      if (scan_pos_ != durable_pos_) Fail("REPLAY before the journal was durable");
+      dec_seq_ = 0;
+      jal_next_slot_ = 0;
+      ++fmt_epoch_;
       ++fmt_starts_;
       fmt_due_ = cycle_ + 20 + rng_() % 3000;
     }
@@ -726,7 +821,7 @@ class Bench {
         if (u.second) --pend_reissue_;
         Position p;
         p.state = 0;
-        p.kind = 0;
+        p.kind = u.first >= 128 ? 3 : 0;
         p.slot = u.first;
         p.data = ReadUnit(u.first);
         uint32_t pos = static_cast<uint32_t>(stream_.size());
@@ -749,9 +844,11 @@ class Bench {
     groups_.push_back(std::move(g));
   }
 
-  std::vector<uint8_t> ReadUnit(int slot) {
+  std::vector<uint8_t> ReadUnit(int id) { return ReadPage(id_ref_[id]); }
+
+  std::vector<uint8_t> ReadPage(uint64_t page) const {
     std::vector<uint8_t> out(kUnitBytes, 0);
-    uint64_t base = (kJrnlBase + slot) << 12;
+    uint64_t base = page << 12;
     for (int b = 0; b < kUnitBytes / 32; ++b) {
       auto it = mem_.find((base >> 5) + b);
       if (it == mem_.end()) continue;
@@ -766,8 +863,10 @@ class Bench {
     if (!fail) {
       for (uint32_t p : g.pos) {
         Position& pp = stream_[p];
-        if (pp.kind == 0 && ReadUnit(pp.slot) != pp.data && slot_pos_[pp.slot] == static_cast<int>(p))
-          Fail("ring slot " + std::to_string(pp.slot) + " changed before its unit was durable");
+        if ((pp.kind == 0 || pp.kind == 3) && slot_pos_[pp.slot] == static_cast<int>(p) &&
+            ReadUnit(pp.slot) != pp.data)
+          Fail((pp.kind == 0 ? "ring slot " : "checkpoint staging of id ") +
+               std::to_string(pp.slot) + " changed before its unit was durable");
         pp.state = 1;
       }
       return;
@@ -778,7 +877,8 @@ class Bench {
     uint32_t first = UINT32_MAX;
     for (uint32_t p : g.pos) {
       stream_[p].state = 2;
-      if (stream_[p].kind == 0 && slot_pos_[stream_[p].slot] == static_cast<int>(p) && p < first)
+      if ((stream_[p].kind == 0 || stream_[p].kind == 3) &&
+          slot_pos_[stream_[p].slot] == static_cast<int>(p) && p < first)
         first = p;
     }
     if (first == UINT32_MAX) {
@@ -786,7 +886,7 @@ class Bench {
       return;
     }
     std::vector<std::pair<uint32_t, int>> again;
-    for (int s = 0; s < kRing; ++s)
+    for (int s = 0; s < kIds; ++s)
       if (slot_pos_[s] >= static_cast<int>(first)) again.push_back({slot_pos_[s], s});
     std::sort(again.begin(), again.end());
     std::deque<std::pair<int, bool>> fresh;
@@ -859,6 +959,9 @@ class Bench {
     }
   }
 
+#ifdef JRNL_TRACE
+  std::unique_ptr<VerilatedVcdC> tfp_;
+#endif
   uint64_t debug_ = 0;
   std::string name_;
   Knobs k_;
@@ -890,7 +993,9 @@ class Bench {
   std::vector<Group> groups_;
   std::vector<std::deque<size_t>> die_queue_;
   std::vector<uint64_t> die_free_;
-  std::vector<int> slot_pos_ = std::vector<int>(kRing, -1);
+  std::vector<int> slot_pos_ = std::vector<int>(kIds, -1);
+  std::vector<uint64_t> id_ref_ = std::vector<uint64_t>(kIds, 0);
+  uint64_t ck_units_ = 0;
   int next_die_ = 0;
   uint64_t durable_pos_ = 0;
   uint32_t jal_next_slot_ = 0;
@@ -912,7 +1017,13 @@ class Bench {
   uint64_t offered_ = 0;
 
   int ck_pending_ = 0;
-  bool ck_hidden_ = false;
+  uint64_t ck_req_cycle_ = 0;
+  uint64_t last_round_cycles_ = 0;
+  uint64_t rounds_seen_ = 0;
+  bool round_started_ = false;
+  int roots_done_ = 0;
+#include "tb_jrnl_ckpt.inc"
+
   bool ckpt_req_ = false;
   int ckpt_starts_ = 0;
   int ckpt_roots_ = 0;
@@ -1042,18 +1153,26 @@ bool CheckFormat(Bench& b, uint32_t capacity) {
   uint64_t extents = (static_cast<uint64_t>(capacity) + 0xfffff) >> 20;
   uint64_t lo = kL2pBase << 12;
   uint64_t hi = lo + extents * (1ull << 22);
+  // the index and directory pages of the checkpoint area follow the map region
+  uint64_t dlo = (kCkptBase + kIndexOff) << 12;
+  uint64_t dhi = dlo + (extents + 2) * 4096;
+  uint64_t map_beats = (hi - lo) >> 5;
   const auto& w = b.replay_writes();
-  std::vector<uint8_t> seen((hi - lo) >> 5, 0);
+  std::vector<uint8_t> seen(map_beats + ((dhi - dlo) >> 5), 0);
   for (uint64_t a : w) {
-    if (a < lo || a >= hi) {
-      b.Fail("format wrote outside the map region");
+    if (a >= lo && a < hi) {
+      seen[(a - lo) >> 5] = 1;
+    } else if (a >= dlo && a < dhi) {
+      seen[map_beats + ((a - dlo) >> 5)] = 1;
+    } else {
+      b.Fail("format wrote outside the map, index and directory regions");
       return false;
     }
-    seen[(a - lo) >> 5] = 1;
   }
   for (uint64_t i = 0; i < seen.size(); ++i) {
-    if (!seen[i] || !b.BeatAllOnes(lo + 32 * i)) {
-      b.Fail("map region beat not UNMAPPED");
+    uint64_t a = i < map_beats ? lo + 32 * i : dlo + 32 * (i - map_beats);
+    if (!seen[i] || !b.BeatAllOnes(a)) {
+      b.Fail("map, index or directory beat not UNMAPPED");
       return false;
     }
   }
@@ -1130,17 +1249,209 @@ void TestCheckpointStart(uint64_t seed) {
   k.p_result = 0.3;
   Bench b("checkpoint_start", seed, k, g_argc, g_argv);
   b.Reset(4);
+  // before any REPLAY there is no checkpoint state, so the round stops after its start
+  for (int i = 0; i < 4000; ++i) b.Cycle();
+  b.RequestCheckpoint();
+  uint64_t start = b.cycle();
+  while (b.ckpt_roots() < 1 && !b.failed() && b.cycle() - start < 200000) b.Cycle();
+  if (b.ckpt_roots() < 1) b.Fail("no root report before REPLAY");
+  if (!b.failed() && (b.ckpt_root_info() >> 28) != 5) b.Fail("root report before REPLAY is not BAD_STATE");
+
+  b.generate = false;
+  b.side_records = false;
+  b.Drain(400000);
+  b.RequestReplay(1u << 20);
+  uint64_t limit = b.cycle() + 3000000;
+  while (!b.replay_done() && !b.failed() && b.cycle() < limit) b.Cycle();
+  if (!b.replay_done()) b.Fail("REPLAY never completed");
+  b.generate = true;
+  b.side_records = true;
   for (int r = 0; r < 3 && !b.failed(); ++r) {
     for (int i = 0; i < 4000; ++i) b.Cycle();
     b.RequestCheckpoint();
-    uint64_t start = b.cycle();
-    while (b.ckpt_roots() <= r && !b.failed() && b.cycle() - start < 200000) b.Cycle();
-    if (b.ckpt_roots() <= r) b.Fail("no root report");
+    start = b.cycle();
+    while (b.ckpt_roots() <= r + 1 && !b.failed() && b.cycle() - start < 2000000) b.Cycle();
+    if (b.ckpt_roots() <= r + 1) b.Fail("no root report");
+    uint32_t info = b.ckpt_root_info();
+    if (!b.failed() && (info >> 28) != 0) b.Fail("root report status " + std::to_string(info >> 28));
+    if (!b.failed() && (info & 0xfffffff) != static_cast<uint32_t>(r + 2))
+      b.Fail("root sequence " + std::to_string(info & 0xfffffff));
   }
-  if (!b.failed() && b.ckpt_starts() != 3) b.Fail("round starts " + std::to_string(b.ckpt_starts()));
-  if (!b.failed() && (b.ckpt_root_info() >> 28) != 4) b.Fail("root report is not UNSUPPORTED");
+  if (!b.failed() && b.ckpt_starts() != 4) b.Fail("round starts " + std::to_string(b.ckpt_starts()));
   b.Drain(400000);
   Finish("checkpoint_start", b, Stats(b));
+}
+
+// ---------------------------------------------------------------------------
+// Checkpoint rounds against the map, snapshot and NAND models
+// ---------------------------------------------------------------------------
+bool FormatWithModel(Bench& b, uint32_t extents, int hot) {
+  int roots = b.roots_done();
+  b.EnableMapModel(extents, hot);
+  b.RequestReplay(extents << 20);
+  uint64_t limit = b.cycle() + 3000000;
+  while (!b.replay_done() && !b.failed() && b.cycle() < limit) b.Cycle();
+  if (!b.replay_done()) b.Fail("REPLAY never completed");
+  if (!b.failed() && b.rpl_status() != 0) b.Fail("REPLAY status " + std::to_string(b.rpl_status()));
+  if (!b.failed() && b.roots_done() != roots + 1) b.Fail("REPLAY completed without its first root");
+  return !b.failed();
+}
+
+bool RunRound(Bench& b, uint64_t limit, uint64_t* cycles) {
+  int before = b.ckpt_roots();
+  b.RequestCheckpoint();
+  uint64_t start = b.cycle();
+  while (b.ckpt_roots() == before && !b.failed() && b.cycle() - start < limit) b.Cycle();
+  if (b.ckpt_roots() == before) {
+    b.Fail("round did not finish");
+    return false;
+  }
+  if ((b.ckpt_root_info() >> 28) != 0) b.Fail("root status " + std::to_string(b.ckpt_root_info() >> 28));
+  if (cycles) *cycles = b.last_round_cycles();
+  return !b.failed();
+}
+
+void FinishRecover(const std::string& name, Bench& b, const std::string& extra) {
+  std::string info;
+  if (!b.failed()) b.Drain(600000);
+  if (!b.failed()) b.RecoverCheck(&info);
+  Finish(name, b, info + " " + extra);
+}
+
+void TestCkptRound(const std::string& name, uint64_t seed) {
+  Knobs k;
+  k.p_result = 0.3;
+  k.p_arec = 0.001;
+  k.p_srec = 0.001;
+  k.p_cfg = 0.0002;
+  k.p_map_ready = 0.7;
+  Bench b(name, seed, k, g_argc, g_argv);
+  b.Reset(4);
+  std::string rounds;
+  if (FormatWithModel(b, 2, 20)) {
+    for (int r = 0; r < 3 && !b.failed(); ++r) {
+      for (int i = 0; i < 20000; ++i) b.Cycle();
+      uint64_t cycles = 0;
+      RunRound(b, 3000000, &cycles);
+      rounds += " round" + std::to_string(r) + "=" + std::to_string(cycles);
+      b.PickHotGroups(10 + 10 * r);
+    }
+    for (int i = 0; i < 10000; ++i) b.Cycle();
+  }
+  if (!b.failed() && b.bufres_copied() == 0) b.Fail("no BUFRES entry was copied");
+  FinishRecover(name, b,
+                "copies=" + std::to_string(b.copies()) + " bufres=" +
+                    std::to_string(b.bufres_copied()) + rounds);
+}
+
+void TestCkptStream(uint64_t seed) {
+  Knobs k;
+  k.p_result = 0.5;
+  k.p_others_ready = 1.0;
+  k.p_jal_ready = 1;
+  k.p_aw_ready = 1;
+  k.p_w_ready = 1;
+  k.p_map_ready = 1;
+  k.tprog_min = 2000;
+  k.tprog_max = 4000;
+  k.p_cfg = 0.00002;
+  Bench b("ckpt_stream", seed, k, g_argc, g_argv);
+  b.Reset(4);
+  std::string extra;
+  if (FormatWithModel(b, 2, 64)) {
+    for (int i = 0; i < 20000; ++i) b.Cycle();
+    uint64_t rec0 = b.record_results(), c0 = b.cycle();
+    uint64_t cycles = 0;
+    RunRound(b, 3000000, &cycles);
+    double rate = static_cast<double>(b.record_results() - rec0) / static_cast<double>(b.cycle() - c0);
+    if (!b.failed() && rate < 0.1) b.Fail("record rate during the round " + std::to_string(rate));
+    // rounds that the journal length starts on its own
+    b.SetCheckpointLength(20000);
+    int roots0 = b.roots_done();
+    uint64_t end = b.cycle() + 3000000;
+    while (!b.failed() && b.cycle() < end && b.roots_done() < roots0 + 2) b.Cycle();
+    if (!b.failed() && b.roots_done() < roots0 + 2) b.Fail("length-started rounds did not finish");
+    b.SetCheckpointLength(0);
+    char buf[160];
+    std::snprintf(buf, sizeof buf, "round_cycles=%llu record_rate=%.3f auto_roots=%d",
+                  static_cast<unsigned long long>(cycles), rate, b.roots_done() - roots0);
+    extra = buf;
+  }
+  FinishRecover("ckpt_stream", b, extra);
+}
+
+void TestCkptAlternation(uint64_t seed) {
+  Knobs k;
+  k.p_result = 0.2;
+  Bench b("ckpt_alternation", seed, k, g_argc, g_argv);
+  b.Reset(4);
+  b.SetGeomPages(3);
+  uint64_t longest = 0;
+  if (FormatWithModel(b, 1, 8)) {
+    for (int r = 0; r < 8 && !b.failed(); ++r) {
+      for (int i = 0; i < 3000; ++i) b.Cycle();
+      uint64_t cycles = 0;
+      RunRound(b, 3000000, &cycles);
+      longest = std::max(longest, cycles);
+      b.PickHotGroups(4);
+    }
+  }
+  // roots alternate between the two lowest candidates
+  const auto& dies = b.root_dies();
+  for (size_t i = 0; i < dies.size() && !b.failed(); ++i)
+    if (dies[i] != static_cast<int>(i % 2)) b.Fail("root " + std::to_string(i) + " went to die " +
+                                                  std::to_string(dies[i]));
+  if (!b.failed() && b.full_erases() < 2) b.Fail("no full candidate was erased");
+  FinishRecover("ckpt_alternation", b,
+                "roots=" + std::to_string(dies.size()) + " erases=" + std::to_string(b.erases_seen()) +
+                    " full_erases=" + std::to_string(b.full_erases()) +
+                    " longest_round=" + std::to_string(longest));
+}
+
+void TestCkptRootFail(uint64_t seed) {
+  Knobs k;
+  k.p_result = 0.2;
+  Bench b("ckpt_root_fail", seed, k, g_argc, g_argv);
+  b.Reset(4);
+  b.SetGeomPages(3);
+  std::string seq;
+  if (FormatWithModel(b, 1, 8)) {
+    // the second root goes to die 1, fails there and moves to die 2
+    b.FailNextRootProgram(1);
+    for (int r = 0; r < 6 && !b.failed(); ++r) {
+      if (r == 3) b.FailNextErase(0);
+      for (int i = 0; i < 3000; ++i) b.Cycle();
+      RunRound(b, 3000000, nullptr);
+    }
+    for (int d : b.root_dies()) seq += std::to_string(d);
+    // 0 format root, 1 fails, 2 replaces it, then 0 and 2 alternate; die 0 fails
+    // its erase once full, so die 3 takes its place
+    if (!b.failed() && seq.compare(0, 5, "01202") != 0) b.Fail("root dies " + seq);
+    if (!b.failed() && seq.find('3') == std::string::npos) b.Fail("no replacement after the erase failure " + seq);
+  }
+  FinishRecover("ckpt_root_fail", b, "root_dies=" + seq);
+}
+
+void TestCkptReset(uint64_t seed) {
+  Knobs k;
+  k.p_result = 0.3;
+  k.p_force = 0.0002;
+  Bench b("ckpt_reset", seed, k, g_argc, g_argv);
+  b.Reset(4);
+  std::mt19937_64 rng(seed);
+  for (int cut = 0; cut < 3 && !b.failed(); ++cut) {
+    if (!FormatWithModel(b, 1, 12)) break;
+    for (int i = 0; i < 5000; ++i) b.Cycle();
+    b.RequestCheckpoint();
+    uint64_t at = 500 + rng() % (cut == 0 ? 2000 : 30000);
+    for (uint64_t i = 0; i < at && !b.failed(); ++i) b.Cycle();
+    b.Reset(2 + cut);
+  }
+  if (!b.failed() && FormatWithModel(b, 1, 12)) {
+    for (int i = 0; i < 5000; ++i) b.Cycle();
+    RunRound(b, 3000000, nullptr);
+  }
+  FinishRecover("ckpt_reset", b, "cuts=3");
 }
 
 }  // namespace
@@ -1212,6 +1523,14 @@ int main(int argc, char** argv) {
   if (want("format_cut")) TestFormat("format_cut", 64, 1u << 20, true);
   if (want("reset_mid")) TestResetMid(71);
   if (want("checkpoint_start")) TestCheckpointStart(81);
+  if (want("ckpt_round")) {
+    TestCkptRound("ckpt_round_s91", 91);
+    TestCkptRound("ckpt_round_s92", 92);
+  }
+  if (want("ckpt_stream")) TestCkptStream(101);
+  if (want("ckpt_alternation")) TestCkptAlternation(111);
+  if (want("ckpt_root_fail")) TestCkptRootFail(121);
+  if (want("ckpt_reset")) TestCkptReset(131);
 
   std::printf("jrnl unit tests: %s\n", g_fail ? "FAIL" : "PASS");
   return g_fail ? 1 : 0;

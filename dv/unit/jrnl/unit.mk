@@ -1,7 +1,10 @@
 # Journal unit testbench
 JRNL_BUILD := $(BUILD)/unit/jrnl
-JRNL_SRCS  := rtl/common/bft_fifo.v rtl/jrnl/bft_jrnl_collect.v rtl/jrnl/bft_jrnl_units.v \
-              rtl/jrnl/bft_jrnl_replay.v rtl/jrnl/bft_jrnl_ckpt.v rtl/jrnl/bft_jrnl.v
+JRNL_SRCS  := rtl/common/bft_fifo.v rtl/common/bft_ram_1p.v rtl/common/bft_ram_1r1w.v \
+              rtl/jrnl/bft_jrnl_collect.v rtl/jrnl/bft_jrnl_units.v rtl/jrnl/bft_jrnl_replay.v \
+              rtl/jrnl/bft_jrnl_ckpt_dirty.v rtl/jrnl/bft_jrnl_ckpt_pages.v \
+              rtl/jrnl/bft_jrnl_ckpt_ring.v rtl/jrnl/bft_jrnl_ckpt_snap.v \
+              rtl/jrnl/bft_jrnl_ckpt_root.v rtl/jrnl/bft_jrnl_ckpt.v rtl/jrnl/bft_jrnl.v
 JRNL_SVA   := dv/sva/bft_hs_check.sv dv/sva/bft_fifo_check.sv dv/sva/bft_jrnl_check.sv \
               dv/sva/bft_common_bind.sv dv/sva/bft_jrnl_bind.sv
 
@@ -9,7 +12,8 @@ JRNL_SVA   := dv/sva/bft_hs_check.sv dv/sva/bft_fifo_check.sv dv/sva/bft_jrnl_ch
 unit-jrnl: $(JRNL_BUILD)/Vbft_jrnl
 	$(JRNL_BUILD)/Vbft_jrnl +verilator+rand+reset+2 $(JRNL_ARGS)
 
-$(JRNL_BUILD)/Vbft_jrnl: $(JRNL_SRCS) $(JRNL_SVA) dv/unit/jrnl/tb_jrnl.cpp rtl/include/bft_defs.vh
+$(JRNL_BUILD)/Vbft_jrnl: $(JRNL_SRCS) $(JRNL_SVA) dv/unit/jrnl/tb_jrnl.cpp dv/unit/jrnl/tb_jrnl_ckpt.inc \
+                         rtl/include/bft_defs.vh
 	@mkdir -p $(JRNL_BUILD)
 	$(VERILATOR) --cc --exe --build -j 2 -O2 --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style +incdir+rtl/include --top-module bft_jrnl \

@@ -1,0 +1,171 @@
+// Superblock-table and config snapshots of a checkpoint round
+//
+// We read the 1,024 superblock entries from bft_sbt and then the namespace
+// and extent tables from bft_cfg, one request at a time, pack the answers
+// into 256-bit beats and write them to the four snapshot staging pages. Each
+// request holds valid until its done pulse, and valid drops for at least one
+// cycle before the next request.
+`include "bft_defs.vh"
+
+module bft_jrnl_ckpt_snap (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        start,
+    input wire [27:0] snap_base,
+
+    output reg                  ssnap_valid,
+    output reg  [`BFT_SB_W-1:0] ssnap_sb,
+    input  wire                 ssnap_done,
+    input  wire [         63:0] ssnap_data,
+    output reg                  csnap_valid,
+    output reg  [         11:0] csnap_addr,
+    input  wire                 csnap_done,
+    input  wire [         63:0] csnap_data,
+
+    output wire                       w_valid,
+    input  wire                       w_ready,
+    output wire [               34:0] w_addr,
+    output wire [`BFT_DDR_DATA_W-1:0] w_data,
+    output wire [`BFT_DDR_STRB_W-1:0] w_strb,
+
+    output wire read_done,
+    output wire write_done
+);
+
+  localparam [2:0] PH_IDLE = 3'd0;
+  localparam [2:0] PH_SBT = 3'd1;
+  localparam [2:0] PH_NS = 3'd2;
+  localparam [2:0] PH_ZERO = 3'd3;
+  localparam [2:0] PH_EXT = 3'd4;
+  localparam [2:0] PH_DONE = 3'd5;
+
+  localparam [1:0] S_ASK = 2'd0;
+  localparam [1:0] S_WAIT = 2'd1;
+  localparam [1:0] S_GAP = 2'd2;
+  localparam [1:0] S_WRITE = 2'd3;
+
+  reg [2:0] phase_reg;
+  reg [1:0] step_reg;
+  reg [10:0] index_reg;
+  reg [`BFT_DDR_DATA_W-1:0] beat_reg;
+  reg [1:0] unit_reg;
+  reg [6:0] beat_index_reg;
+  reg reads_over_reg;
+
+  wire done_in = ssnap_done || csnap_done;
+  wire [63:0] data_in = ssnap_done ? ssnap_data : csnap_data;
+
+  // last entry of a beat and of a phase
+  wire beat_full = (phase_reg == PH_EXT) ? (index_reg[3:0] == 4'hF) : (index_reg[1:0] == 2'd3);
+  reg phase_end;
+  always @(*) begin
+    case (phase_reg)
+      PH_SBT:  phase_end = (index_reg == 11'd1023);
+      PH_NS:   phase_end = (index_reg == 11'd31);
+      PH_ZERO: phase_end = (beat_index_reg == 7'd127);
+      default: phase_end = (index_reg == 11'd2047);
+    endcase
+  end
+
+  assign w_valid = (step_reg == S_WRITE) && (phase_reg != PH_IDLE) && (phase_reg != PH_DONE);
+  // two SBT pages, then the two config pages
+  wire [1:0] unit_sel = (phase_reg == PH_ZERO) ? 2'd2 : unit_reg;
+  assign w_addr     = {snap_base + {26'd0, unit_sel}, beat_index_reg};
+  assign w_data     = beat_reg;
+  assign w_strb     = {`BFT_DDR_STRB_W{1'b1}};
+  assign read_done  = reads_over_reg;
+  assign write_done = (phase_reg == PH_DONE);
+
+  wire w_fire = w_valid && w_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      phase_reg      <= PH_IDLE;
+      step_reg       <= S_ASK;
+      index_reg      <= 11'd0;
+      unit_reg       <= 2'd0;
+      beat_index_reg <= 7'd0;
+      reads_over_reg <= 1'b0;
+      ssnap_valid    <= 1'b0;
+      csnap_valid    <= 1'b0;
+      ssnap_sb       <= {`BFT_SB_W{1'b0}};
+      csnap_addr     <= 12'd0;
+    end else if (start) begin
+      phase_reg      <= PH_SBT;
+      step_reg       <= S_ASK;
+      index_reg      <= 11'd0;
+      reads_over_reg <= 1'b0;
+    end else begin
+      case (step_reg)
+        S_ASK: begin
+          if (phase_reg == PH_SBT) begin
+            ssnap_valid <= 1'b1;
+            ssnap_sb    <= index_reg[`BFT_SB_W-1:0];
+            step_reg    <= S_WAIT;
+          end else if (phase_reg == PH_NS) begin
+            csnap_valid <= 1'b1;
+            csnap_addr  <= {7'd0, index_reg[4:0]};
+            step_reg    <= S_WAIT;
+          end else if (phase_reg == PH_EXT) begin
+            csnap_valid <= 1'b1;
+            csnap_addr  <= {1'b0, index_reg} + 12'd32;
+            step_reg    <= S_WAIT;
+          end else if (phase_reg == PH_ZERO) begin
+            step_reg <= S_WRITE;
+          end
+        end
+        S_WAIT: begin
+          if (done_in) begin
+            ssnap_valid <= 1'b0;
+            csnap_valid <= 1'b0;
+            if (beat_full) begin
+              step_reg <= S_WRITE;
+              beat_index_reg <= (phase_reg == PH_EXT) ? index_reg[10:4] :
+                                (phase_reg == PH_NS) ? {4'd0, index_reg[4:2]} : index_reg[8:2];
+              unit_reg       <= (phase_reg == PH_EXT) ? 2'd3 :
+                                (phase_reg == PH_NS) ? 2'd2 : {1'b0, index_reg[9]};
+            end else begin
+              step_reg  <= S_GAP;
+              index_reg <= index_reg + 11'd1;
+            end
+            if ((phase_reg == PH_EXT) && phase_end) reads_over_reg <= 1'b1;
+          end
+        end
+        S_GAP:   step_reg <= S_ASK;
+        S_WRITE: begin
+          if (w_fire) begin
+            step_reg <= S_ASK;
+            if (phase_end) begin
+              index_reg <= 11'd0;
+              case (phase_reg)
+                PH_SBT:  phase_reg <= PH_NS;
+                PH_NS: begin
+                  phase_reg      <= PH_ZERO;
+                  beat_index_reg <= 7'd8;
+                end
+                PH_ZERO: phase_reg <= PH_EXT;
+                default: phase_reg <= PH_DONE;
+              endcase
+            end else if (phase_reg == PH_ZERO) begin
+              beat_index_reg <= beat_index_reg + 7'd1;
+            end else begin
+              index_reg <= index_reg + 11'd1;
+            end
+          end
+        end
+        default: step_reg <= S_ASK;
+      endcase
+    end
+  end
+
+  // beat lanes, cleared after each write
+  always @(posedge clk) begin
+    if (!rst_n || start || w_fire) begin
+      beat_reg <= {`BFT_DDR_DATA_W{1'b0}};
+    end else if ((step_reg == S_WAIT) && done_in) begin
+      if (phase_reg == PH_EXT) beat_reg[{index_reg[3:0], 4'd0}+:16] <= {5'd0, data_in[10:0]};
+      else beat_reg[{index_reg[1:0], 6'd0}+:64] <= data_in;
+    end
+  end
+
+endmodule
