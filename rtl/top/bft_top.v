@@ -370,6 +370,39 @@ module bft_top (
   wire [`BFT_TRIM_EVT_W-1:0]      trim_events;
 
   // -------------------------------------------------------------------------
+  // Snapshots and map region clean
+  // -------------------------------------------------------------------------
+  wire                            ssnap_valid;
+  wire [`BFT_SB_W-1:0]            ssnap_sb;
+  wire                            ssnap_done;
+  wire [63:0]                     ssnap_data;
+  wire                            csnap_valid;
+  wire [11:0]                     csnap_addr;
+  wire                            csnap_done;
+  wire [63:0]                     csnap_data;
+  wire                            xfill_valid;
+  wire                            xfill_ready;
+  wire [`BFT_EXTENT_W-1:0]        xfill_extent;
+  wire [10:0]                     xfill_first;
+  wire [10:0]                     xfill_end;
+  wire                            xfill_done;
+
+  // -------------------------------------------------------------------------
+  // Garbage collector ports, idle until that unit is built
+  // -------------------------------------------------------------------------
+  wire                            gc_map_ready;
+  wire                            gcr_ready;
+  wire                            gc_ddr_ar_ready;
+  wire                            gc_ddr_r_valid;
+  wire [`BFT_DDR_DATA_W-1:0]      gc_ddr_r_data;
+  wire                            gc_ddr_r_last;
+  wire                            gc_ddr_r_err;
+  wire                            gc_ddr_aw_ready;
+  wire                            gc_ddr_w_ready;
+  wire                            gc_ddr_b_valid;
+  wire                            gc_ddr_b_err;
+
+  // -------------------------------------------------------------------------
   // DDR clients of bft_ddr_arb
   // -------------------------------------------------------------------------
   wire                            mapc_ddr_ar_valid;
@@ -553,7 +586,17 @@ module bft_top (
       .ckpt_start_count   (ckpt_start_count),
       .ckpt_root_valid    (ckpt_root_valid),
       .ckpt_root_info     (ckpt_root_info),
-      .mapc_fatal         (mapc_fatal)
+      .mapc_fatal         (mapc_fatal),
+      .xfill_valid        (xfill_valid),
+      .xfill_ready        (xfill_ready),
+      .xfill_extent       (xfill_extent),
+      .xfill_first        (xfill_first),
+      .xfill_end          (xfill_end),
+      .xfill_done         (xfill_done),
+      .csnap_valid        (csnap_valid),
+      .csnap_addr         (csnap_addr),
+      .csnap_done         (csnap_done),
+      .csnap_data         (csnap_data)
   );
 
   bft_cmd_in u_cmd_in (
@@ -665,7 +708,7 @@ module bft_top (
       .jrnl_map_expect    (jrnl_map_expect),
       .jrnl_map_ctx       (jrnl_map_ctx),
       .gc_map_valid       (1'b0),
-      .gc_map_ready       (),
+      .gc_map_ready       (gc_map_ready),
       .gc_map_op          ({`BFT_MOP_W{1'b0}}),
       .gc_map_gmi         ({`BFT_GMI_W{1'b0}}),
       .gc_map_value       ({`BFT_PUA_W{1'b0}}),
@@ -929,7 +972,11 @@ module bft_top (
       .dbg_sbt_done       (dbg_sbt_done),
       .dbg_sbt_data       (dbg_sbt_data),
       .sbt_free_count     (sbt_free_count),
-      .sbt_events         (sbt_events)
+      .sbt_events         (sbt_events),
+      .ssnap_valid        (ssnap_valid),
+      .ssnap_sb           (ssnap_sb),
+      .ssnap_done         (ssnap_done),
+      .ssnap_data         (ssnap_data)
   );
 
   bft_sched u_sched (
@@ -997,7 +1044,7 @@ module bft_top (
       .jst_opid           (jst_opid),
       .jst_status         (jst_status),
       .gcr_valid          (1'b0),
-      .gcr_ready          (),
+      .gcr_ready          (gcr_ready),
       .gcr_pua            ({`BFT_PUA_W{1'b0}}),
       .gcr_opid           ({`BFT_OPID_W{1'b0}}),
       .gcr_ref            ({`BFT_HANDLE_W{1'b0}}),
@@ -1112,7 +1159,21 @@ module bft_top (
       .m_ddr_b_valid      (jrnl_ddr_b_valid),
       .m_ddr_b_ready      (jrnl_ddr_b_ready),
       .m_ddr_b_err        (jrnl_ddr_b_err),
-      .jrnl_events        (jrnl_events)
+      .jrnl_events        (jrnl_events),
+      .ssnap_valid        (ssnap_valid),
+      .ssnap_sb           (ssnap_sb),
+      .ssnap_done         (ssnap_done),
+      .ssnap_data         (ssnap_data),
+      .csnap_valid        (csnap_valid),
+      .csnap_addr         (csnap_addr),
+      .csnap_done         (csnap_done),
+      .csnap_data         (csnap_data),
+      .xfill_valid        (xfill_valid),
+      .xfill_ready        (xfill_ready),
+      .xfill_extent       (xfill_extent),
+      .xfill_first        (xfill_first),
+      .xfill_end          (xfill_end),
+      .xfill_done         (xfill_done)
   );
 
   bft_trim u_trim (
@@ -1217,26 +1278,26 @@ module bft_top (
       .s2_b_ready         (jrnl_ddr_b_ready),
       .s2_b_err           (jrnl_ddr_b_err),
       .s3_ar_valid        (1'b0),
-      .s3_ar_ready        (),
+      .s3_ar_ready        (gc_ddr_ar_ready),
       .s3_ar_addr         ({`BFT_DDR_ADDR_W{1'b0}}),
       .s3_ar_len          ({`BFT_DDR_LEN_W{1'b0}}),
-      .s3_r_valid         (),
+      .s3_r_valid         (gc_ddr_r_valid),
       .s3_r_ready         (1'b1),
-      .s3_r_data          (),
-      .s3_r_last          (),
-      .s3_r_err           (),
+      .s3_r_data          (gc_ddr_r_data),
+      .s3_r_last          (gc_ddr_r_last),
+      .s3_r_err           (gc_ddr_r_err),
       .s3_aw_valid        (1'b0),
-      .s3_aw_ready        (),
+      .s3_aw_ready        (gc_ddr_aw_ready),
       .s3_aw_addr         ({`BFT_DDR_ADDR_W{1'b0}}),
       .s3_aw_len          ({`BFT_DDR_LEN_W{1'b0}}),
       .s3_w_valid         (1'b0),
-      .s3_w_ready         (),
+      .s3_w_ready         (gc_ddr_w_ready),
       .s3_w_data          ({`BFT_DDR_DATA_W{1'b0}}),
       .s3_w_strb          ({`BFT_DDR_STRB_W{1'b0}}),
       .s3_w_last          (1'b0),
-      .s3_b_valid         (),
+      .s3_b_valid         (gc_ddr_b_valid),
       .s3_b_ready         (1'b1),
-      .s3_b_err           (),
+      .s3_b_err           (gc_ddr_b_err),
       .m_axi_awid         (m_axi_awid),
       .m_axi_awaddr       (m_axi_awaddr),
       .m_axi_awlen        (m_axi_awlen),
