@@ -29,10 +29,14 @@ lint-verilator:
 	$(VERILATOR) --lint-only -Wall -f $(FILELIST) rtl/lint.vlt --top-module $(TOP)
 	@echo "lint-verilator: clean"
 
+# Waived: integer literals compared with unsigned fields (sign-compare) and
+# unsized constants in assignments (width and conversion warnings) are the
+# usual Verilog-2005 idiom; unused and case-default findings are left to
+# Verilator, which reports them with per-line waivers.
 lint-slang:
 	$(SLANG) -f $(FILELIST) --top $(TOP) -Weverything -Wno-unused -Wno-implicit-conv \
 	  -Wno-width-trunc -Wno-width-expand -Wno-arith-op-mismatch \
-	  -Wno-sign-conversion -Wno-unused-but-set-net -Wno-case-default -Werror
+	  -Wno-sign-conversion -Wno-unused-but-set-net -Wno-case-default -Wno-sign-compare -Werror
 	@echo "lint-slang: clean"
 
 # Elaboration: latches, loops, undriven and multiply driven nets
@@ -47,7 +51,7 @@ test:
 
 include $(UNIT_MKS)
 -include dv/sim/sim.mk
--include dv/model/model.mk
+include dv/model/model.mk
 
 synth:
 	bash syn/run_synth.sh
