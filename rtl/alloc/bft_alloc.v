@@ -801,8 +801,9 @@ module bft_alloc (
 
   integer                    o_6;
   always @(*) begin
-    for (o_6 = 0; o_6 < OSBS; o_6 = o_6 + 1)
-    need_grp[o_6] = osb_open[o_6] && !osb_grp_valid_reg[o_6];
+    for (o_6 = 0; o_6 < OSBS; o_6 = o_6 + 1) begin
+      need_grp[o_6] = osb_open[o_6] && !osb_grp_valid_reg[o_6];
+    end
     assign_osb = {`BFT_OSB_W{1'b0}};
     for (o_6 = OSBS - 1; o_6 >= 0; o_6 = o_6 - 1) begin
       if (need_grp[o_6]) assign_osb = o_6[`BFT_OSB_W-1:0];

@@ -487,8 +487,9 @@ module bft_wbuf (
   integer                  g_1;
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (g_1 = 0; g_1 < `BFT_GENS; g_1 = g_1 + 1)
-      gen_count_reg[g_1] <= {(`BFT_SLOT_W + 1) {1'b0}};
+      for (g_1 = 0; g_1 < `BFT_GENS; g_1 = g_1 + 1) begin
+        gen_count_reg[g_1] <= {(`BFT_SLOT_W + 1) {1'b0}};
+      end
       live_count_reg <= {(`BFT_SLOT_W + 1) {1'b0}};
     end else begin
       for (g_1 = 0; g_1 < `BFT_GENS; g_1 = g_1 + 1) begin
