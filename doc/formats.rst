@@ -182,7 +182,13 @@ The config snapshot is two 4 KiB units of the active bank of ``bft_cfg``.
 Unit 0 holds the 32 namespace entries as 64-bit words, namespace *n* at byte
 ``8 n``, and zero from byte 256 on. Unit 1 holds the 2,048 extent table
 entries as 16-bit words, entry *i* at byte ``2 i``, with the 11-bit extent
-index in bits 10:0 and bits 15:11 zero.
+index in bits 10:0. Bits 15:11 of word *i* hold the clean mark of extent *i*
+(the extent with that number, not the one that entry *i* names) in steps of
+64 pages, that is ``floor(mark / 64)``, 0 to 16. The clean mark of an extent
+is the number of its map pages, from page 0 up, known to hold their proper
+content since the format. For example, word 5 = 0x2003 says that entry 5 of
+the extent table is extent 3 and that at least pages 0 to 255 of extent 5
+are clean.
 
 .. list-table:: namespace entry
    :header-rows: 1
@@ -193,8 +199,8 @@ index in bits 10:0 and bits 15:11 zero.
      - size in LBAs
    * - 42:32
      - index of the namespace's first extent table entry
-   * - 54:44
-     - number of extents
+   * - 55:44
+     - number of extents, up to 2,048
    * - 63
      - active
    * - others
@@ -247,7 +253,12 @@ every candidate block up to its first erased page, takes the valid root with
 the highest root sequence (compared as wrapping 32-bit numbers), reads both
 index units, the directory units they name for extents below the covered
 count and the map pages those name, and sets every entry that no page covers
-to UNMAPPED. It then walks the journal from the position in bytes 12 to 15,
+to UNMAPPED. The DDR map region is never filled as a whole, so the rebuild
+writes, in each extent, every page below the larger of the restored clean
+mark and the pages that the snapshot's namespaces cover there, and starts the
+extent's clean mark from that count. Rounding a mark down only makes a later
+create fill a few pages again. Replay then walks the journal from the
+position in bytes 12 to 15,
 expecting the sequence in bytes 16 to 19, and applies every map set and trim
 record whose record number (the unit's first record number plus its index)
 is at least the one in bytes 20 to 23. Every PUA that a root names lies in the
@@ -282,4 +293,5 @@ The checkpoint keeps its staging copies and its live directory in DDR at
 The area takes 2,176 pages (8.5 MiB). The index and directory pages are the
 staging copies that the round hands over, so they change only after their
 last handed-over copy is durable. A format fills pages 126 to
-``127 + extents`` with UNMAPPED.
+``127 + extents`` with UNMAPPED, and nothing of the map region (map pages are
+filled when a namespace that needs them is created).

@@ -317,8 +317,11 @@ already active or the size is zero.
 
 REPLAY with no valid root formats the drive: every superblock but 0 becomes
 free and is erased before first use, no namespace is active, the factory bad
-blocks loaded over APB are kept, and the DDR map region of the user capacity
-is filled with UNMAPPED. Its completion enables I/O.
+blocks loaded over APB are kept, and a first root is written. The format
+writes nothing to the DDR map region. NS_CREATE has the map pages of the new
+namespace filled with UNMAPPED before it commits, one DDR beat per eight
+entries of new map space, which adds to the create's completion time.
+REPLAY's completion enables I/O.
 
 Map memory (m_axi)
 ------------------

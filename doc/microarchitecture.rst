@@ -21,7 +21,8 @@ Units
      - tag table 1,024 entries, tracker 4,096 buckets, read pool 1,024 entries
    * - bft_cfg
      - config queue, namespace and extent tables, epoch commit
-     - extent table 2 banks x 2,048 x 11 bits
+     - extent table 2 banks x 3 copies x 2,048 x 11 bits, clean marks
+       2,048 x 11 bits
    * - bft_mapc
      - the map cache and the only place where map entries change
      - data 8,192 x 256 bits, tags 128 x 8, 32 MSHRs
@@ -276,6 +277,34 @@ Program path
      - sbt to sched, sched to sbt
      - valid/ready
      - erase of one die's planes of a block, and its status
+
+Snapshots and map clean
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - bundle
+     - from, to
+     - kind
+     - meaning
+   * - ssnap
+     - jrnl to sbt
+     - held request, done pulse
+     - one superblock table entry for the checkpoint's SBT snapshot
+   * - csnap
+     - jrnl to cfg
+     - held request, done pulse
+     - one namespace entry (address 0 to 31) or extent entry (address 32 + i)
+       of the active bank for the config snapshot
+   * - xfill
+     - cfg to jrnl
+     - valid/ready, then done pulse
+     - fill map pages [first, end) of an extent with UNMAPPED before a create
+       commits; done follows the last write response
+
+A held request stays up with a stable payload until its one-cycle done pulse,
+drops in the next cycle and stays low for at least one cycle.
 
 Host reads
 ----------

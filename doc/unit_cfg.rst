@@ -11,9 +11,21 @@ new configuration. The operation completes once the journal is durable past
 the record. The queue keeps accepting descriptors while an operation is being
 processed, and ``s_cfg_ready`` is low only when it holds four.
 
-The unit is split into ``bft_cfg`` (queue, control, free-extent bitmap,
-completions) and ``bft_cfg_tables`` (namespace table, extent RAMs and the
-translation pipeline).
+The unit is split into these modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``bft_cfg``
+     - queue, control, free-extent bitmap, completions
+   * - ``bft_cfg_tables``
+     - namespace table, extent RAMs, translation pipeline
+   * - ``bft_cfg_clean``
+     - clean marks of the extents and the map page fills
+   * - ``bft_cfg_snap``
+     - the config snapshot port
 
 Tables
 ------
@@ -23,7 +35,10 @@ base index into the packed extent table and extent count. The extent table
 holds 2,048 entries of 11 bits per bank. A translation needs the extents of
 its first and its last LBA in the same cycle, so each bank is kept as two
 identical copies in ``bft_ram_1r1w`` wrappers, one read for each end of the
-range. That makes four RAMs of 2,048 x 11 bits.
+range. A third copy of each bank serves the snapshot port, so a snapshot read
+never takes a read port from a translation, which has no backpressure. That
+makes six RAMs of 2,048 x 11 bits, and the three copies of a bank are always
+written together.
 
 Namespaces are packed in creation order. A new namespace takes the entries from
 the used count upwards, which no namespace of either bank references yet, so
@@ -38,8 +53,9 @@ replaying the same config records over the same snapshot picks the same
 extents. A pipelined find-first (``bft_ffs``, two cycles) locates the lowest
 64-bit group with a free extent, and the extents of that group are then taken
 one a cycle with a 64-bit priority encoder, each cycle writing one extent
-entry. A namespace of n extents therefore takes about n + 3 * ceil(n / 64)
-cycles to build, at most about 2,150 cycles.
+entry. Without fills, a namespace of n extents therefore takes about
+n + 3 * ceil(n / 64) cycles to build, at most about 2,150 cycles. Fills come on
+top of that (see `Clean map pages`_).
 
 Translation
 -----------
@@ -94,7 +110,8 @@ Operations
      - I/O enabled (else BAD_STATE); namespace inactive and size above 0 (else
        BAD_ARG); active sizes plus the new size at most ``reg_user_capacity``
        and enough free extents (else NO_CAPACITY)
-     - takes ceil(size / 2^20) extents, commits
+     - takes ceil(size / 2^20) extents, has their needed map pages filled,
+       commits
      - new epoch
    * - STREAM_MAP
      - I/O enabled (else BAD_STATE); stream below 16 and slot below 4 (else
@@ -168,15 +185,121 @@ second CHECKPOINT waits before its request until the first one's root has been
 posted. A pending second completion goes to ``cfgc`` ahead of the current
 operation's completion.
 
+Clean map pages
+---------------
+
+A format writes nothing to the DDR map region. Filling the whole user
+capacity with UNMAPPED at format time would cost one DDR beat per eight
+entries of map space that may never be used, and it would not cover every
+case either: namespaces take whole 1 Mi-unit extents lowest free first, so a
+second namespace can land in an extent beyond the capacity that a format
+would have filled. Instead, each namespace has its own map pages filled when
+it is created.
+
+For each extent we keep a clean mark, the number of its 4 KiB map pages
+(1,024 entries each), counted from page 0, that are known to hold UNMAPPED
+since the format. A mark runs from 0 to 1,024 and every mark is 0 after a
+format. Map page *p* of extent *e* holds the entries of GMIs
+``e * 2^20 + p * 1024`` to ``+ 1023``, at DDR byte address
+``(L2P_BASE << 12) + 4 * GMI``.
+
+NS_CREATE needs, in each extent it takes, the pages that cover the
+namespace's LBAs there: 1,024 in every extent but the last, and
+ceil(remaining units / 1,024) in the last, where the remaining units are
+``size - (n - 1) * 2^20`` for n extents. Where the mark is lower than that, we
+ask ``bft_jrnl`` on ``xfill`` to fill pages [mark, needed) of the extent with
+UNMAPPED, and when ``xfill_done`` comes back we raise the mark to the needed
+count. The namespace entry is built and the config record offered only after
+every fill of the operation is done, so the commit itself keeps its budget.
+For example, a first namespace of 0x14_0001 units takes extents 0 and 1, and
+the unit fills pages 0 to 1,023 of extent 0 and then pages 0 to 256 of
+extent 1 (0x40001 units need 257 pages). A later namespace that takes extent 1
+again after a delete would find a mark of 257 and only fill what lies above
+it.
+
+The fill is preparation time, in proportion to the new map space: one DDR
+beat per eight entries, so a whole extent is 131,072 beats, about 149,000
+cycles at full DDR speed beside a full-rate journal. It delays the create's
+completion but no host command, and other config operations wait in the queue
+as they do behind any operation.
+
+The marks sit in a ``bft_ram_1r1w`` of 2,048 x 11 bits in ``bft_cfg_clean``.
+The extents a create takes go through a four-entry queue at one a cycle. The
+unit reads each extent's mark as it leaves the queue, compares it with the
+needed count in the next cycle, and either passes on to the next extent or
+holds while one fill is outstanding. A create whose extents are all clean
+therefore costs no more cycles than before. REPLAY clears the marks with a
+sweep of 2,048 cycles that starts when ``bft_jrnl`` accepts the request.
+Creates and mark reads wait for the sweep, and before the first sweep after
+reset every mark reads as 0.
+
+.. list-table:: fill port (to ``bft_jrnl``)
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - meaning
+   * - ``xfill_valid``, ``xfill_ready``
+     - out, in
+     - a fill request, held with its fields until ready
+   * - ``xfill_extent``
+     - out
+     - extent number (11 bits)
+   * - ``xfill_first``, ``xfill_end``
+     - out
+     - map pages [first, end) of the extent, first below end, end at most
+       1,024 (11 bits each)
+   * - ``xfill_done``
+     - in
+     - pulse once every write of the fill has its response
+
+Only one fill is outstanding at a time: a new request comes only after the
+previous one's ``xfill_done``.
+
+Config snapshot port
+--------------------
+
+``bft_jrnl`` reads the config snapshot of a checkpoint round one 64-bit entry
+at a time. The requester holds ``csnap_valid`` with a stable ``csnap_addr``
+until ``csnap_done`` pulses for one cycle with ``csnap_data``, drops valid in
+the next cycle and keeps it low for at least one cycle. Each valid period is
+answered exactly once.
+
+.. list-table:: snapshot answers, from the active bank
+   :header-rows: 1
+
+   * - ``csnap_addr``
+     - ``csnap_data``
+   * - 0 to 31, namespace *n*
+     - bit 63 active, 55:44 number of extents, 42:32 index of the first
+       extent table entry, 31:0 size in LBAs, other bits zero; all zero for an
+       inactive namespace
+   * - 32 + *i*, *i* below 2,048
+     - 10:0 extent table entry *i*, 42:32 clean mark of extent *i*, other
+       bits zero
+   * - 2,080 and above
+     - zero
+
+A namespace entry is answered from flops in the cycle after the request. An
+extent entry reads the snapshot copy of the extent RAM and the mark RAM
+together, once the mark RAM is free of the create's queue and of the sweep, so
+it is answered two cycles after that. Note that the mark in the answer for
+address 32 + *i* belongs to extent *i*, not to the extent that table entry *i*
+names, which lets the snapshot carry all 2,048 marks in the same walk. Entries
+past the packed namespaces are not cleared and read as whatever they last
+held.
+
 Reset
 -----
 
 Reset clears the queue, the tables' control state, the epoch (0), the bank (0),
-``cfg_io_enable`` and the free-extent bitmap (all free). ``s_cfg_ready`` is low
+``cfg_io_enable``, the free-extent bitmap (all free) and the mark state, so
+marks read as 0 until the sweep of the next REPLAY. ``s_cfg_ready`` is low
 while ``rst_n`` is low and in the first cycle after it, and a descriptor
 offered in that cycle is taken in the next. Translations are answered from the
 first cycle after reset, with NS_INACTIVE for every namespace. The extent RAMs
-are not cleared, because only entries of active namespaces are ever read.
+are not cleared, because only entries of active namespaces are ever read for a
+translation.
 
 Verification
 ------------
@@ -188,6 +311,25 @@ epoch and bank in every cycle, the ``smap_wr`` pulse and a random translation
 in most cycles against the configuration of the requested bank (old-bank
 requests in the two cycles after each flip). A completion that needs
 durability must come after the durable count reached its target.
+
+A model of ``bft_jrnl``'s fill takes ``xfill`` requests with random
+backpressure and answers each after a random latency (up to 64 cycles, and
+sometimes thousands). It keeps its own clean marks, raised at each
+``xfill_done`` and cleared at each REPLAY, and checks that every request
+belongs to an extent the create in progress took, starts at the model's mark
+and ends at the page count the model computes from the size, so no page is
+filled twice. At each config record of a create it checks that every extent of
+the new namespace is clean up to its needed count and that no fill is
+outstanding. A snapshot requester sends random addresses in every test and
+checks namespace entries against the active configuration (or the one before
+a flip in flight), extent entries of the packed namespaces, and every mark
+against the model (a mark raised in the last four cycles may still read as
+before).
+
+``bft_cfg_check`` adds the fill handshake, one fill at a time, a done only for
+an outstanding fill, a create commit only with every fill done, and the
+snapshot rules (request held until its answer, dropped after, one one-cycle
+answer per valid period).
 
 .. list-table::
    :header-rows: 1
@@ -217,3 +359,16 @@ durability must come after the durable count reached its target.
        ``mapc_fatal``
    * - reset_mid_traffic
      - six resets at random points of busy traffic
+   * - clean_marks
+     - fourteen creates whose last extents need 1, 2, 5, 257, 1,023 or 1,024
+       pages, with 10% fill readiness and fill latencies up to 4,600 cycles;
+       the pages filled must add up to exactly the pages needed
+   * - snapshot_port
+     - back-to-back snapshot requests from reset on (marks read 0 before the
+       first REPLAY, requests wait for the sweep), while creates fill and
+       commit and every cycle carries a translation
+
+At seed 11 (also run with seeds 1 to 4) all twelve tests pass.
+create_capacity_default makes 1,804 fills, clean_marks makes 26 fills of
+16,655 pages, and snapshot_port answers 9,433 requests beside 51,390 checked
+translations, with the longest wait 2,050 cycles (the sweep).

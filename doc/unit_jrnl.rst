@@ -23,7 +23,11 @@ The unit is split into these modules:
    * - bft_jrnl_units
      - ring bookkeeping, hand-off on jal, positions, durable count, urgency
    * - bft_jrnl_replay
-     - REPLAY format path: SBT format, UNMAPPED fill, INVAL_ALL, journal reset
+     - REPLAY format path: SBT format, index and directory fill, INVAL_ALL,
+       journal reset
+   * - bft_jrnl_fill
+     - UNMAPPED fill of a run of DDR pages, for the format and for
+       ``bft_cfg``'s map page fills
    * - bft_jrnl_ckpt
      - round control, triggers, rule 7, checkpoint DDR writes
    * - bft_jrnl_ckpt_dirty
@@ -38,7 +42,8 @@ The unit is split into these modules:
    * - bft_jrnl_ckpt_root
      - root candidates, root header and CRC, root program and erase on jop
    * - bft_jrnl
-     - the modules above, the jal, map and DDR write muxes and the events
+     - the modules above, the fill request mux, the jal, map and DDR write
+       muxes and the events
 
 Records
 -------
@@ -175,7 +180,7 @@ the cycle after the forced unit (or the urgent target) closes until it
 retires. ``bft_alloc`` then pads and issues the stream's partial group, and
 ``bft_sched`` treats queued map/journal groups as urgent. With an idle die and
 tPROG 8,000, a FLUSH is durable within 9,424 cycles of the pulse (measured
-9,046).
+9,049).
 
 Checkpoint rounds
 -----------------
@@ -293,17 +298,19 @@ no config record waiting. REPLAY always formats, because root reading and the
 rebuild from a root are not built:
 
 #. pulse ``fmt_start`` to ``bft_sbt`` and start the bitmap clear,
-#. write UNMAPPED (all ones) over the DDR map region, which is
-   ``ceil(USER_CAPACITY / 2^20) * 4 MiB`` at ``L2P_BASE << 12``, and then over
-   the index and directory pages of the checkpoint area (``CKPT_BASE + 126``
-   on, extents + 2 pages), as 4 KiB bursts of 128 beats, with up to four
-   addresses ahead of the data,
-#. wait for every B response, ``fmt_done`` and the bitmap clear,
+#. have the fill engine write UNMAPPED (all ones) over the index and
+   directory pages of the checkpoint area (``CKPT_BASE + 126`` on,
+   ``ceil(USER_CAPACITY / 2^20) + 2`` pages),
+#. wait for the fill's done, ``fmt_done`` and the bitmap clear,
 #. send INVAL_ALL on ``jrnl_map_*`` and wait for its result (client JRNL),
 #. reset the journal sequence to 0 and the ring to slot 0 and start the first
    round,
 #. pulse ``rpl_done_valid`` when that round's root program has its status,
    with the round's status (OK, or FATAL when no candidate took the root).
+
+The format writes nothing to the DDR map region. ``bft_cfg`` keeps a clean
+mark per extent and has the pages of each new namespace filled before it
+commits the namespace (see `Map page fills`_).
 
 While REPLAY formats, results pass with ready high and make no records, and
 the side sources are held. The first round then runs with the journal open,
@@ -316,6 +323,46 @@ A CHECKPOINT before the first REPLAY after reset appends its CKPT_START and,
 once that is durable, reports ``{BAD_STATE, 28'd0}``, because the bitmap and
 the candidate states are unknown.
 
+Map page fills
+--------------
+
+The rule for the DDR map region is that the format fills nothing. ``bft_cfg``
+keeps, per extent, a clean mark: the number of 4 KiB map pages of that extent
+(1,024 entries each, 0 to 1,024 pages), counted from page 0, known to hold
+UNMAPPED since the format, all 0 after a format. NS_CREATE needs, in each
+extent it takes, the pages that cover the namespace's LBAs there (1,024 for a
+full extent, ceil(remaining units / 1,024) for the last one). Where the mark is
+lower, ``bft_cfg`` asks us on ``xfill`` to fill pages [mark, needed) of that
+extent with UNMAPPED and raises the mark when we report the fill done, all
+before its commit, so the commit keeps its budget. The fill is preparation
+time in proportion to the new map space, one DDR beat per eight entries.
+
+Map page *p* of extent *e* covers GMIs ``e * 2^20 + p * 1024`` to ``+ 1023``
+and sits at DDR page ``L2P_BASE + e * 1024 + p``. A request is taken when the
+fill engine is idle and the format has no request waiting, and
+``xfill_done`` pulses once every write response of the fill is back. One fill
+runs at a time. For example, extent 5, first 3, end 17 writes the 14 pages
+from byte address ``(L2P_BASE + 5123) << 12`` on, 1,792 beats.
+
+The fill engine writes each page as four 32-beat (1 KiB) bursts of all ones.
+It shares the DDR write port with the journal staging writes and the
+checkpoint, which go first when they have an address waiting, and it sends
+its next address only once the data of its previous burst is out. A journal
+burst therefore waits behind at most 32 fill beats, which its eight-beat
+staging queue covers at the full record rate. With a record every four
+cycles, a whole extent (131,072 beats) takes 148,765 cycles, about 13% above
+one beat a cycle, and the journal keeps its rate of 0.25 records a cycle
+(xfill_rate test). The map cache sees the journal's ready low for 216 cycles
+over that fill, one or two cycles at a time.
+
+The DDR write port has three owners: the journal, the checkpoint and the fill
+engine, picked in that order for each address. Each source sends its W beats
+only after its address was taken, while ``bft_ddr_arb`` takes an address only
+together with its first beat and then runs that burst to its last beat. So we
+take addresses into a two-entry queue, which the port drains, and serve W
+from the owner of the oldest burst whose beats are not all out. W beats and B
+responses follow address order, which two 32-entry owner queues record.
+
 What is not built
 -----------------
 
@@ -325,9 +372,12 @@ What is not built
   (``m_ddr_ar_valid`` is tied low).
 * Reclaiming the oldest map superblock by rewriting its live pages in the
   next round. A round writes only dirty groups.
-* The config snapshot carries the active bank only. Ranges in the unmapping
-  state and the bad-block maps are not in the snapshots, because the snapshot
-  ports do not carry them.
+* The config snapshot carries the active bank and the clean marks. Ranges in
+  the unmapping state and the bad-block maps are not in the snapshots,
+  because the snapshot ports do not carry them.
+* The root's covered extents and the bitmap scan run to
+  ``ceil(USER_CAPACITY / 2^20)``, but namespaces with a partial last extent
+  can take extents above that count.
 * A DDR write error on the journal's port is not reported, because the unit
   has no fatal output.
 
@@ -348,7 +398,7 @@ Ports
    * - reg_user_capacity
      - in
      - 31
-     - entries of map space that REPLAY fills
+     - map entries covered by the directory and the checkpoint scan
    * - reg_ckpt_base
      - in
      - 28
@@ -420,8 +470,8 @@ Ports
    * - m_ddr_*
      - 
      - 
-     - DDR client port, writes only (journal ring, format fill, checkpoint
-       staging, directory and index)
+     - DDR client port, writes only (journal ring, index and directory fill,
+       map page fills, checkpoint staging, directory and index)
    * - jrnl_events
      - out
      - 4
@@ -442,12 +492,28 @@ Ports
    * - csnap_done, csnap_data
      - in
      - 1, 64
-     - answer pulse with the entry (extent index in bits 10:0)
+     - answer pulse with the entry (extent index in bits 10:0, clean mark of
+       extent *i* in bits 42:32)
+   * - xfill_valid, xfill_ready
+     - in, out
+     - 1
+     - map page fill request from ``bft_cfg``, held until ready
+   * - xfill_extent, xfill_first, xfill_end
+     - in
+     - 11
+     - extent, and map pages [first, end) of it, first below end, end at most
+       1,024
+   * - xfill_done
+     - out
+     - 1
+     - pulse once every write response of the fill is back
 
 A snapshot request holds valid with a stable address until its done pulse,
 which may come in any later cycle. Valid drops in the cycle after the done
 pulse and stays low for at least one cycle, so each valid period is one
-request and must be answered exactly once.
+request and must be answered exactly once. An extent table word of the config
+snapshot is written as the entry in bits 10:0 and ``mark[10:6]`` in bits
+15:11 (:doc:`formats`).
 
 Assertions
 ----------
@@ -473,7 +539,10 @@ Assertions
   another good candidate holds the newest root, and root operations only on
   block 0 of plane 0 on dies 0 to 3;
 * a COPY never writes a staging page whose handed-over unit has not yet
-  retired.
+  retired;
+* fill requests held until taken, a non-empty range inside one extent, one
+  at a time, one ``xfill_done`` per request, ``fill_done`` a single pulse, and
+  every fill address 1 KiB-aligned and inside the pages of its request.
 
 Testbench
 ---------
@@ -486,7 +555,8 @@ stores every written beat and returns B responses after random delays, a
 models are a map model with write-buffer slots, BUFRES entries and previous
 values that produces host updates, flips, trims and GC relocations, a COPY
 model that captures segments at acceptance and writes them to DDR with BUFRES
-resolved, SBT and config snapshot ports with changing tables, and NAND root
+resolved, SBT and config snapshot ports with changing tables, a fill
+requester in the role of ``bft_cfg``, and NAND root
 candidate blocks that start with roots of an earlier life, enforce in-order
 programming and inject program and erase failures. The allocator
 groups units (with foreign and pad positions mixed in), issues groups round
@@ -507,7 +577,18 @@ newest valid root on the candidate blocks, loads the index, directory and map
 pages from the durable stream, walks the journal from the root's start as
 :doc:`formats` describes, and compares every entry of the covered extents
 with the map model, where a live BUFRES(s) counts as slot s's previous value.
-It also checks both snapshots against the answers given in that round.
+It also checks both snapshots against the answers given in that round,
+including the clean marks in 64-page steps.
+
+The DDR model takes writes as ``bft_ddr_arb`` does: an address only while its
+first beat is offered and no other burst is open, and beats only for the open
+burst.
+
+The DDR model accepts writes to the map region only while a fill is
+outstanding and only inside its pages, and never during REPLAY. At
+``xfill_done`` it checks that every beat of the requested pages was written
+exactly once with all ones and that no burst of the fill is still waiting
+for its response.
 
 Run it with ``make unit-jrnl``. It builds with ``--assert``,
 ``--x-assign unique`` and ``--x-initial unique`` and runs with
@@ -535,8 +616,9 @@ Run it with ``make unit-jrnl``. It builds with ``--assert``,
        16-unit groups: rate 0.25, result backlog at most 1, 20 units in the
        ring at most
    * - format_1extent, format_2extent, format_empty
-     - REPLAY writes UNMAPPED over exactly the capacity region, one fmt_start,
-       INVAL_ALL after the fill, then journal traffic from sequence 0
+     - REPLAY writes UNMAPPED over exactly the index and directory pages and
+       nothing of the map region, one fmt_start, INVAL_ALL after the fill,
+       then journal traffic from sequence 0
    * - format_cut
      - reset in mid-format, then REPLAY again
    * - reset_mid
@@ -561,6 +643,13 @@ Run it with ``make unit-jrnl``. It builds with ``--assert``,
    * - ckpt_reset
      - three resets in mid-round, each followed by REPLAY, then a round and
        recovery
+   * - xfill
+     - sixteen fills (one page, a whole extent, extent 2,047, page 1,023 and
+       random short runs) under record traffic, with a checkpoint round
+       sharing the write port, then recovery
+   * - xfill_rate
+     - a whole-extent fill beside one map set every 4 cycles: record rate
+       0.25 and a result backlog of at most 8 over the fill
 
 Round lengths measured (cycles from the CHECKPOINT handshake to the root
 report, with the model's partial-group timeout of 6,000 cycles and tPROG of
@@ -574,13 +663,13 @@ report, with the model's partial-group timeout of 6,000 cycles and tPROG of
      - cycles
    * - ckpt_round_s91, first round
      - up to 20 of 128
-     - 127,255
+     - 116,335
    * - ckpt_stream
      - 51 of 128
-     - 193,085
+     - 148,417
    * - ckpt_alternation, longest round
      - up to 8 of 64
-     - 89,283
+     - 88,941
 
 Most of a round is program time. Each staging group waits for its program
 group and its durability before it is reused, and the round ends with three

@@ -13,7 +13,7 @@ first, and journals erases and grown bad blocks on ``srec``.
      - contents
    * - ``bft_sbt``
      - arbitration into the table pipeline, format, close time, bad-mark and
-       record paths, debug read, events
+       record paths, entry reads for the debug and snapshot ports, events
    * - ``bft_sbt_table``
      - the table RAM and its read-modify-write pipeline
    * - ``bft_sbt_bad``
@@ -55,7 +55,7 @@ RAM. A run of updates to one superblock therefore costs one cycle each and
 loses none.
 
 The operations, in arbitration order, are: CLOSE from ``close`` (state
-CLOSED, close time), the steps of a take (TAKE, ERASED, RETIRE), a debug
+CLOSED, close time), the steps of a take (TAKE, ERASED, RETIRE), an entry
 read, and the count updates. ``wcnt`` (increment, or decrement with
 ``wcnt_dec``) and ``tcnt`` (decrement) share the remaining slots round
 robin, so each gets at least every other cycle under load. A count saturates
@@ -179,12 +179,14 @@ Every BAD_BLOCK record of a superblock's erase comes before its SB_ERASE
 record, and ``got`` follows both, so the superblock's open record from
 ``bft_alloc`` always lands after them in the journal.
 
-Debug read
-----------
+Entry reads
+-----------
 
-``dbg_sbt_valid`` with ``dbg_sbt_sb`` starts a read of the row and the bad
-map. ``dbg_sbt_done`` pulses about eight cycles later with ``dbg_sbt_data``
-held until the next read:
+Two ports read the same entry: the debug port of ``bft_csr`` and the snapshot
+port of ``bft_jrnl``, which reads all 1,024 entries during a checkpoint round.
+One read sequence serves both. It issues a READ into the table pipeline, then
+reads the bad map and counts its bits in two stages, and loads the answer
+about eight cycles after it started:
 
 .. list-table::
    :header-rows: 1
@@ -206,7 +208,28 @@ held until the next read:
    * - 63:56
      - zero
 
-A new request must wait for ``dbg_sbt_done``.
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - request
+     - answer
+   * - debug
+     - ``dbg_sbt_valid`` pulse with ``dbg_sbt_sb``; a new request waits for
+       the answer
+     - ``dbg_sbt_done`` pulse, ``dbg_sbt_data``
+   * - snapshot
+     - ``ssnap_valid`` held with a stable ``ssnap_sb`` until the answer, low
+       in the cycle after it and for at least one cycle
+     - ``ssnap_done`` pulse, ``ssnap_data``
+
+A debug pulse is latched and waits for the sequence. When both ports wait, the
+one that did not go last goes next, so under load the ports alternate and
+neither waits for more than one read of the other (16 cycles measured).
+``ssnap_valid`` is still high in the cycle of its done pulse, so the snapshot
+port is blocked from its answer until valid drops. That way each valid period
+is answered exactly once. Both data outputs come from one register, which
+holds the last answer of either port until the next read ends.
 
 Events
 ------
@@ -270,7 +293,10 @@ no count increment at the maximum or decrement at zero, and no erase count
 wrap; counts only for superblocks inside the geometry; ``got`` never for
 superblock 0 or past the geometry; a take only with a free superblock; the
 erase op id; ``close`` only after a format; ``fmt_done`` a single pulse;
-``fmt_start`` only while the pool is idle; and no lost ``bad_wr`` pulse.
+``fmt_start`` only while the pool is idle; no lost ``bad_wr`` pulse; and
+for entry reads the snapshot request rules, one-cycle answers, never both
+ports answered at once, an answer only to an open request, and exactly one
+answer per snapshot valid period.
 
 Testbench
 ---------
@@ -310,7 +336,17 @@ erase.
    * - reset_midtraffic
      - three resets under count and take traffic, a factory mark in the
        first cycle after each, then format and audit
+   * - snapshot_port
+     - three passes of snapshot reads over 64 superblocks beside 300 debug
+       reads and count traffic on three superblocks (count field masked for
+       those), then both ports saturated on a quiet table: every answer
+       exact, no port answered twice in a row while the other waits, and
+       each wait at most 30 cycles
 
-Results at seed 11 (also run with seeds 1 to 3): all seven tests pass. The
-count test applies 59,972 updates, and the pool test hands out 22
-superblocks with 131 erases.
+The snapshot requester keeps valid low for one to three cycles after each
+answer and fails any answer it did not ask for.
+
+Results at seed 11 (also run with seeds 1 to 3): all eight tests pass. The
+count test applies 59,966 updates, the pool test hands out 22 superblocks
+with 131 erases, and in snapshot_port the longest saturated wait is 16 cycles
+for the debug port and 15 for the snapshot port.

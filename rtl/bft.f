@@ -19,8 +19,11 @@ rtl/jrnl/bft_jrnl_ckpt_ring.v
 rtl/jrnl/bft_jrnl_ckpt_snap.v
 rtl/jrnl/bft_jrnl_ckpt_root.v
 rtl/jrnl/bft_jrnl_ckpt.v
+rtl/jrnl/bft_jrnl_fill.v
 rtl/jrnl/bft_jrnl.v
 rtl/cfg/bft_cfg_tables.v
+rtl/cfg/bft_cfg_clean.v
+rtl/cfg/bft_cfg_snap.v
 rtl/cfg/bft_cfg.v
 rtl/csr/bft_csr.v
 rtl/trim/bft_trim.v

@@ -1,4 +1,4 @@
-// Config unit rules: epoch and bank flips, translation latency, old-bank use
+// Config unit rules: epoch and bank flips, translation latency, old-bank use, fills, snapshot
 module bft_cfg_check #(
     parameter EPOCH_W = 8
 ) (
@@ -18,7 +18,18 @@ module bft_cfg_check #(
     input wire               sync_valid,
     input wire [       11:0] free_count,
     input wire [       11:0] used_count,
-    input wire [       11:0] alloc_taken
+    input wire [       11:0] alloc_taken,
+    input wire               xfill_valid,
+    input wire               xfill_ready,
+    input wire [       10:0] xfill_extent,
+    input wire [       10:0] xfill_first,
+    input wire [       10:0] xfill_end,
+    input wire               xfill_done,
+    input wire               create_commit,
+    input wire               clean_idle,
+    input wire               csnap_valid,
+    input wire [       11:0] csnap_addr,
+    input wire               csnap_done
 );
 
   wire rec_fire = cfgrec_valid && cfgrec_ready;
@@ -72,5 +83,59 @@ module bft_cfg_check #(
   a_extent_sum :
   assert property (@(posedge clk) disable iff (!rst_n)
       free_count + used_count + alloc_taken == 12'd2048);
+
+  // fills: a valid/ready request of a non-empty page range inside one extent,
+  // one at a time, and one done for each
+  bft_hs_check #(
+      .WIDTH(33)
+  ) u_xfill_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (xfill_valid),
+      .ready  (xfill_ready),
+      .payload({xfill_extent, xfill_first, xfill_end})
+  );
+
+  reg fill_open_reg;
+  always @(posedge clk) begin
+    if (!rst_n) fill_open_reg <= 1'b0;
+    else if (xfill_valid && xfill_ready) fill_open_reg <= 1'b1;
+    else if (xfill_done) fill_open_reg <= 1'b0;
+  end
+
+  a_xfill_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xfill_valid |-> xfill_first < xfill_end && xfill_end <= 11'd1024);
+  a_xfill_one :
+  assert property (@(posedge clk) disable iff (!rst_n) xfill_valid |-> !fill_open_reg);
+  a_xfill_done :
+  assert property (@(posedge clk) disable iff (!rst_n) xfill_done |-> fill_open_reg);
+
+  // a create commits only once every fill it asked for is done
+  a_create_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      create_commit |-> clean_idle && !fill_open_reg);
+
+  // snapshot: the requester holds the address until the answer and drops
+  // valid after it; each valid period has exactly one one-cycle answer
+  a_csnap_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      csnap_valid && !csnap_done |=> csnap_valid && $stable(
+      csnap_addr
+  ));
+  a_csnap_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) csnap_done |=> !csnap_valid);
+  a_csnap_asked :
+  assert property (@(posedge clk) disable iff (!rst_n) csnap_done |-> csnap_valid);
+  a_csnap_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) csnap_done |=> !csnap_done);
+
+  reg csnap_answered_reg;
+  always @(posedge clk) begin
+    if (!rst_n || !csnap_valid) csnap_answered_reg <= 1'b0;
+    else if (csnap_done) csnap_answered_reg <= 1'b1;
+  end
+  a_csnap_once :
+  assert property (@(posedge clk) disable iff (!rst_n) csnap_done |-> !csnap_answered_reg);
 
 endmodule

@@ -14,12 +14,23 @@ bind bft_cfg bft_cfg_check #(
     .xlat_valid    (xlat_valid),
     .xlat_bank     (xlat_bank),
     .xlat_rsp_valid(xlat_rsp_valid),
-    .build_valid   (state_reg == 4'd7),
+    .build_valid   (state_reg == 5'd8),
     .sync_pending  (sync_pending_reg),
     .sync_valid    (sync_do),
     .free_count    (free_count_reg),
     .used_count    (used_reg),
-    .alloc_taken   (((state_reg >= 4'd4) && (state_reg <= 4'd7)) ? taken_reg : 12'd0)
+    .alloc_taken   (((state_reg >= 5'd4) && (state_reg <= 5'd8)) ? taken_reg : 12'd0),
+    .xfill_valid   (xfill_valid),
+    .xfill_ready   (xfill_ready),
+    .xfill_extent  (xfill_extent),
+    .xfill_first   (xfill_first),
+    .xfill_end     (xfill_end),
+    .xfill_done    (xfill_done),
+    .create_commit (cfgrec_valid && cfgrec_ready && is_create),
+    .clean_idle    (clean_idle),
+    .csnap_valid   (csnap_valid),
+    .csnap_addr    (csnap_addr),
+    .csnap_done    (csnap_done)
 );
 
 bind bft_cfg bft_hs_check #(

@@ -78,5 +78,17 @@ bind bft_jrnl bft_jrnl_check #(
     .ssnap_valid     (ssnap_valid),
     .ssnap_done      (ssnap_done),
     .csnap_valid     (csnap_valid),
-    .csnap_done      (csnap_done)
+    .csnap_done      (csnap_done),
+    .xfill_valid     (xfill_valid),
+    .xfill_ready     (xfill_ready),
+    .xfill_extent    (xfill_extent),
+    .xfill_first     (xfill_first),
+    .xfill_end       (xfill_end),
+    .xfill_done      (xfill_done),
+    .fill_take       (u_fill.req_valid && u_fill.req_ready),
+    .fill_page       (u_fill.req_page),
+    .fill_count      (u_fill.req_count),
+    .fill_aw_valid   (fill_aw_valid),
+    .fill_aw_addr    (fill_aw_addr),
+    .fill_done       (fill_done)
 );

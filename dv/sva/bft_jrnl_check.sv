@@ -88,7 +88,21 @@ module bft_jrnl_check #(
     input wire        ssnap_valid,
     input wire        ssnap_done,
     input wire        csnap_valid,
-    input wire        csnap_done
+    input wire        csnap_done,
+
+    // map page fills and the fill engine
+    input wire        xfill_valid,
+    input wire        xfill_ready,
+    input wire [10:0] xfill_extent,
+    input wire [10:0] xfill_first,
+    input wire [10:0] xfill_end,
+    input wire        xfill_done,
+    input wire        fill_take,
+    input wire [27:0] fill_page,
+    input wire [11:0] fill_count,
+    input wire        fill_aw_valid,
+    input wire [39:0] fill_aw_addr,
+    input wire        fill_done
 );
 
   localparam RING = 1 << RING_W;
@@ -208,6 +222,51 @@ module bft_jrnl_check #(
   assert property (@(posedge clk) disable iff (!rst_n) csnap_valid && !csnap_done |=> csnap_valid);
   a_csnap_drop :
   assert property (@(posedge clk) disable iff (!rst_n) csnap_done |=> !csnap_valid);
+
+  // -------------------------------------------------------------------------
+  // Map page fills: a held request of a non-empty range, one at a time, one
+  // done for each, and the engine writes only inside the pages it was given
+  // -------------------------------------------------------------------------
+  bft_hs_check #(
+      .WIDTH(33)
+  ) u_xfill_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (xfill_valid),
+      .ready  (xfill_ready),
+      .payload({xfill_extent, xfill_first, xfill_end})
+  );
+
+  reg xfill_open_reg;
+  always @(posedge clk) begin
+    if (!rst_n) xfill_open_reg <= 1'b0;
+    else if (xfill_valid && xfill_ready) xfill_open_reg <= 1'b1;
+    else if (xfill_done) xfill_open_reg <= 1'b0;
+  end
+
+  a_xfill_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xfill_valid |-> xfill_first < xfill_end && xfill_end <= 11'd1024);
+  a_xfill_one :
+  assert property (@(posedge clk) disable iff (!rst_n) xfill_valid |-> !xfill_open_reg);
+  a_xfill_done :
+  assert property (@(posedge clk) disable iff (!rst_n) xfill_done |-> xfill_open_reg);
+  a_fill_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_done |=> !fill_done);
+
+  reg [27:0] fill_lo_reg;
+  reg [27:0] fill_hi_reg;
+  always @(posedge clk) begin
+    if (fill_take) begin
+      fill_lo_reg <= fill_page;
+      fill_hi_reg <= fill_page + {16'd0, fill_count};
+    end
+  end
+  wire [27:0] fill_aw_page = fill_aw_addr[39:12];
+  a_fill_inside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_aw_valid |-> fill_aw_page >= fill_lo_reg && fill_aw_page < fill_hi_reg &&
+      fill_aw_addr[9:0] == 10'd0);
 
   // -------------------------------------------------------------------------
   // Record order and counts

@@ -1,4 +1,4 @@
-// Superblock-table checks: handshakes, counts that never wrap, pool and format rules
+// Superblock-table checks: handshakes, counts that never wrap, pool, format and entry-read rules
 `include "bft_defs.vh"
 
 module bft_sbt_check (
@@ -44,7 +44,12 @@ module bft_sbt_check (
     input wire [             2:0] res_op,
     input wire [   `BFT_SB_W-1:0] res_sb,
     input wire [            63:0] res_old,
-    input wire                    bad_wr_overflow
+    input wire                    bad_wr_overflow,
+    input wire                    dbg_sbt_valid,
+    input wire                    dbg_sbt_done,
+    input wire                    ssnap_valid,
+    input wire [   `BFT_SB_W-1:0] ssnap_sb,
+    input wire                    ssnap_done
 );
 
   // table operation codes, as in the unit's local definitions
@@ -153,5 +158,46 @@ module bft_sbt_check (
   assert property (@(posedge clk) disable iff (!rst_n) fmt_start |-> pool_quiet);
   a_bad_wr_room :
   assert property (@(posedge clk) disable iff (!rst_n) !bad_wr_overflow);
+
+  // entry reads: the requester holds the snapshot request until its answer
+  // and drops it the cycle after
+  a_ssnap_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ssnap_valid && !ssnap_done |=> ssnap_valid && $stable(
+      ssnap_sb
+  ));
+  a_ssnap_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) ssnap_done |=> !ssnap_valid);
+
+  // one-cycle answers, never both ports at once, a snapshot answer only while asked
+  a_ssnap_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) ssnap_done |=> !ssnap_done);
+  a_dbg_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) dbg_sbt_done |=> !dbg_sbt_done);
+  a_one_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ssnap_done && dbg_sbt_done));
+  a_ssnap_asked :
+  assert property (@(posedge clk) disable iff (!rst_n) ssnap_done |-> ssnap_valid);
+
+  // each valid period of the snapshot port is answered once
+  reg snap_answered_reg;
+  always @(posedge clk) begin
+    if (!rst_n || !ssnap_valid) snap_answered_reg <= 1'b0;
+    else if (ssnap_done) snap_answered_reg <= 1'b1;
+  end
+  a_ssnap_once :
+  assert property (@(posedge clk) disable iff (!rst_n) ssnap_done |-> !snap_answered_reg);
+
+  // a debug request waits for its answer before the next one
+  reg dbg_open_reg;
+  always @(posedge clk) begin
+    if (!rst_n) dbg_open_reg <= 1'b0;
+    else if (dbg_sbt_valid) dbg_open_reg <= 1'b1;
+    else if (dbg_sbt_done) dbg_open_reg <= 1'b0;
+  end
+  a_dbg_one_open :
+  assert property (@(posedge clk) disable iff (!rst_n) dbg_sbt_valid |-> !dbg_open_reg);
+  a_dbg_asked :
+  assert property (@(posedge clk) disable iff (!rst_n) dbg_sbt_done |-> dbg_open_reg);
 
 endmodule

@@ -42,7 +42,12 @@ bind bft_sbt bft_sbt_check u_sbt_check (
     .res_op         (res_op),
     .res_sb         (res_sb),
     .res_old        (res_old),
-    .bad_wr_overflow(bad_wr_overflow)
+    .bad_wr_overflow(bad_wr_overflow),
+    .dbg_sbt_valid  (dbg_sbt_valid),
+    .dbg_sbt_done   (dbg_sbt_done),
+    .ssnap_valid    (ssnap_valid),
+    .ssnap_sb       (ssnap_sb),
+    .ssnap_done     (ssnap_done)
 );
 
 bind bft_sched bft_sched_check u_sched_check (

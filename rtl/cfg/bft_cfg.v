@@ -1,10 +1,10 @@
 // Config unit: the s_cfg queue, validation of each operation, extent
 // allocation, and the epoch commit. One operation is processed at a time. A
 // namespace change takes its extents from the free bitmap (lowest free first,
-// so replay picks the same ones), builds the inactive bank, and commits by
-// offering its config record to the journal: the bank and epoch flip in the
-// cycle the record is accepted, and the operation completes once the journal
-// is durable past that record.
+// so replay picks the same ones), has the map pages it needs in them made
+// clean, builds the inactive bank, and commits by offering its config record
+// to the journal: the bank and epoch flip in the cycle the record is accepted,
+// and the operation completes once the journal is durable past that record.
 `include "bft_defs.vh"
 
 module bft_cfg (
@@ -62,7 +62,21 @@ module bft_cfg (
     input  wire        ckpt_root_valid,
     input  wire [31:0] ckpt_root_info,
 
-    input wire mapc_fatal
+    input wire mapc_fatal,
+
+    // map page fills by the journal
+    output wire                     xfill_valid,
+    input  wire                     xfill_ready,
+    output wire [`BFT_EXTENT_W-1:0] xfill_extent,
+    output wire [             10:0] xfill_first,
+    output wire [             10:0] xfill_end,
+    input  wire                     xfill_done,
+
+    // config snapshot
+    input  wire        csnap_valid,
+    input  wire [11:0] csnap_addr,
+    output wire        csnap_done,
+    output wire [63:0] csnap_data
 );
 
   localparam EXT_W = `BFT_EXTENT_W;
@@ -75,22 +89,23 @@ module bft_cfg (
   // translations of commands accepted just before it
   localparam [1:0] OLD_BANK_HOLD = 2'd2;
 
-  localparam [3:0] ST_IDLE = 4'd0;
-  localparam [3:0] ST_DECODE = 4'd1;
-  localparam [3:0] ST_CHECK = 4'd2;
-  localparam [3:0] ST_SYNC = 4'd3;
-  localparam [3:0] ST_FIND = 4'd4;
-  localparam [3:0] ST_FIND_WAIT = 4'd5;
-  localparam [3:0] ST_DRAIN = 4'd6;
-  localparam [3:0] ST_BUILD = 4'd7;
-  localparam [3:0] ST_COMMIT = 4'd8;
-  localparam [3:0] ST_TARGET = 4'd9;
-  localparam [3:0] ST_DURABLE = 4'd10;
-  localparam [3:0] ST_CKPT_REQ = 4'd11;
-  localparam [3:0] ST_CKPT_START = 4'd12;
-  localparam [3:0] ST_RPL_REQ = 4'd13;
-  localparam [3:0] ST_RPL_WAIT = 4'd14;
-  localparam [3:0] ST_DONE = 4'd15;
+  localparam [4:0] ST_IDLE = 5'd0;
+  localparam [4:0] ST_DECODE = 5'd1;
+  localparam [4:0] ST_CHECK = 5'd2;
+  localparam [4:0] ST_SYNC = 5'd3;
+  localparam [4:0] ST_FIND = 5'd4;
+  localparam [4:0] ST_FIND_WAIT = 5'd5;
+  localparam [4:0] ST_DRAIN = 5'd6;
+  localparam [4:0] ST_CLEAN = 5'd7;
+  localparam [4:0] ST_BUILD = 5'd8;
+  localparam [4:0] ST_COMMIT = 5'd9;
+  localparam [4:0] ST_TARGET = 5'd10;
+  localparam [4:0] ST_DURABLE = 5'd11;
+  localparam [4:0] ST_CKPT_REQ = 5'd12;
+  localparam [4:0] ST_CKPT_START = 5'd13;
+  localparam [4:0] ST_RPL_REQ = 5'd14;
+  localparam [4:0] ST_RPL_WAIT = 5'd15;
+  localparam [4:0] ST_DONE = 5'd16;
 
   // queue
   reg                    alive_reg;
@@ -123,7 +138,7 @@ module bft_cfg (
   assign s_cfg_ready = queue_ready && alive_reg && rst_n;
 
   // operation registers
-  reg     [             3:0] state_reg;
+  reg     [             4:0] state_reg;
   reg     [             7:0] op_reg;
   reg     [            15:0] seq_reg;
   reg     [   `BFT_NS_W-1:0] ns_reg;
@@ -134,6 +149,7 @@ module bft_cfg (
   reg     [            32:0] sum_reg;
   reg     [       EXT_W+1:0] need_reg;
   reg     [            31:0] target_reg;
+  reg     [            10:0] last_pages_reg;
 
   // epoch state
   reg     [`BFT_EPOCH_W-1:0] epoch_reg;
@@ -220,6 +236,39 @@ module bft_cfg (
 
   wire [GROUP_W-1:0] found_group = ffs_index[EXT_W-1:6];
 
+  // map pages needed in the last extent: ceil(remaining units / 1,024)
+  wire [10:0] last_pages = (arg0_reg[`BFT_EXTENT_SHIFT-1:0] == 20'd0) ? 11'd1024 :
+      ({1'b0, arg0_reg[19:10]} + {10'd0, |arg0_reg[9:0]});
+
+  // clean marks
+  wire clean_take_ready;
+  wire clean_idle;
+  wire mark_rd_valid;
+  wire mark_rd_ready;
+  wire [EXT_W-1:0] mark_rd_extent;
+  wire [10:0] mark_rd_mark;
+
+  bft_cfg_clean u_clean (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .sweep_start   (rpl_req_reg && rpl_req_ready),
+      .take_valid    (state_reg == ST_DRAIN),
+      .take_ready    (clean_take_ready),
+      .take_extent   (pick_extent),
+      .take_pages    (last_extent ? last_pages_reg : 11'd1024),
+      .idle          (clean_idle),
+      .mark_rd_valid (mark_rd_valid),
+      .mark_rd_ready (mark_rd_ready),
+      .mark_rd_extent(mark_rd_extent),
+      .mark_rd_mark  (mark_rd_mark),
+      .xfill_valid   (xfill_valid),
+      .xfill_ready   (xfill_ready),
+      .xfill_extent  (xfill_extent),
+      .xfill_first   (xfill_first),
+      .xfill_end     (xfill_end),
+      .xfill_done    (xfill_done)
+  );
+
   // completion slot: a pending checkpoint root goes ahead of the current operation
   wire cfgc_free = !cfgc_valid_reg || cfgc_ready;
   wire post_root = cfgc_free && root_post_reg;
@@ -241,6 +290,7 @@ module bft_cfg (
       sum_reg          <= 33'd0;
       need_reg         <= {(EXT_W + 2) {1'b0}};
       target_reg       <= 32'd0;
+      last_pages_reg   <= 11'd0;
       epoch_reg        <= {`BFT_EPOCH_W{1'b0}};
       bank_reg         <= 1'b0;
       io_enable_reg    <= 1'b0;
@@ -321,6 +371,7 @@ module bft_cfg (
         end
 
         ST_CHECK: begin
+          last_pages_reg <= last_pages;
           if (over_capacity || no_extents) begin
             status_reg <= `BFT_CFGS_NO_CAPACITY;
             state_reg  <= ST_DONE;
@@ -348,12 +399,19 @@ module bft_cfg (
         end
 
         ST_DRAIN: begin
-          free_map_reg[pick_extent] <= 1'b0;
-          free_count_reg <= free_count_reg - 1'b1;
-          word_reg <= word_left;
-          taken_reg <= taken_reg + 1'b1;
-          if (last_extent) state_reg <= ST_BUILD;
-          else if (word_left == {GROUP{1'b0}}) state_reg <= ST_FIND;
+          if (clean_take_ready) begin
+            free_map_reg[pick_extent] <= 1'b0;
+            free_count_reg <= free_count_reg - 1'b1;
+            word_reg <= word_left;
+            taken_reg <= taken_reg + 1'b1;
+            if (last_extent) state_reg <= ST_CLEAN;
+            else if (word_left == {GROUP{1'b0}}) state_reg <= ST_FIND;
+          end
+        end
+
+        // every fill of the namespace's pages is done before the commit
+        ST_CLEAN: begin
+          if (clean_idle) state_reg <= ST_BUILD;
         end
 
         ST_BUILD: begin
@@ -518,6 +576,13 @@ module bft_cfg (
                           durable_gap[30:0], ffs_found, ffs_index[5:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // snapshot reads
+  wire [`BFT_NS_W-1:0] snap_ns;
+  wire [63:0] snap_ns_entry;
+  wire snap_rd_en;
+  wire [EXT_W-1:0] snap_rd_index;
+  wire [EXT_W-1:0] snap_rd_extent;
+
   // tables
   bft_cfg_tables u_tables (
       .clk               (clk),
@@ -534,7 +599,7 @@ module bft_cfg (
       .query_bank        (bank_reg),
       .query_ns          (ns_reg),
       .query_active      (ns_active),
-      .ext_wr_valid      (state_reg == ST_DRAIN),
+      .ext_wr_valid      ((state_reg == ST_DRAIN) && clean_take_ready),
       .ext_wr_banks      (2'b11),
       .ext_wr_index      (used_reg[EXT_W-1:0] + taken_reg[EXT_W-1:0]),
       .ext_wr_extent     (pick_extent),
@@ -546,7 +611,32 @@ module bft_cfg (
       .build_base        (used_reg[EXT_W-1:0]),
       .build_count       (need_reg[EXT_W:0]),
       .sync_valid        (sync_do),
-      .sync_from         (bank_reg)
+      .sync_from         (bank_reg),
+      .snap_bank         (bank_reg),
+      .snap_ns           (snap_ns),
+      .snap_ns_entry     (snap_ns_entry),
+      .snap_rd_en        (snap_rd_en),
+      .snap_rd_index     (snap_rd_index),
+      .snap_rd_extent    (snap_rd_extent)
+  );
+
+  // config snapshot port
+  bft_cfg_snap u_snap (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .csnap_valid   (csnap_valid),
+      .csnap_addr    (csnap_addr),
+      .csnap_done    (csnap_done),
+      .csnap_data    (csnap_data),
+      .ns_index      (snap_ns),
+      .ns_entry      (snap_ns_entry),
+      .ext_rd_en     (snap_rd_en),
+      .ext_rd_index  (snap_rd_index),
+      .ext_rd_extent (snap_rd_extent),
+      .mark_rd_valid (mark_rd_valid),
+      .mark_rd_ready (mark_rd_ready),
+      .mark_rd_extent(mark_rd_extent),
+      .mark_rd_mark  (mark_rd_mark)
   );
 
 endmodule

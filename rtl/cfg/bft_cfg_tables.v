@@ -4,7 +4,8 @@
 // copies of the extent RAM, and its answer leaves two cycles later from
 // registers. The control side writes extent entries, builds one namespace
 // entry in the inactive bank, and copies the active bank's namespace table
-// over the inactive one after a flip.
+// over the inactive one after a flip. A third copy of each bank's extent RAM
+// serves the snapshot port, so snapshot reads never meet a translation.
 `include "bft_defs.vh"
 
 module bft_cfg_tables (
@@ -44,7 +45,15 @@ module bft_cfg_tables (
 
     // copy of the namespace table from bank sync_from to the other bank
     input wire sync_valid,
-    input wire sync_from
+    input wire sync_from,
+
+    // snapshot reads of one bank: namespace entry now, extent entry next cycle
+    input  wire                     snap_bank,
+    input  wire [    `BFT_NS_W-1:0] snap_ns,
+    output wire [             63:0] snap_ns_entry,
+    input  wire                     snap_rd_en,
+    input  wire [`BFT_EXTENT_W-1:0] snap_rd_index,
+    output wire [`BFT_EXTENT_W-1:0] snap_rd_extent
 );
 
   localparam NS = `BFT_NAMESPACES;
@@ -87,6 +96,17 @@ module bft_cfg_tables (
   end
 
   assign query_active = ns_active_reg[{query_bank, query_ns}];
+
+  // snapshot entry {active, count, base, size}
+  wire [`BFT_NS_W:0] snap_sel = {snap_bank, snap_ns};
+  assign snap_ns_entry = {
+    ns_active_reg[snap_sel],
+    7'd0,
+    ns_count_reg[snap_sel],
+    1'b0,
+    ns_base_reg[snap_sel],
+    ns_size_reg[snap_sel]
+  };
 
   // stage 0: namespace entry and extent addresses
   wire [`BFT_NS_W:0] sel = {xlat_bank, xlat_ns};
@@ -153,6 +173,43 @@ module bft_cfg_tables (
       .wr_addr(ext_wr_index),
       .wr_data(ext_wr_extent)
   );
+
+  // snapshot copies
+  wire [EXT_W-1:0] snap_b0;
+  wire [EXT_W-1:0] snap_b1;
+  reg              snap_bank_reg;
+
+  bft_ram_1r1w #(
+      .WIDTH(EXT_W),
+      .DEPTH(`BFT_EXTENTS)
+  ) u_ext_snap_b0 (
+      .clk    (clk),
+      .rd_en  (snap_rd_en),
+      .rd_addr(snap_rd_index),
+      .rd_data(snap_b0),
+      .wr_en  (wr_b0),
+      .wr_addr(ext_wr_index),
+      .wr_data(ext_wr_extent)
+  );
+
+  bft_ram_1r1w #(
+      .WIDTH(EXT_W),
+      .DEPTH(`BFT_EXTENTS)
+  ) u_ext_snap_b1 (
+      .clk    (clk),
+      .rd_en  (snap_rd_en),
+      .rd_addr(snap_rd_index),
+      .rd_data(snap_b1),
+      .wr_en  (wr_b1),
+      .wr_addr(ext_wr_index),
+      .wr_data(ext_wr_extent)
+  );
+
+  always @(posedge clk) begin
+    if (snap_rd_en) snap_bank_reg <= snap_bank;
+  end
+
+  assign snap_rd_extent = snap_bank_reg ? snap_b1 : snap_b0;
 
   // stage 1 registers
   reg                  s1_valid_reg;

@@ -5,7 +5,9 @@
 // unit leaves the ring when its stream position is durable, which is what
 // jrnl_durable_count reports. Checkpoint rounds share the stream and the DDR
 // write port with the journal and write their roots on jop. REPLAY formats
-// and then writes a first root.
+// and then writes a first root. The fill engine writes UNMAPPED over the
+// checkpoint index and directory for the format and over the map pages that
+// bft_cfg asks for before it creates a namespace.
 `include "bft_defs.vh"
 
 module bft_jrnl (
@@ -137,7 +139,15 @@ module bft_jrnl (
     output wire                 csnap_valid,
     output wire [         11:0] csnap_addr,
     input  wire                 csnap_done,
-    input  wire [         63:0] csnap_data
+    input  wire [         63:0] csnap_data,
+
+    // map page fills for bft_cfg
+    input  wire                     xfill_valid,
+    output wire                     xfill_ready,
+    input  wire [`BFT_EXTENT_W-1:0] xfill_extent,
+    input  wire [             10:0] xfill_first,
+    input  wire [             10:0] xfill_end,
+    output wire                     xfill_done
 );
 
   localparam RING_W = 6;
@@ -231,16 +241,22 @@ module bft_jrnl (
   wire                       col_b_valid;
   wire                       col_b_ready;
 
-  wire                       rpl_aw_valid;
-  wire                       rpl_aw_ready;
-  wire [`BFT_DDR_ADDR_W-1:0] rpl_aw_addr;
-  wire [ `BFT_DDR_LEN_W-1:0] rpl_aw_len;
-  wire                       rpl_w_valid;
-  wire                       rpl_w_ready;
-  wire [`BFT_DDR_DATA_W-1:0] rpl_w_data;
-  wire [`BFT_DDR_STRB_W-1:0] rpl_w_strb;
-  wire                       rpl_w_last;
-  wire                       rpl_b_valid;
+  wire                       rpl_fill_valid;
+  wire                       rpl_fill_ready;
+  wire [               27:0] rpl_fill_page;
+  wire [               11:0] rpl_fill_count;
+  wire                       rpl_fill_done;
+
+  wire                       fill_aw_valid;
+  wire                       fill_aw_ready;
+  wire [`BFT_DDR_ADDR_W-1:0] fill_aw_addr;
+  wire [ `BFT_DDR_LEN_W-1:0] fill_aw_len;
+  wire                       fill_w_valid;
+  wire                       fill_w_ready;
+  wire [`BFT_DDR_DATA_W-1:0] fill_w_data;
+  wire [`BFT_DDR_STRB_W-1:0] fill_w_strb;
+  wire                       fill_w_last;
+  wire                       fill_b_valid;
 
   // -------------------------------------------------------------------------
   // Units
@@ -341,7 +357,6 @@ module bft_jrnl (
   bft_jrnl_replay u_replay (
       .clk              (clk),
       .rst_n            (rst_n),
-      .reg_l2p_base     (reg_l2p_base),
       .reg_ckpt_base    (reg_ckpt_base),
       .reg_user_capacity(reg_user_capacity),
       .rpl_req_valid    (rpl_req_valid),
@@ -369,16 +384,11 @@ module bft_jrnl (
       .mres_valid       (mres_valid),
       .mres_client      (mres_client),
       .mres_op          (mres_op),
-      .m_ddr_aw_valid   (rpl_aw_valid),
-      .m_ddr_aw_ready   (rpl_aw_ready),
-      .m_ddr_aw_addr    (rpl_aw_addr),
-      .m_ddr_aw_len     (rpl_aw_len),
-      .m_ddr_w_valid    (rpl_w_valid),
-      .m_ddr_w_ready    (rpl_w_ready),
-      .m_ddr_w_data     (rpl_w_data),
-      .m_ddr_w_strb     (rpl_w_strb),
-      .m_ddr_w_last     (rpl_w_last),
-      .m_ddr_b_valid    (rpl_b_valid)
+      .fill_valid       (rpl_fill_valid),
+      .fill_ready       (rpl_fill_ready),
+      .fill_page        (rpl_fill_page),
+      .fill_count       (rpl_fill_count),
+      .fill_done        (rpl_fill_done)
   );
 
   bft_jrnl_ckpt u_ckpt (
@@ -466,6 +476,48 @@ module bft_jrnl (
   );
 
   // -------------------------------------------------------------------------
+  // Fill engine: the format's request first, then bft_cfg's map page fills.
+  // Page p of extent e is DDR page L2P_BASE + e * 1,024 + p, and a request
+  // always has first below end, so {extent, first[9:0]} is the page offset.
+  // -------------------------------------------------------------------------
+  reg         fill_owner_reg;
+  wire        fill_req_ready;
+  wire        fill_done;
+  wire [27:0] xfill_page = reg_l2p_base + {7'd0, xfill_extent, xfill_first[9:0]};
+  wire [11:0] xfill_count = {1'b0, xfill_end - xfill_first};
+  wire        fill_req_valid = rpl_fill_valid || xfill_valid;
+
+  assign rpl_fill_ready = fill_req_ready;
+  assign xfill_ready    = fill_req_ready && !rpl_fill_valid;
+  assign rpl_fill_done  = fill_done && !fill_owner_reg;
+  assign xfill_done     = fill_done && fill_owner_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) fill_owner_reg <= 1'b0;
+    else if (fill_req_valid && fill_req_ready) fill_owner_reg <= !rpl_fill_valid;
+  end
+
+  bft_jrnl_fill u_fill (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .req_valid     (fill_req_valid),
+      .req_ready     (fill_req_ready),
+      .req_page      (rpl_fill_valid ? rpl_fill_page : xfill_page),
+      .req_count     (rpl_fill_valid ? rpl_fill_count : xfill_count),
+      .done          (fill_done),
+      .m_ddr_aw_valid(fill_aw_valid),
+      .m_ddr_aw_ready(fill_aw_ready),
+      .m_ddr_aw_addr (fill_aw_addr),
+      .m_ddr_aw_len  (fill_aw_len),
+      .m_ddr_w_valid (fill_w_valid),
+      .m_ddr_w_ready (fill_w_ready),
+      .m_ddr_w_data  (fill_w_data),
+      .m_ddr_w_strb  (fill_w_strb),
+      .m_ddr_w_last  (fill_w_last),
+      .m_ddr_b_valid (fill_b_valid)
+  );
+
+  // -------------------------------------------------------------------------
   // Map operations: INVAL_ALL of the format, COPY of the rounds
   // -------------------------------------------------------------------------
   assign jrnl_map_valid  = replay_busy ? rpl_map_valid : ck_map_valid;
@@ -502,29 +554,57 @@ module bft_jrnl (
   end
 
   // -------------------------------------------------------------------------
-  // DDR writes. The format owns the port while REPLAY formats, and REPLAY
-  // starts only with no write outstanding. Otherwise the journal and the
-  // checkpoint share it: W beats and B responses follow address order, which
-  // two owner queues record.
+  // DDR writes, shared by the journal, the checkpoint and the fill engine in
+  // that priority. The sources send W beats only after their address was
+  // taken, but bft_ddr_arb takes an address only together with its first
+  // beat, so addresses are taken here into a two-entry queue and leave from
+  // it. W beats and B responses follow address order, which two owner queues
+  // record.
   // -------------------------------------------------------------------------
   localparam ORDER_DEPTH = 32;
+  localparam [1:0] OWN_COL = 2'd0;
+  localparam [1:0] OWN_CK = 2'd1;
+  localparam [1:0] OWN_FILL = 2'd2;
 
-  reg        aw_lock_reg;
-  reg        aw_owner_reg;
-  wire       aw_owner = aw_lock_reg ? aw_owner_reg : !col_aw_valid;
+  wire [1:0] aw_owner = col_aw_valid ? OWN_COL : ck_aw_valid ? OWN_CK : OWN_FILL;
   wire       w_order_room;
   wire       b_order_room;
-  wire       order_room = w_order_room && b_order_room;
-  wire       share_aw_valid = order_room && (aw_owner ? ck_aw_valid : col_aw_valid);
-  wire       share_aw_fire = !replay_busy && share_aw_valid && m_ddr_aw_ready;
+  wire       aw_room;
+  wire       order_room = w_order_room && b_order_room && aw_room;
+  reg        owner_aw_valid;
+  always @(*) begin
+    case (aw_owner)
+      OWN_COL: owner_aw_valid = col_aw_valid;
+      OWN_CK:  owner_aw_valid = ck_aw_valid;
+      default: owner_aw_valid = fill_aw_valid;
+    endcase
+  end
+  wire       share_aw_valid = order_room && owner_aw_valid;
+  wire       share_aw_fire = share_aw_valid;
   wire       w_head_valid;
-  wire       w_head_owner;
+  wire [1:0] w_head_owner;
   wire       b_head_valid;
-  wire       b_head_owner;
-  wire       share_w_valid = w_head_valid && (w_head_owner ? ck_w_valid : col_w_valid);
-  wire       share_w_last = w_head_owner ? ck_w_last : col_w_last;
-  wire       share_w_end = !replay_busy && share_w_valid && m_ddr_w_ready && share_w_last;
-  wire       share_b = !replay_busy && m_ddr_b_valid;
+  wire [1:0] b_head_owner;
+  reg        head_w_valid;
+  reg        head_w_last;
+  always @(*) begin
+    case (w_head_owner)
+      OWN_COL: begin
+        head_w_valid = col_w_valid;
+        head_w_last  = col_w_last;
+      end
+      OWN_CK: begin
+        head_w_valid = ck_w_valid;
+        head_w_last  = ck_w_last;
+      end
+      default: begin
+        head_w_valid = fill_w_valid;
+        head_w_last  = fill_w_last;
+      end
+    endcase
+  end
+  wire       share_w_valid = w_head_valid && head_w_valid;
+  wire       share_w_end = share_w_valid && m_ddr_w_ready && head_w_last;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [5:0] w_order_count;
   wire [5:0] b_order_count;
@@ -532,7 +612,7 @@ module bft_jrnl (
   /* verilator lint_on UNUSEDSIGNAL */
 
   bft_fifo #(
-      .WIDTH(1),
+      .WIDTH(2),
       .DEPTH(ORDER_DEPTH)
   ) u_w_order (
       .clk    (clk),
@@ -547,7 +627,7 @@ module bft_jrnl (
   );
 
   bft_fifo #(
-      .WIDTH(1),
+      .WIDTH(2),
       .DEPTH(ORDER_DEPTH)
   ) u_b_order (
       .clk    (clk),
@@ -556,41 +636,87 @@ module bft_jrnl (
       .s_ready(b_order_room),
       .s_data (aw_owner),
       .m_valid(b_head_valid),
-      .m_ready(share_b),
+      .m_ready(m_ddr_b_valid),
       .m_data (b_head_owner),
       .count  (b_order_count)
   );
 
   assign b_head_unused = b_head_valid;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      aw_lock_reg  <= 1'b0;
-      aw_owner_reg <= 1'b0;
-    end else begin
-      aw_lock_reg  <= !replay_busy && share_aw_valid && !m_ddr_aw_ready;
-      aw_owner_reg <= aw_owner;
-    end
+  reg [`BFT_DDR_ADDR_W-1:0] share_aw_addr;
+  reg [ `BFT_DDR_LEN_W-1:0] share_aw_len;
+  always @(*) begin
+    case (aw_owner)
+      OWN_COL: begin
+        share_aw_addr = col_aw_addr;
+        share_aw_len  = col_aw_len;
+      end
+      OWN_CK: begin
+        share_aw_addr = ck_aw_addr;
+        share_aw_len  = ck_aw_len;
+      end
+      default: begin
+        share_aw_addr = fill_aw_addr;
+        share_aw_len  = fill_aw_len;
+      end
+    endcase
   end
 
-  assign m_ddr_aw_valid = replay_busy ? rpl_aw_valid : share_aw_valid;
-  assign m_ddr_aw_addr  = replay_busy ? rpl_aw_addr : aw_owner ? ck_aw_addr : col_aw_addr;
-  assign m_ddr_aw_len   = replay_busy ? rpl_aw_len : aw_owner ? ck_aw_len : col_aw_len;
-  assign m_ddr_w_valid  = replay_busy ? rpl_w_valid : share_w_valid;
-  assign m_ddr_w_data   = replay_busy ? rpl_w_data : w_head_owner ? ck_w_data : col_w_data;
-  assign m_ddr_w_strb   = replay_busy ? rpl_w_strb : w_head_owner ? ck_w_strb : col_w_strb;
-  assign m_ddr_w_last   = replay_busy ? rpl_w_last : share_w_last;
-  assign m_ddr_b_ready  = col_b_ready;
+  reg [`BFT_DDR_DATA_W-1:0] share_w_data;
+  reg [`BFT_DDR_STRB_W-1:0] share_w_strb;
+  always @(*) begin
+    case (w_head_owner)
+      OWN_COL: begin
+        share_w_data = col_w_data;
+        share_w_strb = col_w_strb;
+      end
+      OWN_CK: begin
+        share_w_data = ck_w_data;
+        share_w_strb = ck_w_strb;
+      end
+      default: begin
+        share_w_data = fill_w_data;
+        share_w_strb = fill_w_strb;
+      end
+    endcase
+  end
 
-  assign col_aw_ready   = !replay_busy && m_ddr_aw_ready && order_room && !aw_owner;
-  assign ck_aw_ready    = !replay_busy && m_ddr_aw_ready && order_room && aw_owner;
-  assign col_w_ready    = !replay_busy && m_ddr_w_ready && w_head_valid && !w_head_owner;
-  assign ck_w_ready     = !replay_busy && m_ddr_w_ready && w_head_valid && w_head_owner;
-  assign col_b_valid    = share_b && !b_head_owner;
-  assign ck_b_valid     = share_b && b_head_owner;
-  assign rpl_aw_ready   = replay_busy && m_ddr_aw_ready;
-  assign rpl_w_ready    = replay_busy && m_ddr_w_ready;
-  assign rpl_b_valid    = replay_busy && m_ddr_b_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] aw_queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bft_fifo #(
+      .WIDTH(`BFT_DDR_ADDR_W + `BFT_DDR_LEN_W),
+      .DEPTH(2)
+  ) u_aw_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(share_aw_fire),
+      .s_ready(aw_room),
+      .s_data ({share_aw_addr, share_aw_len}),
+      .m_valid(m_ddr_aw_valid),
+      .m_ready(m_ddr_aw_ready),
+      .m_data ({m_ddr_aw_addr, m_ddr_aw_len}),
+      .count  (aw_queue_count)
+  );
+
+  assign m_ddr_w_valid = share_w_valid;
+  assign m_ddr_w_data  = share_w_data;
+  assign m_ddr_w_strb  = share_w_strb;
+  assign m_ddr_w_last  = head_w_last;
+  assign m_ddr_b_ready = col_b_ready;
+
+  wire aw_grant = order_room;
+  wire w_grant = m_ddr_w_ready && w_head_valid;
+  assign col_aw_ready  = aw_grant && (aw_owner == OWN_COL);
+  assign ck_aw_ready   = aw_grant && (aw_owner == OWN_CK);
+  assign fill_aw_ready = aw_grant && (aw_owner == OWN_FILL);
+  assign col_w_ready   = w_grant && (w_head_owner == OWN_COL);
+  assign ck_w_ready    = w_grant && (w_head_owner == OWN_CK);
+  assign fill_w_ready  = w_grant && (w_head_owner == OWN_FILL);
+  assign col_b_valid   = m_ddr_b_valid && (b_head_owner == OWN_COL);
+  assign ck_b_valid    = m_ddr_b_valid && (b_head_owner == OWN_CK);
+  assign fill_b_valid  = m_ddr_b_valid && (b_head_owner == OWN_FILL);
 
   // reads are for the rebuild from a root, which is not built
   assign m_ddr_ar_valid = 1'b0;

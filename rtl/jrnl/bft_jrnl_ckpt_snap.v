@@ -4,7 +4,8 @@
 // and extent tables from bft_cfg, one request at a time, pack the answers
 // into 256-bit beats and write them to the four snapshot staging pages. Each
 // request holds valid until its done pulse, and valid drops for at least one
-// cycle before the next request.
+// cycle before the next request. An extent table word also carries the clean
+// mark of the extent with the same number, in steps of 64 pages.
 `include "bft_defs.vh"
 
 module bft_jrnl_ckpt_snap (
@@ -163,7 +164,8 @@ module bft_jrnl_ckpt_snap (
     if (!rst_n || start || w_fire) begin
       beat_reg <= {`BFT_DDR_DATA_W{1'b0}};
     end else if ((step_reg == S_WAIT) && done_in) begin
-      if (phase_reg == PH_EXT) beat_reg[{index_reg[3:0], 4'd0}+:16] <= {5'd0, data_in[10:0]};
+      if (phase_reg == PH_EXT)
+        beat_reg[{index_reg[3:0], 4'd0}+:16] <= {data_in[42:38], data_in[10:0]};
       else beat_reg[{index_reg[1:0], 6'd0}+:64] <= data_in;
     end
   end

@@ -1,18 +1,17 @@
 // REPLAY engine, format path
 //
 // With no valid root, REPLAY formats: we start the superblock-table format and
-// the dirty-bitmap clear, fill the DDR map region of the user capacity and the
-// checkpoint index and directory with UNMAPPED in 4 KiB bursts, drop every
-// cached segment with INVAL_ALL, and reset the journal sequence and ring. The
-// first checkpoint round then writes the first root, and REPLAY completes
-// when that root is on NAND, so a cut at any point before simply formats
-// again.
+// the dirty-bitmap clear, have the checkpoint index and directory filled with
+// UNMAPPED, drop every cached segment with INVAL_ALL, and reset the journal
+// sequence and ring. The map region is not filled here. bft_cfg has the map
+// pages of each namespace filled when it creates the namespace. The first
+// checkpoint round then writes the first root, and REPLAY completes when that
+// root is on NAND, so a cut at any point before simply formats again.
 `include "bft_defs.vh"
 
 module bft_jrnl_replay (
     input wire        clk,
     input wire        rst_n,
-    input wire [27:0] reg_l2p_base,
     input wire [27:0] reg_ckpt_base,
     input wire [30:0] reg_user_capacity,
 
@@ -47,69 +46,45 @@ module bft_jrnl_replay (
     input  wire [ `BFT_MCL_W-1:0] mres_client,
     input  wire [ `BFT_MOP_W-1:0] mres_op,
 
-    // DDR writes
-    output wire                       m_ddr_aw_valid,
-    input  wire                       m_ddr_aw_ready,
-    output wire [`BFT_DDR_ADDR_W-1:0] m_ddr_aw_addr,
-    output wire [ `BFT_DDR_LEN_W-1:0] m_ddr_aw_len,
-    output wire                       m_ddr_w_valid,
-    input  wire                       m_ddr_w_ready,
-    output wire [`BFT_DDR_DATA_W-1:0] m_ddr_w_data,
-    output wire [`BFT_DDR_STRB_W-1:0] m_ddr_w_strb,
-    output wire                       m_ddr_w_last,
-    input  wire                       m_ddr_b_valid
+    // fill of the index and directory pages
+    output wire        fill_valid,
+    input  wire        fill_ready,
+    output wire [27:0] fill_page,
+    output wire [11:0] fill_count,
+    input  wire        fill_done
 );
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_SIZE = 3'd1;
-  localparam [2:0] ST_FILL = 3'd2;
-  localparam [2:0] ST_INVAL = 3'd3;
-  localparam [2:0] ST_WAIT = 3'd4;
-  localparam [2:0] ST_DONE = 3'd5;
-  localparam [2:0] ST_ROOT = 3'd6;
-  localparam [2:0] ST_SIZE2 = 3'd7;
+  localparam [2:0] ST_FILL_REQ = 3'd2;
+  localparam [2:0] ST_FILL = 3'd3;
+  localparam [2:0] ST_INVAL = 3'd4;
+  localparam [2:0] ST_WAIT = 3'd5;
+  localparam [2:0] ST_DONE = 3'd6;
+  localparam [2:0] ST_ROOT = 3'd7;
 
   // index and directory of the checkpoint area, in pages from CKPT_BASE
   localparam [27:0] INDEX_OFF = 28'd126;
 
-  // one burst covers one 4 KiB page of the map, 1,024 pages per extent
-  localparam BURST_W = 22;
-  localparam [BURST_W-1:0] AHEAD = 4;
-
-  reg [        2:0] state_reg;
-  reg [BURST_W-1:0] total_reg;
-  reg [BURST_W-1:0] last_map_reg;
-  reg [       27:0] ckpt_page_reg;
-  reg [BURST_W-1:0] aw_sent_reg;
-  reg [BURST_W-1:0] w_sent_reg;
-  reg [BURST_W-1:0] b_seen_reg;
-  reg [        6:0] beat_reg;
-  reg [       27:0] page_reg;
-  reg               fmt_seen_reg;
-  reg [       11:0] extents_reg;
+  reg [ 2:0] state_reg;
+  reg [11:0] extents_reg;
+  reg [27:0] fill_page_reg;
+  reg [11:0] fill_count_reg;
+  reg        fill_over_reg;
+  reg        fmt_seen_reg;
 
   // the journal reset cycle still discards, so no record meets the reset
   assign busy = ((state_reg != ST_IDLE) && (state_reg != ST_ROOT)) || jreset;
   assign active = (state_reg != ST_IDLE);
   assign rpl_req_ready = rst_n && (state_reg == ST_IDLE) && journal_idle;
 
-  wire               rpl_take = rpl_req_valid && rpl_req_ready;
-  wire [       31:0] capacity_up = {1'b0, reg_user_capacity} + 32'h000F_FFFF;
-  wire [       19:0] unused_capacity = capacity_up[19:0];
-  wire [BURST_W-1:0] aw_lead = aw_sent_reg - w_sent_reg;
-  wire               filling = (state_reg == ST_FILL);
+  wire        rpl_take = rpl_req_valid && rpl_req_ready;
+  wire [31:0] capacity_up = {1'b0, reg_user_capacity} + 32'h000F_FFFF;
+  wire [19:0] unused_capacity = capacity_up[19:0];
 
-  assign m_ddr_aw_valid = filling && (aw_sent_reg != total_reg) && (aw_lead < AHEAD);
-  assign m_ddr_aw_addr  = {page_reg, 12'd0};
-  assign m_ddr_aw_len   = 8'd127;
-  assign m_ddr_w_valid  = filling && (w_sent_reg != aw_sent_reg);
-  assign m_ddr_w_data   = {`BFT_DDR_DATA_W{1'b1}};
-  assign m_ddr_w_strb   = {`BFT_DDR_STRB_W{1'b1}};
-  assign m_ddr_w_last   = (beat_reg == 7'd127);
-
-  wire aw_fire = m_ddr_aw_valid && m_ddr_aw_ready;
-  wire w_fire = m_ddr_w_valid && m_ddr_w_ready;
-  wire fill_done = (b_seen_reg == total_reg) && (aw_sent_reg == total_reg);
+  assign fill_valid = (state_reg == ST_FILL_REQ);
+  assign fill_page  = fill_page_reg;
+  assign fill_count = fill_count_reg;
 
   assign map_valid  = (state_reg == ST_INVAL);
   assign map_op     = `BFT_MOP_INVAL_ALL;
@@ -120,23 +95,20 @@ module bft_jrnl_replay (
 
   wire inval_result = mres_valid && (mres_client == `BFT_MCL_JRNL) &&
                       (mres_op == `BFT_MOP_INVAL_ALL);
+  wire fill_end = fill_over_reg || fill_done;
+  wire fmt_end = fmt_seen_reg || fmt_done;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg       <= ST_IDLE;
-      total_reg       <= {BURST_W{1'b0}};
-      aw_sent_reg     <= {BURST_W{1'b0}};
-      w_sent_reg      <= {BURST_W{1'b0}};
-      b_seen_reg      <= {BURST_W{1'b0}};
-      beat_reg        <= 7'd0;
-      page_reg        <= 28'd0;
-      fmt_seen_reg    <= 1'b0;
       extents_reg     <= 12'd0;
+      fill_page_reg   <= 28'd0;
+      fill_count_reg  <= 12'd0;
+      fill_over_reg   <= 1'b0;
+      fmt_seen_reg    <= 1'b0;
       fmt_start       <= 1'b0;
       fmt_begin       <= 1'b0;
       fmt_round       <= 1'b0;
-      last_map_reg    <= {BURST_W{1'b0}};
-      ckpt_page_reg   <= 28'd0;
       jreset          <= 1'b0;
       rpl_done_valid  <= 1'b0;
       rpl_done_status <= `BFT_CFGS_OK;
@@ -147,46 +119,30 @@ module bft_jrnl_replay (
       jreset         <= 1'b0;
       rpl_done_valid <= 1'b0;
       if (fmt_done) fmt_seen_reg <= 1'b1;
+      if (fill_done) fill_over_reg <= 1'b1;
 
       case (state_reg)
         ST_IDLE: begin
           if (rpl_take) begin
-            state_reg    <= ST_SIZE;
-            fmt_start    <= 1'b1;
-            fmt_begin    <= 1'b1;
-            fmt_seen_reg <= 1'b0;
-            extents_reg  <= capacity_up[31:20];
-            aw_sent_reg  <= {BURST_W{1'b0}};
-            w_sent_reg   <= {BURST_W{1'b0}};
-            b_seen_reg   <= {BURST_W{1'b0}};
-            beat_reg     <= 7'd0;
-            page_reg     <= reg_l2p_base;
+            state_reg     <= ST_SIZE;
+            fmt_start     <= 1'b1;
+            fmt_begin     <= 1'b1;
+            fmt_seen_reg  <= 1'b0;
+            fill_over_reg <= 1'b0;
+            extents_reg   <= capacity_up[31:20];
           end
         end
-        // the map region, then the index and directory pages
+        // both index pages and one directory page per covered extent
         ST_SIZE: begin
-          total_reg     <= {extents_reg, 10'd0} + 22'd2;
-          last_map_reg  <= {extents_reg, 10'd0} - 22'd1;
-          ckpt_page_reg <= reg_ckpt_base + INDEX_OFF;
-          state_reg     <= ST_SIZE2;
+          fill_page_reg  <= reg_ckpt_base + INDEX_OFF;
+          fill_count_reg <= extents_reg + 12'd2;
+          state_reg      <= ST_FILL_REQ;
         end
-        ST_SIZE2: begin
-          total_reg <= total_reg + {10'd0, extents_reg};
-          if (extents_reg == 12'd0) page_reg <= ckpt_page_reg;
-          state_reg <= ST_FILL;
+        ST_FILL_REQ: begin
+          if (fill_ready) state_reg <= ST_FILL;
         end
         ST_FILL: begin
-          if (aw_fire) begin
-            aw_sent_reg <= aw_sent_reg + 1'b1;
-            if (aw_sent_reg == last_map_reg) page_reg <= ckpt_page_reg;
-            else page_reg <= page_reg + 28'd1;
-          end
-          if (w_fire) begin
-            beat_reg <= beat_reg + 7'd1;
-            if (m_ddr_w_last) w_sent_reg <= w_sent_reg + 1'b1;
-          end
-          if (m_ddr_b_valid) b_seen_reg <= b_seen_reg + 1'b1;
-          if (fill_done && (fmt_seen_reg || fmt_done) && clear_done) state_reg <= ST_INVAL;
+          if (fill_end && fmt_end && clear_done) state_reg <= ST_INVAL;
         end
         ST_INVAL: begin
           if (map_ready) state_reg <= ST_WAIT;

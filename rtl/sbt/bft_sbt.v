@@ -1,7 +1,7 @@
 // Superblock table unit.
-// The table pipeline takes one operation a cycle: a close, a step of a take, a debug read
+// The table pipeline takes one operation a cycle: a close, a step of a take, an entry read
 // or a valid-count update from bft_wbuf or bft_trim, in that priority, with the two count
-// ports served round robin. The free pool hands out superblocks, erasing unclean ones
+// ports served round robin. Entry reads serve the debug port and the snapshot port in turn. The free pool hands out superblocks, erasing unclean ones
 // first, and the bad maps serve bft_alloc's reads and take grown and factory marks.
 // Grown bad blocks and erases are journalled through srec.
 `include "bft_defs.vh"
@@ -65,7 +65,11 @@ module bft_sbt #(
     output wire                      dbg_sbt_done,
     output wire [              63:0] dbg_sbt_data,
     output wire [       `BFT_SB_W:0] sbt_free_count,
-    output wire [`BFT_SBT_EVT_W-1:0] sbt_events
+    output wire [`BFT_SBT_EVT_W-1:0] sbt_events,
+    input  wire                      ssnap_valid,
+    input  wire [     `BFT_SB_W-1:0] ssnap_sb,
+    output wire                      ssnap_done,
+    output wire [              63:0] ssnap_data
 );
 
   // The synchronous reset also closes the ports directly, so no transfer is taken in the
@@ -121,7 +125,7 @@ module bft_sbt #(
   wire                  pool_tbl_valid;
   wire [`BFT_STO_W-1:0] pool_tbl_op;
   wire [ `BFT_SB_W-1:0] pool_tbl_sb;
-  wire                  dbg_tbl_valid;
+  wire                  read_tbl_valid;
   wire                  res_valid;
   wire [`BFT_STO_W-1:0] res_op;
   // whole results are watched by the bound checker
@@ -134,8 +138,8 @@ module bft_sbt #(
   wire                  counts_open = port_open && formatted_reg && !fmt_pend_reg;
   wire                  sel_close = close_valid && counts_open;
   wire                  sel_pool = !sel_close && pool_tbl_valid;
-  wire                  sel_dbg = !sel_close && !sel_pool && dbg_tbl_valid && !fmt_pend_reg;
-  wire                  count_slot = !sel_close && !sel_pool && !sel_dbg && counts_open;
+  wire                  sel_read = !sel_close && !sel_pool && read_tbl_valid && !fmt_pend_reg;
+  wire                  count_slot = !sel_close && !sel_pool && !sel_read && counts_open;
   wire [           1:0] count_grant;
   wire                  count_any;
 
@@ -156,7 +160,7 @@ module bft_sbt #(
   reg                  op_valid;
   reg [`BFT_STO_W-1:0] op_code;
   reg [ `BFT_SB_W-1:0] op_sb;
-  reg [ `BFT_SB_W-1:0] dbg_sb_reg;
+  reg [ `BFT_SB_W-1:0] read_sb_reg;
   always @(*) begin
     op_valid = 1'b1;
     op_code  = `BFT_STO_READ;
@@ -167,9 +171,9 @@ module bft_sbt #(
     end else if (sel_pool) begin
       op_code = pool_tbl_op;
       op_sb   = pool_tbl_sb;
-    end else if (sel_dbg) begin
+    end else if (sel_read) begin
       op_code = `BFT_STO_READ;
-      op_sb   = dbg_sb_reg;
+      op_sb   = read_sb_reg;
     end else if (count_any && count_grant[0]) begin
       op_code = wcnt_dec ? `BFT_STO_DEC : `BFT_STO_INC;
       op_sb   = wcnt_sb;
@@ -204,7 +208,7 @@ module bft_sbt #(
   // -------------------------------------------------------------------------
   wire                 pool_brd_valid;
   wire [`BFT_SB_W-1:0] pool_brd_sb;
-  wire                 dbg_brd_valid;
+  wire                 read_brd_valid;
   wire                 ird_ready;
   wire                 mark_valid;
   wire                 mark_ready;
@@ -221,9 +225,9 @@ module bft_sbt #(
       .rd_valid   (badrd_valid),
       .rd_sb      (badrd_sb),
       .rd_map     (badrd_map),
-      .ird_valid  (pool_brd_valid || dbg_brd_valid),
+      .ird_valid  (pool_brd_valid || read_brd_valid),
       .ird_ready  (ird_ready),
-      .ird_sb     (pool_brd_valid ? pool_brd_sb : dbg_sb_reg),
+      .ird_sb     (pool_brd_valid ? pool_brd_sb : read_sb_reg),
       .wr_valid   (bad_wr_valid),
       .wr_sb      (bad_wr_sb),
       .wr_index   (bad_wr_index),
@@ -336,7 +340,11 @@ module bft_sbt #(
   );
 
   // -------------------------------------------------------------------------
-  // Debug read: table row, then the bad map and its population count
+  // Entry reads: table row, then the bad map and its population count. The
+  // debug port sends a pulse, which waits in a flag, and the snapshot port
+  // holds valid until its done pulse. When both wait, the port that did not
+  // go last goes next. A snapshot request is blocked from its answer until
+  // valid drops, so one valid period is answered once.
   // -------------------------------------------------------------------------
   localparam [2:0] D_IDLE = 3'd0;
   localparam [2:0] D_TABLE = 3'd1;
@@ -346,14 +354,24 @@ module bft_sbt #(
   localparam [2:0] D_SUM = 3'd5;
   localparam [2:0] D_DONE = 3'd6;
 
-  reg [ 2:0] dbg_state_reg;
-  reg [47:0] dbg_row_reg;
-  reg [ 4:0] dbg_part_reg  [0:15];
-  reg [ 8:0] dbg_bad_reg;
-  reg [63:0] dbg_data_reg;
+  reg  [          2:0] read_state_reg;
+  reg                  read_snap_reg;
+  reg                  last_snap_reg;
+  reg                  dbg_pend_reg;
+  reg  [`BFT_SB_W-1:0] dbg_sb_reg;
+  reg                  snap_block_reg;
+  reg  [         47:0] read_row_reg;
+  reg  [          4:0] read_part_reg                                                    [0:15];
+  reg  [          8:0] read_bad_reg;
+  reg  [         63:0] read_data_reg;
 
-  assign dbg_tbl_valid = dbg_state_reg == D_TABLE;
-  assign dbg_brd_valid = (dbg_state_reg == D_BAD) && !pool_brd_valid;
+  wire                 snap_req = ssnap_valid && !snap_block_reg && port_open;
+  wire                 dbg_req = dbg_pend_reg && port_open;
+  wire                 read_start = (read_state_reg == D_IDLE) && (snap_req || dbg_req);
+  wire                 pick_snap = snap_req && (!dbg_req || !last_snap_reg);
+
+  assign read_tbl_valid = read_state_reg == D_TABLE;
+  assign read_brd_valid = (read_state_reg == D_BAD) && !pool_brd_valid;
 
   reg [4:0] part_next[0:15];
   reg [8:0] sum_next;
@@ -365,45 +383,81 @@ module bft_sbt #(
       for (b = 0; b < 16; b = b + 1) part_next[p] = part_next[p] + {4'd0, badrd_map[p*16+b]};
     end
     sum_next = 9'd0;
-    for (p = 0; p < 16; p = p + 1) sum_next = sum_next + {4'd0, dbg_part_reg[p]};
+    for (p = 0; p < 16; p = p + 1) sum_next = sum_next + {4'd0, read_part_reg[p]};
+  end
+
+  // requests
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dbg_pend_reg   <= 1'b0;
+      snap_block_reg <= 1'b0;
+      last_snap_reg  <= 1'b0;
+    end else begin
+      if (dbg_sbt_valid && port_open) dbg_pend_reg <= 1'b1;
+      else if (read_start && !pick_snap) dbg_pend_reg <= 1'b0;
+
+      if ((read_state_reg == D_DONE) && read_snap_reg) snap_block_reg <= 1'b1;
+      else if (!ssnap_valid) snap_block_reg <= 1'b0;
+
+      if (read_start) last_snap_reg <= pick_snap;
+    end
   end
 
   always @(posedge clk) begin
+    if (dbg_sbt_valid) dbg_sb_reg <= dbg_sbt_sb;
+  end
+
+  // read sequence
+  always @(posedge clk) begin
     if (!rst_n) begin
-      dbg_state_reg <= D_IDLE;
+      read_state_reg <= D_IDLE;
+      read_snap_reg  <= 1'b0;
     end else begin
-      case (dbg_state_reg)
-        D_IDLE:  if (dbg_sbt_valid && port_open) dbg_state_reg <= D_TABLE;
-        D_TABLE: if (sel_dbg) dbg_state_reg <= D_TRES;
-        D_TRES:  if (res_valid && res_op == `BFT_STO_READ) dbg_state_reg <= D_BAD;
-        D_BAD:   if (dbg_brd_valid && ird_ready) dbg_state_reg <= D_BCAP;
-        D_BCAP:  dbg_state_reg <= D_SUM;
-        D_SUM:   dbg_state_reg <= D_DONE;
-        default: dbg_state_reg <= D_IDLE;
+      case (read_state_reg)
+        D_IDLE: begin
+          if (read_start) begin
+            read_state_reg <= D_TABLE;
+            read_snap_reg  <= pick_snap;
+          end
+        end
+        D_TABLE: if (sel_read) read_state_reg <= D_TRES;
+        D_TRES:  if (res_valid && res_op == `BFT_STO_READ) read_state_reg <= D_BAD;
+        D_BAD:   if (read_brd_valid && ird_ready) read_state_reg <= D_BCAP;
+        D_BCAP:  read_state_reg <= D_SUM;
+        D_SUM:   read_state_reg <= D_DONE;
+        default: read_state_reg <= D_IDLE;
       endcase
     end
   end
 
   always @(posedge clk) begin
-    if (dbg_state_reg == D_IDLE && dbg_sbt_valid) dbg_sb_reg <= dbg_sbt_sb;
-    if (dbg_state_reg == D_TRES && res_valid) dbg_row_reg <= res_old[47:0];
-    if (dbg_state_reg == D_BCAP) begin
-      for (p = 0; p < 16; p = p + 1) dbg_part_reg[p] <= part_next[p];
+    if (read_start) read_sb_reg <= pick_snap ? ssnap_sb : dbg_sb_reg;
+    if (read_state_reg == D_TRES && res_valid) read_row_reg <= res_old[47:0];
+    if (read_state_reg == D_BCAP) begin
+      for (p = 0; p < 16; p = p + 1) read_part_reg[p] <= part_next[p];
     end
-    if (dbg_state_reg == D_SUM) dbg_bad_reg <= sum_next;
-    if (dbg_state_reg == D_DONE)
-      dbg_data_reg <= {8'd0, dbg_bad_reg[8] ? 8'hFF : dbg_bad_reg[7:0], dbg_row_reg};
+    if (read_state_reg == D_SUM) read_bad_reg <= sum_next;
+    if (read_state_reg == D_DONE)
+      read_data_reg <= {8'd0, read_bad_reg[8] ? 8'hFF : read_bad_reg[7:0], read_row_reg};
   end
 
   // done rises with the data register loaded
   reg dbg_done_reg;
+  reg snap_done_reg;
   always @(posedge clk) begin
-    if (!rst_n) dbg_done_reg <= 1'b0;
-    else dbg_done_reg <= dbg_state_reg == D_DONE;
+    if (!rst_n) begin
+      dbg_done_reg  <= 1'b0;
+      snap_done_reg <= 1'b0;
+    end else begin
+      dbg_done_reg  <= (read_state_reg == D_DONE) && !read_snap_reg;
+      snap_done_reg <= (read_state_reg == D_DONE) && read_snap_reg;
+    end
   end
 
   assign dbg_sbt_done = dbg_done_reg;
-  assign dbg_sbt_data = dbg_data_reg;
+  assign dbg_sbt_data = read_data_reg;
+  assign ssnap_done   = snap_done_reg;
+  assign ssnap_data   = read_data_reg;
 
   // -------------------------------------------------------------------------
   // Events

@@ -38,16 +38,27 @@ enum XlatStatus : uint8_t { XS_OK = 0, XS_NS_INACTIVE = 2, XS_LBA_RANGE = 3 };
 constexpr int kExtents = 2048;
 constexpr int kNamespaces = 32;
 constexpr int kRecConfig = 6;
+constexpr int kPagesPerExtent = 1024;
 
 struct Namespace {
   bool active = false;
   uint32_t size = 0;
+  int base = 0;  // first entry in the packed extent table
   std::vector<int> extents;
 };
 
 struct Config {
   Namespace ns[kNamespaces];
+  std::vector<int> packed;  // extent table, namespaces in creation order
 };
+
+// map pages of extent j (of n) that a namespace of size units needs
+int pages_needed(uint32_t size, size_t j, size_t n) {
+  if (j + 1 < n) return kPagesPerExtent;
+  uint32_t rem = size & 0xFFFFFu;
+  if (rem == 0) return kPagesPerExtent;
+  return int((rem + 1023) >> 10);
+}
 
 struct Desc {
   uint8_t op;
@@ -75,6 +86,7 @@ struct Commit {
   uint8_t stream;
   uint8_t slot;
   uint16_t seq;
+  std::vector<std::pair<int, int>> pages;  // extent, map pages its namespace needs
 };
 
 struct XlatCheck {
@@ -132,16 +144,21 @@ class Model {
             n.active = true;
             n.size = d.arg0;
             n.extents.clear();
+            n.base = int(next->packed.size());
             for (int e = 0; e < kExtents && n.extents.size() < need; e++) {
               if (free_ext[e]) {
                 free_ext[e] = false;
                 n.extents.push_back(e);
+                next->packed.push_back(e);
               }
             }
             free_count -= int(need);
             total += d.arg0;
             epoch++;
-            commits.push_back({record(d, d.arg0 & 0x7FFFFFFFu), next, false, 0, 0, d.seq});
+            Commit m{record(d, d.arg0 & 0x7FFFFFFFu), next, false, 0, 0, d.seq, {}};
+            for (size_t j = 0; j < n.extents.size(); j++)
+              m.pages.push_back({n.extents[j], pages_needed(d.arg0, j, n.extents.size())});
+            commits.push_back(m);
             committed = next;
             c.info = epoch;
             c.needs_durable = true;
@@ -158,7 +175,7 @@ class Model {
           epoch++;
           uint32_t arg = ((d.arg0 & 15u) << 2) | (d.arg1 & 3u);
           commits.push_back(
-              {record(d, arg), committed, true, uint8_t(d.arg0), uint8_t(d.arg1), d.seq});
+              {record(d, arg), committed, true, uint8_t(d.arg0), uint8_t(d.arg1), d.seq, {}});
           c.info = epoch;
           c.needs_durable = true;
         }
@@ -234,6 +251,10 @@ class Tb {
   double p_start_same_cycle = 0.3;
   bool hold_durable = false;
   uint8_t replay_status = CS_OK;
+  double p_fill_ready = 0.5;
+  uint32_t fill_latency_max = 64;
+  double p_fill_slow = 0.02;  // a fill that takes thousands of cycles
+  double p_csnap = 0.3;
 
   std::string error;
   uint64_t cycle = 0;
@@ -241,6 +262,10 @@ class Tb {
   uint64_t xlat_checked = 0;
   uint64_t commits_seen = 0;
   uint64_t old_bank_checked = 0;
+  uint64_t fills = 0;
+  uint64_t fill_pages = 0;
+  uint64_t csnap_answers = 0;
+  uint64_t csnap_max_wait = 0;
 
   bool ok() {
     if (error.empty() && Verilated::threadContextp()->errorCount() != errors_before)
@@ -315,12 +340,16 @@ class Tb {
     io_enable_model = false;
     io_enable_next = false;
     root_pending = false;
+    fill_open = false;
+    cs_valid = false;
+    cs_gap = 0;
+    clear_marks();
     set_counts(append);
   }
 
   bool idle() const {
     return to_send.empty() && !sending && expected.empty() && commits.empty() &&
-           seconds.empty() && ckpt_state == 0;
+           seconds.empty() && ckpt_state == 0 && !fill_open;
   }
 
   void run(uint64_t cycles) {
@@ -380,6 +409,26 @@ class Tb {
   uint16_t root_seq = 0;
   uint32_t root_after = 0;
 
+  // journal fill responder and the clean marks it produces
+  bool fill_open = false;
+  uint64_t fill_due = 0;
+  int fill_extent = 0;
+  int fill_end = 0;
+  std::vector<int> mark = std::vector<int>(kExtents, 0);
+  std::vector<int> mark_before = std::vector<int>(kExtents, 0);
+  std::vector<uint64_t> mark_at = std::vector<uint64_t>(kExtents, 0);
+
+  // config snapshot requester
+  bool cs_valid = false;
+  uint32_t cs_addr = 0;
+  int cs_gap = 0;
+  uint64_t cs_since = 0;
+
+  void clear_marks() {
+    std::fill(mark.begin(), mark.end(), 0);
+    std::fill(mark_before.begin(), mark_before.end(), 0);
+  }
+
   bool coin(double p) { return std::uniform_real_distribution<double>(0, 1)(rng) < p; }
   uint32_t range(uint32_t lo, uint32_t hi) {
     return std::uniform_int_distribution<uint32_t>(lo, hi)(rng);
@@ -396,6 +445,10 @@ class Tb {
     dut->ckpt_start_valid = 0;
     dut->ckpt_root_valid = 0;
     dut->mapc_fatal = 0;
+    dut->xfill_ready = 0;
+    dut->xfill_done = 0;
+    dut->csnap_valid = 0;
+    dut->csnap_addr = 0;
   }
 
   void tick_raw() {
@@ -436,6 +489,24 @@ class Tb {
     dut->ckpt_root_valid = root_now;
     dut->ckpt_root_info = 0xA5000000u | root_seq;
 
+    // fill responder: one fill at a time, done after a random latency
+    bool fill_done_now = fill_open && cycle >= fill_due;
+    dut->xfill_ready = !fill_open && coin(p_fill_ready);
+    dut->xfill_done = fill_done_now;
+
+    // snapshot requester: valid held until done, low for 1 to 3 cycles after
+    if (!cs_valid && cs_gap == 0 && coin(p_csnap)) {
+      cs_valid = true;
+      cs_since = cycle;
+      uint32_t k = range(0, 19);
+      if (k < 7) cs_addr = range(0, 31);
+      else if (k < 19) cs_addr = 32 + range(0, kExtents - 1);
+      else cs_addr = range(32 + kExtents, 4095);
+    }
+    if (cs_gap > 0) cs_gap--;
+    dut->csnap_valid = cs_valid;
+    dut->csnap_addr = cs_valid ? cs_addr : range(0, 4095);
+
     // translation request
     bool xv = coin(p_xlat);
     bool in_window = have_flip && (cycle == flip_cycle + 1 || cycle == flip_cycle + 2);
@@ -467,6 +538,7 @@ class Tb {
     dut->eval();
 
     sample(xv, xb, ns, first, last, start_now, root_now, ckpt_fire);
+    sample_clean(fill_done_now);
 
     dut->clk = 1;
     dut->eval();
@@ -570,6 +642,12 @@ class Tb {
           fail(buf);
         }
         if (dut->cfgrec_ready) {
+          for (const auto &pg : m.pages) {
+            if (mark[pg.first] < pg.second)
+              fail("commit with extent " + std::to_string(pg.first) + " clean to page " +
+                   std::to_string(mark[pg.first]) + " of " + std::to_string(pg.second));
+          }
+          if (fill_open) fail("commit with a fill outstanding");
           prev = cur;
           cur = m.config;
           bank = !bank;
@@ -598,6 +676,7 @@ class Tb {
 
     // replay responder
     if (dut->rpl_req_valid && dut->rpl_req_ready) {
+      clear_marks();
       if (rpl_state != 0) fail("second replay request");
       rpl_state = 2;
       rpl_due = cycle + range(3, 40);
@@ -636,6 +715,91 @@ class Tb {
     append = append_next;
     durable = durable_next;
     io_enable_model = io_enable_next;
+  }
+
+  // fills and snapshot answers
+  void sample_clean(bool fill_done_now) {
+    if (fill_done_now) {
+      mark_before[fill_extent] = mark[fill_extent];
+      mark_at[fill_extent] = cycle;
+      mark[fill_extent] = fill_end;
+      fill_open = false;
+    }
+    if (dut->xfill_valid && dut->xfill_ready) {
+      int e = dut->xfill_extent;
+      int f = dut->xfill_first;
+      int n = dut->xfill_end;
+      int want = -1;
+      if (!commits.empty()) {
+        for (const auto &pg : commits.front().pages)
+          if (pg.first == e) want = pg.second;
+      }
+      if (want < 0) {
+        fail("fill of extent " + std::to_string(e) + ", which the create in progress did not take");
+      } else if (f != mark[e] || n != want || f >= n) {
+        fail("fill of extent " + std::to_string(e) + " pages " + std::to_string(f) + " to " +
+             std::to_string(n) + ", expected " + std::to_string(mark[e]) + " to " +
+             std::to_string(want));
+      }
+      fills++;
+      fill_pages += uint64_t(n > f ? n - f : 0);
+      fill_open = true;
+      fill_extent = e;
+      fill_end = n;
+      fill_due = cycle + 1 + range(0, fill_latency_max);
+      if (coin(p_fill_slow)) fill_due += range(1000, 4000);
+    } else if (dut->xfill_valid && fill_open) {
+      fail("fill request while one is outstanding");
+    }
+
+    if (dut->csnap_done) {
+      if (!cs_valid) {
+        fail("config snapshot answer without a request");
+        return;
+      }
+      check_csnap(cs_addr, dut->csnap_data);
+      csnap_answers++;
+      csnap_max_wait = std::max<uint64_t>(csnap_max_wait, cycle - cs_since);
+      cs_valid = false;
+      cs_gap = 1 + int(range(0, 2));
+    }
+  }
+
+  static uint64_t ns_entry(const Config &c, int n) {
+    const Namespace &x = c.ns[n];
+    if (!x.active) return 0;
+    return (1ull << 63) | (uint64_t(x.extents.size()) << 44) | (uint64_t(x.base) << 32) | x.size;
+  }
+
+  void check_csnap(uint32_t addr, uint64_t v) {
+    char buf[160];
+    if (addr < 32) {
+      if (v != ns_entry(*cur, int(addr)) && v != ns_entry(*prev, int(addr))) {
+        snprintf(buf, sizeof buf, "config snapshot of namespace %u is %016llx, expected %016llx",
+                 addr, (unsigned long long)v, (unsigned long long)ns_entry(*cur, int(addr)));
+        fail(buf);
+      }
+      return;
+    }
+    if (addr >= 32u + kExtents) {
+      if (v != 0) fail("config snapshot past the extent table is not zero");
+      return;
+    }
+    uint32_t i = addr - 32;
+    if ((v & ~0x000007FF000007FFull) != 0) fail("config snapshot extent answer has stray bits");
+    uint32_t ext = uint32_t(v & 0x7FF);
+    int m = int((v >> 32) & 0x7FF);
+    if (i < cur->packed.size() && ext != uint32_t(cur->packed[i])) {
+      snprintf(buf, sizeof buf, "config snapshot extent entry %u is %u, expected %d", i, ext,
+               cur->packed[i]);
+      fail(buf);
+    }
+    // a mark raised in the last few cycles may still read as before
+    bool recent = cycle - mark_at[i] < 4;
+    if (m != mark[i] && !(recent && m == mark_before[i])) {
+      snprintf(buf, sizeof buf, "clean mark of extent %u reads %d, expected %d", i, m, mark[i]);
+      fail(buf);
+    }
   }
 
   uint16_t expected_front_seq() const { return expected.empty() ? 0 : expected.front().seq; }
@@ -782,10 +946,12 @@ void test_create_random(uint64_t seed, uint32_t capacity, const char *name, int 
     tb.run(2500);
   }
   tb.run_until_idle(400000);
-  char extra[160];
-  snprintf(extra, sizeof extra, "%llu completions, %llu commits, %llu translations (%llu old bank)",
+  char extra[200];
+  snprintf(extra, sizeof extra,
+           "%llu completions, %llu commits, %llu translations (%llu old bank), %llu fills",
            (unsigned long long)tb.completions, (unsigned long long)tb.commits_seen,
-           (unsigned long long)tb.xlat_checked, (unsigned long long)tb.old_bank_checked);
+           (unsigned long long)tb.xlat_checked, (unsigned long long)tb.old_bank_checked,
+           (unsigned long long)tb.fills);
   report(name, tb, extra);
 }
 
@@ -877,6 +1043,61 @@ void test_reset_mid_traffic(uint64_t seed) {
   report("reset_mid_traffic", tb);
 }
 
+// clean marks: pages needed in the last extent, fills before each commit, slow fills
+void test_clean_marks(uint64_t seed) {
+  Tb tb(seed);
+  tb.p_fill_ready = 0.1;
+  tb.fill_latency_max = 600;
+  tb.p_fill_slow = 0.1;
+  start(tb);
+  tb.set_capacity(0x7FFFFFFFu);
+  const uint32_t sizes[] = {1,          1023,           1024,           1025,
+                            0xFFFFFu,   0x100000u,      0x100001u,      (3u << 20) + 5000,
+                            0x100400u,  (2u << 20) - 1, (5u << 20) + 1, 2047,
+                            0x140001u,  0xFFC00u};
+  uint64_t want_pages = 0;
+  int ns = 0;
+  for (uint32_t size : sizes) {
+    uint32_t n = (size + 0xFFFFFu) >> 20;
+    for (uint32_t j = 0; j < n; j++) want_pages += uint64_t(pages_needed(size, j, n));
+    tb.op(OP_NS_CREATE, uint8_t(ns++), size);
+  }
+  tb.run_until_idle(2000000);
+  if (tb.ok() && tb.fill_pages != want_pages)
+    tb.fail("filled " + std::to_string(tb.fill_pages) + " pages, expected " +
+            std::to_string(want_pages));
+  char extra[120];
+  snprintf(extra, sizeof extra, "%llu fills, %llu pages, %llu snapshot answers",
+           (unsigned long long)tb.fills, (unsigned long long)tb.fill_pages,
+           (unsigned long long)tb.csnap_answers);
+  report("clean_marks", tb, extra);
+}
+
+// snapshot requests back to back while creates fill and commit, every cycle translated
+void test_snapshot_port(uint64_t seed) {
+  Tb tb(seed);
+  tb.p_csnap = 1.0;
+  tb.p_xlat = 1.0;
+  tb.p_old_bank = 1.0;
+  tb.reset(3);
+  // answers before the first format read every mark as zero
+  tb.run(300);
+  tb.op(OP_REPLAY, 0, 0);
+  tb.run_until_idle(2000);
+  tb.set_capacity(0x7FFFFFFFu);
+  for (int i = 0; i < 24; i++) {
+    if (i % 4 == 3) tb.op(OP_STREAM_MAP, 0, tb.rng() % 16, tb.rng() % 4);
+    else tb.op(OP_NS_CREATE, uint8_t(i), random_size(tb));
+  }
+  tb.run_until_idle(800000);
+  tb.run(3000);
+  char extra[160];
+  snprintf(extra, sizeof extra, "%llu answers, longest wait %llu cycles, %llu translations",
+           (unsigned long long)tb.csnap_answers, (unsigned long long)tb.csnap_max_wait,
+           (unsigned long long)tb.xlat_checked);
+  report("snapshot_port", tb, extra);
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -898,6 +1119,8 @@ int main(int argc, char **argv) {
   test_checkpoint(seed + 8);
   test_fatal(seed + 9);
   test_reset_mid_traffic(seed + 10);
+  test_clean_marks(seed + 11);
+  test_snapshot_port(seed + 12);
 
   int failed = 0;
   for (const Result &r : results) failed += r.pass ? 0 : 1;

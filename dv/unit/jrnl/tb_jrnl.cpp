@@ -40,8 +40,8 @@ constexpr int kRtTrim = 1, kRtSbOpen = 2, kRtSbClose = 3, kRtSbErase = 4, kRtBad
               kRtConfig = 6, kRtCkptStart = 8;
 
 constexpr uint64_t kJrnlBase = 0x00123;  // 4 KiB pages
-constexpr uint64_t kL2pBase = 0x40000;   // 4 KiB pages
-constexpr uint64_t kCkptBase = 0x80000;  // 4 KiB pages
+constexpr uint64_t kL2pBase = 0x40000;    // 4 KiB pages
+constexpr uint64_t kCkptBase = 0x240000;  // 4 KiB pages, past the map of 2,048 extents
 constexpr int kIds = 256;
 
 // Checkpoint area and root format, as written in the formats document
@@ -211,6 +211,9 @@ class Bench {
     rpl_req_ = false;
     ckpt_req_ = false;
     rpl_status_ = -1;
+    xf_req_ = false;
+    xf_open_ = false;
+    b_map_.clear();
     ClearCheckpointModels();
   }
 
@@ -220,7 +223,8 @@ class Bench {
       Fail("a ready is high during reset");
     if (dut_->jal_valid || dut_->m_ddr_aw_valid || dut_->m_ddr_w_valid || dut_->jrnl_map_valid ||
         dut_->jop_valid || dut_->rpl_done_valid || dut_->fmt_start || dut_->ssnap_valid ||
-        dut_->csnap_valid || dut_->ckpt_start_valid || dut_->ckpt_root_valid)
+        dut_->csnap_valid || dut_->ckpt_start_valid || dut_->ckpt_root_valid ||
+        dut_->xfill_ready || dut_->xfill_done)
       Fail("a valid is high during reset");
   }
 
@@ -323,6 +327,19 @@ class Bench {
     rpl_req_ = true;
   }
   bool replay_done() const { return replay_done_; }
+
+  // A map page fill as bft_cfg asks for it: held until taken, one at a time
+  void RequestFill(uint32_t extent, uint32_t first, uint32_t end) {
+    xf_req_ = true;
+    xf_ext_ = extent;
+    xf_first_ = first;
+    xf_end_ = end;
+    xf_sent_cycle_ = cycle_;
+  }
+  bool fill_idle() const { return !xf_req_ && !xf_open_; }
+  int fills_done() const { return fills_done_; }
+  uint64_t fill_beats() const { return fill_beats_; }
+  uint64_t longest_fill() const { return longest_fill_; }
   void RequestCheckpoint() { ckpt_req_ = true; }
   int ckpt_starts() const { return ckpt_starts_; }
   int ckpt_roots() const { return ckpt_roots_; }
@@ -342,6 +359,7 @@ class Bench {
     bool ready_before = dut_->jrnl_mres_ready;
     bool have = !results_.empty() && dut_->rst_n;
     dut_->mres_valid = have && others && ready_before;
+    dut_->m_ddr_aw_ready = aw_ready_want_ && dut_->m_ddr_w_valid;
     dut_->eval();
     if (dut_->jrnl_mres_ready != ready_before) Fail("jrnl_mres_ready depends on mres_valid");
     if (have && IsRecord(results_.front()) && !ready_before) ++stall_cycles_;
@@ -453,6 +471,39 @@ class Bench {
 
   bool Chance(double p) { return (rng_() % 1000000) < static_cast<uint64_t>(p * 1e6); }
 
+  // fill handshake and completion against the DDR model
+  void SampleFill() {
+    if (dut_->xfill_done) {
+      if (!xf_open_) {
+        Fail("xfill_done with no fill outstanding");
+        return;
+      }
+      for (const auto& a : aw_q_)
+        if ((a.first >> 12) >= kL2pBase && (a.first >> 12) < kCkptBase)
+          Fail("xfill_done before every fill burst was written");
+      for (bool m : b_map_)
+        if (m) Fail("xfill_done before every fill write response");
+      for (size_t i = 0; i < xf_beats_.size() && !failed(); ++i) {
+        if (xf_beats_[i] != 1) {
+          Fail("fill beat " + std::to_string(i) + " written " + std::to_string(xf_beats_[i]) +
+               " times");
+        } else if (!BeatAllOnes(xf_lo_ + 32 * i)) {
+          Fail("fill beat " + std::to_string(i) + " is not UNMAPPED");
+        }
+      }
+      xf_open_ = false;
+      ++fills_done_;
+      longest_fill_ = std::max<uint64_t>(longest_fill_, cycle_ - xf_sent_cycle_);
+    }
+    if (dut_->xfill_valid && dut_->xfill_ready) {
+      xf_req_ = false;
+      xf_open_ = true;
+      xf_lo_ = (kL2pBase + (static_cast<uint64_t>(xf_ext_) << 10) + xf_first_) << 12;
+      xf_hi_ = (kL2pBase + (static_cast<uint64_t>(xf_ext_) << 10) + xf_end_) << 12;
+      xf_beats_.assign((xf_hi_ - xf_lo_) >> 5, 0);
+    }
+  }
+
   void Generate() {
     if (generate && map_model_) {
       MapTraffic();
@@ -488,6 +539,10 @@ class Bench {
     dut_->reg_ckpt_length = 0;
     dut_->ssnap_done = 0;
     dut_->csnap_done = 0;
+    dut_->xfill_valid = 0;
+    dut_->xfill_extent = 0;
+    dut_->xfill_first = 0;
+    dut_->xfill_end = 0;
     dut_->reg_user_capacity = 0;
     dut_->mres_valid = 0;
     dut_->cfgrec_valid = 0;
@@ -542,8 +597,11 @@ class Bench {
     force_next_ = false;
 
     dut_->jal_ready = run && Chance(k_.p_jal_ready);
-    dut_->m_ddr_aw_ready = run && Chance(k_.p_aw_ready);
-    dut_->m_ddr_w_ready = run && Chance(k_.p_w_ready);
+    // As bft_ddr_arb: an address is taken only with its first beat offered and
+    // no other burst open, and beats go only to the open burst.
+    aw_ready_want_ = run && aw_q_.empty() && Chance(k_.p_aw_ready);
+    dut_->m_ddr_aw_ready = 0;
+    dut_->m_ddr_w_ready = run && !aw_q_.empty() && Chance(k_.p_w_ready);
     dut_->jrnl_map_ready = run && Chance(k_.p_map_ready);
     dut_->m_ddr_b_valid = run && !b_due_.empty() && b_due_.front() <= cycle_;
 
@@ -560,6 +618,10 @@ class Bench {
     DriveCheckpoint(run);
     dut_->rpl_req_valid = run && rpl_req_;
     dut_->ckpt_req_valid = run && ckpt_req_;
+    dut_->xfill_valid = run && xf_req_;
+    dut_->xfill_extent = xf_req_ ? xf_ext_ : static_cast<uint32_t>(rng_() & 0x7ff);
+    dut_->xfill_first = xf_req_ ? xf_first_ : static_cast<uint32_t>(rng_() & 0x7ff);
+    dut_->xfill_end = xf_req_ ? xf_end_ : static_cast<uint32_t>(rng_() & 0x7ff);
   }
 
   // handshakes seen before the edge
@@ -644,18 +706,35 @@ class Bench {
         bool map_area = page >= kL2pBase && page < kCkptBase;
         bool dir_area = page >= kCkptBase + kIndexOff && page < kCkptBase + kCkptPages;
         if (in_replay_ && (map_area || dir_area)) replay_writes_.push_back(addr);
+        if (map_area) {
+          // the map region is written only by a fill, inside its pages
+          if (in_replay_) Fail("the format wrote the map region");
+          if (!xf_open_) {
+            Fail("map region written with no fill outstanding");
+          } else if (addr < xf_lo_ || addr >= xf_hi_) {
+            Fail("fill wrote outside its pages");
+          } else {
+            ++xf_beats_[(addr - xf_lo_) >> 5];
+            ++fill_beats_;
+          }
+        }
         bool last = (wbeat_ == aw_q_.front().second);
         if (dut_->m_ddr_w_last != last) Fail("wlast does not match the burst length");
         if (last) {
           aw_q_.pop_front();
           wbeat_ = 0;
           b_due_.push_back(cycle_ + 1 + rng_() % (k_.b_delay_max + 1));
+          b_map_.push_back(map_area);
         } else {
           ++wbeat_;
         }
       }
     }
-    if (dut_->m_ddr_b_valid) b_due_.pop_front();
+    if (dut_->m_ddr_b_valid) {
+      b_due_.pop_front();
+      b_map_.pop_front();
+    }
+    SampleFill();
 
     // map operations
     if (dut_->jrnl_map_valid && dut_->jrnl_map_ready) {
@@ -1037,6 +1116,17 @@ class Bench {
   std::deque<uint64_t> map_due_;
   uint64_t fmt_due_ = 0;
   int fmt_starts_ = 0;
+  bool aw_ready_want_ = false;
+  bool xf_req_ = false;
+  bool xf_open_ = false;
+  uint32_t xf_ext_ = 0, xf_first_ = 0, xf_end_ = 0;
+  uint64_t xf_lo_ = 0, xf_hi_ = 0;
+  uint64_t xf_sent_cycle_ = 0;
+  std::vector<int> xf_beats_;
+  std::deque<bool> b_map_;
+  int fills_done_ = 0;
+  uint64_t fill_beats_ = 0;
+  uint64_t longest_fill_ = 0;
   int inval_count_ = 0;
   int inval_results_ = 0;
   bool inval_early_ = false;
@@ -1150,29 +1240,24 @@ void TestThroughput(uint64_t seed) {
 }
 
 bool CheckFormat(Bench& b, uint32_t capacity) {
+  // the format fills the index and directory pages of the checkpoint area
+  // and nothing of the map region
   uint64_t extents = (static_cast<uint64_t>(capacity) + 0xfffff) >> 20;
-  uint64_t lo = kL2pBase << 12;
-  uint64_t hi = lo + extents * (1ull << 22);
-  // the index and directory pages of the checkpoint area follow the map region
   uint64_t dlo = (kCkptBase + kIndexOff) << 12;
   uint64_t dhi = dlo + (extents + 2) * 4096;
-  uint64_t map_beats = (hi - lo) >> 5;
   const auto& w = b.replay_writes();
-  std::vector<uint8_t> seen(map_beats + ((dhi - dlo) >> 5), 0);
+  std::vector<uint8_t> seen((dhi - dlo) >> 5, 0);
   for (uint64_t a : w) {
-    if (a >= lo && a < hi) {
-      seen[(a - lo) >> 5] = 1;
-    } else if (a >= dlo && a < dhi) {
-      seen[map_beats + ((a - dlo) >> 5)] = 1;
+    if (a >= dlo && a < dhi) {
+      seen[(a - dlo) >> 5] = 1;
     } else {
-      b.Fail("format wrote outside the map, index and directory regions");
+      b.Fail("format wrote outside the index and directory pages");
       return false;
     }
   }
   for (uint64_t i = 0; i < seen.size(); ++i) {
-    uint64_t a = i < map_beats ? lo + 32 * i : dlo + 32 * (i - map_beats);
-    if (!seen[i] || !b.BeatAllOnes(a)) {
-      b.Fail("map, index or directory beat not UNMAPPED");
+    if (!seen[i] || !b.BeatAllOnes(dlo + 32 * i)) {
+      b.Fail("index or directory beat not UNMAPPED");
       return false;
     }
   }
@@ -1454,6 +1539,95 @@ void TestCkptReset(uint64_t seed) {
   FinishRecover("ckpt_reset", b, "cuts=3");
 }
 
+// Map page fills under journal traffic and a checkpoint round, then recovery
+void TestXfill(uint64_t seed) {
+  Knobs k;
+  k.p_result = 0.3;
+  k.p_arec = 0.001;
+  k.p_srec = 0.001;
+  k.p_cfg = 0.0002;
+  k.p_force = 0.0002;
+  Bench b("xfill", seed, k, g_argc, g_argv);
+  b.Reset(4);
+  std::mt19937_64 rng(seed);
+  // extent, first page, end page
+  std::vector<std::array<uint32_t, 3>> fills = {
+      {0, 0, 1}, {5, 3, 17}, {2047, 1000, 1024}, {1, 0, 1024}, {300, 1023, 1024}, {2, 0, 2}};
+  for (int i = 0; i < 10; ++i) {
+    uint32_t e = static_cast<uint32_t>(rng() % 2048);
+    uint32_t f = static_cast<uint32_t>(rng() % 1024);
+    uint32_t n = f + 1 + static_cast<uint32_t>(rng() % std::min<uint32_t>(40, 1024 - f));
+    fills.push_back({e, f, n});
+  }
+  uint64_t beats = 0;
+  bool round_asked = false;
+  if (FormatWithModel(b, 2, 20)) {
+    for (int i = 0; i < 5000; ++i) b.Cycle();
+    for (size_t f = 0; f < fills.size() && !b.failed(); ++f) {
+      b.RequestFill(fills[f][0], fills[f][1], fills[f][2]);
+      beats += 128ull * (fills[f][2] - fills[f][1]);
+      // a checkpoint round shares the write port with the second fill
+      if (f == 1 && !round_asked) {
+        b.RequestCheckpoint();
+        round_asked = true;
+      }
+      uint64_t limit = b.cycle() + 1000000;
+      while (!b.fill_idle() && !b.failed() && b.cycle() < limit) b.Cycle();
+      if (!b.fill_idle()) b.Fail("fill never done");
+      for (uint64_t i = 0, gap = rng() % 50; i < gap; ++i) b.Cycle();
+    }
+    uint64_t limit = b.cycle() + 3000000;
+    while (b.ckpt_roots() == 0 && !b.failed() && b.cycle() < limit) b.Cycle();
+    if (b.ckpt_roots() == 0) b.Fail("round did not finish");
+  }
+  if (!b.failed() && b.fills_done() != static_cast<int>(fills.size()))
+    b.Fail("fills done " + std::to_string(b.fills_done()));
+  if (!b.failed() && b.fill_beats() != beats)
+    b.Fail("fill beats " + std::to_string(b.fill_beats()) + " expected " + std::to_string(beats));
+  FinishRecover("xfill", b,
+                "fills=" + std::to_string(b.fills_done()) + " beats=" +
+                    std::to_string(b.fill_beats()) +
+                    " longest_fill=" + std::to_string(b.longest_fill()) + " " + Stats(b));
+}
+
+// A full-extent fill beside a record stream at one map set every 4 cycles:
+// the journal keeps its rate and never holds the result stream for long
+void TestXfillRate(uint64_t seed) {
+  Knobs k;
+  k.fixed_rate = true;
+  k.p_others_ready = 1.0;
+  k.p_cfg = 0;
+  k.p_arec = 0;
+  k.p_srec = 0;
+  k.p_jal_ready = 1;
+  k.p_aw_ready = 1;
+  k.p_w_ready = 1;
+  k.tprog_min = 8000;
+  k.tprog_max = 8000;
+  k.group_timeout = 1000000;
+  Bench b("xfill_rate", seed, k, g_argc, g_argv);
+  b.Reset(4);
+  for (int i = 0; i < 20000; ++i) b.Cycle();
+  uint64_t rec0 = b.record_results(), c0 = b.cycle();
+  b.RequestFill(9, 0, 1024);
+  uint64_t limit = b.cycle() + 1000000;
+  while (!b.fill_idle() && !b.failed() && b.cycle() < limit) b.Cycle();
+  if (!b.fill_idle()) b.Fail("fill never done");
+  uint64_t fill_cycles = b.cycle() - c0;
+  double rate = static_cast<double>(b.record_results() - rec0) / static_cast<double>(fill_cycles);
+  if (!b.failed() && rate < 0.2495) b.Fail("record rate during the fill " + std::to_string(rate));
+  if (!b.failed() && b.max_backlog() > 8)
+    b.Fail("result backlog reached " + std::to_string(b.max_backlog()));
+  b.Drain(400000);
+  char buf[200];
+  std::snprintf(buf, sizeof buf,
+                "fill_cycles=%llu (131072 beats) rate=%.4f max_backlog=%llu stall_cycles=%llu",
+                static_cast<unsigned long long>(fill_cycles), rate,
+                static_cast<unsigned long long>(b.max_backlog()),
+                static_cast<unsigned long long>(b.stall_cycles()));
+  Finish("xfill_rate", b, buf);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1531,6 +1705,8 @@ int main(int argc, char** argv) {
   if (want("ckpt_alternation")) TestCkptAlternation(111);
   if (want("ckpt_root_fail")) TestCkptRootFail(121);
   if (want("ckpt_reset")) TestCkptReset(131);
+  if (want("xfill")) TestXfill(141);
+  if (want("xfill_rate")) TestXfillRate(151);
 
   std::printf("jrnl unit tests: %s\n", g_fail ? "FAIL" : "PASS");
   return g_fail ? 1 : 0;

@@ -1,7 +1,8 @@
 # Journal unit testbench
 JRNL_BUILD := $(BUILD)/unit/jrnl
 JRNL_SRCS  := rtl/common/bft_fifo.v rtl/common/bft_ram_1p.v rtl/common/bft_ram_1r1w.v \
-              rtl/jrnl/bft_jrnl_collect.v rtl/jrnl/bft_jrnl_units.v rtl/jrnl/bft_jrnl_replay.v \
+              rtl/jrnl/bft_jrnl_collect.v rtl/jrnl/bft_jrnl_units.v rtl/jrnl/bft_jrnl_fill.v \
+              rtl/jrnl/bft_jrnl_replay.v \
               rtl/jrnl/bft_jrnl_ckpt_dirty.v rtl/jrnl/bft_jrnl_ckpt_pages.v \
               rtl/jrnl/bft_jrnl_ckpt_ring.v rtl/jrnl/bft_jrnl_ckpt_snap.v \
               rtl/jrnl/bft_jrnl_ckpt_root.v rtl/jrnl/bft_jrnl_ckpt.v rtl/jrnl/bft_jrnl.v

@@ -154,6 +154,17 @@ class Env {
   unsigned badwr_sb = 0, badwr_index = 0;
   bool badwr_bad = false;
   unsigned events[4] = {};
+  // snapshot requester: holds valid until done, then stays low 1 to 3 cycles
+  std::deque<unsigned> snap_list;
+  bool snap_valid = false;
+  unsigned snap_sb = 0;
+  int snap_gap = 0;
+  uint64_t snap_since = 0;
+  uint64_t snap_max_wait = 0;
+  std::vector<std::pair<unsigned, uint64_t>> snap_answers;
+  uint64_t dbg_since = 0;
+  uint64_t dbg_max_wait = 0;
+  std::vector<char> answer_order;
 
   Env(const Geometry& g, uint64_t seed) : rng(seed) {
     ctx.reset(new VerilatedContext);
@@ -216,6 +227,16 @@ class Env {
     top->fmt_start = fmt_now;
     top->dbg_sbt_valid = dbg_now;
     top->dbg_sbt_sb = dbg_sb;
+    if (dbg_now) dbg_since = cycle;
+    if (!snap_valid && !in_reset && snap_gap == 0 && !snap_list.empty()) {
+      snap_valid = true;
+      snap_sb = snap_list.front();
+      snap_list.pop_front();
+      snap_since = cycle;
+    }
+    if (snap_gap > 0) snap_gap--;
+    top->ssnap_valid = snap_valid && !in_reset;
+    top->ssnap_sb = snap_valid ? snap_sb : unsigned(rng() % kSbs);
     top->clk = 0;
     top->eval();
 
@@ -239,6 +260,8 @@ class Env {
     bool fmt_done = top->fmt_done;
     bool dbg_d = top->dbg_sbt_done;
     uint64_t dbg_w = top->dbg_sbt_data;
+    bool snap_d = top->ssnap_done;
+    uint64_t snap_w = top->ssnap_data;
     if (badrd_out) {
       badrd_map.assign(256, false);
       for (int i = 0; i < 256; i++) badrd_map[i] = (top->badrd_map[i / 32] >> (i % 32)) & 1;
@@ -278,6 +301,19 @@ class Env {
     if (dbg_d) {
       dbg_done = true;
       dbg_data = dbg_w;
+      dbg_max_wait = std::max(dbg_max_wait, cycle - dbg_since);
+      answer_order.push_back('d');
+    }
+    if (snap_d) {
+      if (!snap_valid) {
+        fail("snapshot answer without a request");
+      } else {
+        snap_answers.push_back({snap_sb, snap_w});
+        snap_max_wait = std::max(snap_max_wait, cycle - snap_since);
+        snap_valid = false;
+        snap_gap = 1 + int(rng() % 3);
+        answer_order.push_back('s');
+      }
     }
   }
 
@@ -669,6 +705,80 @@ void test_reset() {
   report("reset_midtraffic");
 }
 
+// Snapshot reads share the entry-read sequence with the debug port
+void test_snapshot_port() {
+  Geometry g;
+  g.blocks = 64;
+  Env e(g, 17);
+  e.format();
+  const unsigned hot[3] = {5, 6, 7};
+  auto is_hot = [&](unsigned sb) { return sb == 5 || sb == 6 || sb == 7; };
+  const uint64_t mask = 0x00FFFFFF01FFFFFFull;
+  // count traffic on three superblocks while both ports read
+  for (int pass = 0; pass < 3; pass++)
+    for (unsigned sb = 0; sb < g.blocks; sb++) e.snap_list.push_back(sb);
+  size_t want_snaps = e.snap_list.size();
+  int dbg_reads = 0;
+  for (int i = 0; i < 300 && g_fail.empty(); i++) {
+    if (e.wq.size() < 2) {
+      unsigned sb = hot[e.rng() % 3];
+      bool dec = e.m.vcount[sb] - e.pending_dec[sb] > 0 && e.pct(40);
+      if (dec) e.pending_dec[sb]++;
+      e.wq.push_back({sb, dec});
+    }
+    unsigned sb = unsigned(e.rng() % g.blocks);
+    uint64_t w = e.debug_read(sb);
+    dbg_reads++;
+    uint64_t m = is_hot(sb) ? (mask & ~0xFFFFFull) : mask;
+    if ((w & m) != (e.m.debug_word(sb) & m))
+      fail(strf("debug word of %u is %016llx, expected %016llx", sb, (unsigned long long)w,
+                (unsigned long long)e.m.debug_word(sb)));
+  }
+  e.wait([&] { return e.snap_list.empty() && !e.snap_valid; }, 100000);
+  e.wait([&] { return e.wq.empty(); }, 100);
+  if (e.snap_answers.size() != want_snaps)
+    fail(strf("%zu snapshot answers, expected %zu", e.snap_answers.size(), want_snaps));
+  for (auto& a : e.snap_answers) {
+    uint64_t m = is_hot(a.first) ? (mask & ~0xFFFFFull) : mask;
+    if ((a.second & m) != (e.m.debug_word(a.first) & m))
+      fail(strf("snapshot word of %u is %016llx, expected %016llx", a.first,
+                (unsigned long long)a.second, (unsigned long long)e.m.debug_word(a.first)));
+  }
+
+  // quiet table: both ports saturated, every answer exact and the ports alternate
+  e.run(10);
+  e.snap_answers.clear();
+  e.answer_order.clear();
+  e.snap_max_wait = e.dbg_max_wait = 0;
+  for (int pass = 0; pass < 2; pass++)
+    for (unsigned sb = 0; sb < g.blocks; sb++) e.snap_list.push_back(sb);
+  want_snaps = e.snap_list.size();
+  e.run(2);
+  for (unsigned sb = 0; sb < g.blocks && g_fail.empty(); sb++) {
+    uint64_t w = e.debug_read(sb);
+    if ((w & mask) != (e.m.debug_word(sb) & mask))
+      fail(strf("quiet debug word of %u is %016llx, expected %016llx", sb, (unsigned long long)w,
+                (unsigned long long)e.m.debug_word(sb)));
+  }
+  e.wait([&] { return e.snap_list.empty() && !e.snap_valid; }, 100000);
+  if (e.snap_answers.size() != want_snaps)
+    fail(strf("%zu quiet snapshot answers, expected %zu", e.snap_answers.size(), want_snaps));
+  for (auto& a : e.snap_answers)
+    if ((a.second & mask) != (e.m.debug_word(a.first) & mask))
+      fail(strf("quiet snapshot word of %u is %016llx, expected %016llx", a.first,
+                (unsigned long long)a.second, (unsigned long long)e.m.debug_word(a.first)));
+  // while both wait, a port never gets two answers in a row
+  for (size_t i = 1; i + 1 < e.answer_order.size() && i < 2 * g.blocks - 2; i++)
+    if (e.answer_order[i] == 'd' && e.answer_order[i - 1] == 'd')
+      fail(strf("debug port answered twice in a row at answer %zu", i));
+  if (e.dbg_max_wait > 30) fail(strf("debug read waited %llu cycles", (unsigned long long)e.dbg_max_wait));
+  if (e.snap_max_wait > 30)
+    fail(strf("snapshot read waited %llu cycles", (unsigned long long)e.snap_max_wait));
+  report("snapshot_port", strf("(%d debug reads with traffic, saturated waits: debug %llu, snapshot %llu cycles)",
+                               dbg_reads, (unsigned long long)e.dbg_max_wait,
+                               (unsigned long long)e.snap_max_wait));
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -683,5 +793,6 @@ int main(int argc, char** argv) {
   if (want("retire_on_fail")) test_retire_on_fail();
   if (want("badmark")) test_badmark();
   if (want("reset_midtraffic")) test_reset();
+  if (want("snapshot_port")) test_snapshot_port();
   return g_failed_tests ? 1 : 0;
 }
