@@ -123,7 +123,7 @@ module bft_alloc_p2l (
 
   assign in_room = active && (out_count < OUT_DEPTH - 2);
 
-  // address first, then the beat
+  // the beat is offered with its address, as the DDR arbiter grants whole bursts
   always @(posedge clk) begin
     if (!rst_n) begin
       aw_done_reg <= 1'b0;
@@ -144,7 +144,7 @@ module bft_alloc_p2l (
   assign m_ddr_aw_valid = out_valid && !aw_done_reg && active;
   assign m_ddr_aw_addr  = out_head[OUT_W-1-:`BFT_DDR_ADDR_W];
   assign m_ddr_aw_len   = {`BFT_DDR_LEN_W{1'b0}};
-  assign m_ddr_w_valid  = out_valid && aw_done_reg && active;
+  assign m_ddr_w_valid  = out_valid && active;
   assign m_ddr_w_data   = out_head[LANES+:`BFT_DDR_DATA_W];
   assign m_ddr_w_last   = 1'b1;
   assign m_ddr_b_ready  = 1'b1;
