@@ -208,6 +208,8 @@ module bft_jrnl (
   wire                       ring_free;
   wire                       ring_idle;
   wire                       ckpt_busy;
+  wire                       ckpt_pad_request;
+  wire                       units_urgent;
 
   wire                       ckrec_valid;
   wire                       ckrec_ready;
@@ -342,7 +344,7 @@ module bft_jrnl (
       .jal_ref         (u_jal_ref),
       .jal_id          (u_jal_id),
       .jal_urgent      (u_jal_urgent),
-      .mj_urgent       (mj_urgent),
+      .mj_urgent       (units_urgent),
       .jpos_valid      (jpos_valid),
       .jpos_id         (jpos_id),
       .jpos_pos        (jpos_pos),
@@ -423,6 +425,7 @@ module bft_jrnl (
       .mark_room        (mark_room),
       .force_out        (force_ckpt),
       .busy             (ckpt_busy),
+      .pad_request      (ckpt_pad_request),
       .root_event       (root_event),
       .map_valid        (ck_map_valid),
       .map_ready        (ck_map_ready),
@@ -748,5 +751,9 @@ module bft_jrnl (
                         m_ddr_ar_ready, m_ddr_r_valid, m_ddr_r_data, m_ddr_r_last, m_ddr_r_err,
                         m_ddr_b_err, take_cfg, take_any, in_use, tail_slot, issue_slot,
                         issued_in_use};
+
+  // forced journal units and the tail of a checkpoint round both need their
+  // partial map/journal group padded and issued
+  assign mj_urgent = units_urgent || ckpt_pad_request;
 
 endmodule

@@ -47,6 +47,7 @@ module bft_jrnl_ckpt (
     output wire                  mark_room,
     output reg                   force_out,
     output wire                  busy,
+    output wire                  pad_request,
     output reg                   root_event,
 
     // map operations
@@ -497,6 +498,14 @@ module bft_jrnl_ckpt (
   assign ckrec_valid    = (state_reg == ST_RECORD);
   assign ckrec_data     = {1'b0, `BFT_RT_CKPT_START, 16'd0, round_reg, `BFT_SB_W'd0};
   assign busy           = (state_reg != ST_IDLE) || !root_idle || fmt_pending_reg;
+
+  // The round waits for its staged units to become durable at the end of the
+  // page phase, before the root and when staging is nearly full. Their last
+  // group may be partial, so ask the allocator to pad it out rather than wait
+  // for the partial-group timeout.
+  assign pad_request    = !ring_idle && ((state_reg == ST_INDEX_WAIT) ||
+      ((state_reg == ST_PAGES) && pages_done && snaps_in && captured_reg) ||
+      (ring_held >= 8'd48));
 
   always @(posedge clk) begin
     length_hit_reg <= (reg_ckpt_length != 24'd0) && (since_root >= {8'd0, reg_ckpt_length});
