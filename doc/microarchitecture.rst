@@ -339,7 +339,12 @@ DDR client port
 port (``m_ddr_*``): ``ar`` (address, len = beats - 1), ``r`` (data, last, err),
 ``aw``, ``w`` (data, strobe, last) and ``b`` (err). ``bft_ddr_arb`` gives each
 client one AXI ID, so each client sees its reads and its writes complete in
-order.
+order. A client offers a write address only with the whole burst ready to
+stream, and raises the first data beat together with the address. The arbiter
+grants one burst at a time and takes data beats only after their address, so a
+burst that stalls part-way can never hold the data channel while another
+client's write is needed for it to finish. Every client accepts its read beats
+and write responses without waiting on another DDR transfer.
 
 Rules for the units still to come
 ---------------------------------

@@ -4,6 +4,7 @@
 +incdir+rtl/sbt
 +incdir+rtl/sched
 rtl/common/bft_fifo.v
+rtl/common/bft_fifo_ram.v
 rtl/common/bft_skid.v
 rtl/common/bft_rr_arb.v
 rtl/common/bft_wrr_arb.v

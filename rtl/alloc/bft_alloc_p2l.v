@@ -105,6 +105,10 @@ module bft_alloc_p2l (
   wire [2:0] out_count;
   wire out_push_ready;
   reg aw_done_reg;
+  reg w_done_reg;
+  wire aw_fire = m_ddr_aw_valid && m_ddr_aw_ready;
+  wire w_fire = m_ddr_w_valid && m_ddr_w_ready;
+  wire out_pop = (aw_done_reg || aw_fire) && (w_done_reg || w_fire);
 
   bft_fifo #(
       .WIDTH(OUT_W),
@@ -116,21 +120,22 @@ module bft_alloc_p2l (
       .s_ready(out_push_ready),
       .s_data ({e1_addr, e1_data_reg, e1_lanes_reg}),
       .m_valid(out_valid),
-      .m_ready(m_ddr_w_valid && m_ddr_w_ready),
+      .m_ready(out_pop),
       .m_data (out_head),
       .count  (out_count)
   );
 
   assign in_room = active && (out_count < OUT_DEPTH - 2);
 
-  // the beat is offered with its address, as the DDR arbiter grants whole bursts
+  // the beat is offered with its address, as the DDR arbiter grants whole
+  // bursts, and either may be taken first
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || out_pop) begin
       aw_done_reg <= 1'b0;
-    end else if (m_ddr_w_valid && m_ddr_w_ready) begin
-      aw_done_reg <= 1'b0;
-    end else if (m_ddr_aw_valid && m_ddr_aw_ready) begin
-      aw_done_reg <= 1'b1;
+      w_done_reg  <= 1'b0;
+    end else begin
+      if (aw_fire) aw_done_reg <= 1'b1;
+      if (w_fire) w_done_reg <= 1'b1;
     end
   end
 
@@ -144,7 +149,7 @@ module bft_alloc_p2l (
   assign m_ddr_aw_valid = out_valid && !aw_done_reg && active;
   assign m_ddr_aw_addr  = out_head[OUT_W-1-:`BFT_DDR_ADDR_W];
   assign m_ddr_aw_len   = {`BFT_DDR_LEN_W{1'b0}};
-  assign m_ddr_w_valid  = out_valid && active;
+  assign m_ddr_w_valid  = out_valid && !w_done_reg && active;
   assign m_ddr_w_data   = out_head[LANES+:`BFT_DDR_DATA_W];
   assign m_ddr_w_last   = 1'b1;
   assign m_ddr_b_ready  = 1'b1;

@@ -222,7 +222,32 @@ module bft_wbuf (
   reg  [`BFT_SLOT_W-1:0] w1_addr_reg;
   reg  [ `BFT_PUA_W-1:0] w1_data_reg;
 
-  wire                   flip_fire = flip_valid && flip_ready;
+  // Flips wait in a queue deep enough for every slot, so bft_alloc can always
+  // hand over a programmed group. Refusing flips would close a loop through
+  // the map result stream, which stalls on the wa queue while groups wait to
+  // be released.
+  wire                   fq_valid;
+  wire [`BFT_SLOT_W-1:0] fq_slot;
+  wire [ `BFT_PUA_W-1:0] fq_pua;
+  wire                   fq_push_ready;
+  wire [`BFT_SLOT_W+1:0] fq_count;
+  wire                   flip_take;
+  wire                   flip_fire = fq_valid && flip_take;
+
+  bft_fifo_ram #(
+      .WIDTH(`BFT_SLOT_W + `BFT_PUA_W),
+      .DEPTH(`BFT_SLOTS)
+  ) u_flip_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(flip_valid && active),
+      .s_ready(fq_push_ready),
+      .s_data ({flip_slot, flip_pua}),
+      .m_valid(fq_valid),
+      .m_ready(flip_take),
+      .m_data ({fq_slot, fq_pua}),
+      .count  (fq_count)
+  );
 
   bft_ram_1r1w #(
       .WIDTH(`BFT_PUA_W),
@@ -243,7 +268,7 @@ module bft_wbuf (
   ) u_prev_b_ram (
       .clk    (clk),
       .rd_en  (pv_rd_valid || flip_fire),
-      .rd_addr(pv_rd_valid ? pv_rd_slot : flip_slot),
+      .rd_addr(pv_rd_valid ? pv_rd_slot : fq_slot),
       .rd_data(prev_b_rdata),
       .wr_en  (prev_we),
       .wr_addr(s1_slot_reg),
@@ -520,7 +545,8 @@ module bft_wbuf (
   wire                   cas_fifo_valid;
   wire [      CAS_W-1:0] cas_head;
 
-  assign flip_ready = active && !pv_rd_valid && (cas_count < CAS_DEPTH - 1);
+  assign flip_ready = active && fq_push_ready;
+  assign flip_take  = active && !pv_rd_valid && (cas_count < CAS_DEPTH - 1);
 
   bft_ram_1r1w #(
       .WIDTH(FLIPINFO_W),
@@ -528,7 +554,7 @@ module bft_wbuf (
   ) u_flipinfo_ram (
       .clk    (clk),
       .rd_en  (flip_fire),
-      .rd_addr(flip_slot),
+      .rd_addr(fq_slot),
       .rd_data(flipinfo_rdata),
       .wr_en  (wsinit_valid),
       .wr_addr(wsinit_slot),
@@ -545,8 +571,8 @@ module bft_wbuf (
 
   always @(posedge clk) begin
     if (flip_fire) begin
-      f1_slot_reg <= flip_slot;
-      f1_pua_reg  <= flip_pua;
+      f1_slot_reg <= fq_slot;
+      f1_pua_reg  <= fq_pua;
     end
   end
 
@@ -605,7 +631,7 @@ module bft_wbuf (
 
   // Push readies are covered by the room checks above.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, wa_push_ready, cnt_push_ready, cas_push_ready};
+  wire unused_ok = &{1'b0, wa_push_ready, cnt_push_ready, cas_push_ready, fq_count};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -241,7 +241,9 @@ static void drive() {
   m.pv_slot = -1;
   if (chance(0.2)) {
     uint32_t s = rnd(4096);
-    if (m.slots[s].live && m.slots[s].inited) {
+    // a slot is never read in the cycle its fields are written
+    bool writing = dut->wsinit_valid && dut->wsinit_slot == s;
+    if (m.slots[s].live && m.slots[s].inited && !writing) {
       dut->whrd_valid = 1;
       dut->whrd_slot = s;
       m.whrd_slot = s;
@@ -330,7 +332,8 @@ static void drive() {
   dut->m_ddr_ar_ready = 1;
   dut->m_ddr_r_valid = 0;
   dut->m_ddr_aw_ready = rdy();
-  dut->m_ddr_w_ready = rdy();
+  // like bft_ddr_arb, data is taken only after its address
+  dut->m_ddr_w_ready = m.aw_pending && rdy();
   dut->m_ddr_b_valid = 0;
   dut->m_ddr_b_err = 0;
 }
