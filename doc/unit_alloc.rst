@@ -171,22 +171,37 @@ and PUA. ``mj_durable_pos`` is the first position not yet programmed, so every
 position below it is on NAND.
 
 When a map/journal group fails, a recovery round starts at its first position
-f. Every unit placed from f on, failed or not, is placed again in order with
-new positions, and ``mj_durable_pos`` stays at f until the last copy and every
+f. Every unit placed before the failure is taken in, including a unit placed
+in the very cycle the failure is taken, and each is placed again in order with
+new positions. ``mj_durable_pos`` stays at f until the last copy and every
 position before it are programmed. New ``jal`` units wait until the round
 ends. Failures during a round are handled like this:
 
-* a failure of an original before f moves the round start back to it;
+* a failure of an original before f moves the round start back to it and
+  copies everything again from there;
 * a failure of an original already in the round needs nothing, since it is
   copied anyway;
-* a failure of a copy restarts the copying from that copy's original. Copies
-  that were already placed stay, as duplicates that replay skips as out of
-  sequence.
+* a failure of a group that holds copies restarts the copying from the oldest
+  original among those copies, unless the round has not read it yet. The
+  group header carries that original, because a group can hold the tail of one
+  pass and the head of the next. Copies that were already placed stay, as
+  duplicates that replay skips as out of sequence.
 
-The positions sit in a ring of 512 entries. New ``jal`` units are taken while
-fewer than 128 positions are open, which leaves room for three full copies of
-a round. A fourth copy failure in one round stops the stream, which is a known
-limit.
+For example, if units 104 to 115 fail while 196 is being placed, the round
+copies 104 to 196 to positions 197 to 289. If the group holding positions
+192 to 203 then fails, it holds copies of 104 to 110, so the copying starts
+again at 104 and the prefix stays at 104.
+
+Positions sit in a ring of 512 entries, which holds the done bits, the
+content of each position and its announcement. The first pass of a round reads
+its originals from the ring and also writes them to a 256-entry source table
+indexed by distance from f. Later passes read the source table, so a round
+that keeps failing never pins the ring. A restart that is needed while the
+first pass still runs waits for that pass to end. New ``jal`` units are taken
+while fewer than 128 positions are open, so a round has at most 129
+originals. Copies are placed while fewer than 500 positions are open from the
+first unfinished one, and every group returns its status, so copies always
+move on and a round retries until every copy has programmed.
 
 Ports of note
 -------------
@@ -221,7 +236,10 @@ Checks
 the allocator does not hold it, that every flip is for a held slot, that a
 group id is not issued twice before its status, that every status is for an
 issued group, that the plane mask is never empty, that only one ``take`` is
-outstanding and that ``mj_durable_pos`` never moves back. ``bft_hs_check``
+outstanding and that ``mj_durable_pos`` never moves back. It also records the
+id and program status of every map/journal position and asserts that
+``mj_durable_pos`` never passes a position unless it programmed or a later
+position below the prefix holds a programmed copy of the same unit. ``bft_hs_check``
 covers ``prg``, ``flip``, ``take``, ``badmark``, ``arec``, ``m_ddr_aw`` and
 ``m_ddr_w``.
 
@@ -259,6 +277,9 @@ initial map, must equal the references in the model's final map. Run it with
    * - mj_durable
      - 600 journal units, forced and random failures, position order and
        the durable prefix
+   * - mj_storm
+     - every map/journal group from the 3rd to the 20th fails, so copies of
+       one round fail many times over; the round must retry to the end
    * - pool_empty
      - no free superblock for 3,000 cycles, then a pool
    * - backpressure
@@ -269,4 +290,4 @@ initial map, must equal the references in the model's final map. Run it with
    * - random_1, random_2
      - everything together on two seeds
 
-All 14 pass with random initial state on Verilator seeds 1 to 4 and 7.
+All 15 pass with random initial state on Verilator seeds 1 to 4 and 7.

@@ -19,8 +19,19 @@ module bft_alloc_check (
     input wire        take_ready,
     input wire        got_valid,
     input wire [31:0] mj_durable_pos,
-    input wire        jal_ready
+    input wire        jal_ready,
+    input wire [ 1:0] prg_class,
+    input wire [31:0] prg_posfirst,
+    input wire [ 4:0] prg_mjcnt,
+    input wire [ 3:0] pst_status,
+    input wire        jpos_valid,
+    input wire [31:0] jpos_pos,
+    input wire [ 7:0] jpos_id
 );
+
+  localparam WINDOW = 4096;
+  localparam ST_OK = 2'd1;
+  localparam ST_FAIL = 2'd2;
 
   bit  [4095:0] held;
   bit  [ 255:0] issued;
@@ -58,6 +69,75 @@ module bft_alloc_check (
   assert property (@(posedge clk) disable iff (!rst_n) prg_valid |-> prg_pmask != 4'd0);
   a_one_take :
   assert property (@(posedge clk) disable iff (!rst_n) taking |-> !take_valid);
+  // Map/journal positions: announced id and program status, by position. The
+  // durable prefix may pass a position only if it programmed or a later
+  // position below the prefix holds a programmed copy of the same unit.
+  bit [31:0] group_first[   256];
+  bit [ 4:0] group_count[   256];
+  bit [31:0] id_tag     [WINDOW];
+  bit [ 7:0] pos_id     [WINDOW];
+  bit [31:0] status_tag [WINDOW];
+  bit [ 1:0] pos_status [WINDOW];
+  bit [31:0] checked;
+  bit        hole;
+
+  function automatic bit programmed(input bit [31:0] p);
+    return (status_tag[p%WINDOW] == p) && (pos_status[p%WINDOW] == ST_OK);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      group_count <= '{default: '0};
+    end else begin
+      if (prg_take && (prg_class == 2'd2)) begin
+        group_first[prg_group] <= prg_posfirst;
+        group_count[prg_group] <= prg_mjcnt;
+      end
+      if (pst_take) begin
+        for (int i = 0; i < 16; i++) begin
+          if (i < group_count[pst_opid[7:0]]) begin
+            automatic bit [31:0] p = group_first[pst_opid[7:0]] + i;
+            status_tag[p%WINDOW] <= p;
+            pos_status[p%WINDOW] <= (pst_status == 4'd0) ? ST_OK : ST_FAIL;
+          end
+        end
+        if (!(prg_take && (prg_group == pst_opid[7:0]))) group_count[pst_opid[7:0]] <= '0;
+      end
+      if (jpos_valid) begin
+        id_tag[jpos_pos%WINDOW] <= jpos_pos;
+        pos_id[jpos_pos%WINDOW] <= jpos_id;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      checked <= 32'd0;
+      hole    <= 1'b0;
+    end else begin
+      hole <= 1'b0;
+      if (mj_durable_pos != checked) begin
+        for (bit [31:0] p = checked; p != mj_durable_pos; p++) begin
+          if (!programmed(p)) begin
+            automatic bit covered = 1'b0;
+            for (bit [31:0] q = p + 1; q != mj_durable_pos; q++) begin
+              if ((id_tag[q%WINDOW] == q) && (id_tag[p%WINDOW] == p) &&
+                  (pos_id[q%WINDOW] == pos_id[p%WINDOW]) && programmed(
+                      q
+                  ))
+                covered = 1'b1;
+            end
+            if (!covered) hole <= 1'b1;
+          end
+        end
+        checked <= mj_durable_pos;
+      end
+    end
+  end
+
+  a_durable_programmed :
+  assert property (@(posedge clk) disable iff (!rst_n) !hole);
+
   a_durable_monotonic :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n

@@ -83,7 +83,14 @@ bind bft_alloc bft_alloc_check u_alloc_check (
     .take_ready    (take_ready),
     .got_valid     (got_valid),
     .mj_durable_pos(mj_durable_pos),
-    .jal_ready     (jal_ready)
+    .jal_ready     (jal_ready),
+    .prg_class     (prg_class),
+    .prg_posfirst  (iq_posfirst),
+    .prg_mjcnt     (iq_mjcnt),
+    .pst_status    (pst_status),
+    .jpos_valid    (jpos_valid),
+    .jpos_pos      (jpos_pos),
+    .jpos_id       (jpos_id)
 );
 
 bind bft_alloc bft_hs_check #(

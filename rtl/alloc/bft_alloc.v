@@ -120,7 +120,7 @@ module bft_alloc (
   localparam P2L_PAD = 32'hFFFF_FFFF;
   localparam P2L_MJ = 32'hFFFF_FFFE;
 
-  localparam HDR_W = 78;
+  localparam HDR_W = 111;
   localparam UNIT_W = 78;
   localparam RETRY_W = `BFT_OSB_W + `BFT_SLOT_W + `BFT_GMI_W + `BFT_HANDLE_W;
   localparam WA_W = `BFT_SLOT_W + `BFT_STREAM_W + 1 + `BFT_HANDLE_W + `BFT_GMI_W;
@@ -261,6 +261,8 @@ module bft_alloc (
   reg  [         OSBS-1:0] osb_started_reg;
   reg  [         OSBS-1:0] osb_urgent_reg;
   reg  [         OSBS-1:0] flush_req_reg;
+  reg                      mj_copies_reg;
+  reg  [             31:0] mj_orig_reg;
   reg  [              2:0] flush_hold_reg;
 
   function [`BFT_PLANE_W-1:0] low_plane;
@@ -421,6 +423,11 @@ module bft_alloc (
       ((sel_osb == `BFT_OSB_MJ) && mj_urgent);
   wire sb_full = cur_completes && !cur_next_valid && cur_last_page;
 
+  // oldest source among the recovery copies of the group
+  wire [31:0] orig_diff = cp_orig - mj_orig_reg;
+  wire new_copies = mj_copies_reg || sel_copy;
+  wire [31:0] new_orig = (sel_copy && (!mj_copies_reg || orig_diff[31])) ? cp_orig : mj_orig_reg;
+
   reg [`BFT_PCLS_W-1:0] sel_class;
 
   always @(*) begin
@@ -457,9 +464,10 @@ module bft_alloc (
   reg [             31:0] p1_posfirst_reg;
   reg [             31:0] p1_pos_reg;
   reg                     p1_copy_reg;
-  reg [             31:0] p1_orig_reg;
   reg                     p1_last_reg;
   reg [              3:0] p1_gen_reg;
+  reg                     p1_copies_reg;
+  reg [             31:0] p1_orig_min_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -494,9 +502,10 @@ module bft_alloc (
       p1_posfirst_reg  <= new_posfirst;
       p1_pos_reg       <= mj_next_pos;
       p1_copy_reg      <= sel_copy;
-      p1_orig_reg      <= cp_orig;
       p1_last_reg      <= cp_last;
       p1_gen_reg       <= cp_gen;
+      p1_copies_reg    <= new_copies;
+      p1_orig_min_reg  <= new_orig;
     end
   end
 
@@ -516,6 +525,8 @@ module bft_alloc (
     p1_ref_reg
   };
   wire [HDR_W-1:0] hdr_wdata = {
+    p1_copies_reg,
+    p1_orig_min_reg,
     p1_osb_reg,
     p1_class_reg,
     p1_die_reg,
@@ -677,7 +688,8 @@ module bft_alloc (
   wire        walk_mjfail_valid;
   wire        walk_mjfail_ready;
   wire [31:0] walk_mjfail_pos;
-  wire [ 4:0] walk_mjfail_count;
+  wire        walk_mjfail_copies;
+  wire [31:0] walk_mjfail_orig;
   wire        mj_hold;
 
   bft_alloc_mj u_mj (
@@ -693,9 +705,8 @@ module bft_alloc (
       .wr_pos        (p1_pos_reg),
       .wr_ref        (p1_ref_reg),
       .wr_id         (p1_id_reg),
-      .wr_copy       (p1_copy_reg),
-      .wr_orig       (p1_orig_reg),
       .wr_pua        (p1_pua),
+      .wr_copy       (p1_copy_reg),
       .wr_last       (p1_last_reg),
       .wr_gen        (p1_gen_reg),
       .copy_valid    (cp_valid),
@@ -718,7 +729,8 @@ module bft_alloc (
       .fail_valid    (walk_mjfail_valid),
       .fail_ready    (walk_mjfail_ready),
       .fail_pos      (walk_mjfail_pos),
-      .fail_count    (walk_mjfail_count),
+      .fail_copies   (walk_mjfail_copies),
+      .fail_orig     (walk_mjfail_orig),
       .mj_durable_pos(mj_durable_pos)
   );
 
@@ -769,7 +781,8 @@ module bft_alloc (
       .mjfail_valid   (walk_mjfail_valid),
       .mjfail_ready   (walk_mjfail_ready),
       .mjfail_pos     (walk_mjfail_pos),
-      .mjfail_count   (walk_mjfail_count),
+      .mjfail_copies  (walk_mjfail_copies),
+      .mjfail_orig    (walk_mjfail_orig),
       .badmark_valid  (badmark_valid),
       .badmark_ready  (badmark_ready),
       .badmark_sb     (badmark_sb),
@@ -1042,6 +1055,7 @@ module bft_alloc (
       osb_urgent_reg     <= {OSBS{1'b0}};
       flush_req_reg      <= {OSBS{1'b0}};
       flush_hold_reg     <= 3'd0;
+      mj_copies_reg      <= 1'b0;
     end else begin
       // flush requests hold until the units already on their way are placed
       if (flush_pad) flush_hold_reg <= 3'd7;
@@ -1095,6 +1109,13 @@ module bft_alloc (
             osb_look_pend_reg[o_11]                  <= 1'b1;
           end
         end
+      end
+
+      // recovery copies of the open map/journal group
+      if (commit_valid && (commit_osb == `BFT_OSB_MJ)) mj_copies_reg <= 1'b0;
+      if (go && (sel_osb == `BFT_OSB_MJ)) begin
+        mj_copies_reg <= new_copies && !cur_completes;
+        mj_orig_reg   <= new_orig;
       end
 
       // placement
@@ -1196,7 +1217,7 @@ module bft_alloc (
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok = &{1'b0, wq_count, jq_count, rt_push_ready, iq_push_ready, gq_count,
-      gq_push_ready, rq_count, mj_hold};
+      gq_push_ready, rq_count, mj_hold, orig_diff[30:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

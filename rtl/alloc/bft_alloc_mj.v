@@ -1,8 +1,9 @@
 // Map/journal stream positions: assignment, announcement, durable prefix and failure recovery.
-// Positions are counted at placement, which is also the hand-off order because map/journal
-// groups leave in placement order, and are announced on jpos once the group is handed to
-// bft_sched. A failed program opens a recovery round that copies every unit from the first
-// failed position on, and the durable prefix stays at that position until the round programs.
+// Positions are counted at placement, which is also the hand-off order, and are announced on
+// jpos once the group is handed to bft_sched. A failed program opens a recovery round that
+// copies every unit from the first failed position on, and the durable prefix stays at that
+// position until the round programs. The round's sources are kept in their own table, so a
+// round that keeps failing never pins the position ring and always retries.
 `include "bft_defs.vh"
 
 module bft_alloc_mj (
@@ -18,9 +19,8 @@ module bft_alloc_mj (
     input  wire [             31:0] wr_pos,
     input  wire [`BFT_HANDLE_W-1:0] wr_ref,
     input  wire [              7:0] wr_id,
-    input  wire                     wr_copy,
-    input  wire [             31:0] wr_orig,
     input  wire [   `BFT_PUA_W-1:0] wr_pua,
+    input  wire                     wr_copy,
     input  wire                     wr_last,
     input  wire [              3:0] wr_gen,
     output wire                     copy_valid,
@@ -43,21 +43,19 @@ module bft_alloc_mj (
     input  wire                     fail_valid,
     output wire                     fail_ready,
     input  wire [             31:0] fail_pos,
-    input  wire [              4:0] fail_count,
+    input  wire                     fail_copies,
+    input  wire [             31:0] fail_orig,
     output reg  [             31:0] mj_durable_pos
 );
 
   localparam RING = 512;
+  localparam SOURCES = 256;
   localparam JAL_LIMIT = 10'd128;
   localparam COPY_LIMIT = 10'd500;
-  localparam CONTENT_W = `BFT_HANDLE_W + 8 + 32;
+  localparam CONTENT_W = `BFT_HANDLE_W + 8;
   localparam ANN_W = 8 + `BFT_PUA_W;
-  localparam COPY_W = `BFT_HANDLE_W + 8 + 32 + 1 + 4;
+  localparam COPY_W = CONTENT_W + 32 + 1 + 4;
   localparam COPY_DEPTH = 4;
-
-  localparam FS_IDLE = 2'd0;
-  localparam FS_LOOK = 2'd1;
-  localparam FS_GOT = 2'd2;
 
   reg [    31:0] next_reg;
   reg [    31:0] ptr_reg;
@@ -67,57 +65,85 @@ module bft_alloc_mj (
   reg [    31:0] round_base_reg;
   reg [    31:0] read_ptr_reg;
   reg            reading_reg;
-  reg [     9:0] round_end_reg;
+  reg            from_ring_reg;
+  reg            pend_reg;
+  reg [    31:0] pend_orig_reg;
+  reg [    31:0] round_end_reg;
   reg            round_end_valid_reg;
   reg [     3:0] gen_reg;
-  reg [     1:0] fstate_reg;
-  reg [     8:0] fail_pos_reg;
 
   assign next_pos = next_reg;
   assign hold     = hold_reg;
 
-  // distance back from the next position; the window keeps it under 512
-  function [9:0] distance;
-    input [9:0] pos;
+  // "a older than b" for positions that are less than 2^31 apart
+  function older;
+    input [31:0] a;
+    input [31:0] b;
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [31:0] diff;
+    /* verilator lint_on UNUSEDSIGNAL */
     begin
-      distance = next_reg[9:0] - pos;
+      diff  = a - b;
+      older = diff[31];
     end
   endfunction
 
-  wire        ptr_before_hold = distance(ptr_reg[9:0]) > distance(hold_pos_reg[9:0]);
+  // Ring slots are needed from the first open position, and from the read
+  // pointer while a round still reads its sources out of the ring.
+  wire [ 9:0] open_count = next_reg[9:0] - ptr_reg[9:0];
+  wire [ 9:0] read_count = next_reg[9:0] - read_ptr_reg[9:0];
+  wire        ring_read = reading_reg && from_ring_reg;
+  wire        ptr_before_hold = older(ptr_reg, hold_pos_reg);
   wire [31:0] base = (hold_reg && !ptr_before_hold) ? hold_pos_reg : ptr_reg;
-  wire [ 9:0] occupancy = distance(base[9:0]);
 
-  assign jal_ok  = active && !hold_reg && (occupancy < JAL_LIMIT);
-  assign copy_ok = active && (occupancy < COPY_LIMIT);
+  assign jal_ok = active && !hold_reg && (open_count < JAL_LIMIT);
+  assign copy_ok = active && (open_count < COPY_LIMIT) && (!ring_read || (read_count < COPY_LIMIT));
 
   // -------------------------------------------------------------------------
-  // Ring of stream contents and of announcements
+  // Ring of stream contents, round sources and announcements
   // -------------------------------------------------------------------------
   wire [CONTENT_W-1:0] content_rdata;
+  wire [CONTENT_W-1:0] source_rdata;
   wire [ANN_W-1:0] ann_rdata;
   wire [2:0] copy_count;
   wire copy_push_ready;
   reg rr_valid_reg;
+  reg rr_ring_reg;
   reg [31:0] rr_orig_reg;
   reg rr_last_reg;
   reg [3:0] rr_gen_reg;
 
-  wire read_go = reading_reg && (fstate_reg == FS_IDLE) &&
+  // one cycle is left to the failure handshake so that it never meets a read
+  wire read_go = reading_reg && !fail_valid &&
       (({1'b0, copy_count} + {3'b000, rr_valid_reg}) < COPY_DEPTH - 1);
-  wire look_go = (fstate_reg == FS_LOOK);
+  wire [31:0] read_index = read_ptr_reg - hold_pos_reg;
+  wire [31:0] rr_index = rr_orig_reg - hold_pos_reg;
 
   bft_ram_1r1w #(
       .WIDTH(CONTENT_W),
       .DEPTH(RING)
   ) u_content_ram (
       .clk    (clk),
-      .rd_en  (read_go || look_go),
-      .rd_addr(look_go ? fail_pos_reg : read_ptr_reg[8:0]),
+      .rd_en  (read_go && from_ring_reg),
+      .rd_addr(read_ptr_reg[8:0]),
       .rd_data(content_rdata),
       .wr_en  (wr_valid),
       .wr_addr(wr_pos[8:0]),
-      .wr_data({wr_ref, wr_id, wr_copy ? wr_orig : wr_pos})
+      .wr_data({wr_ref, wr_id})
+  );
+
+  // sources of the round, by distance from its first position
+  bft_ram_1r1w #(
+      .WIDTH(CONTENT_W),
+      .DEPTH(SOURCES)
+  ) u_source_ram (
+      .clk    (clk),
+      .rd_en  (read_go && !from_ring_reg),
+      .rd_addr(read_index[7:0]),
+      .rd_data(source_rdata),
+      .wr_en  (rr_valid_reg && rr_ring_reg),
+      .wr_addr(rr_index[7:0]),
+      .wr_data(content_rdata)
   );
 
   reg         em_busy_reg;
@@ -189,7 +215,8 @@ module bft_alloc_mj (
   assign jpos_pos   = e1_pos_reg;
 
   // copies of the recovery round
-  wire [COPY_W-1:0] copy_head;
+  wire [   COPY_W-1:0] copy_head;
+  wire [CONTENT_W-1:0] rr_content = rr_ring_reg ? content_rdata : source_rdata;
 
   bft_fifo #(
       .WIDTH(COPY_W),
@@ -199,7 +226,7 @@ module bft_alloc_mj (
       .rst_n  (rst_n),
       .s_valid(rr_valid_reg),
       .s_ready(copy_push_ready),
-      .s_data ({content_rdata[CONTENT_W-1-:`BFT_HANDLE_W+8], rr_orig_reg, rr_last_reg, rr_gen_reg}),
+      .s_data ({rr_content, rr_orig_reg, rr_last_reg, rr_gen_reg}),
       .m_valid(copy_valid),
       .m_ready(copy_ready),
       .m_data (copy_head),
@@ -217,29 +244,17 @@ module bft_alloc_mj (
   // -------------------------------------------------------------------------
   wire advance = (ptr_reg != next_reg) && done_reg[ptr_reg[8:0]];
   wire fail_take = fail_valid && fail_ready;
-  // During a round every position from the round base on is a copy. A failed
-  // group that holds a copy restarts the round from that copy's original.
-  wire [9:0] fail_last = fail_pos[9:0] + {5'd0, fail_count} - 10'd1;
-  wire fail_first_original = distance(fail_pos[9:0]) > distance(round_base_reg[9:0]);
-  wire fail_all_original = distance(fail_last) > distance(round_base_reg[9:0]);
+  wire read_last = (read_ptr_reg + 1'b1 == round_base_reg);
 
-  // Groups finish out of order across dies, so a failure can land ahead of
-  // the round. The round then starts again from there.
-  wire fail_before_hold = distance(fail_pos[9:0]) > distance(hold_pos_reg[9:0]);
-  wire [31:0] look_orig = content_rdata[31:0];
-  wire look_restart = (fstate_reg == FS_GOT) && (distance(
-      look_orig[9:0]
-  ) > distance(
-      read_ptr_reg[9:0]
-  ));
-  wire release_hold = hold_reg && !reading_reg && round_end_valid_reg &&
-      (fstate_reg == FS_IDLE) && !fail_valid && (distance(
-      ptr_reg[9:0]
-  ) <= distance(
-      round_end_reg
-  ));
+  // A failed copy needs its sources again only if the round has already read them.
+  wire fail_before_hold = older(fail_pos, hold_pos_reg);
+  wire orig_read = !reading_reg || older(fail_orig, read_ptr_reg);
+  wire pend_older = !pend_reg || older(fail_orig, pend_orig_reg);
+  wire release_hold = hold_reg && !reading_reg && round_end_valid_reg && !fail_valid && !older(
+      ptr_reg, round_end_reg
+  );
 
-  assign fail_ready = active && (fstate_reg == FS_IDLE);
+  assign fail_ready = active;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -247,10 +262,11 @@ module bft_alloc_mj (
       ptr_reg             <= 32'd0;
       done_reg            <= {RING{1'b0}};
       hold_reg            <= 1'b0;
+      hold_pos_reg        <= 32'd0;
       reading_reg         <= 1'b0;
+      pend_reg            <= 1'b0;
       round_end_valid_reg <= 1'b0;
       gen_reg             <= 4'd0;
-      fstate_reg          <= FS_IDLE;
       rr_valid_reg        <= 1'b0;
       mj_durable_pos      <= 32'd0;
     end else begin
@@ -263,66 +279,69 @@ module bft_alloc_mj (
       end
       if (done_valid) done_reg[done_pos] <= 1'b1;
 
+      // read the sources in order; a deferred restart follows the ring pass
       if (read_go) begin
-        read_ptr_reg <= read_ptr_reg + 1'b1;
-        if (read_ptr_reg + 1'b1 == round_base_reg) reading_reg <= 1'b0;
+        if (!read_last) begin
+          read_ptr_reg <= read_ptr_reg + 1'b1;
+        end else if (pend_reg) begin
+          read_ptr_reg        <= pend_orig_reg;
+          from_ring_reg       <= 1'b0;
+          pend_reg            <= 1'b0;
+          round_end_valid_reg <= 1'b0;
+          gen_reg             <= gen_reg + 1'b1;
+        end else begin
+          read_ptr_reg <= read_ptr_reg + 1'b1;
+          reading_reg  <= 1'b0;
+        end
       end
 
       if (wr_valid && wr_copy && wr_last && (wr_gen == gen_reg)) begin
-        round_end_reg       <= wr_pos[9:0] + 1'b1;
+        round_end_reg       <= wr_pos + 1'b1;
         round_end_valid_reg <= 1'b1;
       end
 
       if (release_hold) hold_reg <= 1'b0;
 
-      case (fstate_reg)
-        FS_IDLE: begin
-          if (fail_take) begin
-            if (!hold_reg) begin
-              hold_reg            <= 1'b1;
-              hold_pos_reg        <= fail_pos;
-              round_base_reg      <= next_reg;
-              read_ptr_reg        <= fail_pos;
-              reading_reg         <= 1'b1;
-              round_end_valid_reg <= 1'b0;
-              gen_reg             <= gen_reg + 1'b1;
-            end else if (fail_before_hold) begin
-              hold_pos_reg        <= fail_pos;
-              read_ptr_reg        <= fail_pos;
-              reading_reg         <= 1'b1;
-              round_end_valid_reg <= 1'b0;
-              gen_reg             <= gen_reg + 1'b1;
-            end else if (!fail_all_original) begin
-              fstate_reg <= FS_LOOK;
-            end
-          end
-        end
-        FS_LOOK: fstate_reg <= FS_GOT;
-        FS_GOT: begin
-          fstate_reg <= FS_IDLE;
-          if (look_restart) begin
-            read_ptr_reg        <= look_orig;
+      // The unit placed in this cycle takes position next_reg and belongs to
+      // the round, so the round base counts it.
+      if (fail_take) begin
+        if (!hold_reg || fail_before_hold) begin
+          hold_reg            <= 1'b1;
+          hold_pos_reg        <= fail_pos;
+          read_ptr_reg        <= fail_pos;
+          reading_reg         <= 1'b1;
+          from_ring_reg       <= 1'b1;
+          pend_reg            <= 1'b0;
+          round_end_valid_reg <= 1'b0;
+          gen_reg             <= gen_reg + 1'b1;
+          if (!hold_reg) round_base_reg <= next_reg + {31'd0, place};
+        end else if (fail_copies && orig_read) begin
+          if (ring_read) begin
+            pend_reg <= 1'b1;
+            if (pend_older) pend_orig_reg <= fail_orig;
+          end else begin
+            read_ptr_reg        <= fail_orig;
             reading_reg         <= 1'b1;
+            from_ring_reg       <= 1'b0;
             round_end_valid_reg <= 1'b0;
             gen_reg             <= gen_reg + 1'b1;
           end
         end
-        default: fstate_reg <= FS_IDLE;
-      endcase
+      end
     end
   end
 
   always @(posedge clk) begin
-    if (fail_take) fail_pos_reg <= fail_first_original ? round_base_reg[8:0] : fail_pos[8:0];
     if (read_go) begin
+      rr_ring_reg <= from_ring_reg;
       rr_orig_reg <= read_ptr_reg;
-      rr_last_reg <= (read_ptr_reg + 1'b1 == round_base_reg);
+      rr_last_reg <= read_last && !pend_reg;
       rr_gen_reg  <= gen_reg;
     end
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, copy_push_ready, aq_count};
+  wire unused_ok = &{1'b0, copy_push_ready, aq_count, read_index[31:8], rr_index[31:8]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -5,7 +5,7 @@
 `include "bft_defs.vh"
 
 module bft_alloc_walk #(
-    parameter HDR_W   = 78,
+    parameter HDR_W   = 111,
     parameter UNIT_W  = 78,
     parameter RETRY_W = 78
 ) (
@@ -40,7 +40,8 @@ module bft_alloc_walk #(
     output wire                    mjfail_valid,
     input  wire                    mjfail_ready,
     output wire [            31:0] mjfail_pos,
-    output wire [             4:0] mjfail_count,
+    output wire                    mjfail_copies,
+    output wire [            31:0] mjfail_orig,
     output wire                    badmark_valid,
     input  wire                    badmark_ready,
     output wire [   `BFT_SB_W-1:0] badmark_sb,
@@ -78,6 +79,8 @@ module bft_alloc_walk #(
   localparam H_DIE = 67;
   localparam H_CLASS = 73;
   localparam H_OSB = 75;
+  localparam H_ORIG = 78;
+  localparam H_COPIES = 110;
 
   // unit entry fields
   localparam U_REF = 0;
@@ -278,7 +281,8 @@ module bft_alloc_walk #(
   assign badmark_index = {hdr_reg[H_DIE+:`BFT_DIE_W], pq_plane};
   assign mjfail_valid  = (state_reg == ST_MJFAIL);
   assign mjfail_pos    = hdr_reg[H_POS+:32];
-  assign mjfail_count  = hdr_reg[H_MJCNT+:5];
+  assign mjfail_copies = hdr_reg[H_COPIES];
+  assign mjfail_orig   = hdr_reg[H_ORIG+:32];
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok = &{1'b0, pq_count, flip_push_ready, unit_rd_data[32], pst_opid[15:8]};

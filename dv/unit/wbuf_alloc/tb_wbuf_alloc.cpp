@@ -129,6 +129,7 @@ struct Env {
   int badrd_pending = -1;
   std::deque<std::pair<int, int>> badmarks;
   std::set<int> open_records;
+  int ctx_sb[8] = {-1, -1, -1, -1, -1, -1, -1, -1};  // superblock each context last opened
   // sched
   std::map<int, Group> groups;
   std::deque<int> gt_q;
@@ -439,7 +440,8 @@ static void group_status(int gid) {
         want = m.slots[s].gmi;
         osb = m.smap[m.slots[s].stream];
       }
-      if (osb >= 0) {
+      // the P2L area is kept only until the context opens its next superblock
+      if (osb >= 0 && m.ctx_sb[osb] == g.block) {
         uint64_t addr = (uint64_t(P2L_BASE) << 12) + (uint64_t(osb) << 24) + (idx << 2);
         auto it = m.mem.find(addr);
         CHECK(it != m.mem.end() && it->second == want, "P2L at %llx is %08x want %08x",
@@ -504,6 +506,7 @@ static void sample() {
     if (type == 2) {
       CHECK(m.opened.count(sb) && !m.open_records.count(sb), "SB_OPEN for %d", sb);
       m.open_records.insert(sb);
+      m.ctx_sb[(r >> 10) & 7] = sb;
     } else {
       CHECK(type == 3, "record type %d", type);
       CHECK(m.open_records.count(sb) && m.sb_pending[sb] == 0, "SB_CLOSE for %d", sb);
@@ -599,7 +602,12 @@ static void sample() {
   if (dut->m_ddr_w_valid && dut->m_ddr_w_ready) {
     CHECK(m.aw_pending && dut->m_ddr_w_last, "data beat without address");
     for (int l = 0; l < 8; l++) {
-      if ((dut->m_ddr_w_strb >> (l * 4)) & 1) m.mem[m.aw_addr + l * 4] = dut->m_ddr_w_data[l];
+      if ((dut->m_ddr_w_strb >> (l * 4)) & 1) {
+        m.mem[m.aw_addr + l * 4] = dut->m_ddr_w_data[l];
+        if (debug && ((m.aw_addr >> 24) & 7) == 6)
+          printf("%llu p2l %llx %08x\n", (unsigned long long)cyc,
+                 (unsigned long long)(m.aw_addr + l * 4), dut->m_ddr_w_data[l]);
+      }
     }
     m.aw_pending = false;
   }
@@ -858,6 +866,22 @@ static bool test_mj() {
   return ok && !failed;
 }
 
+// every map/journal group from the third to the twentieth fails, so the copies of one
+// round fail again and again; the round must keep retrying and never stall
+static bool test_mj_storm() {
+  Cfg c;
+  c.writes = 400;
+  c.jal = 500;
+  c.mjfail = 0.1;
+  for (int g = 3; g <= 20; g++) c.mj_fail_at.insert(g);
+  c.prog_min = 40;
+  c.prog_max = 900;
+  start(c, 717);
+  bool ok = drain_and_audit(600000);
+  CHECK(e->events_fail >= 18, "only %d failures", e->events_fail);
+  return ok && !failed;
+}
+
 static bool test_pool_empty() {
   Cfg c;
   c.writes = 3000;
@@ -950,6 +974,7 @@ int main(int argc, char** argv) {
       {"reset_mid_traffic", test_reset},
       {"random_1", [] { return test_random(11); }},
       {"random_2", [] { return test_random(12); }},
+      {"mj_storm", test_mj_storm},
   };
   const char* only = argc > 1 && argv[argc - 1][0] != '+' ? argv[argc - 1] : nullptr;
   for (auto& t : tests) {
