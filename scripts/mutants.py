@@ -8,6 +8,7 @@ run: apply each active mutant to a copy of the repository and run its test;
 the mutant is killed when the test reports a failure or its watchdog fires.
 """
 import argparse
+import concurrent.futures
 import csv
 import os
 import random
@@ -17,6 +18,8 @@ import subprocess
 import sys
 
 TABLE = "dv/mutants/mutants.tsv"
+TEST_FOR = {"wbuf": "unit-wbuf_alloc", "alloc": "unit-wbuf_alloc", "ddr_arb": "unit-mapc"}
+TIMEOUT_S = 1800
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "active"]
 
 # Fixed operator list, tried in order from a random start for each line
@@ -110,6 +113,34 @@ def draw(args):
     print(f"drew {added} mutants into {TABLE}")
 
 
+def run_one(row, base):
+    copy = os.path.join(base, row["id"])
+    shutil.rmtree(copy, ignore_errors=True)
+    shutil.copytree(".", copy, ignore=shutil.ignore_patterns("build", ".git"))
+    path = os.path.join(copy, row["file"])
+    lines = open(path).read().split("\n")
+    number = int(row["line"]) - 1
+    if lines[number].strip() != row["old"]:
+        shutil.rmtree(copy, ignore_errors=True)
+        return row, "FAIL line changed since the draw"
+    indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"]
+    open(path, "w").write("\n".join(lines))
+    try:
+        proc = subprocess.run(["make", "--no-print-directory", row["test"]], cwd=copy,
+                              capture_output=True, text=True, timeout=TIMEOUT_S)
+        output, code = proc.stdout + proc.stderr, proc.returncode
+    except subprocess.TimeoutExpired:
+        shutil.rmtree(copy, ignore_errors=True)
+        return row, "FAIL wall-clock time-out, not a kill"
+    shutil.rmtree(copy, ignore_errors=True)
+    if "RESULT " not in output:
+        return row, "FAIL did not build or ran no test"
+    if code != 0 or re.search(r"^RESULT \S+ FAIL", output, re.M):
+        return row, f"PASS killed by {row['test']}"
+    return row, f"FAIL survived {row['test']}"
+
+
 def run(args):
     rows = [row for row in load_table() if row["active"] == "yes"]
     if args.only:
@@ -117,37 +148,16 @@ def run(args):
     if not rows:
         print("mutants: table is empty")
         return 1
-    killed = survived = 0
     base = os.path.abspath(os.path.join("build", "mutants"))
-    for row in rows:
-        copy = os.path.join(base, row["id"])
-        shutil.rmtree(copy, ignore_errors=True)
-        shutil.copytree(".", copy, ignore=shutil.ignore_patterns("build", ".git"))
-        path = os.path.join(copy, row["file"])
-        lines = open(path).read().split("\n")
-        number = int(row["line"]) - 1
-        if lines[number].strip() != row["old"]:
-            print(f"RESULT mutant/{row['id']} FAIL line changed since the draw")
-            survived += 1
-            continue
-        indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
-        lines[number] = indent + row["new"]
-        open(path, "w").write("\n".join(lines))
-        proc = subprocess.run(["make", "--no-print-directory", row["test"]], cwd=copy,
-                              capture_output=True, text=True)
-        output = proc.stdout + proc.stderr
-        built = "RESULT " in output
-        caught = built and (proc.returncode != 0 or " FAIL" in output)
-        if not built:
-            print(f"RESULT mutant/{row['id']} FAIL did not build, see its copy")
-            survived += 1
-        elif caught:
-            print(f"RESULT mutant/{row['id']} PASS killed by {row['test']}")
-            killed += 1
-        else:
-            print(f"RESULT mutant/{row['id']} FAIL survived {row['test']}")
-            survived += 1
-        shutil.rmtree(copy, ignore_errors=True)
+    os.makedirs(base, exist_ok=True)
+    killed = survived = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, verdict in pool.map(lambda r: run_one(r, base), rows):
+            print(f"RESULT mutant/{row['id']}_{row['unit']} {verdict}", flush=True)
+            if verdict.startswith("PASS"):
+                killed += 1
+            else:
+                survived += 1
     print(f"mutants: {killed} killed, {survived} survived")
     return 0 if survived == 0 else 1
 
@@ -160,10 +170,11 @@ def main():
     parser_draw.add_argument("--seed", type=int, default=1)
     parser_draw.add_argument("units", nargs="+")
     parser_run = sub.add_parser("run")
+    parser_run.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser_run.add_argument("only", nargs="*")
     args = parser.parse_args()
     if args.command == "draw":
-        args.test_for = {}
+        args.test_for = TEST_FOR
         draw(args)
         return 0
     return run(args)
