@@ -495,7 +495,7 @@ module bft_sched (
       for (e = 0; e < `BFT_SCHED_EVT_W; e = e + 1) event_backlog_reg[e] <= 5'd0;
     end else begin
       for (e = 0; e < `BFT_SCHED_EVT_W; e = e + 1) begin
-        events_reg[e] <= event_backlog_reg[e] != 5'd0;
+        events_reg[e] <= event_sum[e] != 6'd0;
         if (event_sum[e] > 6'd31) event_backlog_reg[e] <= 5'd31;
         else if (event_sum[e] != 6'd0) event_backlog_reg[e] <= event_sum[e][4:0] - 5'd1;
       end
