@@ -134,6 +134,9 @@ def run_one(row, base):
         shutil.rmtree(copy, ignore_errors=True)
         return row, "FAIL wall-clock time-out, not a kill"
     shutil.rmtree(copy, ignore_errors=True)
+    # a bound assertion stops the simulation before any RESULT line
+    if "Assertion failed" in output:
+        return row, f"PASS killed by an assertion in {row['test']}"
     if "RESULT " not in output:
         return row, "FAIL did not build or ran no test"
     if code != 0 or re.search(r"^RESULT \S+ FAIL", output, re.M):
