@@ -8,6 +8,7 @@ WBUF_ALLOC_BIN   := $(WBUF_ALLOC_BUILD)/Vtb_wbuf_alloc
 
 $(WBUF_ALLOC_BIN): $(WBUF_ALLOC_RTL) $(WBUF_ALLOC_SVA) $(WBUF_ALLOC_DIR)/tb_wbuf_alloc.sv \
                    $(WBUF_ALLOC_DIR)/tb_wbuf_alloc.cpp
+	@mkdir -p $(WBUF_ALLOC_BUILD)
 	verilator --cc --exe --build -j 2 -O1 --assert -Wno-fatal -Wno-DECLFILENAME \
 	  --x-assign unique --x-initial unique \
 	  +incdir+rtl/include --top-module tb_wbuf_alloc -Mdir $(WBUF_ALLOC_BUILD) \
