@@ -226,8 +226,9 @@ Program path
    * - gt_rd
      - sched to alloc
      - read port (combinational index, data next cycle)
-     - data reference of unit ``index`` of ``group`` (plane-major then unit);
-       kind 0 is a buffer handle, 1 a DDR unit address
+     - data reference of unit ``index`` of ``group``, where index is {plane,
+       unit} with the plane number itself, not its rank in the mask; kind 0
+       is a buffer handle, 1 a DDR unit address
    * - pst
      - sched to alloc
      - valid/ready

@@ -165,7 +165,26 @@ module bft_sched_chan #(
   assign gt_req = (state_reg == ST_PROG_DATA) && cur_group_reg && (beat_reg != beats_reg) &&
                   (gt_load <= 4'd3);
   assign gt_group = cur_ref_reg[`BFT_GROUP_W-1:0];
-  assign gt_index = beat_reg[`BFT_GUNIT_W-1:0];
+  // The group table holds unit u of plane p at index {p, u}, so the beat count
+  // over the planes present is mapped back to the plane number.
+  function [1:0] nth_plane;
+    input [1:0] n;
+    input [3:0] mask;
+    reg [2:0] seen;
+    integer p;
+    begin
+      nth_plane = 2'd0;
+      seen = 3'd0;
+      for (p = 0; p < 4; p = p + 1) begin
+        if (mask[p]) begin
+          if (seen == {1'b0, n}) nth_plane = p[1:0];
+          seen = seen + 3'd1;
+        end
+      end
+    end
+  endfunction
+
+  assign gt_index = {nth_plane(beat_reg[3:2], pmask), beat_reg[1:0]};
   wire gt_take = gt_req && gt_grant;
 
   assign fifo_s_valid = (state_reg == ST_HEAD) || read_beat || jrnl_beat || inflight_reg;

@@ -613,9 +613,14 @@ class Env {
     } else if (kind == kNkProgram) {
       unsigned n = 4 * __builtin_popcount(o.pmask);
       if (r.size() != n) fail(strf("program %04x has %zu data beats, expected %u", o.opid, r.size(), n));
+      // the group table holds unit u of plane p at index {p, u}
+      std::vector<unsigned> slot;
+      for (unsigned p = 0; p < 4; p++)
+        if (o.pmask & (1u << p))
+          for (unsigned u = 0; u < 4; u++) slot.push_back(p * 4 + u);
       for (unsigned k = 0; k < r.size() && k < n; k++) {
-        bool want_kind = o.src == kSrcJop ? true : gt_kind(o.group, k);
-        uint32_t want_ref = o.src == kSrcJop ? o.ref + k : gt_ref(o.group, k);
+        bool want_kind = o.src == kSrcJop ? true : gt_kind(o.group, slot[k]);
+        uint32_t want_ref = o.src == kSrcJop ? o.ref + k : gt_ref(o.group, slot[k]);
         if (r[k].first != want_kind || r[k].second != want_ref) {
           fail(strf("program %04x unit %u reference %08x/%d, expected %08x/%d", o.opid, k,
                     r[k].second, r[k].first, want_ref, want_kind));
