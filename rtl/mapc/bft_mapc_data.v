@@ -334,8 +334,10 @@ module bft_mapc_data (
       end
       `BFT_MAPC_PK_UNMAP: begin
         s4_new_row  = um_row;
-        s4_res_new  = `BFT_MAP_UNMAPPED;
-        s4_res_gmi  = {s4_opb_reg[`BFT_MAPC_OPB_SEG], s4_row, 3'd0};
+        // every row result carries the request's range, as the journal's trim
+        // record takes it from whichever row comes last
+        s4_res_new  = s4_value;
+        s4_res_gmi  = s4_opb_reg[`BFT_MAPC_OPB_GMI];
         s4_res_mask = um_changed;
         if (s4_from_mbuf) begin
           s4_wq   = 1'b1;

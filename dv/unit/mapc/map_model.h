@@ -93,7 +93,8 @@ struct MapModel {
                 for (uint32_t r = first >> 3; r <= (last >> 3); r++) {
                     Expect u;
                     u.op = o.op;
-                    u.gmi = (seg << 6) | (r << 3);
+                    // every row result carries the request's range
+                    u.gmi = o.gmi;
                     u.check_values = false;
                     u.has_row = true;
                     u.last = r == (last >> 3);
