@@ -47,11 +47,12 @@ elab:
 
 # Tests: unit testbenches and the top-level harness
 test:
-	python3 scripts/run_tests.py --jobs $(JOBS) $(addprefix unit-,$(UNITS)) test-top
+	python3 scripts/run_tests.py --jobs $(JOBS) $(addprefix unit-,$(UNITS)) sim-selftest test-top
 
 include $(UNIT_MKS)
 -include dv/sim/sim.mk
 include dv/model/model.mk
+include dv/mutants/mutants.mk
 
 synth:
 	bash syn/run_synth.sh
@@ -60,7 +61,7 @@ pnr:
 	bash syn/run_pnr.sh
 
 mutants:
-	python3 scripts/mutants.py run
+	python3 scripts/mutants.py run --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD)

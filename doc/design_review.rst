@@ -24,7 +24,7 @@ yet. Rows DR-16 to DR-21 come from a second review of the plan.
      - critical
      - Partial groups are padded and issued on FLUSH, when pacing stops host
        writes, and after a register timeout.
-     - no test yet
+     - top/group_timeout, wbuf_alloc/pad_flush, pad_timeout and pad_pace_stop; the full case needs GC (no test yet)
    * - DR-02
      - A checkpoint page copied from DDR holds BUFRES(s). After a cut, replay
        loads a slot number, the flushed value is lost and its superblock can
@@ -32,7 +32,7 @@ yet. Rows DR-16 to DR-21 come from a second review of the plan.
      - critical
      - Each map page is copied to DDR staging with every BUFRES(s) replaced
        by the slot's previous value (ordering rule 8).
-     - no test yet
+     - jrnl/ckpt_round (COPY replaces BUFRES, checked by an independent decoder); the power-cut test needs the replay rebuild (no test yet)
    * - DR-03
      - Mixed traffic keeps every die busy with reads, so programs and the
        forced journal program never run. Slots fill, writes stall and commits
@@ -40,14 +40,14 @@ yet. Rows DR-16 to DR-21 come from a second review of the plan.
      - major
      - Bounded suspend time, a passed-over program or erase goes next after a
        limit, urgent journal groups.
-     - no test yet
+     - sched/starvation, sched/suspend_resume, top/suspend, top/mixed70
    * - DR-04
      - Sequential commands in one granule wait for the whole map-cache latency
        of their predecessor, about 12 cycles each against a budget of 4.
      - major
      - The tracker releases a successor once the map cache has accepted the
        predecessor's last operation.
-     - no test yet
+     - cmd_in same-granule streams at QD 64; make measure (sequential READs in one granule)
    * - DR-05
      - A relocation slot expects A in victim V. The host overwrites, V empties,
        is erased and reused, A is written again, and the stale relocation CAS
@@ -55,7 +55,7 @@ yet. Rows DR-16 to DR-21 come from a second review of the plan.
      - major
      - A superblock is erased only when no live GC slot expects a PUA in it
        (ordering rule 6).
-     - no test yet
+     - no test yet (GC and the erase gate are not built)
    * - DR-06
      - A journal unit's program fails while a later unit succeeds. Replay
        stops at the hole and loses flushed records.
@@ -63,14 +63,14 @@ yet. Rows DR-16 to DR-21 come from a second review of the plan.
      - The failed unit and every later issued journal unit are issued again in
        order. The walk skips unreadable, foreign and out-of-sequence positions
        and the durable prefix counts every position of the stream.
-     - no test yet
+     - wbuf_alloc/mj_durable, wbuf_alloc/mj_storm, jrnl/program_fail, top/journal_program_fail
    * - DR-07
      - Under full traffic the config record's journal unit waits behind many
        reads and a suspended erase, about 62,000 cycles.
      - critical
      - Urgent journal groups go ahead of reads, suspend erases and can be
        suspended only a bounded number of times.
-     - no test yet
+     - sched/urgent, top/cfg_urgent
    * - DR-08
      - With one-port macros and no write mask, a row read-modify-write loses
        the update of the operation before it, and an 8-unit WRITE costs 16
@@ -78,7 +78,7 @@ yet. Rows DR-16 to DR-21 come from a second review of the plan.
      - critical
      - Whole-row reads and writes, a merging row buffer with whole-row
        forwarding, banking, and fills and write-backs counted in the budget.
-     - no test yet
+     - mapc/same_row, mapc/random_mix, the map-cache pipeline model
    * - DR-09
      - A checkpoint round on the default geometry writes hundreds of thousands
        of units, and priority for map pages starves host programs for
@@ -86,7 +86,7 @@ yet. Rows DR-16 to DR-21 come from a second review of the plan.
      - critical
      - Map-page programs get a die share, and CHECKPOINT completes at its
        round-start record and reports the root later.
-     - no test yet
+     - jrnl/ckpt_stream, top/checkpoint
    * - DR-10
      - Held superblocks (spare, map/journal stream and reserve, second GC
        stream) take several of the small geometry's superblocks and push WA
@@ -94,20 +94,20 @@ yet. Rows DR-16 to DR-21 come from a second review of the plan.
      - major
      - The spare and the map/journal reserve count inside the GC reserve,
        streams open lazily, and the held superblocks are listed.
-     - no test yet
+     - no test yet (WA needs GC)
    * - DR-11
      - GC lookups and relocation CASes walk cold map space. Allocating them
        needs 25 to 32 MSHRs and over one AXI read beat a cycle.
      - major
      - GC accesses that miss do not allocate and cost one beat each.
-     - no test yet
+     - mapc/gc_race; the throughput run with GC active needs GC (no test yet)
    * - DR-12
      - An epoch e+1 write flips and is flushed before the NS_RESIZE config
        record, which waited for an older write. A cut restores the old size
        with a live entry in a free extent.
      - critical
      - The config record is appended in the cycle the bank flips.
-     - no test yet
+     - jrnl/config_force, cfg unit tests of the flip timing; the power-cut test needs the replay rebuild (no test yet)
    * - DR-13
      - A superblock opened just before a cut has programmed pages but its open
        record was lost, so replay frees it and its next programs hit written
@@ -115,21 +115,21 @@ yet. Rows DR-16 to DR-21 come from a second review of the plan.
      - major
      - Replay marks free superblocks unclean, and an unclean superblock is
        erased before it opens.
-     - no test yet
+     - sbt/pool (unclean superblocks erased before hand-out); the power-cut test needs the replay rebuild (no test yet)
    * - DR-14
      - A root block fails, roots move to the other block, which fills and is
        erased. A cut then leaves no valid root and replay formats the drive.
      - critical
      - Four root candidates, a root block erased only while another good
        candidate holds the newest root, failed candidates replaced.
-     - no test yet
+     - jrnl/ckpt_root_fail, jrnl/ckpt_alternation
    * - DR-15
      - A commit waits for every older-epoch write of the namespace, which
        pacing can hold for over 56,000 cycles.
      - major
      - Commits wait for no command. The removed range goes to the trim engine,
        which ordering rule 2 places after older commands.
-     - no test yet
+     - no test yet (NS_RESIZE and NS_DELETE are not built)
    * - DR-16
      - After a first cut, REPLAY closes the old map/journal superblock and the
        journal continues in a new one. A FLUSH completes there, and a second
@@ -140,7 +140,7 @@ yet. Rows DR-16 to DR-21 come from a second review of the plan.
      - REPLAY writes a root that keeps the old checkpoint and journal span and
        names the start of the new journal before it completes and before GC
        starts, and a format writes a first root.
-     - no test yet (replay rebuild not built)
+     - jrnl/ckpt_reset and the jrnl format tests (first root after a format); the root after a rebuild is not built (no test yet)
    * - DR-17
      - With free superblocks at reserve + 1, two streams admit 256-unit WRITEs
        but only one can open a superblock. The other's slots hold BUFRES

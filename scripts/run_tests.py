@@ -8,6 +8,7 @@ import subprocess
 import sys
 
 RESULT = re.compile(r"^RESULT (\S+) (PASS|FAIL)\b ?(.*)$")
+SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed$")
 
 
 def load_known(path):
@@ -27,11 +28,19 @@ def run_target(target, log_dir):
         proc = subprocess.run(["make", "--no-print-directory", target],
                               stdout=out, stderr=subprocess.STDOUT)
     results = []
+    summary = None
     with open(log) as text:
         for line in text:
             match = RESULT.match(line.rstrip("\n"))
             if match:
                 results.append(match.groups())
+            plain = SUMMARY.match(line.strip())
+            if plain:
+                summary = plain.groups()
+    # a target that only prints the plain closing line counts as one test
+    if not results and summary:
+        verdict = "PASS" if int(summary[1]) == 0 and proc.returncode == 0 else "FAIL"
+        results.append((target, verdict, f"{summary[0]} passed, {summary[1]} failed"))
     return target, proc.returncode, results, log
 
 

@@ -1517,6 +1517,47 @@ void TestCkptRootFail(uint64_t seed) {
   FinishRecover("ckpt_root_fail", b, "root_dies=" + seq);
 }
 
+// A single good candidate takes every root until its block is full. The
+// block then holds the newest root, so it must not be erased and the round
+// ends FATAL (the root rules of the journal unit).
+void TestCkptSingleRoot(uint64_t seed) {
+  Knobs k;
+  k.p_result = 0.2;
+  Bench b("ckpt_single_root", seed, k, g_argc, g_argv);
+  b.Reset(4);
+  b.SetGeomPages(3);
+  b.SetGeomDies(1);
+  std::string seq;
+  int fatal_round = -1;
+  if (FormatWithModel(b, 1, 8)) {
+    for (int r = 0; r < 4 && !b.failed(); ++r) {
+      for (int i = 0; i < 3000; ++i) b.Cycle();
+      int before = b.ckpt_roots();
+      b.RequestCheckpoint();
+      uint64_t start = b.cycle();
+      while (b.ckpt_roots() == before && !b.failed() && b.cycle() - start < 3000000) b.Cycle();
+      if (b.ckpt_roots() == before) {
+        b.Fail("round " + std::to_string(r) + " did not finish");
+        break;
+      }
+      uint32_t status = b.ckpt_root_info() >> 28;
+      if (status == 6 && fatal_round < 0) fatal_round = r;
+      if (status != 0 && status != 6) b.Fail("root status " + std::to_string(status));
+    }
+    for (int i = 0; i < 10000; ++i) b.Cycle();
+    for (int d : b.root_dies()) seq += std::to_string(d);
+    // the format root and two more fill the three pages, so the third round fails
+    if (!b.failed() && seq != "000") b.Fail("root dies " + seq);
+    if (!b.failed() && fatal_round != 2)
+      b.Fail("first FATAL round " + std::to_string(fatal_round) + ", expected 2");
+    if (!b.failed() && b.erases_seen() != 1)
+      b.Fail("erases " + std::to_string(b.erases_seen()) + ", expected the format erase only");
+  }
+  Finish("ckpt_single_root", b,
+         "root_dies=" + seq + " erases=" + std::to_string(b.erases_seen()) +
+             " fatal_round=" + std::to_string(fatal_round));
+}
+
 void TestCkptReset(uint64_t seed) {
   Knobs k;
   k.p_result = 0.3;
@@ -1704,6 +1745,7 @@ int main(int argc, char** argv) {
   if (want("ckpt_stream")) TestCkptStream(101);
   if (want("ckpt_alternation")) TestCkptAlternation(111);
   if (want("ckpt_root_fail")) TestCkptRootFail(121);
+  if (want("ckpt_single_root")) TestCkptSingleRoot(125);
   if (want("ckpt_reset")) TestCkptReset(131);
   if (want("xfill")) TestXfill(141);
   if (want("xfill_rate")) TestXfillRate(151);

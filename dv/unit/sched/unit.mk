@@ -5,7 +5,8 @@ SCHED_SRCS  := rtl/common/bft_fifo.v rtl/common/bft_skid.v rtl/common/bft_rr_arb
                rtl/common/bft_ram_1r1w.v rtl/sched/bft_sched_dieq.v rtl/sched/bft_sched_chan.v \
                rtl/sched/bft_sched_status.v rtl/sched/bft_sched.v
 SCHED_SVA   := dv/sva/bft_hs_check.sv dv/sva/bft_fifo_check.sv dv/sva/bft_common_bind.sv \
-               dv/sva/bft_sbt_check.sv dv/sva/bft_sched_check.sv dv/sva/bft_sbt_sched_bind.sv
+               dv/sva/bft_sbt_check.sv dv/sva/bft_sched_check.sv dv/sva/bft_sbt_sched_bind.sv \
+               dv/sva/bft_sched_pick_check.sv dv/sva/bft_sched_pick_bind.sv
 
 .PHONY: unit-sched
 unit-sched: $(SCHED_BUILD)/Vbft_sched

@@ -60,6 +60,7 @@ struct Cfg {
   double pfail = 0.0;      // program failure per group
   double mjfail = 0.0;     // program failure per map/journal group
   double trim = 0.0;       // trims per host write
+  int drop_delay = 40;     // largest delay of a trim drop after its UNMAP result
   int writes = 2000;
   int gmis = 300;
   int jal = 0;
@@ -403,7 +404,7 @@ static void result_taken(const MapRes& r) {
     m.handle_slot.erase(sl.handle);
   } else if (r.client == MCL_TRIM) {
     if (is_bufres(r.old_v)) {
-      m.drop_q.push_back({cyc + 1 + rnd(40), slot_of(r.old_v)});
+      m.drop_q.push_back({cyc + 1 + rnd(m.c.drop_delay), slot_of(r.old_v)});
     } else if (is_nand(r.old_v)) {
       m.count[sb_of(r.old_v)]--;
     }
@@ -786,6 +787,36 @@ static bool test_flips() {
   return ok && !failed;
 }
 
+// Drops that arrive long after the slot's flip CAS has failed: the slot must
+// wait for its drop and then free, so nothing stays live at the end.
+static bool test_trim_late_drop() {
+  Cfg c;
+  c.writes = 1500;
+  c.gmis = 40;
+  c.trim = 0.8;
+  c.prog_min = 20;
+  c.prog_max = 60;
+  c.drop_delay = 3000;
+  start(c, 404);
+  bool ok = drain_and_audit(400000);
+  CHECK(e->drops > 100, "too few drops %d", e->drops);
+
+  // every slot must be back on the free list: take them all
+  std::set<uint32_t> ids;
+  for (int i = 0; i < 5000 && ids.size() < 4096; i++) {
+    drive();
+    dut->wslot_ready = 1;
+    dut->clk = 0;
+    dut->eval();
+    if (dut->wslot_valid) ids.insert(dut->wslot_id);
+    dut->clk = 1;
+    dut->eval();
+    cyc++;
+  }
+  CHECK(ids.size() == 4096, "only %zu of 4096 slots came back to the free list", ids.size());
+  return ok && !failed;
+}
+
 static bool test_trim() {
   Cfg c;
   c.writes = 2000;
@@ -975,6 +1006,7 @@ int main(int argc, char** argv) {
       {"random_1", [] { return test_random(11); }},
       {"random_2", [] { return test_random(12); }},
       {"mj_storm", test_mj_storm},
+      {"trim_late_drop", test_trim_late_drop},
   };
   const char* only = argc > 1 && argv[argc - 1][0] != '+' ? argv[argc - 1] : nullptr;
   for (auto& t : tests) {

@@ -1,0 +1,200 @@
+// NAND array model and the eight channel controllers behind m_nand and s_nstat
+#pragma once
+
+#include <deque>
+#include <functional>
+#include <set>
+#include <unordered_map>
+#include <vector>
+
+#include "bufmgr.h"
+#include "common.h"
+#include "ddr.h"
+
+namespace bft {
+
+struct NandTiming {
+  uint64_t t_read = 2000;
+  uint64_t t_prog = 8000;
+  uint64_t t_erase = 20000;
+  uint64_t t_xfer = 64;
+};
+
+// One operation as the channel controller received it
+struct NandOp {
+  unsigned kind = 0;
+  unsigned opid = 0;
+  unsigned die = 0;
+  Pua pua;
+  unsigned pmask = 0;
+  std::vector<std::pair<bool, uint32_t>> refs;  // (DDR reference, value)
+  std::vector<Data> data;                       // program source, taken as the beats arrive
+  uint64_t accepted_at = 0;
+  uint64_t done_at = 0;
+  uint64_t remaining = 0;
+  bool started = false;
+  bool side = false;  // a READ sent inside a SUSPEND window
+  unsigned status = 0;
+  unsigned fail_plane = 0;
+  uint64_t serial = 0;
+};
+
+class Nand {
+ public:
+  struct Block {
+    std::vector<std::array<Data, 4>> pages;
+    unsigned next_page = 0;
+    unsigned erases = 0;
+    bool factory_bad = false;
+    bool grown_bad = false;
+  };
+
+  explicit Nand(const Geometry& g) : geom_(g) {}
+  void set_geometry(const Geometry& g) { geom_ = g; }
+  const Geometry& geometry() const { return geom_; }
+
+  Block& block(unsigned die, unsigned plane, unsigned blk);
+  const Block* find_block(unsigned die, unsigned plane, unsigned blk) const;
+  Data unit(const Pua& p) const;
+  void set_unit(const Pua& p, const Data& d);
+  void erase(unsigned die, unsigned plane, unsigned blk);
+  unsigned copies(uint64_t token) const {
+    auto it = copies_.find(token);
+    return it == copies_.end() ? 0 : it->second;
+  }
+  bool is_bad(unsigned die, unsigned plane, unsigned blk) const;
+  void mark_factory_bad(unsigned die, unsigned plane, unsigned blk) {
+    block(die, plane, blk).factory_bad = true;
+  }
+  std::vector<std::array<unsigned, 3>> factory_bad_list() const;
+
+  // Every programmed unit, for the journal scan
+  template <typename F>
+  void for_each_unit(F f) const {
+    for (auto& kv : blocks_) {
+      unsigned die = kv.first >> 12, plane = (kv.first >> 10) & 3, blk = kv.first & 0x3FF;
+      for (unsigned pg = 0; pg < kv.second.pages.size() && pg < kv.second.next_page; pg++)
+        for (unsigned u = 0; u < 4; u++) {
+          Pua p;
+          p.die = die;
+          p.plane = plane;
+          p.block = blk;
+          p.page = pg;
+          p.unit = u;
+          f(p, kv.second.pages[pg][u]);
+        }
+    }
+  }
+
+  uint32_t life = 0;
+
+  // In-flight programs per block number, to catch an erase of an open superblock
+  std::unordered_map<unsigned, unsigned> programs_in_flight;
+
+  struct Stats {
+    uint64_t program_ops = 0, erase_ops = 0, read_ops = 0;
+    uint64_t units_programmed = 0, units_from_handle = 0, units_from_ddr = 0;
+    uint64_t units_pad = 0, units_journal = 0;
+    uint64_t program_fails = 0, erase_fails = 0, uncorrectable = 0;
+    uint64_t suspends = 0;
+  } stats;
+
+ private:
+  static uint32_t key(unsigned die, unsigned plane, unsigned blk) {
+    return (die << 12) | (plane << 10) | blk;
+  }
+  void count(const Data& d, int delta);
+  Geometry geom_;
+  std::unordered_map<uint32_t, Block> blocks_;
+  std::unordered_map<uint64_t, unsigned> copies_;
+};
+
+// Failures to inject, by rate and by test hooks that see each operation
+struct FaultPlan {
+  double program_fail_rate = 0;
+  double erase_fail_rate = 0;
+  double uncorrectable_rate = 0;
+  std::set<uint32_t> uncorrectable_at;  // PUAs
+  std::function<bool(const NandOp&, unsigned& plane)> program_hook;
+  std::function<bool(const NandOp&, unsigned& plane)> erase_hook;
+};
+
+class ChannelCtrl {
+ public:
+  ChannelCtrl(unsigned channel, Nand& nand, BufferManager& bufs, Ddr& ddr, const NandTiming& t,
+              FaultPlan& faults, uint64_t seed);
+  void set_backpressure(unsigned p) { backpressure_ = p; }
+  void set_pad_handle(uint32_t h) { pad_handle_ = h; }
+  void set_journal_magic(uint32_t m) { journal_magic_ = m; }
+  bool log = false;
+  bool log_ddr_changes = true;
+  bool late_ddr_data = false;  // take DDR sources at the end of the program instead of at the beat
+  uint64_t ddr_changed = 0;
+
+  void drive(bool& nand_ready, bool& nstat_valid, uint32_t& nstat_data);
+  void edge(bool nand_valid, uint64_t nand_data, bool nand_ready, bool nstat_valid,
+            bool nstat_ready, uint64_t now);
+  void power_loss();
+  bool idle() const;
+  unsigned busy_dies() const;
+  std::string describe(uint64_t now) const;
+
+  // Called for every erase before it runs, with the block's content still there
+  std::function<void(unsigned die, unsigned plane, unsigned blk)> on_erase;
+  // Called for every READ header seen, for latency figures
+  std::function<void(const NandOp&, uint64_t now)> on_read_header;
+  std::function<void(const NandOp&, uint64_t now)> on_program_done;
+
+ private:
+  struct Die {
+    bool main_busy = false;  // READ, PROGRAM or ERASE issued, status not yet taken
+    bool main_running = false;
+    NandOp main;
+    bool suspended = false;
+    bool window = false;  // between SUSPEND and RESUME
+    bool resume_pending = false;
+    std::deque<NandOp> reads;   // reads sent during a suspend
+    std::deque<NandOp> queued;  // operations sent too early, kept so the run goes on
+    unsigned reads_outstanding = 0;
+  };
+  void accept_op(NandOp& op, uint64_t now);
+  void start(NandOp& op, uint64_t now);
+  void finish(Die& d, NandOp& op, uint64_t now);
+  void do_read(NandOp& op);
+  void do_program(NandOp& op);
+  void do_erase(NandOp& op);
+  void status(const NandOp& op);
+  Die& die_state(unsigned die) { return dies_[die / 8]; }
+
+  unsigned channel_;
+  Nand& nand_;
+  BufferManager& bufs_;
+  Ddr& ddr_;
+  NandTiming t_;
+  FaultPlan& faults_;
+  Rng rng_;
+  unsigned backpressure_ = 0;
+  uint32_t pad_handle_ = 0;
+  uint32_t journal_magic_ = 0;
+  Die dies_[8];
+  uint64_t bus_free_at_ = 0;
+  uint64_t serial_ = 0;
+
+  // Beat parser
+  bool in_op_ = false;
+  NandOp cur_;
+  unsigned beats_left_ = 0;
+
+  // Statuses waiting for s_nstat, each with the die and whether it ends a suspend read
+  struct Status {
+    uint32_t word;
+    unsigned die;
+    bool suspend_read;
+    NandOp op;
+  };
+  std::deque<Status> stq_;
+  bool st_held_ = false;
+  bool ready_ = false;
+};
+
+}  // namespace bft

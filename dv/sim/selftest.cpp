@@ -1,0 +1,302 @@
+// Self-test of the device models, the reference model and the journal decoder, without RTL
+#include <cstring>
+
+#include "jformat.h"
+#include "nand.h"
+#include "refmodel.h"
+
+using namespace bft;
+
+namespace {
+
+int failures = 0;
+
+void expect(bool cond, const std::string& what) {
+  if (!cond) {
+    printf("selftest FAIL: %s\n", what.c_str());
+    failures++;
+  }
+}
+
+// A channel controller driven beat by beat, as the block would
+struct ChannelBench {
+  Geometry g;
+  Nand nand{g};
+  BufferManager bufs;
+  Ddr ddr{5, 40, 0};
+  FaultPlan faults;
+  NandTiming t;
+  ChannelCtrl ch{0, nand, bufs, ddr, t, faults, 9};
+  uint64_t now = 0;
+  std::vector<uint32_t> statuses;
+  std::deque<uint64_t> beats;
+
+  void cycle() {
+    bool ready, sv;
+    uint32_t sd;
+    ch.drive(ready, sv, sd);
+    bool valid = !beats.empty();
+    uint64_t data = valid ? beats.front() : 0;
+    if (valid && ready) beats.pop_front();
+    if (sv) statuses.push_back(sd);
+    ch.edge(valid, data, ready, sv, true, now);
+    now++;
+  }
+  void run(uint64_t n) {
+    for (uint64_t i = 0; i < n; i++) cycle();
+  }
+  static uint64_t header(unsigned kind, unsigned pmask, unsigned opid, uint32_t pua) {
+    return (uint64_t(kind) << 60) | (uint64_t(pmask) << 56) | (uint64_t(opid) << 32) | pua;
+  }
+  static uint64_t data(bool ddr, bool last, uint32_t ref) {
+    return (uint64_t(kNkData) << 60) | (uint64_t(ddr) << 59) | (uint64_t(last) << 58) | ref;
+  }
+  void program(unsigned die, unsigned block, unsigned page, unsigned pmask, unsigned opid, uint32_t handle) {
+    Pua p;
+    p.die = die;
+    p.block = block;
+    p.page = page;
+    beats.push_back(header(kNkProgram, pmask, opid, p.encode()));
+    unsigned n = 4 * __builtin_popcount(pmask);
+    for (unsigned i = 0; i < n; i++) beats.push_back(data(false, i == n - 1, handle + i));
+  }
+  void read(const Pua& p, unsigned opid, uint32_t handle) {
+    beats.push_back(header(kNkRead, 0, opid, p.encode()));
+    beats.push_back(data(false, true, handle));
+  }
+};
+
+void test_nand() {
+  ChannelBench b;
+  for (unsigned i = 0; i < 16; i++) b.bufs.put(0x100 + i, Data::of_token(kTokenTag | (1000 + i)));
+  b.program(0, 5, 0, 0xF, 0x2001, 0x100);
+  b.run(100);
+  expect(b.statuses.empty(), "program status before tPROG");
+  b.run(16 * 64 + 8000);
+  expect(b.statuses.size() == 1 && (b.statuses[0] & 0xFFFF) == 0x2001 && ((b.statuses[0] >> 16) & 0xF) == kNsOk,
+         "program status OK with its op id");
+  Pua p;
+  p.die = 0;
+  p.plane = 2;
+  p.block = 5;
+  p.page = 0;
+  p.unit = 3;
+  expect(b.nand.unit(p).token == (kTokenTag | (1000 + 11)), "plane 2 unit 3 holds the twelfth source unit");
+  b.read(p, 0x0005, 0x900);
+  b.run(2000 + 64 + 4);
+  expect(b.statuses.size() == 2 && b.bufs.get(0x900).token == (kTokenTag | 1011), "READ moves the token to its handle");
+
+  // Out of order and rewritten pages are reported
+  uint64_t errors = g_check.count();
+  b.program(0, 5, 2, 0x1, 0x2002, 0x100);
+  b.run(10000);
+  expect(g_check.count() == errors + 1, "program that skips a page is reported");
+  b.program(0, 5, 1, 0x2, 0x2003, 0x100);
+  b.run(10000);
+  expect(g_check.count() == errors + 1, "next page on plane 1 is fine");
+  b.program(0, 5, 1, 0x2, 0x2004, 0x100);
+  b.run(10000);
+  expect(g_check.count() == errors + 2, "program to a written page is reported");
+
+  // A second operation to a busy die is reported
+  b.program(0, 6, 0, 0x1, 0x2005, 0x100);
+  b.run(50);
+  b.read(p, 0x0006, 0x901);
+  b.run(12000);
+  expect(g_check.count() == errors + 3, "READ to a busy die without SUSPEND is reported");
+
+  // SUSPEND lets a read through a program and RESUME finishes it
+  size_t before = b.statuses.size();
+  b.program(0, 6, 1, 0x1, 0x2007, 0x100);
+  b.run(600);
+  b.beats.push_back(ChannelBench::header(kNkSuspend, 0, 0, 0));
+  b.read(p, 0x0008, 0x902);
+  b.run(2200);
+  expect(b.statuses.size() == before + 1 && (b.statuses.back() & 0xFFFF) == 0x0008, "read completes during suspend");
+  b.beats.push_back(ChannelBench::header(kNkResume, 0, 0, 0));
+  b.run(8000);
+  expect(b.statuses.size() == before + 2 && (b.statuses.back() & 0xFFFF) == 0x2007, "program finishes after RESUME");
+  expect(g_check.count() == errors + 3, "suspend sequence is legal");
+  expect(b.nand.stats.suspends == 1, "one suspend seen");
+
+  // Failure injection by hook
+  b.faults.program_hook = [](const NandOp& op, unsigned& plane) {
+    plane = 0;
+    return op.opid == 0x2009;
+  };
+  b.program(0, 7, 0, 0x1, 0x2009, 0x100);
+  b.run(10000);
+  expect(((b.statuses.back() >> 16) & 0xF) == kNsProgramFail, "PROGRAM_FAIL injected");
+  Pua q;
+  q.block = 7;
+  expect(b.nand.unit(q).kind == Data::kCorrupt, "failed page is unreadable");
+  b.read(q, 0x000A, 0x903);
+  b.run(2200);
+  expect(((b.statuses.back() >> 16) & 0xF) == kNsUncorrectable && b.bufs.get(0x903).kind == Data::kMedia,
+         "read of a failed page is UNCORRECTABLE");
+
+  // Power loss drops an unacknowledged program
+  b.program(0, 8, 0, 0x1, 0x200B, 0x100);
+  b.run(3000);
+  b.ch.power_loss();
+  Pua r;
+  r.block = 8;
+  expect(b.nand.unit(r).kind == Data::kCorrupt, "unacknowledged program lost on power cut");
+
+  // Erase clears the block
+  b.beats.push_back(ChannelBench::header(kNkErase, 0x1, 0x400C, Pua{0, 0, 5, 0, 0}.encode()));
+  b.run(20010);
+  Pua p0 = p;
+  p0.plane = 0;
+  expect(b.nand.unit(p0).kind == Data::kErased, "erased unit reads erased");
+}
+
+void test_ddr() {
+  Ddr d(3, 30, 0);
+  AxiRsp out;
+  AxiReq in;
+  uint64_t now = 0;
+  // Two-beat write with a strobe on the second beat
+  std::vector<AxiReq> seq;
+  in = AxiReq();
+  in.awvalid = true;
+  in.awid = 2;
+  in.awaddr = 0x1000;
+  in.awlen = 1;
+  in.awsize = 5;
+  in.awburst = 1;
+  in.wvalid = true;
+  for (int i = 0; i < 8; i++) in.wdata[i] = 0x11111111u * i;
+  in.wstrb = 0xFFFFFFFF;
+  in.bready = true;
+  bool aw_done = false, w_first = false, w_done = false, b_done = false;
+  for (int c = 0; c < 200 && !b_done; c++) {
+    d.drive(out);
+    AxiReq cur = in;
+    cur.awvalid = !aw_done;
+    cur.wvalid = !w_done;
+    cur.wlast = w_first;
+    if (w_first) cur.wstrb = 0x0000000F;
+    d.edge(cur, out, now++);
+    if (cur.awvalid && out.awready) aw_done = true;
+    if (cur.wvalid && out.wready) {
+      if (w_first) w_done = true;
+      w_first = true;
+    }
+    if (out.bvalid) b_done = true;
+  }
+  expect(b_done, "write response arrives");
+  expect(d.read32(0x1000 + 4) == 0x11111111u, "first beat written");
+  expect(d.read32(0x1020) == 0 && d.read32(0x1024) != 0x11111111u, "strobe limits the second beat");
+
+  // Two reads of different IDs come back, each in order, after the latency
+  Ddr r(4, 100, 0);
+  now = 0;
+  int issued = 0;
+  std::vector<unsigned> ids;
+  uint64_t first_data = 0;
+  for (int c = 0; c < 400; c++) {
+    r.drive(out);
+    AxiReq q;
+    q.rready = true;
+    if (issued < 2) {
+      q.arvalid = true;
+      q.arid = unsigned(issued);
+      q.araddr = 0x4000 + 0x100 * issued;
+      q.arlen = 3;
+      q.arsize = 5;
+      q.arburst = 1;
+    }
+    r.edge(q, out, now++);
+    if (q.arvalid && out.arready) issued++;
+    if (out.rvalid) {
+      ids.push_back(out.rid);
+      if (!first_data) first_data = now;
+    }
+  }
+  expect(ids.size() == 8, "eight read beats");
+  expect(first_data >= 100, "read latency respected");
+}
+
+void test_ref() {
+  RefModel m;
+  m.ns_create(1, 1000);
+  uint64_t t1 = m.new_token(1, 5), t2 = m.new_token(1, 5);
+  expect(m.expect_status(kOpcWrite, 1, 999, 2) == kStLbaRange, "range check");
+  expect(m.expect_status(kOpcRead, 1, 0, 257) == kStBadCount, "count check");
+  expect(m.expect_status(kOpcTrim, 1, 0, 1000) == kStOk, "trim of the whole namespace");
+  expect(m.expect_status(kOpcWrite, 2, 0, 1) == kStNsInactive, "inactive namespace");
+  expect(m.expect_status(6, 1, 0, 1) == kStBadOpcode, "bad opcode");
+  m.accept_write(1, 5, {t1});
+  uint64_t f = m.accept_flush();
+  m.accept_write(1, 5, {t2});
+  m.flush_done(f);
+  std::vector<uint64_t> e;
+  m.accept_read(1, 4, 2, e);
+  expect(e[0] == 0 && e[1] == t2, "read sees the latest write");
+  expect(m.at(1, 5, f) == t1, "flushed version");
+  expect(m.at_or_after(1, 5, f, t1) && m.at_or_after(1, 5, f, t2), "flushed or later is durable enough");
+  m.accept_trim(1, 0, 10);
+  expect(m.latest(1, 5) == 0, "trim reads ZERO");
+  expect(m.at_or_after(1, 5, f, 0), "a later trim may be durable");
+  expect(!m.at_or_after(1, 4, f, t1), "another LBA's token is not acceptable");
+  expect(m.token_info(t2)->lba == 5, "token names its LBA");
+}
+
+void test_gc() {
+  GcModelConfig c;
+  c.ns_units = 200000;
+  c.reserve = 4;
+  GcModel seq(c);
+  for (uint32_t i = 0; i < 400000; i++) seq.host_write(i % 200000);
+  expect(seq.wa() < 1.001, strf("sequential WA %.3f is 1", seq.wa()));
+  GcModel rnd(c);
+  Rng rng(11);
+  for (uint32_t i = 0; i < 400000; i++) rnd.host_write(uint32_t(rng.below(200000)));
+  expect(rnd.wa() > 1.05 && rnd.wa() < 10, strf("random WA %.3f above 1", rnd.wa()));
+  printf("selftest: GC model WA, 2 fills of 200,000 units on %u superblocks: random %.3f, sequential %.3f\n",
+         rnd.usable_sbs(), rnd.wa(), seq.wa());
+}
+
+void test_journal() {
+  JournalRecord m = decode_record(0x8123456784001A06ull);
+  expect(m.mapset && m.gmi == 0x01234567 && m.value == 0x84001A06, "map-set example of the format");
+  JournalRecord t = decode_record(0x0402468A0000017Full);
+  expect(!t.mapset && t.type == kRecTrim && t.segment == 0x12345 && t.first == 5 && t.last == 63,
+         "trim example of the format");
+  Blob b;
+  b.fill(0);
+  uint32_t magic = kJournalMagic, seq = 7, first = 100;
+  uint16_t count = 2, flags = 1;
+  memcpy(b.data(), &magic, 4);
+  memcpy(b.data() + 4, &seq, 4);
+  memcpy(b.data() + 8, &count, 2);
+  memcpy(b.data() + 10, &flags, 2);
+  memcpy(b.data() + 12, &first, 4);
+  uint64_t r0 = 0x8000004000001A06ull, r1 = 0x0400000200000005ull;  // GMI 0x40 set, segment 1 entries 0..5
+  memcpy(b.data() + 16, &r0, 8);
+  memcpy(b.data() + 24, &r1, 8);
+  expect(b[0] == 0x4C && b[1] == 0x4E && b[2] == 0x52 && b[3] == 0x4A, "magic bytes");
+  JournalUnit u;
+  expect(parse_journal_unit(b, u) && u.seq == 7 && u.count == 2 && u.first == 100, "unit header");
+  std::unordered_map<uint32_t, uint32_t> map{{0x41, 0x1234}, {0x47, 0x5678}};
+  apply_journal_unit(u, map);
+  expect(map.size() == 1 && map[0x47] == 0x5678, "trim of entries 0 to 5 of segment 1 removes GMI 0x40 and 0x41");
+  const char* check = "123456789";
+  expect(crc32_ieee(reinterpret_cast<const uint8_t*>(check), 9) == 0xCBF43926u, "CRC-32 check value");
+}
+
+}  // namespace
+
+int main() {
+  g_check.set_quiet(true);
+  void (*tests[])() = {test_nand, test_ddr, test_ref, test_gc, test_journal};
+  int passed = 0, failed = 0;
+  for (auto t : tests) {
+    int before = failures;
+    t();
+    (failures == before ? passed : failed)++;
+  }
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}

@@ -1,0 +1,29 @@
+// Host workloads, directed tests and measurements
+#pragma once
+
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "harness.h"
+
+namespace bft {
+
+struct TestDef {
+  const char* name;
+  const char* what;
+  std::function<void(Env&)> run;
+};
+
+const std::vector<TestDef>& all_tests();
+bool known_workload(const std::string& name);
+
+// Runs a workload to its op count or fill target, then drains; returns host units written
+uint64_t run_workload(Env& e, const std::string& name, uint64_t ops, uint64_t units,
+                      std::vector<uint32_t>* written = nullptr);
+
+void boot(Env& e);
+void print_reports(Env& e, const std::vector<std::string>& reports, const std::string& target);
+double percentile(std::vector<uint32_t> v, double p);
+
+}  // namespace bft
