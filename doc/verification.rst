@@ -351,6 +351,49 @@ UNSUPPORTED), and a run past the free pool stalls (see pool_exhausted). The
 simulation runs at about 10,000 cycles a second on this machine, and
 ``make test-top`` takes about 7 minutes of wall time with 6 jobs.
 
+Planned tests
+-------------
+
+These tests wait for GC, the replay rebuild and the remaining config
+operations. Each follows a design-review case whose rule the specification
+already carries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - review case
+     - planned test
+     - expected outcome
+   * - DR-16
+     - power cut after REPLAY, a FLUSHed write in the new journal superblock,
+       then a second cut before the next checkpoint root; also two cuts right
+       after a format
+     - the second REPLAY finds the root written before the first REPLAY
+       completed and returns the flushed token; no second format
+   * - DR-17
+     - small geometry with free superblocks at reserve + 1, two streams each
+       admitted a 256-unit WRITE, no FLUSH
+     - pacing admits only units with reserved PUAs, every write completes and
+       the audit passes
+   * - DR-18
+     - PROGRAM_FAIL in a superblock whose last host group is still queued on a
+       busy die, GC picks the superblock
+     - the superblock is not erased until the group programs and flips, and
+       every flushed token reads back
+   * - DR-19
+     - DIE_RETIRE moves the next journal position off the retired die, FLUSH,
+       power cut, REPLAY
+     - the walk skips the erased position, reads the config record and every
+       flushed write
+   * - DR-20
+     - checkpoint a cold range whose map pages land on die 37, DIE_RETIRE
+       die=37, power cycle with the die unreadable
+     - REPLAY reads every map page and root from other dies and loses nothing
+   * - DR-21
+     - NS_RESIZE shrink inside one extent, power cut before the unmap
+       finishes, REPLAY, grow back
+     - reads of the regrown range return ZERO
+
 Findings
 --------
 
