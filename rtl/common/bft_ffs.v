@@ -7,7 +7,7 @@ module bft_ffs #(
     input  wire             clk,
     input  wire             rst_n,
     input  wire             in_valid,
-    input  wire [N-1:0]     in_vector,
+    input  wire [    N-1:0] in_vector,
     output reg              out_valid,
     output reg              out_found,
     output reg  [IDX_W-1:0] out_index
@@ -18,14 +18,14 @@ module bft_ffs #(
   localparam LIDX_W = $clog2(GROUP);
 
   // stage one: per-group any and lowest index
-  reg              s1_valid_reg;
-  reg [GROUPS-1:0] s1_any_reg;
-  reg [LIDX_W-1:0] s1_low_reg [0:GROUPS-1];
+  reg                  s1_valid_reg;
+  reg     [GROUPS-1:0] s1_any_reg;
+  reg     [LIDX_W-1:0] s1_low_reg   [0:GROUPS-1];
 
-  integer g;
-  integer b;
-  reg [LIDX_W-1:0] low_next [0:GROUPS-1];
-  reg [GROUPS-1:0] any_next;
+  integer              g;
+  integer              b;
+  reg     [LIDX_W-1:0] low_next     [0:GROUPS-1];
+  reg     [GROUPS-1:0] any_next;
 
   always @(*) begin
     for (g = 0; g < GROUPS; g = g + 1) begin

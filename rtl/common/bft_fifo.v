@@ -1,30 +1,30 @@
 // Synchronous FIFO on flops, first-word fall-through
 module bft_fifo #(
-    parameter WIDTH = 32,
-    parameter DEPTH = 4,
+    parameter WIDTH  = 32,
+    parameter DEPTH  = 4,
     parameter ADDR_W = (DEPTH <= 2) ? 1 : $clog2(DEPTH)
 ) (
-    input  wire              clk,
-    input  wire              rst_n,
-    input  wire              s_valid,
-    output wire              s_ready,
-    input  wire [WIDTH-1:0]  s_data,
-    output wire              m_valid,
-    input  wire              m_ready,
-    output wire [WIDTH-1:0]  m_data,
-    output wire [ADDR_W:0]   count
+    input  wire             clk,
+    input  wire             rst_n,
+    input  wire             s_valid,
+    output wire             s_ready,
+    input  wire [WIDTH-1:0] s_data,
+    output wire             m_valid,
+    input  wire             m_ready,
+    output wire [WIDTH-1:0] m_data,
+    output wire [ ADDR_W:0] count
 );
 
-  reg [WIDTH-1:0]  mem_reg [0:DEPTH-1];
+  reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
   reg [ADDR_W-1:0] wr_ptr_reg;
   reg [ADDR_W-1:0] rd_ptr_reg;
-  reg [ADDR_W:0]   count_reg;
+  reg [ADDR_W:0] count_reg;
 
   wire push = s_valid && s_ready;
-  wire pop  = m_valid && m_ready;
+  wire pop = m_valid && m_ready;
 
   assign s_ready = (count_reg != DEPTH[ADDR_W:0]);
-  assign m_valid = (count_reg != {(ADDR_W + 1){1'b0}});
+  assign m_valid = (count_reg != {(ADDR_W + 1) {1'b0}});
   assign m_data  = mem_reg[rd_ptr_reg];
   assign count   = count_reg;
 
@@ -40,7 +40,7 @@ module bft_fifo #(
     if (!rst_n) begin
       wr_ptr_reg <= {ADDR_W{1'b0}};
       rd_ptr_reg <= {ADDR_W{1'b0}};
-      count_reg  <= {(ADDR_W + 1){1'b0}};
+      count_reg  <= {(ADDR_W + 1) {1'b0}};
     end else begin
       if (push) wr_ptr_reg <= next_ptr(wr_ptr_reg);
       if (pop) rd_ptr_reg <= next_ptr(rd_ptr_reg);

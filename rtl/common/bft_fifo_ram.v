@@ -1,44 +1,44 @@
 // Deep synchronous FIFO on a two-port RAM with a two-entry output buffer, first-word fall-through
 module bft_fifo_ram #(
-    parameter WIDTH = 32,
-    parameter DEPTH = 1024,
+    parameter WIDTH  = 32,
+    parameter DEPTH  = 1024,
     parameter ADDR_W = $clog2(DEPTH)
 ) (
     input  wire              clk,
     input  wire              rst_n,
     input  wire              s_valid,
     output wire              s_ready,
-    input  wire [WIDTH-1:0]  s_data,
+    input  wire [ WIDTH-1:0] s_data,
     output wire              m_valid,
     input  wire              m_ready,
-    output wire [WIDTH-1:0]  m_data,
+    output wire [ WIDTH-1:0] m_data,
     output wire [ADDR_W+1:0] count
 );
 
   // entries held anywhere: RAM, read in flight and output buffer
   reg  [ADDR_W+1:0] total_reg;
-  reg  [ADDR_W:0]   ram_count_reg;
+  reg  [  ADDR_W:0] ram_count_reg;
   reg  [ADDR_W-1:0] wr_ptr_reg;
   reg  [ADDR_W-1:0] rd_ptr_reg;
   reg               read_pending_reg;
 
   wire              push = s_valid && s_ready;
   wire              pop = m_valid && m_ready;
-  wire [WIDTH-1:0]  ram_rdata;
+  wire [ WIDTH-1:0] ram_rdata;
   wire              out_ready;
-  wire [1:0]        out_count;
+  wire [       1:0] out_count;
 
   // read ahead only while the output buffer has room for the data in flight
   wire              room = (out_count + {1'b0, read_pending_reg}) < 2'd2;
-  wire              read = (ram_count_reg != {(ADDR_W + 1){1'b0}}) && (room || pop);
+  wire              read = (ram_count_reg != {(ADDR_W + 1) {1'b0}}) && (room || pop);
 
   assign s_ready = (total_reg < DEPTH);
   assign count   = total_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      total_reg        <= {(ADDR_W + 2){1'b0}};
-      ram_count_reg    <= {(ADDR_W + 1){1'b0}};
+      total_reg        <= {(ADDR_W + 2) {1'b0}};
+      ram_count_reg    <= {(ADDR_W + 1) {1'b0}};
       wr_ptr_reg       <= {ADDR_W{1'b0}};
       rd_ptr_reg       <= {ADDR_W{1'b0}};
       read_pending_reg <= 1'b0;

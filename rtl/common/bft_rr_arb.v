@@ -12,8 +12,8 @@ module bft_rr_arb #(
 
   reg  [N-1:0] mask_reg;
   wire [N-1:0] masked_request = request & mask_reg;
-  wire [N-1:0] masked_grant   = masked_request & (~masked_request + 1'b1);
-  wire [N-1:0] plain_grant    = request & (~request + 1'b1);
+  wire [N-1:0] masked_grant = masked_request & (~masked_request + 1'b1);
+  wire [N-1:0] plain_grant = request & (~request + 1'b1);
 
   assign grant       = (|masked_request) ? masked_grant : plain_grant;
   assign grant_valid = |request;

@@ -495,9 +495,9 @@ module bft_jrnl_ckpt (
                            !rpl_active && formatted_reg && length_hit_reg;
 
   assign ckpt_req_ready = rst_n && (state_reg == ST_IDLE) && !rpl_active && !fmt_pending_reg;
-  assign ckrec_valid    = (state_reg == ST_RECORD);
-  assign ckrec_data     = {1'b0, `BFT_RT_CKPT_START, 16'd0, round_reg, `BFT_SB_W'd0};
-  assign busy           = (state_reg != ST_IDLE) || !root_idle || fmt_pending_reg;
+  assign ckrec_valid = (state_reg == ST_RECORD);
+  assign ckrec_data = {1'b0, `BFT_RT_CKPT_START, 16'd0, round_reg, `BFT_SB_W'd0};
+  assign busy = (state_reg != ST_IDLE) || !root_idle || fmt_pending_reg;
 
   // The round waits for its staged units to become durable at the end of the
   // page phase, before the root and when staging is nearly full. Their last

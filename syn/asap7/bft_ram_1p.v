@@ -1,15 +1,15 @@
 // One-port RAM wrapper for ASAP7 synthesis: small arrays stay in flops, larger ones tile fakeram macros
 module bft_ram_1p #(
-    parameter WIDTH = 32,
-    parameter DEPTH = 256,
+    parameter WIDTH  = 32,
+    parameter DEPTH  = 256,
     parameter ADDR_W = $clog2(DEPTH)
 ) (
     input  wire              clk,
     input  wire              en,
     input  wire              we,
     input  wire [ADDR_W-1:0] addr,
-    input  wire [WIDTH-1:0]  wdata,
-    output wire [WIDTH-1:0]  rdata
+    input  wire [ WIDTH-1:0] wdata,
+    output wire [ WIDTH-1:0] rdata
 );
 
   // macro shapes: 0 flops, 1 256x256, 2 64x256, 3 2048x39, 4 256x34, 5 128x64
@@ -30,7 +30,7 @@ module bft_ram_1p #(
 
   generate
     if (KIND == 0) begin : g_flops
-      reg [WIDTH-1:0] mem [0:DEPTH-1];
+      reg [WIDTH-1:0] mem[0:DEPTH-1];
       reg [WIDTH-1:0] rdata_reg;
       always @(posedge clk) begin
         if (en) begin
@@ -40,10 +40,10 @@ module bft_ram_1p #(
       end
       assign rdata = rdata_reg;
     end else begin : g_macros
-      wire [COLS*MACRO_WIDTH-1:0] wide_wdata = {{(COLS * MACRO_WIDTH - WIDTH){1'b0}}, wdata};
-      wire [COLS*MACRO_WIDTH-1:0] row_rdata [0:ROWS-1];
+      wire [COLS*MACRO_WIDTH-1:0] wide_wdata = {{(COLS * MACRO_WIDTH - WIDTH) {1'b0}}, wdata};
+      wire [COLS*MACRO_WIDTH-1:0] row_rdata[0:ROWS-1];
       wire [ROW_W-1:0] row_sel;
-      reg  [ROW_W-1:0] row_sel_reg;
+      reg [ROW_W-1:0] row_sel_reg;
 
       if (ROWS > 1) begin : g_row_sel
         assign row_sel = addr[ADDR_W-1:MACRO_ADDR_W];
@@ -60,24 +60,54 @@ module bft_ram_1p #(
       for (r = 0; r < ROWS; r = r + 1) begin : g_row
         wire row_ce = en && (row_sel == r);
         for (c = 0; c < COLS; c = c + 1) begin : g_col
-          wire [MACRO_WIDTH-1:0] macro_rd;
-          wire [MACRO_WIDTH-1:0] macro_wd = wide_wdata[c*MACRO_WIDTH+:MACRO_WIDTH];
+          wire [ MACRO_WIDTH-1:0] macro_rd;
+          wire [ MACRO_WIDTH-1:0] macro_wd = wide_wdata[c*MACRO_WIDTH+:MACRO_WIDTH];
           wire [MACRO_ADDR_W-1:0] macro_addr = addr[MACRO_ADDR_W-1:0];
           if (KIND == 1) begin : g_m
-            fakeram7_256x256 u_ram (.clk(clk), .ce_in(row_ce), .we_in(we), .addr_in(macro_addr),
-                                    .wd_in(macro_wd), .rd_out(macro_rd));
+            fakeram7_256x256 u_ram (
+                .clk(clk),
+                .ce_in(row_ce),
+                .we_in(we),
+                .addr_in(macro_addr),
+                .wd_in(macro_wd),
+                .rd_out(macro_rd)
+            );
           end else if (KIND == 2) begin : g_m
-            fakeram7_64x256 u_ram (.clk(clk), .ce_in(row_ce), .we_in(we), .addr_in(macro_addr),
-                                   .wd_in(macro_wd), .rd_out(macro_rd));
+            fakeram7_64x256 u_ram (
+                .clk(clk),
+                .ce_in(row_ce),
+                .we_in(we),
+                .addr_in(macro_addr),
+                .wd_in(macro_wd),
+                .rd_out(macro_rd)
+            );
           end else if (KIND == 3) begin : g_m
-            fakeram7_2048x39 u_ram (.clk(clk), .ce_in(row_ce), .we_in(we), .addr_in(macro_addr),
-                                    .wd_in(macro_wd), .rd_out(macro_rd));
+            fakeram7_2048x39 u_ram (
+                .clk(clk),
+                .ce_in(row_ce),
+                .we_in(we),
+                .addr_in(macro_addr),
+                .wd_in(macro_wd),
+                .rd_out(macro_rd)
+            );
           end else if (KIND == 4) begin : g_m
-            fakeram7_256x34 u_ram (.clk(clk), .ce_in(row_ce), .we_in(we), .addr_in(macro_addr),
-                                   .wd_in(macro_wd), .rd_out(macro_rd));
+            fakeram7_256x34 u_ram (
+                .clk(clk),
+                .ce_in(row_ce),
+                .we_in(we),
+                .addr_in(macro_addr),
+                .wd_in(macro_wd),
+                .rd_out(macro_rd)
+            );
           end else begin : g_m
-            fakeram7_128x64 u_ram (.clk(clk), .ce_in(row_ce), .we_in(we), .addr_in(macro_addr),
-                                   .wd_in(macro_wd), .rd_out(macro_rd));
+            fakeram7_128x64 u_ram (
+                .clk(clk),
+                .ce_in(row_ce),
+                .we_in(we),
+                .addr_in(macro_addr),
+                .wd_in(macro_wd),
+                .rd_out(macro_rd)
+            );
           end
           assign row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH] = macro_rd;
         end
