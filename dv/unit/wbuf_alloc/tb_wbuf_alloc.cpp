@@ -665,10 +665,10 @@ static void post() {
     int st = m.pua_status.count(it->second.second) ? m.pua_status[it->second.second] : 0;
     if (st != 1) {
       bool covered = false;
-      for (uint32_t q = p + 1; q < dur; q++) {
-        auto jt = m.pos_info.find(q);
-        if (jt != m.pos_info.end() && jt->second.first == it->second.first &&
-            m.pua_status.count(jt->second.second) && m.pua_status[jt->second.second] == 1)
+      // walk only the announced positions, as a broken prefix can be far off
+      for (auto jt = std::next(it); jt != m.pos_info.end() && jt->first < dur; ++jt) {
+        if (jt->second.first == it->second.first && m.pua_status.count(jt->second.second) &&
+            m.pua_status[jt->second.second] == 1)
           covered = true;
       }
       CHECK(st == 2 && covered, "durable past position %u (status %d) without a programmed copy", p,
@@ -720,10 +720,23 @@ static bool quiet() {
 static bool drain_and_audit(uint64_t limit) {
   Env& m = *e;
   uint64_t start = cyc;
+  // cycle watchdog: a run that makes no progress for this long has hung
+  const uint64_t stall_limit = 50000;
+  uint64_t last_change = cyc;
+  long last_mark = -1;
   while (!quiet() && !failed && cyc - start < limit) {
     if ((cyc % 500) == 0) m.flush_pulse = true;
     m.mj_urgent = m.writes_left <= 0 && m.jal_sent == m.c.jal;
     cycle();
+    long mark = long(m.cas_ok) + m.cas_dead + m.writes_left + m.jal_sent + long(m.ann_next) +
+                long(m.dur_checked) + long(m.groups.size()) + m.pads;
+    if (mark != last_mark) {
+      last_mark = mark;
+      last_change = cyc;
+    } else if (cyc - last_change > stall_limit) {
+      CHECK(false, "cycle watchdog: no progress for %llu cycles", (unsigned long long)stall_limit);
+      break;
+    }
   }
   CHECK(quiet(), "no drain: writes %d live %d groups %zu cas %zu jal %d/%u/%u", m.writes_left,
         m.live_model, m.groups.size(), m.expect_cas.size(), m.jal_sent, m.ann_next, m.dur_checked);

@@ -133,8 +133,10 @@ target named in each row.
 
 Test status (`make test`): every unit testbench passes, and 30 of the 31
 top-level tests pass. The Murphi models (`make model`, outside CI) run clean
-in under three minutes. 27 of the 30 mutants are killed by their tests, two
-are proved equivalent (`make mutants-eqv`) and one is waived
+in under three minutes. Of the 30 mutants, 26 were seen killed by their
+tests in a full `make mutants` run, rows 9 and 22 were rerun after
+testbench fixes (row 9 killed, row 22 still without a verdict), two are
+proved equivalent (`make mutants-eqv`) and one is waived
 (`dv/mutants/waivers.md`).
 
 ## Known issues
@@ -156,4 +158,5 @@ are proved equivalent (`make mutants-eqv`) and one is waived
 | formal proofs, coverage and `make pnr` are not run | they join once every unit runs at the top level; the ORFS configuration is in `syn/` |
 | Murphi counterexamples as directed tests | `doc/model_checking.rst` lists them; those for parts not built are in the test plan |
 | mutant 5 waived | reset value that is never read; its bounded proof did not finish |
+| `make mutants` and `make mutants-eqv` are not in CI yet | with row 22 (a reset fault in the map/journal position logic of `bft_alloc`) the write-buffer testbench ran for over ten minutes without a verdict, so the run has no result for that row and would end on its wall-clock limit |
 | `bft_mapc.v` and `bft_alloc.v` exceed the 600-line guide | about half of each is port list and instance wiring |
