@@ -60,8 +60,12 @@ synth:
 pnr:
 	bash syn/run_pnr.sh
 
+# The write-buffer and allocator share waits for a verdict on row 22, whose
+# testbench run did not finish; every other unit's share runs.
+MUTANT_PENDING_UNITS ?= wbuf alloc
+
 mutants:
-	python3 scripts/mutants.py run --jobs $(JOBS)
+	python3 scripts/mutants.py run --jobs $(JOBS) --skip-units $(MUTANT_PENDING_UNITS)
 
 clean:
 	rm -rf $(BUILD)

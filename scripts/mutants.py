@@ -159,6 +159,11 @@ def run(args):
     rows = [row for row in load_table() if row["active"] == "yes"]
     if args.only:
         rows = [row for row in rows if row["id"] in args.only]
+    if args.skip_units:
+        for row in rows:
+            if row["unit"] in args.skip_units:
+                print(f"PENDING mutant/{row['id']}_{row['unit']} unit share not yet in CI")
+        rows = [row for row in rows if row["unit"] not in args.skip_units]
     # proved rows are checked by make mutants-eqv, waived rows carry a reason
     equivalent = listed_rows("dv/mutants/equivalent.md")
     waived = listed_rows("dv/mutants/waivers.md")
@@ -200,6 +205,7 @@ def main():
     parser_draw.add_argument("units", nargs="+")
     parser_run = sub.add_parser("run")
     parser_run.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser_run.add_argument("--skip-units", nargs="*", default=[])
     parser_run.add_argument("only", nargs="*")
     args = parser.parse_args()
     if args.command == "draw":

@@ -158,5 +158,5 @@ proved equivalent (`make mutants-eqv`) and one is waived
 | formal proofs, coverage and `make pnr` are not run | they join once every unit runs at the top level; the ORFS configuration is in `syn/` |
 | Murphi counterexamples as directed tests | `doc/model_checking.rst` lists them; those for parts not built are in the test plan |
 | mutant 5 waived | reset value that is never read; its bounded proof did not finish |
-| `make mutants` and `make mutants-eqv` are not in CI yet | with row 22 (a reset fault in the map/journal position logic of `bft_alloc`) the write-buffer testbench ran for over ten minutes without a verdict, so the run has no result for that row and would end on its wall-clock limit |
+| the write-buffer and allocator share of the mutants is not in CI yet | with row 22 (a reset fault in the map/journal position logic of `bft_alloc`) the write-buffer testbench ran for over ten minutes without a verdict; CI runs every other unit's share and the equivalence proofs |
 | `bft_mapc.v` and `bft_alloc.v` exceed the 600-line guide | about half of each is port list and instance wiring |
