@@ -347,14 +347,165 @@ burst that stalls part-way can never hold the data channel while another
 client's write is needed for it to finish. Every client accepts its read beats
 and write responses without waiting on another DDR transfer.
 
-Rules for the units still to come
----------------------------------
+Garbage collection
+------------------
 
-Garbage collection, wear leveling, the replay rebuild and the remaining config
-operations come later. Their interfaces to the units above are the tied-off
-ports of ``bft_top`` (``gc_map_*`` on the map cache, ``s3_*`` on the DDR
-arbiter, ``gcr_*`` and ``gst_*`` on the scheduler, ``pace_allow`` on the front
-end and ``pace_stop`` on the allocator), and they must keep these rules.
+``bft_gc`` chooses victims through the victim index of ``bft_sbt``, reads
+each victim's summary into DDR staging, checks every P2L word against the map
+and relocates the units that the map still holds at the victim address. The
+bundles below join it to the other units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bundle
+     - from, to
+     - kind
+     - meaning
+   * - vic_req, vic_rsp
+     - gc to sbt, sbt to gc
+     - valid/ready, then pulse
+     - ``vic_req_policy`` (0 greedy, 1 cost-benefit) and ``vic_req_prio``
+       (take a superblock queued for priority GC first). The answer gives
+       ``vic_rsp_none`` or a victim with ``vic_rsp_sb``, ``vic_rsp_count``,
+       ``vic_rsp_cold`` (old data, relocate to the cold stream),
+       ``vic_rsp_sum_ok`` and ``vic_rsp_sum_pua``. The victim leaves the index
+       and takes state VICTIM.
+   * - vzero
+     - sbt to gc
+     - pulse
+     - the count of superblock ``vzero_sb``, in state VICTIM, reached zero
+       (also sent at selection when the count is already zero)
+   * - gce
+     - gc to sbt
+     - valid/ready
+     - erase the emptied victim ``gce_sb``. ``bft_gc`` sends it only once
+       ordering rule 6 holds. ``bft_sbt`` erases every good block, counts the
+       erase, journals SB_ERASE and returns the superblock to the free pool
+   * - gprio
+     - alloc to sbt
+     - pulse
+     - queue superblock ``gprio_sb`` for priority GC (program failure)
+   * - gslot
+     - wbuf to gc
+     - valid/ready
+     - a free slot for a relocated unit, from a share of the 4,096 slots that
+       host writes cannot take
+   * - gsinit
+     - gc to wbuf
+     - valid/ready
+     - relocated unit ready to place: slot, GMI, GC buffer handle, expected
+       PUA (the victim address), cold. ``bft_wbuf`` records it and sends the
+       slot to ``bft_alloc`` on ``wa`` with ``wa_gc`` set
+   * - gc_map
+     - gc to mapc
+     - map op
+     - GC_LOOKUP of each P2L word (ctx carries the word's position), and
+       GC_CAS to LOST after an uncorrectable relocation read. Results come
+       on the result stream with client GC; ``gc_mres_ready`` is the consumer
+       ready
+   * - gcr, gst
+     - gc to sched, sched to gc
+     - valid/ready
+     - one unit READ: PUA, op id {GC_READ, index}, reference and
+       ``gcr_kind`` (buffer handle for a relocation, DDR unit address for a
+       summary unit), and its status
+   * - s3 DDR client
+     - gc to ddr_arb
+     - DDR client port
+     - reads of the summary staging area
+   * - rfence
+     - gc to cmd_in, cmd_in to gc
+     - pulse, then pulse
+     - ``rfence_req`` asks for, and ``rfence_done`` reports, the moment when
+       every host read translated before the request has entered its die
+       queue (ordering rule 6)
+   * - pace
+     - gc to cmd_in and alloc
+     - level
+     - ``pace_allow`` lets a host unit take a slot; ``pace_spend`` (a pulse
+       from the top, the ``wslot`` transfer) spends one credit.
+       ``pace_stop`` asks ``bft_alloc`` to pad partial groups
+   * - pool floors
+     - gc to sbt
+     - level
+     - ``take`` of a host context is granted only while the free count is
+       above ``floor_host``, a GC context above ``floor_gc``; the
+       map/journal context may take the last superblock
+   * - gc tuning
+     - cfg to gc
+     - level
+     - committed GC_TUNE values ``gc_low``, ``gc_high``, ``gc_reserve``,
+       ``gc_policy``; they change at an epoch commit
+
+A relocated unit's CAS result (client WBUF, context bit 23 set) is also seen
+by ``bft_gc``, which frees the GC buffer handle and counts the victim's live
+relocations down.
+
+Summary units
+-------------
+
+Every data superblock carries its own P2L. The P2L area of a context in DDR
+holds one 4 KiB unit per page, unit k holding the words of page k, so a
+superblock needs one summary unit per page of its blocks. ``bft_alloc``
+places those units, from the P2L area (DDR references), in the last good
+positions of the superblock, unit 0 first, after every P2L write of the
+superblock has its response. ``close`` carries ``close_sum_ok`` and
+``close_sum_pua``, the PUA of summary unit 0, and ``bft_sbt`` keeps them per
+superblock. Summary unit k is found by walking the superblock's positions in
+placement order from summary unit 0, skipping blocks that the bad map marks.
+A program failure in a summary group closes the superblock with
+``close_sum_ok`` low. Each context has two P2L areas and uses them in turn, and
+an area is reused only after the summary of the superblock that used it has
+programmed.
+
+A superblock with no summary (a summary program failed, or it was open at a
+power cut) is relocated by a scan of the map region instead: ``bft_gc`` first
+has every dirty map segment written back (CLEAN_ALL), then reads the map
+region and checks every entry that points into the victim with GC_LOOKUP.
+Entries can only leave a closed superblock, so the scan misses none.
+
+Recovery
+--------
+
+REPLAY in ``bft_jrnl`` loads the snapshots and rebuilds the counts through
+these bundles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bundle
+     - from, to
+     - kind
+     - meaning
+   * - sld
+     - jrnl to sbt
+     - valid/ready
+     - write superblock ``sld_sb`` whole: state, erase count, unclean, summary
+       flag and PUA, valid count zero. FREE puts it in the free pool, any
+       other state takes it out
+   * - rcnt
+     - jrnl to sbt
+     - valid/ready
+     - add ``rcnt_add`` (20 bits) to the valid count of ``rcnt_sb``, for the
+       count rebuild of the map scan
+   * - cld
+     - jrnl to cfg
+     - valid/ready, then done pulse
+     - load one namespace entry (address 0 to 31) or extent entry (32 + i) of
+       the config snapshot into both banks, with the epoch
+   * - crep
+     - jrnl to cfg
+     - valid/ready
+     - apply a CONFIG record from the journal walk to the tables, as its
+       commit did, without a completion
+
+Superblocks open at the cut are closed with no summary. Unmapping ranges
+recorded in the config snapshot or in a CONFIG record restart through
+``bft_cfg`` and ``bft_trim`` once REPLAY completes.
+
+Rules kept by every unit
+------------------------
 
 * Pacing grants host units only against PUAs already reserved in the stream's
   open or newly taken superblock, so an admitted WRITE never waits for a

@@ -78,6 +78,7 @@ module bft_sched (
     input  wire [              `BFT_PUA_W-1:0] gcr_pua,
     input  wire [             `BFT_OPID_W-1:0] gcr_opid,
     input  wire [           `BFT_HANDLE_W-1:0] gcr_ref,
+    input  wire                                gcr_kind,
     output wire                                gst_valid,
     input  wire                                gst_ready,
     output wire [             `BFT_OPID_W-1:0] gst_opid,
@@ -176,7 +177,7 @@ module bft_sched (
     src_die[SRC_GCR] = gcr_pua[`BFT_PUA_DIE];
     src_list[SRC_GCR] = `BFT_SQ_READ;
     src_urgent[SRC_GCR] = 1'b0;
-    src_payload[SRC_GCR] = {1'b0, `BFT_REF_HANDLE, gcr_plane_mask, gcr_opid, gcr_ref, gcr_pua};
+    src_payload[SRC_GCR] = {1'b0, gcr_kind, gcr_plane_mask, gcr_opid, gcr_ref, gcr_pua};
   end
 
   // -------------------------------------------------------------------------

@@ -1048,6 +1048,7 @@ module bft_top (
       .gcr_pua            ({`BFT_PUA_W{1'b0}}),
       .gcr_opid           ({`BFT_OPID_W{1'b0}}),
       .gcr_ref            ({`BFT_HANDLE_W{1'b0}}),
+      .gcr_kind           (`BFT_REF_HANDLE),
       .gst_valid          (gst_valid),
       .gst_ready          (1'b1),
       .gst_opid           (gst_opid),

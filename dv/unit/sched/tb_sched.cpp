@@ -367,6 +367,7 @@ class Env {
     top->gcr_pua = o ? o->pua : 0;
     top->gcr_opid = o ? o->opid : 0;
     top->gcr_ref = o ? o->ref : 0;
+    top->gcr_kind = 0;
   }
 
   bool mj_urgent_level = false;
