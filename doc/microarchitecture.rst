@@ -438,6 +438,14 @@ bundles below join it to the other units.
      - committed GC_TUNE values ``gc_low``, ``gc_high``, ``gc_reserve``,
        ``gc_policy``; they change at an epoch commit
 
+``wcnt`` from ``bft_wbuf`` carries ``wcnt_op`` (3 bits) in place of
+``wcnt_dec``: 0 INC and 1 DEC of the valid count, 2 FLIP (a flip CAS for a
+slot programmed into the superblock was sent: pending flips + 1), 3 LAND (that
+CAS succeeded: count + 1 and pending flips - 1) and 4 MISS (that CAS failed:
+pending flips - 1). ``bft_sbt`` keeps the pending-flip count per superblock,
+and a closed superblock enters the victim index only when it is zero, so no
+live slot still expects to land in a victim.
+
 A relocated unit's CAS result (client WBUF, context bit 23 set) is also seen
 by ``bft_gc``, which frees the GC buffer handle and counts the victim's live
 relocations down.
