@@ -467,6 +467,11 @@ A program failure in a summary group closes the superblock with
 an area is reused only after the summary of the superblock that used it has
 programmed.
 
+The P2L region in DDR starts at ``P2L_BASE`` and holds 16 areas of 16 MiB,
+area 2c + b being copy b of context c, followed by the GC staging area of
+2 x 16 MiB, into which ``bft_gc`` reads the summaries of up to two victims.
+The region is 288 MiB in all.
+
 A superblock with no summary (a summary program failed, or it was open at a
 power cut) is relocated by a scan of the map region instead: ``bft_gc`` first
 has every dirty map segment written back (CLEAN_ALL), then reads the map
