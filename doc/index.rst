@@ -11,3 +11,4 @@ Bressay-FTL
    design_review
    model_checking
    verification
+   synthesis

@@ -163,8 +163,11 @@ entry's ``trdone``. The TRIM's DONE is posted when all its entries are done.
 
 **Flush generations (rules 3 and 4).** FLUSH takes the next of four
 generations at D. The new generation becomes current, and the FLUSH waits for
-the generation it closed. Each open generation has a 4,096-bit filter, indexed
-by the bucket hash, of the granules its WRITEs touched. A WRITE in T waits for
+the generation it closed. Each open generation has a 1,024-bit filter of the
+granules its WRITEs touched, indexed by the 12-bit bucket hash folded to 10
+bits (``h[9:0] ^ h[11:10]``). The fold keeps the four filters small enough for
+flops that clear in one cycle, and a fold collision only makes a WRITE wait
+for a FLUSH it did not need. A WRITE in T waits for
 every other open generation with a pending FLUSH whose filter has one of its
 granules. A TRIM cannot check up to 257 granules in one cycle, so it waits for
 every other pending generation that has any write. Trims are left out of the
@@ -236,15 +239,61 @@ so its result is always absorbed and never stalls the result stream. The LOOKUP 
      - entry appended to the list of the PUA's die
 
 Each die has a linked list (head, tail and count in flops, links in a RAM).
-A round-robin pick among dies with a waiting read and ``hrd_space`` set reads
-the head entry, so a full die never blocks another. The list head of a die
-is reloaded from the link RAM one cycle after a pop, so each die gives at most
-one read every two cycles. ``hrd_opid`` is ``{HOST_READ, pool index}``.
-A picked read is presented on ``hrd`` the next cycle and, like any valid,
-stays until it is taken. Should its die lose space in that one cycle, the
-other dies wait behind it until the space comes back. The
+A round-robin choice among dies with a waiting read and ``hrd_space`` set
+names one die (stage S0), and the next cycle pops the head of its list and
+reads the entry (stage S1), so a full die never blocks another. The arbiter
+and the head multiplexer sit in different cycles to meet the clock. A die is
+left out of the choice while it is in S1 and until its list head has been
+reloaded from the link RAM, so each die gives at most one read every three
+cycles, while the pool as a whole can give one read a cycle.
+``hrd_opid`` is ``{HOST_READ, pool index}``. A popped read is presented on
+``hrd`` the next cycle and, like any valid, stays until it is taken. Should
+its die lose space in the meantime, the other dies wait behind it until the
+space comes back. The
 ``hrst`` status makes a NAND record (OK) or a MEDIA record (anything else) and
 frees the entry.
+
+Read fence
+----------
+
+``bft_gc`` must not erase a victim while a host read translated to it has not
+yet reached its die queue (ordering rule 6 of the architecture). It pulses
+``rfence_req`` and waits for ``rfence_done``, which is pulsed once every NAND
+read whose LOOKUP result was taken before the request has moved on ``hrd``.
+Reads with a ZERO, HIT or MEDIA outcome never go to a die queue and are not
+waited for. A read taken in the same cycle as the request may be waited for.
+
+Every NAND read joins one of four fence generations when it is appended to its
+die list, and a counter per generation counts the reads that have not yet
+moved on ``hrd``. The generation travels with the list link, so the head of
+every list knows it. A request closes the open generation one cycle later
+(after the read taken in the request's own cycle has been counted), and the
+closed generations retire in order, each with one ``rfence_done`` pulse, once
+their counter is zero. With no read waiting, ``rfence_done`` follows
+``rfence_req`` by four cycles (``read_fence`` test).
+
+Every ``rfence_done`` is also a ``jforce_host`` pulse. The erase that waits
+for the fence next waits for the journal to be durable up to the position it
+took, and with host writes paused nothing else would close the open journal
+unit.
+
+Requests may overlap, and each gets its own pulse, in request order. Up to
+three generations can be closed at once. Later requests wait in a counter and
+close a generation as soon as one retires, which makes them wait for more reads
+but never fewer. At most 16 requests may be outstanding.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - meaning
+   * - ``rfence_req``
+     - in
+     - pulse, one request
+   * - ``rfence_done``
+     - out
+     - pulse, the oldest outstanding request is complete
 
 Completion merge
 ----------------
@@ -303,17 +352,20 @@ Storage
    * - pool NAND address and handle
      - 1,024 x 64
      - 1R1W RAM
-   * - die list links
-     - 1,024 x 10
+   * - die list links with fence generation
+     - 1,024 x 12
      - 1R1W RAM
    * - in-flight, issuing and queue-kind vectors
      - 3 x 1,024 bits
      - flops
    * - flush filters
-     - 4 x 4,096 bits
+     - 4 x 1,024 bits
      - flops, cleared in one cycle
    * - die list heads, tails and counts
-     - 64 x 31 bits
+     - 64 x 33 bits
+     - flops, one register set per die
+   * - fence generation counters
+     - 4 x 11 bits
      - flops
 
 Event pulses
@@ -338,7 +390,11 @@ Event pulses
 What the unit expects from its neighbours
 -----------------------------------------
 
-- ``bft_cfg`` answers every ``xlat_valid`` exactly two cycles later.
+- ``bft_cfg`` answers every ``xlat_valid`` exactly two cycles later, and keeps
+  the old bank's tables after an epoch flip while ``xlat_old_wait`` is high.
+  We hold that level while a command accepted with the old bank sits in stage A
+  or in its translation request, so a decode stall across a flip still gets
+  the old configuration.
 - ``bft_mapc`` asserts ``mres_valid`` only in a cycle where the result moves,
   that is when every consumer's ready is high. The front end has no other
   way to tell that a result was taken.

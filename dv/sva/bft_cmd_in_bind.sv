@@ -43,5 +43,7 @@ bind bft_cmd_in bft_cmd_in_check u_cmd_in_check (
     .rq_count       (rq_count),
     .wq_count       (wq_count),
     .resv_read      (resv_read_reg),
-    .resv_write     (resv_write_reg)
+    .resv_write     (resv_write_reg),
+    .rfence_req     (rfence_req),
+    .rfence_done    (rfence_done)
 );

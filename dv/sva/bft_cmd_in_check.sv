@@ -43,7 +43,9 @@ module bft_cmd_in_check (
     input wire [  3:0] rq_count,
     input wire [  3:0] wq_count,
     input wire [  3:0] resv_read,
-    input wire [  3:0] resv_write
+    input wire [  3:0] resv_write,
+    input wire         rfence_req,
+    input wire         rfence_done
 );
 
   localparam [3:0] OPC_READ = 4'd1;
@@ -143,6 +145,24 @@ module bft_cmd_in_check (
   assert property (@(posedge clk) disable iff (!rst_n) rq_count + resv_read <= 4'd8);
   a_wq_room :
   assert property (@(posedge clk) disable iff (!rst_n) wq_count + resv_write <= 4'd8);
+
+  // read fence: one answer per request, with at most 16 outstanding
+  reg [4:0] fence_open;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fence_open <= 5'd0;
+    end else begin
+      fence_open <= fence_open + {4'd0, rfence_req} - {4'd0, rfence_done};
+    end
+  end
+
+  a_fence_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) rfence_done |-> (fence_open != 5'd0));
+  a_fence_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) fence_open <= 5'd16);
+  a_fence_reset :
+  assert property (@(posedge clk) !rst_n |=> !rfence_done);
 
   // -------------------------------------------------------------------------
   // Tag table shadow

@@ -2,7 +2,8 @@
 // table entry at decode, translated by bft_cfg, ordered by the granule
 // tracker, the active-trim table and the flush filters, and issued per unit to
 // bft_mapc from a read and a write queue. Results, read status and TRIM and
-// FLUSH completions merge into completion records on m_cpl.
+// FLUSH completions merge into completion records on m_cpl. A read fence
+// reports when every NAND read translated before it has moved on hrd.
 `include "bft_defs.vh"
 `include "bft_cmd_in_defs.vh"
 
@@ -28,6 +29,7 @@ module bft_cmd_in (
     // translation
     output wire                      xlat_valid,
     output wire                      xlat_bank,
+    output wire                      xlat_old_wait,
     output wire [     `BFT_NS_W-1:0] xlat_ns,
     output wire [    `BFT_LBA_W-1:0] xlat_lba_first,
     output wire [    `BFT_LBA_W-1:0] xlat_lba_last,
@@ -94,6 +96,9 @@ module bft_cmd_in (
     output wire                      jforce_host,
     input  wire [              31:0] jrnl_append_count,
     input  wire [              31:0] jrnl_durable_count,
+    // read fence
+    input  wire                      rfence_req,
+    output wire                      rfence_done,
     // counters
     output wire [`BFT_CMD_EVT_W-1:0] cmd_events
 );
@@ -127,6 +132,7 @@ module bft_cmd_in (
   wire                      flush_done_ready;
   wire                      fdone_valid;
   wire [    `BFT_GEN_W-1:0] fdone_gen;
+  wire                      flush_jforce;
 
   wire                      trim_alloc_ok;
   wire [`BFT_TRIM_ID_W-1:0] trim_alloc_id0;
@@ -246,6 +252,7 @@ module bft_cmd_in (
     end
   end
 
+
   // -------------------------------------------------------------------------
   // Stage D: checks, tag table, reservations
   // -------------------------------------------------------------------------
@@ -346,6 +353,10 @@ module bft_cmd_in (
 
   assign xlat_valid = xlat_valid_reg;
   assign xlat_bank = xlat_bank_reg;
+
+  // an old-bank command not yet past its translation request keeps the old bank
+  assign xlat_old_wait = (a_valid_reg && (a_bank_reg != cfg_bank)) ||
+                         (xlat_valid_reg && (xlat_bank_reg != cfg_bank));
   assign xlat_ns = xlat_ns_reg;
   assign xlat_lba_first = xlat_lba_first_reg;
   assign xlat_lba_last = xlat_lba_last_reg;
@@ -442,7 +453,7 @@ module bft_cmd_in (
       .gen_free          (gen_free),
       .gen_pend          (gen_pend),
       .flush_pad         (flush_pad),
-      .jforce_host       (jforce_host),
+      .jforce_host       (flush_jforce),
       .done_valid        (flush_done_valid),
       .done_tag          (flush_done_tag),
       .fdone_valid       (fdone_valid),
@@ -711,7 +722,9 @@ module bft_cmd_in (
       .res_ready      (res_ready),
       .hst_valid      (hst_valid),
       .hst_data       (hst_data),
-      .hst_ready      (hst_ready)
+      .hst_ready      (hst_ready),
+      .rfence_req     (rfence_req),
+      .rfence_done    (rfence_done)
   );
 
   // -------------------------------------------------------------------------
@@ -756,6 +769,10 @@ module bft_cmd_in (
       .ev_error        (ev_error),
       .ev_dup          (ev_dup)
   );
+
+  // A completed read fence also forces the open journal unit out, because the
+  // erase it gates waits for records that nothing else may close.
+  assign jforce_host = flush_jforce || rfence_done;
 
   // -------------------------------------------------------------------------
   // Event pulses

@@ -3,7 +3,9 @@
 // become unit events at once, and NAND addresses wait on a linked list per die
 // until that die has space on hrd. The pool entry is freed with the read
 // status. WRITE acknowledgements and buffer releases from the result stream go
-// through the same in-order path as HIT records.
+// through the same in-order path as HIT records. A read fence tags every NAND
+// read with one of four fence generations and reports when the generations
+// closed by a request have no read left before hrd.
 `include "bft_defs.vh"
 `include "bft_cmd_in_defs.vh"
 
@@ -51,12 +53,18 @@ module bft_cmd_rpool (
     input  wire                     res_ready,
     output wire                     hst_valid,
     output wire [`BFT_CIN_EV_W-1:0] hst_data,
-    input  wire                     hst_ready
+    input  wire                     hst_ready,
+    // read fence
+    input  wire                     rfence_req,
+    output wire                     rfence_done
 );
 
   localparam P_W = `BFT_RPOOL_W;
   localparam INFO_W = `BFT_TAG_W + 8 + `BFT_HANDLE_W;
+  localparam FG = 4;
+  localparam FG_W = 2;
   localparam NAND_W = `BFT_PUA_W + `BFT_HANDLE_W;
+  localparam NEXT_W = FG_W + P_W;
   localparam D = `BFT_DIES;
   localparam D_W = `BFT_DIE_W;
   localparam CNT_W = P_W + 1;
@@ -315,25 +323,40 @@ module bft_cmd_rpool (
   // -------------------------------------------------------------------------
   // Per-die overflow lists and hrd dispatch
   // -------------------------------------------------------------------------
-  reg  [   P_W-1:0] head_reg                                          [0:D-1];
-  reg  [   P_W-1:0] tail_reg                                          [0:D-1];
-  reg  [ CNT_W-1:0] cnt_reg                                           [0:D-1];
-  reg  [     D-1:0] nonempty_reg;
+  // Per-die list state sits in separate registers per die rather than in
+  // arrays, because every die updates in the same cycle and synthesis would
+  // otherwise build memories with 64 write ports.
+  wire [ D*P_W-1:0] head_flat;
+  wire [D*FG_W-1:0] head_gen_flat;
+  wire [ D*P_W-1:0] tail_flat;
+  wire [     D-1:0] nonempty;
+  wire [     D-1:0] last_one;
   reg  [     D-1:0] held_reg;
+  reg               s1_valid_reg;
+  reg  [     D-1:0] s1_grant_reg;
   reg               p1_valid_reg;
   reg  [   P_W-1:0] p1_index_reg;
-  wire [   P_W-1:0] next_rd_data;
+  reg  [  FG_W-1:0] p1_gen_reg;
+  reg  [  FG_W-1:0] fence_gen_reg;
+  wire [NEXT_W-1:0] next_rd_data;
   wire [NAND_W-1:0] nand_rd_data;
 
   // an empty list's tail may name an entry that now sits in another list, so
   // the link is written only behind a live tail
   wire [   D_W-1:0] app_die = m1_old_reg[`BFT_PUA_DIE];
   wire [   P_W-1:0] app_index = m1_index_reg;
+  wire [     D-1:0] app_onehot = {{(D - 1) {1'b0}}, m1_is_nand} << app_die;
 
-  wire [     D-1:0] candidates = nonempty_reg & hrd_space & ~held_reg;
+  // The die is chosen in one cycle (S0) and its list popped in the next (S1),
+  // so the arbiter and the head multiplexer never share a cycle with the RAM
+  // address. A die in S1 is kept out of the choice until its head is reloaded.
+  wire [     D-1:0] in_s1 = s1_valid_reg ? s1_grant_reg : {D{1'b0}};
+  wire [     D-1:0] candidates = nonempty & hrd_space & ~held_reg & ~in_s1;
   wire [     D-1:0] grant;
   wire              grant_any;
-  wire              pick = grant_any && (!p1_valid_reg || hrd_ready);
+  wire              pick = s1_valid_reg && (!p1_valid_reg || hrd_ready);
+  wire              s1_free = !s1_valid_reg || pick;
+  wire              choose = grant_any && s1_free;
 
   bft_rr_arb #(
       .N(D)
@@ -341,34 +364,48 @@ module bft_cmd_rpool (
       .clk        (clk),
       .rst_n      (rst_n),
       .request    (candidates),
-      .accept     (pick),
+      .accept     (choose),
       .grant      (grant),
       .grant_valid(grant_any)
   );
 
-  reg [D_W-1:0] pick_die;
-  integer d_pick;
-  integer d_count;
-  integer d_head;
-  always @(*) begin
-    pick_die = {D_W{1'b0}};
-    for (d_pick = 0; d_pick < D; d_pick = d_pick + 1) begin
-      if (grant[d_pick]) pick_die = pick_die | d_pick[D_W-1:0];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid_reg <= 1'b0;
+    end else if (s1_free) begin
+      s1_valid_reg <= grant_any;
     end
   end
-  wire [P_W-1:0] pick_index = head_reg[pick_die];
 
+  always @(posedge clk) begin
+    if (choose) s1_grant_reg <= grant;
+  end
+
+  // head of the chosen list
+  reg     [ P_W-1:0] pick_index;
+  reg     [FG_W-1:0] pick_gen;
+  integer            d_pick;
+  always @(*) begin
+    pick_index = {P_W{1'b0}};
+    pick_gen   = {FG_W{1'b0}};
+    for (d_pick = 0; d_pick < D; d_pick = d_pick + 1) begin
+      pick_index = pick_index | ({P_W{s1_grant_reg[d_pick]}} & head_flat[d_pick*P_W+:P_W]);
+      pick_gen   = pick_gen | ({FG_W{s1_grant_reg[d_pick]}} & head_gen_flat[d_pick*FG_W+:FG_W]);
+    end
+  end
+
+  // each link also carries the fence generation of the entry it names
   bft_ram_1r1w #(
-      .WIDTH(P_W),
+      .WIDTH(NEXT_W),
       .DEPTH(`BFT_RPOOL)
   ) u_next (
       .clk    (clk),
       .rd_en  (pick),
       .rd_addr(pick_index),
       .rd_data(next_rd_data),
-      .wr_en  (m1_is_nand && nonempty_reg[app_die]),
-      .wr_addr(tail_reg[app_die]),
-      .wr_data(app_index)
+      .wr_en  (m1_is_nand && nonempty[app_die]),
+      .wr_addr(tail_flat[app_die*P_W+:P_W]),
+      .wr_data({fence_gen_reg, app_index})
   );
 
   bft_ram_1r1w #(
@@ -384,62 +421,139 @@ module bft_cmd_rpool (
       .wr_data({m1_old_reg, info_res_handle})
   );
 
+  // the head after a pop of a longer list comes from the next RAM a cycle later
   always @(posedge clk) begin
     if (!rst_n) begin
-      nonempty_reg <= {D{1'b0}};
-      held_reg     <= {D{1'b0}};
-      for (d_count = 0; d_count < D; d_count = d_count + 1) cnt_reg[d_count] <= {CNT_W{1'b0}};
+      held_reg <= {D{1'b0}};
     end else begin
-      for (d_count = 0; d_count < D; d_count = d_count + 1) begin
-        case ({
-          m1_is_nand && (app_die == d_count[D_W-1:0]), pick && (pick_die == d_count[D_W-1:0])
-        })
-          2'b10: begin
-            cnt_reg[d_count]      <= cnt_reg[d_count] + 1'b1;
-            nonempty_reg[d_count] <= 1'b1;
-          end
-          2'b01: begin
-            cnt_reg[d_count]      <= cnt_reg[d_count] - 1'b1;
-            nonempty_reg[d_count] <= (cnt_reg[d_count] != {{(CNT_W - 1) {1'b0}}, 1'b1});
-          end
-          default: cnt_reg[d_count] <= cnt_reg[d_count];
-        endcase
-        // the head after a pop of a longer list comes from the next RAM a cycle later
-        held_reg[d_count] <= pick && (pick_die == d_count[D_W-1:0]) &&
-                       (cnt_reg[d_count] != {{(CNT_W - 1) {1'b0}}, 1'b1});
-      end
+      held_reg <= (pick ? s1_grant_reg : {D{1'b0}}) & ~last_one;
     end
   end
 
-  always @(posedge clk) begin
-    for (d_head = 0; d_head < D; d_head = d_head + 1) begin
-      if (held_reg[d_head]) begin
-        head_reg[d_head] <= next_rd_data;
-      end else if (m1_is_nand && (app_die == d_head[D_W-1:0]) &&
-                   (!nonempty_reg[d_head] ||
-                    (pick && (pick_die == d_head[D_W-1:0]) && (cnt_reg[d_head] == {{(CNT_W - 1) {1'b0}}, 1'b1})))) begin
-        head_reg[d_head] <= app_index;
+  genvar d;
+  generate
+    for (d = 0; d < D; d = d + 1) begin : g_die
+      reg  [  P_W-1:0] head_reg;
+      reg  [ FG_W-1:0] head_gen_reg;
+      reg  [  P_W-1:0] tail_reg;
+      reg  [CNT_W-1:0] count_reg;
+      reg              nonempty_reg;
+      wire             append = app_onehot[d];
+      wire             pop = pick && s1_grant_reg[d];
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          count_reg    <= {CNT_W{1'b0}};
+          nonempty_reg <= 1'b0;
+        end else if (append && !pop) begin
+          count_reg    <= count_reg + 1'b1;
+          nonempty_reg <= 1'b1;
+        end else if (pop && !append) begin
+          count_reg    <= count_reg - 1'b1;
+          nonempty_reg <= !last_one[d];
+        end
       end
-      if (m1_is_nand && (app_die == d_head[D_W-1:0])) tail_reg[d_head] <= app_index;
+
+      always @(posedge clk) begin
+        if (held_reg[d]) begin
+          head_reg     <= next_rd_data[P_W-1:0];
+          head_gen_reg <= next_rd_data[NEXT_W-1-:FG_W];
+        end else if (append && (!nonempty_reg || (pop && last_one[d]))) begin
+          head_reg     <= app_index;
+          head_gen_reg <= fence_gen_reg;
+        end
+        if (append) tail_reg <= app_index;
+      end
+
+      assign last_one[d] = (count_reg == {{(CNT_W - 1) {1'b0}}, 1'b1});
+      assign nonempty[d] = nonempty_reg;
+      assign head_flat[d*P_W+:P_W] = head_reg;
+      assign head_gen_flat[d*FG_W+:FG_W] = head_gen_reg;
+      assign tail_flat[d*P_W+:P_W] = tail_reg;
     end
-  end
+  endgenerate
 
   always @(posedge clk) begin
     if (!rst_n) begin
       p1_valid_reg <= 1'b0;
     end else if (!p1_valid_reg || hrd_ready) begin
-      p1_valid_reg <= grant_any;
+      p1_valid_reg <= s1_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (pick) p1_index_reg <= pick_index;
+    if (pick) begin
+      p1_index_reg <= pick_index;
+      p1_gen_reg   <= pick_gen;
+    end
   end
 
   assign hrd_valid = rst_n && p1_valid_reg;
   assign hrd_pua = nand_rd_data[NAND_W-1-:`BFT_PUA_W];
   assign hrd_handle = nand_rd_data[`BFT_HANDLE_W-1:0];
   assign hrd_opid = {`BFT_OIC_HOST_READ, {(`BFT_OPID_W - 3 - P_W) {1'b0}}, p1_index_reg};
+
+  // -------------------------------------------------------------------------
+  // Read fence
+  // -------------------------------------------------------------------------
+  // A NAND read takes the open generation when it joins its die list and is
+  // counted there until it moves on hrd. A request closes the open generation
+  // one cycle late, so a read taken in the same cycle as the request is still
+  // covered, and closed generations retire oldest first once their count is
+  // zero. With three generations closed, further requests wait in a counter
+  // and close a later generation, which only covers more reads.
+  wire [FG-1:0] fence_empty;
+  reg [FG_W-1:0] fence_oldest_reg;
+  reg [FG_W:0] fence_closed_reg;
+  reg [3:0] fence_wait_reg;
+  reg fence_req_reg;
+  reg fence_done_reg;
+
+  wire hrd_fire = p1_valid_reg && hrd_ready;
+  wire fence_close = (fence_wait_reg != 4'd0) && (fence_closed_reg != FG - 1);
+  wire fence_retire = (fence_closed_reg != {(FG_W + 1) {1'b0}}) && fence_empty[fence_oldest_reg];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fence_req_reg    <= 1'b0;
+      fence_done_reg   <= 1'b0;
+      fence_gen_reg    <= {FG_W{1'b0}};
+      fence_oldest_reg <= {FG_W{1'b0}};
+      fence_closed_reg <= {(FG_W + 1) {1'b0}};
+      fence_wait_reg   <= 4'd0;
+    end else begin
+      fence_req_reg  <= rfence_req;
+      fence_done_reg <= fence_retire;
+      fence_wait_reg <= fence_wait_reg + {3'd0, fence_req_reg} - {3'd0, fence_close};
+      if (fence_close) fence_gen_reg <= fence_gen_reg + 1'b1;
+      if (fence_retire) fence_oldest_reg <= fence_oldest_reg + 1'b1;
+      fence_closed_reg <= fence_closed_reg + {{FG_W{1'b0}}, fence_close} -
+                          {{FG_W{1'b0}}, fence_retire};
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < FG; g = g + 1) begin : g_fence
+      reg  [CNT_W-1:0] count_reg;
+      wire             join_gen = m1_is_nand && (fence_gen_reg == g);
+      wire             leave_gen = hrd_fire && (p1_gen_reg == g);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          count_reg <= {CNT_W{1'b0}};
+        end else if (join_gen && !leave_gen) begin
+          count_reg <= count_reg + 1'b1;
+        end else if (leave_gen && !join_gen) begin
+          count_reg <= count_reg - 1'b1;
+        end
+      end
+
+      assign fence_empty[g] = (count_reg == {CNT_W{1'b0}});
+    end
+  endgenerate
+
+  assign rfence_done = fence_done_reg;
 
   // -------------------------------------------------------------------------
   // Read status: owner lookup, unit event, pool entry freed

@@ -80,7 +80,6 @@ module bft_cmd_tracker (
 
   localparam HASH_W = `BFT_GRANULE_HASH_W;
   localparam IDX_W = HASH_W - 1;
-  localparam FILTER_N = 1 << HASH_W;
 
   // -------------------------------------------------------------------------
   // Stage R: translation answer
@@ -309,45 +308,59 @@ module bft_cmd_tracker (
   end
 
   // flush filters of the open generations
-  reg [FILTER_N-1:0] filter_reg[0:`BFT_GENS-1];
-  reg [`BFT_GENS-1:0] written_reg;
+  // Each filter is indexed by a fold of the granule hash to 1,024 buckets, so
+  // the four filters stay in flops and clear in one cycle. A fold collision
+  // only makes a write wait for a FLUSH it did not need to wait for.
+  localparam FOLD_W = HASH_W - 2;
+  localparam FILTER_N = 1 << FOLD_W;
   wire [HASH_W-1:0] fidx0 = {t_idx0_reg, t_bank0_reg};
   wire [HASH_W-1:0] fidx1 = {t_idx1_reg, t_bank1};
+  wire [FOLD_W-1:0] fold0 = fidx0[FOLD_W-1:0] ^ {{(2 * FOLD_W - HASH_W) {1'b0}}, fidx0[HASH_W-1:FOLD_W]};
+  wire [FOLD_W-1:0] fold1 = fidx1[FOLD_W-1:0] ^ {{(2 * FOLD_W - HASH_W) {1'b0}}, fidx1[HASH_W-1:FOLD_W]};
+  wire [FILTER_N-1:0] fset = ({{(FILTER_N - 1) {1'b0}}, 1'b1} << fold0) |
+                             ({{(FILTER_N - 1) {1'b0}}, 1'b1} << fold1);
   wire [`BFT_GENS-1:0] fclear = fdone_valid ? (`BFT_GENS'd1 << fdone_gen) : {`BFT_GENS{1'b0}};
+  wire t_write_ok = t_valid_reg && t_is_write;
 
+  wire [`BFT_GENS-1:0] written;
+  wire [`BFT_GENS-1:0] filter_hit;
   reg [`BFT_GENS-1:0] flush_wait;
   integer g_wait;
-  integer g_filter;
   always @(*) begin
     for (g_wait = 0; g_wait < `BFT_GENS; g_wait = g_wait + 1) begin
       if (t_is_trim) begin
-        flush_wait[g_wait] = written_reg[g_wait];
+        flush_wait[g_wait] = written[g_wait];
       end else begin
-        flush_wait[g_wait] = t_is_write && (filter_reg[g_wait][fidx0] || filter_reg[g_wait][fidx1]);
+        flush_wait[g_wait] = t_is_write && filter_hit[g_wait];
       end
       flush_wait[g_wait] = flush_wait[g_wait] && gen_pend[g_wait] && (t_gen_reg != g_wait[`BFT_GEN_W-1:0]) && !fclear[g_wait];
     end
   end
 
-  wire t_write_ok = t_valid_reg && t_is_write;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      written_reg <= {`BFT_GENS{1'b0}};
-      for (g_filter = 0; g_filter < `BFT_GENS; g_filter = g_filter + 1)
-      filter_reg[g_filter] <= {FILTER_N{1'b0}};
-    end else begin
-      for (g_filter = 0; g_filter < `BFT_GENS; g_filter = g_filter + 1) begin
-        if (fclear[g_filter]) begin
-          filter_reg[g_filter]  <= {FILTER_N{1'b0}};
-          written_reg[g_filter] <= 1'b0;
-        end else if (t_write_ok && (t_gen_reg == g_filter[`BFT_GEN_W-1:0])) begin
-          filter_reg[g_filter][fidx0] <= 1'b1;
-          filter_reg[g_filter][fidx1] <= 1'b1;
-          written_reg[g_filter]       <= 1'b1;
+  genvar g;
+  generate
+    for (g = 0; g < `BFT_GENS; g = g + 1) begin : g_filter
+      reg  [FILTER_N-1:0] bits_reg;
+      reg                 written_reg;
+      wire                mark = t_write_ok && (t_gen_reg == g);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          bits_reg    <= {FILTER_N{1'b0}};
+          written_reg <= 1'b0;
+        end else if (fclear[g]) begin
+          bits_reg    <= {FILTER_N{1'b0}};
+          written_reg <= 1'b0;
+        end else if (mark) begin
+          bits_reg    <= bits_reg | fset;
+          written_reg <= 1'b1;
         end
       end
+
+      assign filter_hit[g] = bits_reg[fold0] || bits_reg[fold1];
+      assign written[g] = written_reg;
     end
-  end
+  endgenerate
 
   // pushes
   wire [`BFT_TRIMS-1:0] trclear = trdone_valid ? (`BFT_TRIMS'd1 << trdone_id) : {`BFT_TRIMS{1'b0}};

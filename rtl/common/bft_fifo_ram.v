@@ -25,14 +25,13 @@ module bft_fifo_ram #(
   wire              push = s_valid && s_ready;
   wire              pop = m_valid && m_ready;
   wire [ WIDTH-1:0] ram_rdata;
-  wire              out_ready;
   wire [       1:0] out_count;
 
   // read ahead only while the output buffer has room for the data in flight
   wire              room = (out_count + {1'b0, read_pending_reg}) < 2'd2;
   wire              read = (ram_count_reg != {(ADDR_W + 1) {1'b0}}) && (room || pop);
 
-  assign s_ready = (total_reg < DEPTH);
+  assign s_ready = (total_reg < DEPTH[ADDR_W+1:0]);
   assign count   = total_reg;
 
   always @(posedge clk) begin
@@ -66,24 +65,32 @@ module bft_fifo_ram #(
       .wr_data(s_data)
   );
 
-  bft_fifo #(
-      .WIDTH(WIDTH),
-      .DEPTH(2)
-  ) u_out (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(read_pending_reg),
-      .s_ready(out_ready),
-      .s_data (ram_rdata),
-      .m_valid(m_valid),
-      .m_ready(m_ready),
-      .m_data (m_data),
-      .count  (out_count)
-  );
+  // two-entry output buffer
+  reg  [WIDTH-1:0] out_data_reg                 [0:1];
+  reg              out_wr_reg;
+  reg              out_rd_reg;
+  reg  [      1:0] out_count_reg;
+  wire             out_pop = m_valid && m_ready;
 
-  // The room check above keeps the output buffer from overflowing.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = out_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign out_count = out_count_reg;
+  assign m_valid   = (out_count_reg != 2'd0);
+  assign m_data    = out_data_reg[out_rd_reg];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_wr_reg    <= 1'b0;
+      out_rd_reg    <= 1'b0;
+      out_count_reg <= 2'd0;
+    end else begin
+      if (read_pending_reg) out_wr_reg <= !out_wr_reg;
+      if (out_pop) out_rd_reg <= !out_rd_reg;
+      if (read_pending_reg && !out_pop) out_count_reg <= out_count_reg + 2'd1;
+      else if (out_pop && !read_pending_reg) out_count_reg <= out_count_reg - 2'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_pending_reg) out_data_reg[out_wr_reg] <= ram_rdata;
+  end
 
 endmodule

@@ -12,10 +12,21 @@ module bft_rr_arb #(
 
   reg  [N-1:0] mask_reg;
   wire [N-1:0] masked_request = request & mask_reg;
-  wire [N-1:0] masked_grant = masked_request & (~masked_request + 1'b1);
-  wire [N-1:0] plain_grant = request & (~request + 1'b1);
+  wire [N-1:0] pool = (|masked_request) ? masked_request : request;
 
-  assign grant       = (|masked_request) ? masked_grant : plain_grant;
+  // prefix OR in log depth: bit i is set when any request at or below i is
+  function [N-1:0] prefix_or;
+    input [N-1:0] bits;
+    integer span;
+    begin
+      prefix_or = bits;
+      for (span = 1; span < N; span = span * 2) prefix_or = prefix_or | (prefix_or << span);
+    end
+  endfunction
+
+  wire [N-1:0] above = prefix_or(pool) << 1;
+
+  assign grant       = pool & ~above;
   assign grant_valid = |request;
 
   // mask keeps the requesters above the last winner
@@ -23,7 +34,7 @@ module bft_rr_arb #(
     if (!rst_n) begin
       mask_reg <= {N{1'b1}};
     end else if (accept && grant_valid) begin
-      mask_reg <= ~((grant << 1) - 1'b1) & ~grant;
+      mask_reg <= above;
     end
   end
 

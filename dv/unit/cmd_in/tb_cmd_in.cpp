@@ -56,6 +56,7 @@ struct Knobs {
   uint32_t flip_dies = 8;
   uint64_t full_dies = 0;
   int jrnl_lat_min = 50, jrnl_lat_max = 300;
+  double p_fence = 0.0;
 };
 
 struct Cmd {
@@ -185,6 +186,17 @@ class Tb {
   // bft_trim
   std::vector<TrimJob> trims;
 
+  // read fence: pool entries of NAND reads not yet on hrd, and per request
+  // the entries it waits for
+  std::set<uint32_t> pend_reads;
+  struct Fence {
+    uint64_t at;
+    std::set<uint32_t> wait;
+  };
+  std::deque<Fence> fences;
+  bool fence_now = false;
+  uint64_t n_fence_req = 0, n_fence_done = 0, fence_max_wait = 0;
+
   // pad timing of the oldest FLUSH
   uint64_t last_pad = 0, pad_window = 0;
   Cmd* pad_flush = nullptr;
@@ -257,6 +269,10 @@ class Tb {
     dup_wanted = false;
     last_pad = pad_window = 0;
     pad_flush = nullptr;
+    pend_reads.clear();
+    fences.clear();
+    fence_now = false;
+    n_fence_req = n_fence_done = fence_max_wait = 0;
   }
 
   void setup_namespaces() {
@@ -503,6 +519,8 @@ class Tb {
     top->m_cpl_ready = u() < k.p_cpl_ready;
     top->host_map_ready = u() < k.p_map_ready;
     top->trq_ready = u() < k.p_trq_ready;
+    top->rfence_req = !in_reset && (fence_now || u() < k.p_fence);
+    fence_now = false;
 
     // host
     if (!offer && !to_send.empty() && !free_tags.empty() && !in_reset && u() < k.p_cmd) {
@@ -699,6 +717,16 @@ class Tb {
     uint32_t xfirst = top->xlat_lba_first, xlast = top->xlat_lba_last;
     bool flush_pad = rst && top->flush_pad;
     bool jforce = rst && top->jforce_host;
+    bool fence_req = rst && top->rfence_req;
+    bool fence_done = rst && top->rfence_done;
+    bool mres_nand_lookup = false;
+    uint32_t mres_pool = 0;
+    if (rst && mres_fire) {
+      const MapRes& r = *cand;
+      mres_nand_lookup = r.client == MCL_HOST && r.op == MOP_LOOKUP && !((r.ctx >> 22) & 1) &&
+                         r.old != MAP_UNMAPPED && !is_bufres(r.old) && ((r.old >> 2) & 0xFFF) != 0xFFF;
+      mres_pool = r.ctx & 0x3FF;
+    }
     if (rst && top->host_map_valid && !first_map_valid) first_map_valid = cyc + 1;
 
     top->clk = 1;
@@ -706,6 +734,35 @@ class Tb {
     if (ctx->gotError() || ctx->gotFinish()) fail("assertion failed");
     cyc++;
     if (!run_models) return;
+
+    // read fence: a done retires the oldest request, whose reads must all have
+    // moved on hrd; reads taken in the request's own cycle are not waited for
+    if (fence_done) {
+      if (fences.empty()) {
+        fail("rfence_done with no request outstanding");
+      } else {
+        Fence& f = fences.front();
+        if (!f.wait.empty())
+          fail("rfence_done while pool entry %u, translated before the request, is not on hrd",
+               *f.wait.begin());
+        fence_max_wait = std::max(fence_max_wait, cyc - f.at);
+        if (!jforce) fail("rfence_done without a jforce_host pulse");
+        fences.pop_front();
+        n_fence_done++;
+      }
+    }
+    if (fence_req) {
+      fences.push_back(Fence{cyc, pend_reads});
+      n_fence_req++;
+    }
+    if (hrd_fire) {
+      uint32_t idx = hrd_opid & 0x3FF;
+      if (!pend_reads.erase(idx)) fail("hrd for pool entry %u with no NAND result", idx);
+      for (auto& f : fences) f.wait.erase(idx);
+    }
+    if (mres_nand_lookup) pend_reads.insert(mres_pool);
+    if (!fences.empty() && fences.front().wait.empty() && cyc - fences.front().at > 20000)
+      fail("read fence of cycle %llu never reported", (unsigned long long)fences.front().at);
 
     // completions first, so a tag retired this cycle may be reused by the host
     if (cpl_fire) on_record(cpl);
@@ -961,6 +1018,12 @@ class Tb {
 static int failures = 0;
 
 static void report(Tb& tb, const char* name) {
+  // every read fence must be answered once the traffic has drained
+  for (int i = 0; i < 200 && !tb.fences.empty() && tb.failure.empty(); i++) tb.tick();
+  if (!tb.fences.empty()) tb.fail("%zu read fence(s) unanswered after the drain", tb.fences.size());
+  if (tb.n_fence_req)
+    printf("INFO cmd_in/%s read fences %llu, longest wait %llu cycles\n", name,
+           (unsigned long long)tb.n_fence_req, (unsigned long long)tb.fence_max_wait);
   printf("INFO cmd_in/%s cycles %llu done_ok %llu (flush %llu trim %llu) errors %llu dup %llu "
          "units nand %llu hit %llu zero %llu media %llu releases %llu\n",
          name, (unsigned long long)(tb.cyc - tb.start_cyc), (unsigned long long)tb.n_done_ok, (unsigned long long)tb.n_flush,
@@ -993,6 +1056,7 @@ static Knobs stressed() {
   k.p_trq_ready = 0.5;
   k.p_pace = 0.8;
   k.p_noise = 0.05;
+  k.p_fence = 0.002;
   return k;
 }
 
@@ -1212,6 +1276,49 @@ int main(int argc, char** argv) {
     report(tb, "overflow_pool_full");
   }
 
+  // read fence: idle answer, reads held behind a full die, overlapping requests
+  {
+    Knobs k;
+    k.nand_lat_min = 20;
+    k.nand_lat_max = 60;
+    tb.start(65, k);
+    tb.run(1100);
+    tb.preseed(2, 0, 0x1000, 8, false);
+    tb.fence_now = true;
+    uint64_t t0 = tb.cyc;
+    while (tb.n_fence_done == 0 && tb.cyc < t0 + 100 && tb.failure.empty()) tb.tick();
+    uint64_t idle_lat = tb.cyc - t0;
+    printf("MEASURE cmd_in/read_fence_idle %llu cycles\n", (unsigned long long)idle_lat);
+    if (tb.failure.empty() && (tb.n_fence_done != 1 || idle_lat > 6))
+      tb.fail("idle read fence answered after %llu cycles", (unsigned long long)idle_lat);
+    // die 5 is full: its reads wait in the pool, and so do fences behind them
+    tb.k.full_dies = 1ull << 5;
+    for (int i = 0; i < 40; i++) tb.send(tb.make(OPC_READ, 2, uint32_t(i) * 8 + 5, 0));
+    for (int i = 0; i < 40; i++) tb.send(tb.make(OPC_READ, 2, uint32_t(i) * 8 + 2, 0));
+    tb.run(600);
+    if (tb.failure.empty() && tb.pend_reads.size() < 40)
+      tb.fail("only %zu reads held for the full die", tb.pend_reads.size());
+    // six requests, four in consecutive cycles, so some wait for a free generation
+    for (int i = 0; i < 4 && tb.failure.empty(); i++) {
+      tb.fence_now = true;
+      tb.tick();
+    }
+    for (int i = 0; i < 8; i++) tb.send(tb.make(OPC_READ, 2, 0x400 + uint32_t(i) * 8 + 5, 0));
+    tb.run(300);
+    tb.fence_now = true;
+    tb.run(50);
+    tb.fence_now = true;
+    tb.run(2000);
+    if (tb.failure.empty() && tb.n_fence_done != 1)
+      tb.fail("%llu read fences answered while their reads wait for a full die",
+              (unsigned long long)(tb.n_fence_done - 1));
+    tb.k.full_dies = 0;
+    tb.drain(100000);
+    if (tb.failure.empty() && tb.n_fence_done != 7)
+      tb.fail("%llu of 7 read fences answered", (unsigned long long)tb.n_fence_done);
+    report(tb, "read_fence");
+  }
+
   // every error completion, with the epoch taken at acceptance
   {
     Knobs k;
@@ -1284,6 +1391,7 @@ int main(int argc, char** argv) {
   for (uint64_t sd : seeds) {
     Knobs k = sd % 2 ? stressed() : Knobs();
     k.p_unc = 0.03;
+    k.p_fence = 0.002;
     tb.start(sd, k);
     tb.run(1100);
     tb.preseed(1, 0x2000, 0x300, 8, true);

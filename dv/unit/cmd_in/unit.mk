@@ -1,6 +1,7 @@
 # Unit testbench of bft_cmd_in; include from the top Makefile or run with make -f
 CMD_IN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
-CMD_IN_BUILD := $(CMD_IN_ROOT)/build/unit/cmd_in
+BUILD ?= build
+CMD_IN_BUILD := $(CMD_IN_ROOT)/$(BUILD)/unit/cmd_in
 CMD_IN_RTL := $(wildcard $(CMD_IN_ROOT)/rtl/cmd_in/*.v) $(wildcard $(CMD_IN_ROOT)/rtl/common/*.v)
 CMD_IN_SVA := $(CMD_IN_ROOT)/dv/sva/bft_hs_check.sv $(CMD_IN_ROOT)/dv/sva/bft_fifo_check.sv \
               $(CMD_IN_ROOT)/dv/sva/bft_cmd_in_check.sv $(CMD_IN_ROOT)/dv/sva/bft_common_bind.sv \
