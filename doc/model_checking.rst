@@ -16,23 +16,26 @@ Running the models
 ------------------
 
 ``make model`` builds and runs both models. It is not part of CI. rumur
-(Debian package ``rumur``) writes a C verifier to ``build/model``, which is
+(Debian package ``rumur``) writes a C verifier to ``model`` in the build
+folder (``build/model`` unless ``BUILD`` is set), which is
 compiled with ``cc -std=c11 -O2 -mcx16`` and run with two threads and
 deadlock detection in ``stuck`` mode. The LBAs of the protocol model are a
 scalarset, so the checker folds states that differ only by LBA names. A run fails on any
-error, on a deadlock and after 300 seconds. The log of each model is kept in
-``build/model/<model>.log``.
+error, on a deadlock and after 300 seconds. The log of each model is kept
+beside its verifier as ``<model>.log``.
 
 .. table:: Measured runs (two threads)
 
    ================= ========== ============ ==========
    model             states     rules fired  wall time
    ================= ========== ============ ==========
-   map_protocol      887,790    4,023,316    49 s
-   mapc_pipeline     681,524    2,956,148    91 s
+   map_protocol      887,790    4,023,316    181 s
+   mapc_pipeline     373,058    1,634,915    228 s
    ================= ========== ============ ==========
 
 Both finish with no error, no deadlock and every liveness property proved.
+The times are from ``make model`` on a machine shared with other builds. Run
+alone, the pipeline model takes about 60 seconds.
 
 Map protocol model
 ------------------
@@ -111,9 +114,19 @@ completes (or none) and whether the result stream stalls. The run accepts
 three requests. Segment A starts clean in way 0 and segment B dirty in way 1.
 
 The stages are arbitration, tag read, way compare with MSHR match, row read,
-compute and row write with the result. Arbitration serves a write-back slot,
-then a fill slot, then a GC beat, then MSHR replays, then a new request. A
-request answers with the old value of its entry. Each result is checked
+compute and row write with the result. Arbitration serves a GC beat, then MSHR
+replays, then a new request. A request answers with the old value of its
+entry. The way compare marks a line dirty when a write hits it, as the RTL
+does.
+
+Fills and eviction write-backs do not pass the stages. A line engine beside
+them reads one victim row and writes one fill row a cycle, each side serving
+one MSHR at a time. An engine access takes a bank only in a cycle when no pass
+reads or writes that bank, and a row only when no pass in the row read,
+compute or row write stage holds it. A fill starts once its segment is back
+and the victim has been read out, and it marks the line valid after its last
+row. A victim way is chosen among the ways that no MSHR holds, so passes
+accepted before the eviction can still be on it. Each result is checked
 against a reference map that is applied in acceptance order, so the model finds
 stale reads, lost updates and results out of segment order. Every request must
 be answered exactly once, the array and DDR must equal the reference map
@@ -142,8 +155,13 @@ why the budget is two.
   relocation CAS covers it.
 - The pipeline model has one set, no CLEAN, segment UNMAP or RAW WRITE, no GC
   LOOKUP (it is the GC CAS without a write) and a fixed victim choice (the
-  lowest idle way) in place of pseudo-LRU. A fill or a write-back is one
-  pipeline slot that reads or writes both banks, not a burst of beats.
+  lowest idle way) in place of pseudo-LRU. The line engine moves rows, not
+  DDR beats, so the MSHR buffer and its bank conflicts are not modelled, and
+  its sides serve MSHRs in index order rather than in eviction order. The
+  rule that gives a bank to an engine access after three cycles of waiting is
+  left out, because it only delays passes. At three requests the model cannot
+  make a fill overtake the write-back of its own victim (rule 22): the second
+  dirty eviction needs a segment whose read waits for the first write-back.
 
 Rules from the models
 ---------------------
@@ -195,8 +213,7 @@ Map cache pipeline:
     operations on one row costs one read and one write.
 14. A row read in the cycle of an array write to the same bank takes the
     written row when it is the same row, and stalls the front of the pipeline
-    for one cycle otherwise. A write-back slot stalls the same way behind any
-    array write.
+    for one cycle otherwise.
 15. A request that reaches way compare while an MSHR exists for its segment
     joins the MSHR's list, even if the tag already hits.
 16. An MSHR is freed only when its list is empty and its last replay has
@@ -208,16 +225,25 @@ Map cache pipeline:
     one beat, passes the pipeline with that beat and writes one strobed beat.
     After the write response the MSHR becomes a normal miss if requests joined
     it, and is freed otherwise.
-19. The victim's tag is invalidated when the way is chosen, and the fill slot
-    enters only after the write-back slot has read the way. Arbitration serves
-    the write-back first, so the model finds no case for a separate guard.
+19. The victim's tag is invalidated when the way is chosen, so no pass
+    accepted later hits it. This rule was not weakened.
+20. The line engine reads a victim row only when no pass in the row read,
+    compute or row write stage holds that row, so the write-back carries every
+    update accepted before the eviction.
+21. The line engine writes a fill row only when no pass in those stages holds
+    the row, so a pass on the line that was there before cannot write its old
+    row over the fill.
+22. A fill starts only after the line engine has read out its victim. The unit
+    testbench found this case (a write-back queued behind others while the
+    fill's segment came back), not the model.
 
 Directed tests
 --------------
 
 Each counterexample below was found by the checker, either while the model was
 being written (rules 1, 3 and 12) or on a copy with one rule weakened. With rule
-16 weakened, a replay misses and finds no free MSHR.
+16 weakened, a replay misses and finds no free MSHR. The map-cache rows name
+their test in ``make unit-mapc`` (``tb_mapc``).
 
 .. table:: Counterexamples as directed tests
 
@@ -247,16 +273,35 @@ being written (rules 1, 3 and 12) or on a copy with one rule weakened. With rule
         yet programmed                                 replays the old entry intact (top-level).
    10   WRITE after FLUSH, checkpoint before the       REPLAY returns the flushed token (top-level).
         flip, power cut
-   12   LOOKUP in way 0, a miss that evicts dirty B    The GC read waits for the write response and
-        from way 1, then a GC CAS to B with the DDR    sees B's written-back value (mapc unit test).
-        returning reads before writes
-   13   UPDATE, LOOKUP on the same row in consecutive  The LOOKUP returns the UPDATE's value; one
-        cycles                                         array write (mapc unit test).
-   14   UPDATE row 0, access to row 1, LOOKUP row 0,   The LOOKUP returns the UPDATE's value
-        back to back                                   (mapc unit test).
-   15   Miss to C, then an UPDATE to C that reaches    Results of C leave in acceptance order
-        way compare in the cycle after the fill        (mapc unit test).
-   16   Miss with two listed requests and a third      The third request replays after the other two
-        request to the segment one cycle behind the    (mapc unit test).
-        last replay
+   12   A dirty B evicted by misses to its set, then   The GC read waits for the write response and
+        a GC LOOKUP or GC CAS to B, with DDR reads      sees B's written-back value
+        returning long before writes                   (``cex_wb_read_order``).
+   13   UPDATE, UPDATE, LOOKUP on one row in           The LOOKUP returns the second UPDATE's value;
+        consecutive cycles                             one array write (``cex_row_forward``).
+   14   UPDATE row r, access to another row, LOOKUP    The LOOKUP returns the UPDATE's value, on one
+        row r, back to back                            way and across two ways of one bank
+                                                       (``cex_bank_write_read``).
+   15   Miss to C, then an UPDATE to C swept over the  Results of C leave in acceptance order
+        cycles around the fill                         (``cex_fill_join``).
+   16   Miss with two listed requests and a later      The later request replays after the other two
+        request swept over the cycles around the last  (``cex_replay_tail``).
+        replay
+   20   A write on line A, then a miss that takes A's  The write-back carries the write; a later
+        way while the write is in the array stages     access to A reads it (``cex_evict_inflight``).
+   21   A pass on line C still in the array stages     The fill waits for the pass; C's and the new
+        when a miss takes C's way and its segment      segment's results are right
+        comes back at once                             (``cex_evict_inflight``, see below).
+   22   Dirty evictions queued behind a slow write     The fill waits for its victim's write-back;
+        channel while the fill's segment comes back    DDR holds every written-back value
+                                                       (``cex_evict_inflight``).
    ==== ============================================== ==============================================
+
+``cex_evict_inflight`` fills a set, leaves one way cached behind seven pending
+misses, holds three accesses to that way in the array stages with a result
+stall, and evicts it with a miss whose DDR read returns after two cycles. A
+copy of the RTL without the row check of the write-back side, or without the
+fill's wait for its victim, fails this test. A copy without the row check of
+the fill side passes it: the unit testbench's DDR model returns one ID's reads
+in order, so the fill's segment always comes back after those of the seven
+pending lines, when the stalled passes have long left. The check is kept, and
+rule 21 rests on the model.

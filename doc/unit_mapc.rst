@@ -9,19 +9,38 @@ eight 256-bit rows. Map entry GMI ``g`` lives in DDR at
 ``bft_ddr_arb`` merges the DDR client ports of ``bft_mapc``, ``bft_alloc`` and
 ``bft_jrnl`` onto ``m_axi``.
 
-The RTL is split into ``bft_mapc`` (arbitration, way compare, walker, write
-credits), ``bft_mapc_tag`` (tag RAM, line state, pseudo-LRU, write-back table),
-``bft_mapc_mshr`` (MSHRs, request lists, replay engine),
-``bft_mapc_data`` (row read, compute, row buffer, results) and
-``bft_mapc_axi`` (reads into the MSHR buffer, write bursts, copy engine, write
-responses).
+The RTL is split by function:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - content
+   * - ``bft_mapc``
+     - client arbitration, tag read stage, events, the other parts
+   * - ``bft_mapc_way``
+     - way compare, actions, pass expansion, write credits
+   * - ``bft_mapc_walk``
+     - CLEAN_ALL and INVAL_ALL walk
+   * - ``bft_mapc_tag``
+     - tag RAM, line state, pseudo-LRU, write-back table
+   * - ``bft_mapc_mshr``
+     - MSHRs, request lists, replay engine
+   * - ``bft_mapc_line``
+     - line engine: eviction write-backs and fills
+   * - ``bft_mapc_data``
+     - row read, compute, row buffer, bank arbitration, results
+   * - ``bft_mapc_axi``
+     - reads into the MSHR buffer, write bursts, copy engine, write responses
 
 Pipeline
 --------
 
 Every operation passes six stages. The way compare turns it into zero or more
 row passes, one per 256-bit row the operation touches, and the later stages
-handle one pass a cycle.
+handle one pass a cycle. Whole lines (fills and eviction write-backs) do not
+pass through these stages. The line engine moves them beside the passes, so a
+miss costs the pipeline one slot at the way compare and one replay.
 
 .. list-table::
    :header-rows: 1
@@ -40,8 +59,9 @@ handle one pass a cycle.
        action and first pass
      - 25-bit equality over 32 MSHRs, then the action select
    * - row read
-     - row buffer match, array bank or MSHR buffer read
-     - 13-bit match over 4 entries
+     - row buffer match, bank grant against the line engine, array bank or
+       MSHR buffer read
+     - 13-bit match over 4 entries, then the grant
    * - compute
      - forwarding, entry compare and replace, unmap mask, write beat
      - 256-bit 4:1 select and one 32-bit compare
@@ -49,17 +69,18 @@ handle one pass a cycle.
      - row buffer write, result register
      - register
 
-The arbitration order is: write-response results, walker result, fills,
-replays, walker steps, then the six clients in round robin. Internal sources
+The arbitration order is: write-response results, walker result, replays,
+walker steps, then the six clients in round robin. Internal sources
 are bounded by the misses that clients cause, so no client waits forever. A
 client request is taken only while at least as many MSHRs and list entries are
 free as client requests could still need them ahead of the way compare, so the
 way compare never finds the MSHRs full.
 
 A result moves out of the result stage only when every consumer ready is
-high. Passes that produce no result (fill rows, write-back rows, copy rows)
-retire from the compute stage and do not wait for the result stage, so fills
-and write-backs progress while consumers stall.
+high. Passes that produce no result (write-back rows of CLEAN and of the walk,
+copy rows) retire from the compute stage and do not wait for the result stage.
+The line engine never waits for the result stage, so fills and evictions
+progress while consumers stall.
 
 Banking, row buffer and forwarding
 ----------------------------------
@@ -71,7 +92,8 @@ macros have no write mask.
 A computed row is never written to the array by its pass. It goes into a
 four-entry row buffer, merging into the entry of the same row if there is one.
 An entry drains into its bank in any cycle in which the row read stage is not
-reading that bank. The rules that keep every update are:
+reading that bank and the line engine has not taken it. The rules that keep
+every update are:
 
 * The compute stage takes a row from the row buffer whenever the buffer holds
   it, and from the array otherwise. The buffer always holds the newest copy of
@@ -89,9 +111,40 @@ So three updates to one row in three cycles cost two array reads (the second
 pass reads before the first one's row reaches the buffer and is forwarded) and
 one drain.
 
-Fills also write through the row buffer, replacing any stale entry of the
-evicted line at the same address, and write-back and copy rows are read
-through it.
+Write-back rows of CLEAN and of the walk, and copy rows, are passes and read
+through the buffer.
+
+Line engine
+-----------
+
+The line engine has two sides that run at the same time, each on one line at a
+time.
+
+* The write-back side takes eviction jobs in the order the way compare queued
+  them. It reads the eight rows of the victim into a 16-beat buffer of its own
+  and then queues the burst. A job starts only with room for all eight beats,
+  so a burst is always complete when it is offered.
+* The fill side takes an MSHR whose eight beats are in the MSHR buffer and
+  whose victim has been read out. It reads each row from the MSHR buffer,
+  writes it into the way, and after the eighth row marks the line valid and
+  the MSHR filled. A two-row park buffer holds rows whose bank was busy, so
+  the MSHR-buffer reads run at one a cycle.
+
+Each engine access to a data bank follows two rules. The row must be free: no
+pass in the row read or compute stage and no row-buffer entry holds that
+array row. This covers passes on a victim that were accepted before its
+eviction and are still in flight, and rows of a CLEAN that have not drained.
+The bank must be free in that cycle. A bank goes, in order, to an engine access
+that has waited three cycles, the row read of a pass, a row-buffer drain, the
+write-back side and the fill side. The three-cycle rule keeps a run of passes
+to one bank from holding back a fill, and then the pass waits one cycle. A
+pass never waits for the engine otherwise. The MSHR buffer gives its banks to
+arriving read beats first, then the row read of a non-allocating pass, then
+the fill side.
+
+So a miss to a dirty line costs about 18 bank cycles (eight reads, eight
+writes, the allocation and the replay), but only two of them are pipeline
+slots, and the others overlap with hits on the other seven banks.
 
 Misses and MSHRs
 ----------------
@@ -108,10 +161,11 @@ acceptance order. Otherwise it hits, or it allocates an MSHR:
      - on a miss
    * - LOOKUP, UPDATE, CAS, RAW_WRITE
      - picks a victim among ways with no MSHR (an invalid way first, then
-       pseudo-LRU), writes the new tag, and queues an 8-beat fill. A dirty
-       victim is first read out as eight write-back rows and sent as one burst.
-       With all eight ways pending the MSHR waits without a way and retries
-       when any line frees
+       pseudo-LRU), writes the new tag, and fetches the segment as one 8-beat
+       read. A dirty victim is queued for the line engine, which reads it out
+       and sends it as one burst. The fill waits until the engine has read
+       the victim. With all eight ways pending the MSHR waits without a way
+       and retries when any line frees
    * - GC_LOOKUP, GC_CAS
      - non-allocating: reads the one beat that holds the entry. A successful
        GC_CAS writes that beat back with a 4-byte strobe
@@ -142,6 +196,9 @@ MSHR rules:
   non-allocating MSHR's own writes are covered by its hold count.
 * A non-allocating request that changed the segment drops the MSHR buffer, so
   the next request reads DDR again.
+* A fill starts only once the line engine has read out the victim of its
+  MSHR, and the line is valid and the MSHR filled only after the fill's last
+  row is in the array.
 
 The MSHR buffer is four ``bft_ram_1p`` banks of 64 x 256 bits (two rows per
 MSHR per bank). Read beats are written the cycle after they arrive and have
@@ -168,6 +225,11 @@ When requests meet
        first did not change the segment, else it reads again
    * - a request to a segment being evicted
      - misses, and its read waits for the write-back response
+   * - passes on a line when a miss takes its way
+     - the write-back reads each row only after the passes on it have left
+       the row read and compute stages and their row-buffer entry has
+       drained, so it carries every update accepted before the eviction; the
+       fill writes each row under the same rule
    * - a CAS that loses a race
      - ``ok`` = 0, ``new`` is the value offered, the entry is unchanged
    * - CLEAN or COPY of a line with updates in flight
@@ -227,9 +289,13 @@ DDR traffic
 Reads are accepted only against an open request, so ``m_ddr_r_ready`` stays
 high while reads are outstanding and never waits on the result stream. Write
 bursts are offered on ``m_ddr_aw`` and ``m_ddr_w`` only once all their beats
-are buffered (16 beats, 16 bursts, reserved at the way compare), so the W beats
-of an accepted address never wait either. The copy engine has its own 8-row
-buffer and looks up one BUFRES slot a cycle on ``pv_rd``.
+are buffered, so the W beats of an accepted address never wait either. The
+pipeline's beats (16, reserved at the way compare) and the line engine's
+beats (16, two bursts) sit in separate buffers, but their bursts share one
+queue of 16, reserved at the way compare. That queue keeps a CLEAN and a later
+eviction of the same segment in the order they read the array, so DDR ends
+with the newer data. The copy engine has its own 8-row buffer and looks up
+one BUFRES slot a cycle on ``pv_rd``.
 
 ``bft_ddr_arb`` gives client i AXI ID i (``awsize`` = ``arsize`` = 5, INCR).
 Reads are granted round robin with several outstanding per client, and read
@@ -252,10 +318,14 @@ Verification
 ------------
 
 ``make unit-mapc`` builds two Verilator testbenches with ``--assert`` and
-random initial state into ``build/unit/mapc``. The map model applies each
+random initial state into ``unit/mapc`` of the build folder. It fails when a
+test fails or when the read-mix or all-write throughput figure is missing
+from the log. The map model applies each
 request in acceptance order and predicts every result, and a DDR model returns
 reads after 220 cycles and applies writes when it sends the response, so a read
-issued before a write response returns stale data and fails.
+issued before a write response returns stale data and fails. A watchdog fails a
+test when requests or results wait and nothing is accepted or answered for
+50,000 cycles, so a hang ends its test quickly.
 
 .. list-table::
    :header-rows: 1
@@ -282,39 +352,69 @@ issued before a write response returns stale data and fails.
      - dirty lines dropped, later reads against DDR
    * - axi_error
      - 5% SLVERR, fatal status set and cleared only by reset
+   * - gc_hot
+     - GC_LOOKUP and GC_CAS racing host UPDATEs and wbuf CAS on 12 segments a
+       set, so segments are cached, filling, evicted and cold in turn
+   * - clean_evict_order
+     - CLEAN of a dirty line, a new update, then its eviction, with a slow
+       write channel: the line reads back the newer value
+   * - cex_wb_read_order, cex_row_forward, cex_bank_write_read,
+       cex_fill_join, cex_replay_tail, cex_evict_inflight
+     - the Murphi counterexamples, as listed in the model-checking document
    * - throughput
-     - host stream, 90% of requests to 512 resident segments, 10% cold
+     - host LOOKUP 55%, UPDATE 40%, CAS 5%
+   * - throughput_read
+     - host LOOKUP only; fails below 0.25 operations a cycle
+   * - throughput_write
+     - host UPDATE and wbuf CAS, one each a cycle offered; fails below 0.5
+       operations a cycle
    * - ddr_arb
      - four clients, random bursts and backpressure, every beat and response
        to its client once, written data checked
 
 Bound checkers (``bft_mapc_check``, ``bft_mapc_mshr_check``,
-``bft_ddr_arb_check``) cover the client, result and DDR handshakes, one grant a
-cycle, no ready in reset, the sticky fatal status, one MSHR per segment, list
-replay order, MSHR free only when drained, the pool and MSHR counts, and W
-beats against the burst length.
+``bft_mapc_line_check``, ``bft_ddr_arb_check``) cover the client, result and
+DDR handshakes, one grant a cycle, no ready in reset, the sticky fatal status,
+one MSHR per segment, list replay order, MSHR free only when drained, the pool
+and MSHR counts, one access per bank a cycle with the line engine only on
+rows that no pass or buffer entry holds, and W beats against the burst
+length.
 
-Measured with the throughput test (host LOOKUP 55%, UPDATE 40%, CAS 5%, no
-backpressure, 220-cycle DRAM):
+The throughput tests first warm 512 segments, then offer one request a cycle
+from each client of the mix, with 90% of them to the warm segments and 10% to
+cold ones, with no backpressure and the 220-cycle DRAM. Every test fails if
+the hit rate leaves 0.85 to 0.95. Measured by ``make unit-mapc``:
 
 .. list-table::
    :header-rows: 1
 
-   * - figure
-     - value
-   * - hit rate
+   * - mix
+     - operations a cycle
+     - hit rate
+     - MSHRs in use, average
+     - AXI beats a cycle (read and write)
+   * - host LOOKUP, UPDATE, CAS
+     - 0.79
      - 0.88
-   * - operations per cycle
-     - 0.41
-   * - MSHRs in use, average
-     - 12.7
-   * - AXI beats per cycle (read and write)
-     - 0.55
+     - 27.7
+     - 1.08
+   * - reads only
+     - 0.81
+     - 0.88
+     - 26.7
+     - 0.81
+   * - all writes (UPDATE and CAS)
+     - 0.71
+     - 0.88
+     - 22.5
+     - 1.22
 
-Each miss here costs about 18 pass slots (one allocation, eight write-back
-rows of a dirty victim, eight fill rows, one replay), which sets the rate. A
-one-unit read command needs one request and a one-unit write two (the UPDATE
-and the flip CAS), so one command every 4 cycles needs 0.25 to 0.5 requests a
-cycle. The measured 0.41 covers reads and a mixed stream but falls short of an
-all-write stream at this miss rate. Fill rows are the first candidate to move
-off the way compare, because they need no tag work.
+A one-unit read command needs one request and a one-unit write two (the
+UPDATE and the flip CAS), so one command every 4 cycles needs 0.25 to 0.5
+requests a cycle. With fills and write-backs as passes, a miss would cost
+about 18 pass slots. With the line engine it costs two, and the all-write mix
+is held by the write side: nearly every victim is
+dirty, so a miss also costs an eight-beat burst, and the 16 write bursts that
+may wait for their response (100 cycles in the testbench's DDR model) run out
+first. The read mix is held by the 32 MSHRs, each busy for about 270 cycles
+around its 220-cycle read.

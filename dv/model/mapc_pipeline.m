@@ -32,9 +32,9 @@ type
   row_data_t: array[ent_t] of val_t;
   seg_data_t: array[row_t] of row_data_t;
 
-  kind_t: enum { K_LOOKUP, K_UPDATE, K_GCCAS, K_FILL, K_WB };
+  kind_t: enum { K_LOOKUP, K_UPDATE, K_GCCAS };
 
-  -- A request carries its id; fill and write-back slots carry their MSHR
+  -- A request carries its id
   op_r: record
     valid: boolean;
     kind: kind_t;
@@ -69,9 +69,10 @@ type
     way: way_opt_t;
     fill_back: boolean;
     wb_need: boolean;
-    wb_sent: boolean;
+    wb_rows: 0..ROWS;
+    wb_buf: seg_data_t;
     victim_seg: seg_t;
-    fill_sent: boolean;
+    fill_rows: 0..ROWS;
     read_sent: boolean;
     fill: seg_data_t;
     gc: id_t;
@@ -202,23 +203,48 @@ begin
   return n;
 end;
 
--- A way is busy while a request in the array stages uses it or an MSHR holds it
+-- A way is busy while an MSHR holds it. Passes still in the array stages on a
+-- chosen victim are covered by the line engine's row check.
 function way_busy(w: way_t): boolean;
 begin
-  for i: stage_t do
-    if i >= 3 & stage[i].valid then
-      if !stage[i].bypass then
-        if stage[i].way = w then
-          return true;
-        end;
-      end;
-    end;
-  end;
   for m: mshr_t do
     if mshr[m].st = M_MISS | mshr[m].st = M_REPLAY then
       if mshr[m].way = w then
         return true;
       end;
+    end;
+  end;
+  return false;
+end;
+
+-- A row is held while a pass in the row read, compute or row write stage uses it
+function row_held(st: array[stage_t] of op_r; w: way_t; r: row_t): boolean;
+begin
+  for i: stage_t do
+    if i >= 3 then
+      if st[i].valid then
+        if is_request(st[i].kind) & !st[i].bypass then
+          if st[i].way = w & st[i].row = r then
+            return true;
+          end;
+        end;
+      end;
+    end;
+  end;
+  return false;
+end;
+
+-- A bank is busy in a cycle when the row read or the row write of a pass uses it
+function bank_busy(st: array[stage_t] of op_r; rd3: boolean; wr5: boolean; r: row_t): boolean;
+begin
+  if rd3 then
+    if st[3].row = r then
+      return true;
+    end;
+  end;
+  if wr5 then
+    if st[5].row = r then
+      return true;
     end;
   end;
   return false;
@@ -260,9 +286,10 @@ begin
   undefine mshr[m].way;
   undefine mshr[m].fill_back;
   undefine mshr[m].wb_need;
-  undefine mshr[m].wb_sent;
+  undefine mshr[m].wb_rows;
+  undefine mshr[m].wb_buf;
   undefine mshr[m].victim_seg;
-  undefine mshr[m].fill_sent;
+  undefine mshr[m].fill_rows;
   undefine mshr[m].read_sent;
   undefine mshr[m].fill;
   undefine mshr[m].gc;
@@ -409,6 +436,14 @@ ruleset c: choice_t; d: txn_opt_t; stall: boolean do
       w: way_opt_t;
       hold3: boolean;
       hold2: boolean;
+      wb_row: row_t;
+      fill_row: row_t;
+      rd3: boolean;
+      eng_w: boolean;
+      eng_bank: row_t;
+      wb_seen: boolean;
+      fill_seen: boolean;
+      wb_left: boolean;
       merged: boolean;
       s5_writes: boolean;
       src: row_data_t;
@@ -417,9 +452,13 @@ ruleset c: choice_t; d: txn_opt_t; stall: boolean do
       i: id_t;
       empty: seg_data_t;
       start: array[way_t] of seg_data_t;
+      before: array[stage_t] of op_r;
   begin
     undefine empty;
     start := arr;
+    before := stage;
+    hold3 := false;
+    s5_writes := false;
 
     -- DDR completion
     if d != TXNS then
@@ -451,10 +490,8 @@ ruleset c: choice_t; d: txn_opt_t; stall: boolean do
           mshr[m].st := M_MISS;
           mshr[m].way := WAYS;
           mshr[m].fill_back := false;
-          mshr[m].fill_sent := false;
           mshr[m].read_sent := false;
           mshr[m].wb_need := false;
-          mshr[m].wb_sent := false;
           undefine mshr[m].gc;
           undefine mshr[m].beat;
         else
@@ -468,7 +505,6 @@ ruleset c: choice_t; d: txn_opt_t; stall: boolean do
       for k: stage_t do
         clear_op(ns[k]);
       end;
-      hold3 := false;
       hold2 := false;
 
       -- Row write and result
@@ -489,10 +525,8 @@ ruleset c: choice_t; d: txn_opt_t; stall: boolean do
               mshr[m].st := M_MISS;
               mshr[m].way := WAYS;
               mshr[m].fill_back := false;
-              mshr[m].fill_sent := false;
               mshr[m].read_sent := false;
               mshr[m].wb_need := false;
-              mshr[m].wb_sent := false;
               undefine mshr[m].gc;
               undefine mshr[m].beat;
             else
@@ -511,16 +545,6 @@ ruleset c: choice_t; d: txn_opt_t; stall: boolean do
               s5_writes := true;
             end;
           end;
-        elsif o.kind = K_FILL then
-          m := o.mshr;
-          arr[o.way] := mshr[m].fill;
-          tag_valid[o.way] := true;
-          tag_seg[o.way] := mshr[m].seg;
-          dirty[o.way] := false;
-          mshr[m].st := M_REPLAY;
-          undefine mshr[m].fill;
-          undefine mshr[m].fill_back;
-          s5_writes := true;
         end;
       end;
 
@@ -538,9 +562,6 @@ ruleset c: choice_t; d: txn_opt_t; stall: boolean do
           end;
           o.res := src[o.ent];
           o.data := computed(o, src);
-          if !o.bypass & o.data[o.ent] != src[o.ent] then
-            dirty[o.way] := true;
-          end;
         end;
         ns[5] := o;
       end;
@@ -549,8 +570,8 @@ ruleset c: choice_t; d: txn_opt_t; stall: boolean do
       if stage[3].valid then
         o := stage[3];
         if is_request(o.kind) & !o.bypass then
-          if s5_writes & (stage[5].kind = K_FILL | stage[5].row = o.row) then
-            if stage[5].kind != K_FILL & stage[5].way = o.way then
+          if s5_writes & stage[5].row = o.row then
+            if stage[5].way = o.way then
               o.data := stage[5].data;
               ns[4] := o;
             else
@@ -559,13 +580,6 @@ ruleset c: choice_t; d: txn_opt_t; stall: boolean do
           else
             o.data := start[o.way][o.row];
             ns[4] := o;
-          end;
-        elsif o.kind = K_WB then
-          if s5_writes then
-            hold3 := true;
-          else
-            send_txn(T_WRITE_SEG, mshr[o.mshr].victim_seg, 0, 0, o.mshr, start[o.way]);
-            mshr[o.mshr].wb_sent := true;
           end;
         else
           ns[4] := o;
@@ -591,6 +605,9 @@ ruleset c: choice_t; d: txn_opt_t; stall: boolean do
             w := hit_way(o.seg);
             if w != WAYS then
               o.way := w;
+              if o.kind = K_UPDATE | o.kind = K_GCCAS then
+                dirty[w] := true;
+              end;
               ns[3] := o;
             else
               m := 0;
@@ -607,10 +624,8 @@ ruleset c: choice_t; d: txn_opt_t; stall: boolean do
                 mshr[m].st := M_MISS;
                 mshr[m].way := WAYS;
                 mshr[m].fill_back := false;
-                mshr[m].fill_sent := false;
                 mshr[m].read_sent := false;
                 mshr[m].wb_need := false;
-                mshr[m].wb_sent := false;
                 list_push(m, o.id);
               end;
             end;
@@ -633,38 +648,9 @@ ruleset c: choice_t; d: txn_opt_t; stall: boolean do
         ns[1] := stage[1];
       end;
 
-      -- Arbitration: write-back, fill, GC beat, replay, then new requests
+      -- Arbitration: GC beat, replay, then new requests
       if !hold2 then
         fed := false;
-        for k: mshr_t do
-          if !fed & mshr[k].st = M_MISS then
-            if mshr[k].way != WAYS & mshr[k].wb_need & !mshr[k].wb_sent then
-              ns[1].valid := true;
-              ns[1].kind := K_WB;
-              ns[1].way := mshr[k].way;
-              ns[1].mshr := k;
-              ns[1].replay := false;
-              ns[1].bypass := false;
-              mshr[k].wb_sent := true;
-              fed := true;
-            end;
-          end;
-        end;
-        for k: mshr_t do
-          if !fed & mshr[k].st = M_MISS then
-            if mshr[k].way != WAYS & mshr[k].fill_back & !mshr[k].fill_sent
-               & (!mshr[k].wb_need | mshr[k].wb_sent) then
-              ns[1].valid := true;
-              ns[1].kind := K_FILL;
-              ns[1].way := mshr[k].way;
-              ns[1].mshr := k;
-              ns[1].replay := false;
-              ns[1].bypass := false;
-              mshr[k].fill_sent := true;
-              fed := true;
-            end;
-          end;
-        end;
         for k: mshr_t do
           if !fed & mshr[k].st = M_BYPASS_RUN & !isundefined(mshr[k].gc) then
             i := mshr[k].gc;
@@ -744,6 +730,63 @@ ruleset c: choice_t; d: txn_opt_t; stall: boolean do
       end;
     end;
 
+    -- Line engine: one write-back row read and one fill row write, each in a bank
+    -- that the row read and the row write of the passes leave free, and only on
+    -- a row that no pass in the row read, compute or row write stage holds. Each
+    -- side serves one MSHR at a time, so a write-back can wait behind another.
+    rd3 := false;
+    if before[3].valid & !hold3 then
+      rd3 := is_request(before[3].kind) & !before[3].bypass;
+    end;
+    eng_w := false;
+    eng_bank := 0;
+    wb_seen := false;
+    fill_seen := false;
+    for k: mshr_t do
+      if mshr[k].st = M_MISS & mshr[k].way != WAYS then
+        wb_left := false;
+        if mshr[k].wb_need then
+          wb_left := mshr[k].wb_rows < ROWS;
+        end;
+        if wb_left & !wb_seen then
+          wb_seen := true;
+          wb_row := mshr[k].wb_rows;
+          if !bank_busy(before, rd3, s5_writes, wb_row)
+             & !row_held(before, mshr[k].way, wb_row) then
+            mshr[k].wb_buf[wb_row] := start[mshr[k].way][wb_row];
+            mshr[k].wb_rows := mshr[k].wb_rows + 1;
+            eng_w := true;
+            eng_bank := wb_row;
+            if mshr[k].wb_rows = ROWS then
+              send_txn(T_WRITE_SEG, mshr[k].victim_seg, 0, 0, k, mshr[k].wb_buf);
+              undefine mshr[k].wb_buf;
+            end;
+          end;
+        elsif !wb_left & mshr[k].fill_back & !fill_seen then
+          fill_seen := true;
+          fill_row := mshr[k].fill_rows;
+          if !bank_busy(before, rd3, s5_writes, fill_row) & !(eng_w & eng_bank = fill_row)
+             & !row_held(before, mshr[k].way, fill_row) then
+            arr[mshr[k].way][fill_row] := mshr[k].fill[fill_row];
+            mshr[k].fill_rows := mshr[k].fill_rows + 1;
+            if mshr[k].fill_rows = ROWS then
+              tag_valid[mshr[k].way] := true;
+              tag_seg[mshr[k].way] := mshr[k].seg;
+              dirty[mshr[k].way] := false;
+              mshr[k].st := M_REPLAY;
+              undefine mshr[k].fill;
+              undefine mshr[k].fill_back;
+              undefine mshr[k].fill_rows;
+              undefine mshr[k].wb_need;
+              undefine mshr[k].wb_rows;
+              undefine mshr[k].victim_seg;
+              undefine mshr[k].read_sent;
+            end;
+          end;
+        end;
+      end;
+    end;
+
     -- MSHR bookkeeping: way choice, fill request, release after the last replay
     for k: mshr_t do
       if mshr[k].st = M_MISS & mshr[k].way = WAYS then
@@ -756,9 +799,11 @@ ruleset c: choice_t; d: txn_opt_t; stall: boolean do
         if w != WAYS then
           mshr[k].way := w;
           mshr[k].wb_need := tag_valid[w] & dirty[w];
+          mshr[k].fill_rows := 0;
           if tag_valid[w] & dirty[w] then
             wb_pending[tag_seg[w]] := true;
             mshr[k].victim_seg := tag_seg[w];
+            mshr[k].wb_rows := 0;
           end;
           tag_valid[w] := false;
           undefine tag_seg[w];

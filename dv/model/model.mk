@@ -1,7 +1,7 @@
 # Murphi models of the map protocol and the bft_mapc pipeline, checked with rumur
 
 MODEL_DIR := dv/model
-MODEL_BUILD := build/model
+MODEL_BUILD := $(BUILD)/model
 MODEL_NAMES := map_protocol mapc_pipeline
 MODEL_THREADS ?= 2
 MODEL_TIMEOUT ?= 300

@@ -79,3 +79,22 @@ bind bft_ddr_arb bft_ddr_arb_check u_ddr_arb_check (
     .awid(m_axi_awid),
     .arid(m_axi_arid)
 );
+
+bind bft_mapc_data bft_mapc_line_check u_line_check (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .s3_bank    (s3_bank),
+    .s3_rd_array(s3_rd_array),
+    .drain_valid(drain_valid),
+    .drain_bank (drain_addr[2:0]),
+    .lw_grant   (lw_grant),
+    .lw_bank    (lw_bank),
+    .lw_busy    (lw_busy),
+    .la_grant   (la_grant),
+    .la_bank    (la_bank),
+    .la_busy    (la_busy),
+    .lf_grant   (lf_grant),
+    .lf_bank    (lf_row[1:0]),
+    .mb_we      (mb_we),
+    .mb_bank    (mb_bank)
+);

@@ -1,5 +1,5 @@
 // Map cache DDR side: segment reads into the MSHR buffer, write bursts from
-// the pipeline and from the copy engine, and write responses. A burst is
+// the pipeline, the line engine and the copy engine, and write responses. A burst is
 // offered only once all of its beats are buffered, so our W beats never wait
 // on the pipeline. Reads and writes each use one AXI ID, so responses come
 // back in issue order and the read order FIFO names the MSHR of each beat.
@@ -39,6 +39,16 @@ module bft_mapc_axi (
     input wire [    `BFT_MAPC_BK_W-1:0] aq_bkind,
     input wire [  `BFT_MAPC_MSHR_W-1:0] aq_bidx,
     input wire [   `BFT_MAPC_OPB_W-1:0] aq_opb,
+
+    // write-back beats and bursts from the line engine
+    input  wire                       ew_valid,
+    output wire                       ew_pop,
+    input  wire [     `BFT_ROW_W-1:0] ew_data,
+    input  wire                       ew_last,
+    input  wire                       ea_valid,
+    output wire                       ea_ready,
+    input  wire [     `BFT_SEG_W-1:0] ea_seg,
+    input  wire [`BFT_MAPC_WBT_W-1:0] ea_wbt,
 
     // rows to copy
     input wire                       cq_valid,
@@ -100,7 +110,7 @@ module bft_mapc_axi (
   localparam MW = `BFT_MAPC_MSHR_W;
   localparam RW = `BFT_MAPC_ROWSEL_W;
   localparam ORD_W = MW + 2 * RW;
-  localparam AQ_W = `BFT_SEG_W + 2 * RW + `BFT_MAPC_BK_W + MW + OW;
+  localparam AQ_W = 1 + `BFT_SEG_W + 2 * RW + `BFT_MAPC_BK_W + MW + OW;
   localparam BI_W = `BFT_MAPC_BK_W + MW + OW;
 
   integer i;
@@ -221,6 +231,15 @@ module bft_mapc_axi (
   wire            pa_pop;
   wire [AQ_W-1:0] pa_m_data;
 
+  // Bursts of the pipeline and of the line engine share one queue, so two writes
+  // of one segment (a CLEAN and a later eviction) reach DDR in the order they
+  // read the array. The engine waits in a cycle in which the pipeline pushes.
+  assign ea_ready = !aq_valid;
+  wire aq_push = aq_valid || ea_valid;
+  wire [AQ_W-1:0] aq_entry = aq_valid ? {1'b0, aq_seg, aq_row, aq_len, aq_bkind, aq_bidx, aq_opb}
+      : {1'b1, ea_seg, 3'd0, 3'd7, `BFT_MAPC_BK_EVICT, {(MW - `BFT_MAPC_WBT_W) {1'b0}}, ea_wbt,
+         {OW{1'b0}}};
+
   // space is reserved when the pass leaves the way compare
   bft_fifo #(
       .WIDTH(DW + SW + 1),
@@ -243,18 +262,19 @@ module bft_mapc_axi (
   ) u_wburst (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(aq_valid),
+      .s_valid(aq_push),
       .s_ready(wburst_space),
-      .s_data ({aq_seg, aq_row, aq_len, aq_bkind, aq_bidx, aq_opb}),
+      .s_data (aq_entry),
       .m_valid(pa_m_valid),
       .m_ready(pa_pop),
       .m_data (pa_m_data),
       .count  (wburst_level)
   );
 
-  wire [`BFT_SEG_W-1:0] pa_seg = pa_m_data[AQ_W-1-:`BFT_SEG_W];
-  wire [        RW-1:0] pa_row = pa_m_data[AQ_W-`BFT_SEG_W-1-:RW];
-  wire [        RW-1:0] pa_len = pa_m_data[AQ_W-`BFT_SEG_W-RW-1-:RW];
+  wire                  pa_evict = pa_m_data[AQ_W-1];
+  wire [`BFT_SEG_W-1:0] pa_seg = pa_m_data[AQ_W-2-:`BFT_SEG_W];
+  wire [        RW-1:0] pa_row = pa_m_data[AQ_W-`BFT_SEG_W-2-:RW];
+  wire [        RW-1:0] pa_len = pa_m_data[AQ_W-`BFT_SEG_W-RW-2-:RW];
   wire [      BI_W-1:0] pa_binfo = pa_m_data[BI_W-1:0];
 
   // -------------------------------------------------------------------------
@@ -364,23 +384,28 @@ module bft_mapc_axi (
   // -------------------------------------------------------------------------
   reg active_reg;
   reg from_copy_reg;
+  reg from_evict_reg;
   reg aw_done_reg;
   reg w_done_reg;
   reg [BI_W-1:0] binfo_reg;
 
-  wire start_copy = !active_reg && copy_ready_reg;
-  wire start_pipe = !active_reg && !copy_ready_reg && pa_m_valid;
   wire aw_fire = m_ddr_aw_valid && m_ddr_aw_ready;
   wire w_fire = m_ddr_w_valid && m_ddr_w_ready;
   wire w_last_fire = w_fire && m_ddr_w_last;
   wire burst_end = active_reg && (aw_done_reg || aw_fire) && (w_done_reg || w_last_fire);
 
+  wire start_copy = !active_reg && copy_ready_reg;
+  wire start_pipe = !active_reg && !copy_ready_reg && pa_m_valid;
+
   assign m_ddr_aw_valid = active_reg && !aw_done_reg;
-  assign m_ddr_w_valid = active_reg && !w_done_reg && (from_copy_reg ? cw_m_valid : pw_m_valid);
-  assign m_ddr_w_data = from_copy_reg ? cw_m_data[DW-1:0] : pw_m_data[DW-1:0];
-  assign m_ddr_w_strb = from_copy_reg ? {SW{1'b1}} : pw_m_data[DW+SW-1:DW];
-  assign m_ddr_w_last = from_copy_reg ? cw_m_data[DW] : pw_m_data[DW+SW];
-  assign pw_pop = w_fire && !from_copy_reg;
+  assign m_ddr_w_valid = active_reg && !w_done_reg &&
+      (from_copy_reg ? cw_m_valid : from_evict_reg ? ew_valid : pw_m_valid);
+  assign m_ddr_w_data = from_copy_reg ? cw_m_data[DW-1:0] :
+      from_evict_reg ? ew_data : pw_m_data[DW-1:0];
+  assign m_ddr_w_strb = (from_copy_reg || from_evict_reg) ? {SW{1'b1}} : pw_m_data[DW+SW-1:DW];
+  assign m_ddr_w_last = from_copy_reg ? cw_m_data[DW] : from_evict_reg ? ew_last : pw_m_data[DW+SW];
+  assign pw_pop = w_fire && !from_copy_reg && !from_evict_reg;
+  assign ew_pop = w_fire && from_evict_reg;
   assign cw_pop = w_fire && from_copy_reg;
   assign pa_pop = burst_end && !from_copy_reg;
   assign w_pop = pw_pop;
@@ -389,6 +414,7 @@ module bft_mapc_axi (
     if (!rst_n) begin
       active_reg     <= 1'b0;
       from_copy_reg  <= 1'b0;
+      from_evict_reg <= 1'b0;
       aw_done_reg    <= 1'b0;
       w_done_reg     <= 1'b0;
       copy_ready_reg <= 1'b0;
@@ -400,6 +426,7 @@ module bft_mapc_axi (
       if (start_pipe || start_copy) begin
         active_reg    <= 1'b1;
         from_copy_reg <= start_copy;
+        from_evict_reg <= start_pipe && pa_evict;
         aw_done_reg   <= 1'b0;
         w_done_reg    <= 1'b0;
       end else if (burst_end) begin

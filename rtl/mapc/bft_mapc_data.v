@@ -3,7 +3,8 @@
 // written in whole rows. Computed rows go into a four-entry row buffer that
 // merges writes to one row and drains into a bank whenever that bank is not
 // being read, and every array read is forwarded from the buffer, so a row
-// written a cycle ago is never read stale.
+// written a cycle ago is never read stale. The line engine gets a bank in the
+// cycles that passes and drains leave free.
 `include "bft_defs.vh"
 `include "bft_mapc_defs.vh"
 
@@ -30,6 +31,23 @@ module bft_mapc_data (
     input  wire [    `BFT_MAPC_BK_W-1:0] p_bkind,
     input  wire [  `BFT_MAPC_MSHR_W-1:0] p_bidx,
     input  wire                          p_hrel,
+
+    // line engine access
+    input  wire                          lw_valid,
+    input  wire [  `BFT_MAPC_AROW_W-1:0] lw_arow,
+    input  wire                          lw_urgent,
+    output wire                          lw_grant,
+    output wire [        `BFT_ROW_W-1:0] lw_rdata,
+    input  wire                          lf_valid,
+    input  wire [  `BFT_MAPC_MSHR_W-1:0] lf_mshr,
+    input  wire [`BFT_MAPC_ROWSEL_W-1:0] lf_row,
+    output wire                          lf_grant,
+    output wire [        `BFT_ROW_W-1:0] lf_rdata,
+    input  wire                          la_valid,
+    input  wire [  `BFT_MAPC_AROW_W-1:0] la_arow,
+    input  wire [        `BFT_ROW_W-1:0] la_data,
+    input  wire                          la_urgent,
+    output wire                          la_grant,
 
     // fetched beats into the MSHR buffer
     input wire                  mb_we,
@@ -111,6 +129,8 @@ module bft_mapc_data (
   reg  [                DW-1:0] rb_data_reg   [0:RB-1];
 
   wire                          s4_free;
+  reg                           s4_valid_reg;
+  reg  [                AW-1:0] s4_arow_reg;
   reg                           s3_rbhit;
   reg  [                   2:0] rb_free_count;
 
@@ -128,10 +148,34 @@ module bft_mapc_data (
 
   // A pass waiting for row buffer space does not read, so that any bank can drain.
   wire [2:0] s3_bank = s3_arow_reg[2:0];
-  wire s3_rd_array = s3_valid_reg && s3_src_reg == `BFT_MAPC_RS_ARRAY && !s3_rbhit && s3_space_ok;
+  wire s3_want_array = s3_valid_reg && s3_src_reg == `BFT_MAPC_RS_ARRAY && !s3_rbhit && s3_space_ok;
   wire s3_rd_mbuf = s3_valid_reg && s3_src_reg == `BFT_MAPC_RS_MBUF;
   wire s3_mbuf_clash = s3_rd_mbuf && mb_we && mb_bank == s3_arow_reg[1:0];
-  wire s3_adv = s3_valid_reg && s4_free && s3_space_ok && !s3_mbuf_clash;
+
+  // The line engine may touch a row only when no pass and no buffer entry holds it.
+  reg lw_busy;
+  reg la_busy;
+  always @(*) begin
+    lw_busy = (s3_valid_reg && s3_arow_reg == lw_arow) || (s4_valid_reg && s4_arow_reg == lw_arow);
+    la_busy = (s3_valid_reg && s3_arow_reg == la_arow) || (s4_valid_reg && s4_arow_reg == la_arow);
+    for (i = 0; i < RB; i = i + 1) begin
+      if (rb_valid_reg[i] && rb_addr_reg[i] == lw_arow) lw_busy = 1'b1;
+      if (rb_valid_reg[i] && rb_addr_reg[i] == la_arow) la_busy = 1'b1;
+    end
+  end
+
+  // An engine request that waited three cycles takes its bank ahead of the pass,
+  // so a run of passes to one bank cannot hold back a fill forever.
+  wire [2:0] lw_bank = lw_arow[2:0];
+  wire [2:0] la_bank = la_arow[2:0];
+  wire lw_ok = lw_valid && !lw_busy;
+  wire la_ok = la_valid && !la_busy;
+  wire steal_w = lw_ok && lw_urgent;
+  wire steal_f = la_ok && la_urgent && !(steal_w && lw_bank == la_bank);
+  wire s3_stolen = s3_want_array &&
+      ((steal_w && lw_bank == s3_bank) || (steal_f && la_bank == s3_bank));
+  wire s3_rd_array = s3_want_array && !s3_stolen;
+  wire s3_adv = s3_valid_reg && s4_free && s3_space_ok && !s3_mbuf_clash && !s3_stolen;
 
   assign p_ready = !s3_valid_reg || s3_adv;
 
@@ -167,11 +211,9 @@ module bft_mapc_data (
   // -------------------------------------------------------------------------
   // Compute stage
   // -------------------------------------------------------------------------
-  reg                           s4_valid_reg;
   reg                           s4_fresh_reg;
   reg  [    `BFT_MAPC_PK_W-1:0] s4_kind_reg;
   reg  [    `BFT_MAPC_RS_W-1:0] s4_src_reg;
-  reg  [                AW-1:0] s4_arow_reg;
   reg  [  `BFT_MAPC_MSHR_W-1:0] s4_mshr_reg;
   reg  [                OW-1:0] s4_opb_reg;
   reg                           s4_res_reg;
@@ -354,9 +396,6 @@ module bft_mapc_data (
       `BFT_MAPC_PK_COPY: begin
         s4_hold_dec = s4_hrel_reg;
       end
-      `BFT_MAPC_PK_FILL: begin
-        s4_rb_we = 1'b1;
-      end
       default: begin
         s4_res_old = {`BFT_PUA_W{1'b0}};
         s4_res_new = {`BFT_PUA_W{1'b0}};
@@ -404,7 +443,9 @@ module bft_mapc_data (
       if (rb_valid_reg[i] &&
           !(s3_valid_reg && rb_addr_reg[i] == s3_arow_reg) &&
           !(s4_valid_reg && rb_addr_reg[i] == s4_arow_reg) &&
-          !(s3_rd_array && rb_addr_reg[i][2:0] == s3_bank)) begin
+          !(s3_rd_array && rb_addr_reg[i][2:0] == s3_bank) &&
+          !(steal_w && rb_addr_reg[i][2:0] == lw_bank) &&
+          !(steal_f && rb_addr_reg[i][2:0] == la_bank)) begin
         drain_valid = 1'b1;
         drain_idx   = i[1:0];
       end
@@ -413,6 +454,23 @@ module bft_mapc_data (
 
   wire [AW-1:0] drain_addr = rb_addr_reg[drain_idx];
   wire [DW-1:0] drain_data = rb_data_reg[drain_idx];
+
+  // engine grants in the banks that the pass and the drain leave
+  assign lw_grant = lw_ok && (steal_w || (!(s3_rd_array && s3_bank == lw_bank) &&
+      !(drain_valid && drain_addr[2:0] == lw_bank) && !(steal_f && la_bank == lw_bank)));
+  assign la_grant = la_ok && (steal_f || (!(s3_rd_array && s3_bank == la_bank) &&
+      !(drain_valid && drain_addr[2:0] == la_bank) && !(lw_grant && lw_bank == la_bank)));
+
+  wire s3_mbuf_read = s3_rd_mbuf && !s3_mbuf_clash;
+  assign lf_grant = lf_valid && !(mb_we && mb_bank == lf_row[1:0]) &&
+      !(s3_mbuf_read && s3_arow_reg[1:0] == lf_row[1:0]);
+
+  reg [2:0] lw_bank_reg;
+  reg [1:0] lf_bank_reg;
+  always @(posedge clk) begin
+    if (lw_grant) lw_bank_reg <= lw_bank;
+    if (lf_grant) lf_bank_reg <= lf_row[1:0];
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -437,35 +495,54 @@ module bft_mapc_data (
     for (g = 0; g < `BFT_MAPC_BANKS; g = g + 1) begin : g_bank
       wire bank_rd = s3_rd_array && s3_bank == g;
       wire bank_wr = drain_valid && drain_addr[2:0] == g;
+      wire eng_rd = lw_grant && lw_bank == g;
+      wire eng_wr = la_grant && la_bank == g;
+      reg [AW-4:0] bank_addr;
+      always @(*) begin
+        if (bank_wr) bank_addr = drain_addr[AW-1:3];
+        else if (eng_wr) bank_addr = la_arow[AW-1:3];
+        else if (eng_rd) bank_addr = lw_arow[AW-1:3];
+        else bank_addr = s3_arow_reg[AW-1:3];
+      end
       bft_ram_1p #(
           .WIDTH(DW),
           .DEPTH(`BFT_MAPC_BANK_DEPTH)
       ) u_bank (
           .clk  (clk),
-          .en   (bank_rd || bank_wr),
-          .we   (bank_wr),
-          .addr (bank_wr ? drain_addr[AW-1:3] : s3_arow_reg[AW-1:3]),
-          .wdata(drain_data),
+          .en   (bank_rd || bank_wr || eng_rd || eng_wr),
+          .we   (bank_wr || eng_wr),
+          .addr (bank_addr),
+          .wdata(bank_wr ? drain_data : la_data),
           .rdata(array_rdata[g])
       );
     end
 
     for (g = 0; g < `BFT_MAPC_MBUF_BANKS; g = g + 1) begin : g_mbuf
       wire mbuf_wr = mb_we && mb_bank == g;
-      wire mbuf_rd = s3_rd_mbuf && !s3_mbuf_clash && s3_arow_reg[1:0] == g;
+      wire mbuf_rd = s3_mbuf_read && s3_arow_reg[1:0] == g;
+      wire fill_rd = lf_grant && lf_row[1:0] == g;
+      reg [5:0] mbuf_addr;
+      always @(*) begin
+        if (mbuf_wr) mbuf_addr = mb_addr;
+        else if (mbuf_rd) mbuf_addr = {s3_mshr_reg, s3_arow_reg[2]};
+        else mbuf_addr = {lf_mshr, lf_row[2]};
+      end
       bft_ram_1p #(
           .WIDTH(DW),
           .DEPTH(`BFT_MAPC_MBUF_DEPTH)
       ) u_mbuf (
           .clk  (clk),
-          .en   (mbuf_wr || mbuf_rd),
+          .en   (mbuf_wr || mbuf_rd || fill_rd),
           .we   (mbuf_wr),
-          .addr (mbuf_wr ? mb_addr : {s3_mshr_reg, s3_arow_reg[2]}),
+          .addr (mbuf_addr),
           .wdata(mb_wdata),
           .rdata(mbuf_rdata[g])
       );
     end
   endgenerate
+
+  assign lw_rdata = array_rdata[lw_bank_reg];
+  assign lf_rdata = mbuf_rdata[lf_bank_reg];
 
   // -------------------------------------------------------------------------
   // Result stage

@@ -57,7 +57,6 @@
 `define BFT_MAPC_SRC_W 3
 `define BFT_MAPC_SRC_CLIENT 3'd0
 `define BFT_MAPC_SRC_REPLAY 3'd1
-`define BFT_MAPC_SRC_FILL 3'd2
 `define BFT_MAPC_SRC_DONE 3'd3
 `define BFT_MAPC_SRC_WALK 3'd4
 
@@ -67,7 +66,6 @@
 `define BFT_MAPC_PK_UNMAP 3'd1
 `define BFT_MAPC_PK_WB 3'd2
 `define BFT_MAPC_PK_COPY 3'd3
-`define BFT_MAPC_PK_FILL 3'd4
 `define BFT_MAPC_PK_RESULT 3'd5
 
 // Row source of a pass

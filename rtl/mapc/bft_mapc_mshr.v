@@ -38,6 +38,7 @@ module bft_mapc_mshr (
     input wire                          alloc_none,
     input wire                          alloc_dep,
     input wire [   `BFT_MAPC_WBT_W-1:0] alloc_dep_idx,
+    input wire                          alloc_wbw,
     input wire                          cmd_append,
     input wire [  `BFT_MAPC_MSHR_W-1:0] append_idx,
     input wire [   `BFT_MAPC_OPB_W-1:0] append_opb,
@@ -53,8 +54,12 @@ module bft_mapc_mshr (
     input wire                          cmd_none,
     input wire                          cmd_unload,
     input wire                          cmd_hold,
-    input wire                          cmd_fill,
-    input wire [  `BFT_MAPC_MSHR_W-1:0] fill_idx,
+
+    // line engine progress
+    input wire                        wb_done,
+    input wire [`BFT_MAPC_MSHR_W-1:0] wb_done_idx,
+    input wire                        fill_done,
+    input wire [`BFT_MAPC_MSHR_W-1:0] fill_done_idx,
 
     // hold releases and data events
     input wire                        hold_dec_a,
@@ -74,11 +79,11 @@ module bft_mapc_mshr (
     output wire [`BFT_MAPC_ROWSEL_W-1:0] arq_first,
     output wire [`BFT_MAPC_ROWSEL_W-1:0] arq_last,
 
-    // fill requests into the pipeline
+    // fill requests to the line engine
     output reg                         fq_valid,
     input  wire                        fq_accept,
     output reg  [`BFT_MAPC_MSHR_W-1:0] fq_idx,
-    output wire [      `BFT_SEG_W-1:0] fq_seg,
+    output wire [ `BFT_MAPC_SET_W-1:0] fq_set,
     output wire [ `BFT_MAPC_WAY_W-1:0] fq_way,
 
     // replayed requests into the pipeline
@@ -114,6 +119,7 @@ module bft_mapc_mshr (
   reg     [              N-1:0] loaded_reg;
   reg     [              N-1:0] sent_reg;
   reg     [              N-1:0] dep_reg;
+  reg     [              N-1:0] wbw_reg;
   reg     [`BFT_MAPC_WBT_W-1:0] dep_idx_reg      [0:N-1];
   reg     [             HW-1:0] hold_reg         [0:N-1];
   reg     [             CW-1:0] count_reg        [0:N-1];
@@ -195,14 +201,14 @@ module bft_mapc_mshr (
     fq_valid = 1'b0;
     fq_idx   = {MW{1'b0}};
     for (i = N - 1; i >= 0; i = i - 1) begin
-      if (valid_reg[i] && mode_reg[i] == `BFT_MAPC_MM_FILL_READY) begin
+      if (valid_reg[i] && mode_reg[i] == `BFT_MAPC_MM_FILL_READY && !wbw_reg[i]) begin
         fq_valid = 1'b1;
         fq_idx   = i[MW-1:0];
       end
     end
   end
 
-  assign fq_seg = seg_reg[fq_idx];
+  assign fq_set = seg_reg[fq_idx][`BFT_MAPC_SET_W-1:0];
   assign fq_way = way_reg[fq_idx];
 
   // replay candidates
@@ -280,6 +286,7 @@ module bft_mapc_mshr (
       loaded_reg     <= {N{1'b0}};
       sent_reg       <= {N{1'b0}};
       dep_reg        <= {N{1'b0}};
+      wbw_reg        <= {N{1'b0}};
       retry_reg      <= {N{1'b0}};
       free_count_reg <= N[MW:0];
       for (i = 0; i < N; i = i + 1) begin
@@ -319,7 +326,8 @@ module bft_mapc_mshr (
           mode_reg[i] <= `BFT_MAPC_MM_NA_READY;
         end
         if (fq_accept && fq_idx == i[MW-1:0]) mode_reg[i] <= `BFT_MAPC_MM_FILL_PIPE;
-        if (cmd_fill && fill_idx == i[MW-1:0]) mode_reg[i] <= `BFT_MAPC_MM_FILLED;
+        if (fill_done && fill_done_idx == i[MW-1:0]) mode_reg[i] <= `BFT_MAPC_MM_FILLED;
+        if (wb_done && wb_done_idx == i[MW-1:0]) wbw_reg[i] <= 1'b0;
 
         // retry of a way-less MSHR after any line frees
         if (line_free && mode_reg[i] == `BFT_MAPC_MM_WAIT) retry_reg[i] <= 1'b1;
@@ -337,6 +345,7 @@ module bft_mapc_mshr (
             loaded_reg[i] <= 1'b0;
             sent_reg[i]   <= 1'b0;
           end
+          if (cmd_upgrade) wbw_reg[i] <= alloc_wbw;
           if (cmd_wait) begin
             mode_reg[i]  <= `BFT_MAPC_MM_WAIT;
             retry_reg[i] <= 1'b0;
@@ -356,6 +365,7 @@ module bft_mapc_mshr (
           dep_reg[i]     <= alloc_dep && !(wbt_free && wbt_free_idx == alloc_dep_idx);
           dep_idx_reg[i] <= alloc_dep_idx;
           retry_reg[i]   <= 1'b0;
+          wbw_reg[i]     <= alloc_wbw;
         end
 
         if (free_valid && free_pick == i[MW-1:0]) valid_reg[i] <= 1'b0;

@@ -25,11 +25,13 @@ module bft_mapc_tag (
     input  wire                       line_we,
     input  wire [`BFT_MAPC_WAY_W-1:0] line_way,
     input  wire                       line_evict,
-    input  wire                       line_fill,
     input  wire                       dirty_clear,
     input  wire                       dirty_set,
     input  wire                       plru_we,
     input  wire [                6:0] plru_next,
+    input  wire                       fill_we,
+    input  wire [`BFT_MAPC_SET_W-1:0] fill_set,
+    input  wire [`BFT_MAPC_WAY_W-1:0] fill_way,
     input  wire                       line_free,
     input  wire [`BFT_MAPC_SET_W-1:0] line_free_set,
     input  wire [`BFT_MAPC_WAY_W-1:0] line_free_way,
@@ -108,14 +110,16 @@ module bft_mapc_tag (
           valid_reg[{set, line_way}]   <= 1'b0;
           dirty_reg[{set, line_way}]   <= 1'b0;
           pending_reg[{set, line_way}] <= 1'b1;
-        end else if (line_fill) begin
-          valid_reg[{set, line_way}] <= 1'b1;
-          dirty_reg[{set, line_way}] <= 1'b0;
         end else if (dirty_clear) begin
           dirty_reg[{set, line_way}] <= 1'b0;
         end else if (dirty_set) begin
           dirty_reg[{set, line_way}] <= 1'b1;
         end
+      end
+      // the engine fills a pending line, which the way compare never writes
+      if (fill_we) begin
+        valid_reg[{fill_set, fill_way}] <= 1'b1;
+        dirty_reg[{fill_set, fill_way}] <= 1'b0;
       end
       if (line_free) pending_reg[{line_free_set, line_free_way}] <= 1'b0;
       if (inval) begin

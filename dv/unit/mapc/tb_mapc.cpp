@@ -50,6 +50,9 @@ struct Client {
     MapOp op;
 };
 
+// client mixes: every client, host reads only, host UPDATE with wbuf CAS
+enum { MIX_ALL, MIX_READ, MIX_WRITE };
+
 struct Profile {
     uint32_t seg_base = 0;
     uint32_t nseg = 64;
@@ -58,6 +61,7 @@ struct Profile {
     double hot_frac = 0.0;  // fraction of host accesses to the hot set
     uint32_t hot_base = 0, hot_nseg = 0;
     bool unmap_copy = true;
+    int mix = MIX_ALL;
 };
 
 struct Tb {
@@ -81,6 +85,8 @@ struct Tb {
     std::string fail;
     uint64_t accepted = 0, results = 0, hits = 0, misses = 0, writebacks = 0, axi_errors = 0;
     uint64_t mshr_sum = 0, mshr_samples = 0;
+    uint64_t array_writes = 0;
+    uint64_t last_activity = 0;
     bool cons_ready[6] = {true, true, true, true, true, true};
 
     Tb(int argc, char** argv, uint64_t seed) : rng(seed) {
@@ -178,7 +184,10 @@ struct Tb {
         }
         bool all_ready = true;
         for (int i = 0; i < 6; i++) all_ready = all_ready && cons_ready[i];
-        if (t->mres_valid && all_ready && !rst) check_result();
+        if (t->mres_valid && all_ready && !rst) {
+            check_result();
+            last_activity = cycle;
+        }
         if (t->pv_rd_valid) pv_next = prev_value(t->pv_rd_slot);
         if (!rst) {
             if (t->mapc_events & 1) hits++;
@@ -200,6 +209,7 @@ struct Tb {
         if (!rst) slave.step(cycle, arv, 0, ara, arl, rr, awv, 0, awa, awl, wv, wdata, strb, wl, br);
 
         if (taken >= 0 && !rst) {
+            last_activity = cycle;
             accepted++;
             MapOp o = cl[taken].op;
             cl[taken].valid = false;
@@ -211,8 +221,12 @@ struct Tb {
             }
         }
         mshr_sum += 32 - top->rootp->bft_mapc__DOT__u_mshr__DOT__free_count_reg;
+        if (!rst && top->rootp->bft_mapc__DOT__u_data__DOT__drain_valid) array_writes++;
         mshr_samples++;
         if (ctx->gotError()) set_error("assertion failed");
+        // watchdog: work is waiting but nothing was accepted or answered for a long time
+        if (rst || (clients_idle() && !outstanding)) last_activity = cycle;
+        if (cycle - last_activity > 50000) set_error("no request accepted and no result for 50,000 cycles");
         cycle++;
     }
 
@@ -341,18 +355,20 @@ struct Tb {
             if (cl[i].valid || !(p.client_mask >> i & 1) || uni() >= p.p_issue) continue;
             uint32_t seg = pick_seg(p);
             uint32_t g = (seg << 6) | rnd(64);
+            if (p.hot_frac > 0 && i <= 1 && uni() < p.hot_frac) g = ((p.hot_base + rnd(p.hot_nseg)) << 6) | rnd(64);
             uint32_t cur = model.get(g);
             uint32_t guess = uni() < 0.6 ? cur : random_value();
             uint32_t r = rnd(100);
             switch (i) {
                 case 0:  // host: lookups and updates
-                    if (p.hot_frac > 0 && uni() < p.hot_frac) g = ((p.hot_base + rnd(p.hot_nseg)) << 6) | rnd(64);
-                    if (r < 55) present(0, mop::LOOKUP, g);
+                    if (p.mix == MIX_READ) present(0, mop::LOOKUP, g);
+                    else if (p.mix == MIX_WRITE) present(0, mop::UPDATE, g, random_value());
+                    else if (r < 55) present(0, mop::LOOKUP, g);
                     else if (r < 95) present(0, mop::UPDATE, g, random_value());
                     else present(0, mop::CAS, g, random_value(), guess);
                     break;
                 case 1:  // wbuf: flips by CAS
-                    if (r < 80) present(1, mop::CAS, g, nand_value(rng()), guess);
+                    if (r < 80 || p.mix == MIX_WRITE) present(1, mop::CAS, g, nand_value(rng()), guess);
                     else present(1, mop::UPDATE, g, random_value());
                     break;
                 case 2:  // trim: segment unmaps
@@ -592,8 +608,203 @@ int main(int argc, char** argv) {
         report("axi_error", *tb);
     }
 
-    // throughput at 90% hits with the 220-cycle DRAM
-    if (want("throughput")) {
+    // Murphi rule 12: a read of an evicted segment waits for its write-back response,
+    // with the DDR returning reads long before writes
+    if (want("cex_wb_read_order")) {
+        std::unique_ptr<Tb> tb(fresh(argc, argv, seed + 10));
+        tb->slave.read_latency = 20;
+        tb->slave.write_latency = 600;
+        for (uint32_t round = 0; round < 6 && tb->fail.empty(); round++) {
+            uint32_t set = 5 + round;
+            uint32_t b = set;
+            tb->put(0, mop::UPDATE, (b << 6) | 3, 0x0B000000 + round);
+            tb->drain();
+            for (uint32_t k = 1; k <= 8; k++) tb->put(0, mop::LOOKUP, ((set + 128 * k) << 6) | k);
+            if (round & 1) tb->put(4, mop::GC_CAS, (b << 6) | 3, 0x0C000000 + round, 0x0B000000 + round);
+            else tb->put(4, mop::GC_LOOKUP, (b << 6) | 3);
+            tb->drain();
+        }
+        tb->global(mop::CLEAN_ALL);
+        report("cex_wb_read_order", *tb);
+    }
+
+    // Murphi rule 13: UPDATE, UPDATE and LOOKUP on one row in consecutive cycles
+    // cost one array write, and the LOOKUP sees the second UPDATE
+    if (want("cex_row_forward")) {
+        std::unique_ptr<Tb> tb(fresh(argc, argv, seed + 11));
+        for (uint32_t round = 0; round < 8 && tb->fail.empty(); round++) {
+            uint32_t g = ((40 + round) << 6) | (round * 9 % 64);
+            tb->put(0, mop::LOOKUP, g);
+            tb->drain();
+            for (int i = 0; i < 20; i++) tb->tick();
+            uint64_t w0 = tb->array_writes;
+            tb->put(0, mop::UPDATE, g, 0x0D000000 + round);
+            tb->put(0, mop::UPDATE, g ^ 1, 0x0E000000 + round);
+            tb->put(0, mop::LOOKUP, g);
+            tb->drain();
+            for (int i = 0; i < 20; i++) tb->tick();
+            if (tb->array_writes - w0 != 1)
+                tb->set_error("row run cost " + std::to_string(tb->array_writes - w0) + " array writes");
+        }
+        report("cex_row_forward", *tb);
+    }
+
+    // Murphi rule 14: a write to a row, an access to another row, then a read of the
+    // first row, back to back, on one way and across the two ways of one bank
+    if (want("cex_bank_write_read")) {
+        std::unique_ptr<Tb> tb(fresh(argc, argv, seed + 12));
+        for (uint32_t round = 0; round < 16 && tb->fail.empty(); round++) {
+            uint32_t s0 = 60 + round, s1 = (round & 1) ? s0 + 128 : s0;
+            tb->put(0, mop::LOOKUP, s0 << 6);
+            tb->put(0, mop::LOOKUP, s1 << 6);
+            tb->drain();
+            uint32_t r0 = round & 7, r1 = (r0 + 1 + (round >> 3)) & 7;
+            tb->put(0, mop::UPDATE, (s0 << 6) | (r0 << 3) | 2, 0x0F000000 + round);
+            if (round & 2) tb->put(0, mop::UPDATE, (s1 << 6) | (r1 << 3), 0x0F100000 + round);
+            else tb->put(0, mop::LOOKUP, (s1 << 6) | (r1 << 3));
+            tb->put(0, mop::LOOKUP, (s0 << 6) | (r0 << 3) | 2);
+            tb->put(0, mop::LOOKUP, (s1 << 6) | (r0 << 3) | 2);
+            tb->drain();
+        }
+        tb->global(mop::CLEAN_ALL);
+        report("cex_bank_write_read", *tb);
+    }
+
+    // Murphi rule 15: an UPDATE that reaches the way compare around the cycle of the fill
+    // of its segment, swept over the fill time
+    if (want("cex_fill_join")) {
+        std::unique_ptr<Tb> tb(fresh(argc, argv, seed + 13));
+        for (uint32_t d = 190; d < 300 && tb->fail.empty(); d++) {
+            uint32_t seg = 3000 + d;
+            tb->put(0, mop::LOOKUP, (seg << 6) | 1);
+            for (uint32_t i = 0; i < d; i++) tb->tick();
+            tb->put(1, mop::UPDATE, (seg << 6) | 1, 0x01000000 + d);
+            tb->put(1, mop::LOOKUP, (seg << 6) | 1);
+            tb->drain();
+        }
+        tb->global(mop::CLEAN_ALL);
+        report("cex_fill_join", *tb);
+    }
+
+    // Murphi rule 16: a miss with two listed requests and a later request to the segment
+    // that arrives around the last replay, swept over that time
+    if (want("cex_replay_tail")) {
+        std::unique_ptr<Tb> tb(fresh(argc, argv, seed + 14));
+        for (uint32_t d = 190; d < 300 && tb->fail.empty(); d++) {
+            uint32_t seg = 6000 + d;
+            tb->put(0, mop::LOOKUP, (seg << 6) | 9);
+            tb->put(0, mop::UPDATE, (seg << 6) | 9, 0x02000000 + d);
+            tb->put(0, mop::CAS, (seg << 6) | 9, 0x03000000 + d, 0x02000000 + d);
+            for (uint32_t i = 0; i < d; i++) tb->tick();
+            tb->put(1, mop::UPDATE, (seg << 6) | 9, 0x04000000 + d);
+            tb->put(1, mop::LOOKUP, (seg << 6) | 9);
+            tb->drain();
+        }
+        tb->global(mop::CLEAN_ALL);
+        report("cex_replay_tail", *tb);
+    }
+
+    // Line engine rows: a set whose other seven ways are pending, then an access to the
+    // last cached line X and a miss that evicts X while that access is still in the array
+    // stages. With a short DDR latency the fill of the new segment follows at once, so the
+    // write-back must wait for the update in flight and the fill for the write-back and for
+    // every pass still on X.
+    if (want("cex_evict_inflight")) {
+        std::unique_ptr<Tb> tb(fresh(argc, argv, seed + 16));
+        tb->slave.read_latency = 2;
+        tb->slave.write_latency = 2;
+        for (uint32_t round = 0; round < 96 && tb->fail.empty(); round++) {
+            uint32_t set = 20 + (round % 40);
+            uint32_t base = 400000 + round * 4096;  // base is a multiple of 128
+            // dirty lines and a slow write channel keep write-backs queued behind each other
+            bool dirty = round & 4;
+            tb->slave.p_wready = (round & 8) ? 0.05 : 1.0;
+            for (uint32_t k = 0; k < 8; k++) {
+                uint32_t g = ((base + set + 128 * k) << 6) | k;
+                if (dirty) tb->put(0, mop::UPDATE, g, 0x0B000000 + round * 16 + k);
+                else tb->put(0, mop::LOOKUP, g);
+            }
+            tb->drain();
+            for (uint32_t k = 8; k < 15; k++) tb->put(1, mop::LOOKUP, ((base + set + 128 * k) << 6) | k);
+            for (int i = 0; i < 3; i++) tb->tick();
+            int way = -1;
+            for (int w = 0; w < 8; w++) {
+                uint32_t bit = set * 8 + w;
+                if (!(tb->top->rootp->bft_mapc__DOT__u_tag__DOT__pending_reg[bit / 32] >> (bit % 32) & 1)) way = w;
+            }
+            if (way < 0) {
+                tb->set_error("no cached way left in the set");
+                break;
+            }
+            uint32_t x = base + set + 128 * way;
+            uint32_t e = (round * 5) % 64;
+            // a result stall keeps three accesses to X in the row read, compute and result stages
+            if (round & 2) tb->stall_until = tb->cycle + 40;
+            tb->put(0, mop::LOOKUP, (x << 6) | (e ^ 8));
+            tb->put(0, mop::LOOKUP, (x << 6) | (e ^ 16));
+            if (round & 1) tb->put(0, mop::UPDATE, (x << 6) | e, 0x0A000000 + round);
+            else tb->put(0, mop::LOOKUP, (x << 6) | e);
+            tb->put(0, mop::UPDATE, ((base + set + 128 * 15) << 6) | 1, 0x0A800000 + round);
+            tb->drain();
+            tb->put(0, mop::LOOKUP, (x << 6) | e);
+            tb->drain();
+        }
+        tb->slave.p_wready = 1.0;
+        tb->global(mop::CLEAN_ALL);
+        report("cex_evict_inflight", *tb);
+    }
+
+    // A CLEAN of a dirty line and a later eviction of the same line, with the write
+    // channel slow enough that both bursts wait: DDR must end with the newer data
+    if (want("clean_evict_order")) {
+        std::unique_ptr<Tb> tb(fresh(argc, argv, seed + 17));
+        tb->slave.p_wready = 0.05;
+        for (uint32_t round = 0; round < 16 && tb->fail.empty(); round++) {
+            uint32_t set = 90 + round;
+            uint32_t x = 500000 + set;
+            uint32_t e = (round * 11) % 64;
+            tb->put(0, mop::UPDATE, (x << 6) | e, 0x0C100000 + round);
+            tb->drain();
+            tb->put(3, mop::CLEAN, x << 6);
+            tb->put(0, mop::UPDATE, (x << 6) | e, 0x0C200000 + round);
+            for (uint32_t k = 1; k <= 8; k++) tb->put(1, mop::LOOKUP, ((x + 128 * k) << 6) | k);
+            tb->put(0, mop::LOOKUP, (x << 6) | e);
+            tb->drain();
+        }
+        tb->slave.p_wready = 1.0;
+        tb->global(mop::CLEAN_ALL);
+        report("clean_evict_order", *tb);
+    }
+
+    // GC lookups and relocation CAS racing host and wbuf writes on a few sets, so that the
+    // segments are in turn cached, filling, evicted and cold
+    if (want("gc_hot")) {
+        std::unique_ptr<Tb> tb(fresh(argc, argv, seed + 15));
+        backpressure(*tb, 0.8);
+        Profile p;
+        p.client_mask = 0x13;
+        p.p_issue = 0.8;
+        for (uint32_t round = 0; round < 6 && tb->fail.empty(); round++) {
+            p.seg_base = 300000 + round * 7;
+            p.nseg = 128 * 12;
+            tb->run(p, 6000);
+        }
+        tb->global(mop::CLEAN_ALL);
+        report("gc_hot", *tb);
+    }
+
+    // throughput at 90% hits with the 220-cycle DRAM: the mixed host stream, reads only, writes only
+    struct Mix {
+        const char* name;
+        int mix;
+        uint32_t clients;
+        double floor;
+    };
+    const Mix mixes[] = {{"throughput", MIX_ALL, 0x01, 0.0},
+                         {"throughput_read", MIX_READ, 0x01, 0.25},
+                         {"throughput_write", MIX_WRITE, 0x03, 0.5}};
+    for (const Mix& m : mixes) {
+        if (!want(m.name)) continue;
         std::unique_ptr<Tb> tb(fresh(argc, argv, seed + 9));
         backpressure(*tb, 1.0);
         Profile warm;
@@ -603,6 +814,8 @@ int main(int argc, char** argv) {
         warm.p_issue = 1.0;
         tb->run(warm, 40000);
         Profile p = warm;
+        p.client_mask = m.clients;
+        p.mix = m.mix;
         p.seg_base = 1000000;
         p.nseg = 1000000;
         p.hot_frac = 0.9;
@@ -614,11 +827,18 @@ int main(int argc, char** argv) {
         tb->run(p, 50000);
         double cycles = (double)(tb->cycle - c0);
         double ops = (double)(tb->accepted - a0);
+        double rate = ops / cycles;
         double hit_rate = (double)(tb->hits - h0) / (double)(tb->hits - h0 + tb->misses - m0);
-        printf("MEASURE mapc/throughput ops_per_cycle %.3f hit_rate %.3f mshr_avg %.2f axi_beats_per_cycle %.3f\n",
-               ops / cycles, hit_rate, (double)tb->mshr_sum / (double)tb->mshr_samples,
+        printf("MEASURE mapc/%s ops_per_cycle %.3f hit_rate %.3f mshr_avg %.2f axi_beats_per_cycle %.3f\n",
+               m.name, rate, hit_rate, (double)tb->mshr_sum / (double)tb->mshr_samples,
                (double)(tb->slave.r_beats + tb->slave.w_beats - b0) / cycles);
-        report("throughput", *tb);
+        if (hit_rate < 0.85 || hit_rate > 0.95) tb->set_error("hit rate outside 0.85 to 0.95");
+        if (rate < m.floor) {
+            char buf[96];
+            snprintf(buf, sizeof buf, "%.3f operations a cycle, below %.2f", rate, m.floor);
+            tb->set_error(buf);
+        }
+        report(m.name, *tb);
     }
 
     printf("%d passed, %d failed\n", passes, failures);
