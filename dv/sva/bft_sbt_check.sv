@@ -1,4 +1,4 @@
-// Superblock-table checks: handshakes, counts that never wrap, pool, format and entry-read rules
+// Superblock-table checks: handshakes, counts that never wrap, pool, format, entry reads, victims
 `include "bft_defs.vh"
 
 module bft_sbt_check (
@@ -8,13 +8,14 @@ module bft_sbt_check (
     input wire                    wcnt_valid,
     input wire                    wcnt_ready,
     input wire [   `BFT_SB_W-1:0] wcnt_sb,
-    input wire                    wcnt_dec,
+    input wire [             2:0] wcnt_op,
     input wire                    tcnt_valid,
     input wire                    tcnt_ready,
     input wire [   `BFT_SB_W-1:0] tcnt_sb,
     input wire                    take_valid,
     input wire                    take_ready,
     input wire                    take_cold,
+    input wire [             1:0] take_class,
     input wire                    got_valid,
     input wire [   `BFT_SB_W-1:0] got_sb,
     input wire                    close_valid,
@@ -41,9 +42,33 @@ module bft_sbt_check (
     input wire                    counts_open,
     input wire                    pool_quiet,
     input wire                    res_valid,
-    input wire [             2:0] res_op,
+    input wire [             3:0] res_op,
     input wire [   `BFT_SB_W-1:0] res_sb,
-    input wire [            63:0] res_old,
+    input wire [           111:0] res_old,
+    input wire                    move_overflow,
+    input wire                    close_overflow,
+    input wire                    vic_req_valid,
+    input wire                    vic_req_ready,
+    input wire                    vic_req_policy,
+    input wire                    vic_req_prio,
+    input wire                    vic_rsp_valid,
+    input wire                    gce_valid,
+    input wire                    gce_ready,
+    input wire [   `BFT_SB_W-1:0] gce_sb,
+    input wire                    gbad_valid,
+    input wire [   `BFT_SB_W-1:0] gbad_sb,
+    input wire                    gbad_done,
+    input wire                    gcnt_valid,
+    input wire                    gcnt_ready,
+    input wire [   `BFT_SB_W-1:0] gcnt_sb,
+    input wire                    sld_valid,
+    input wire                    sld_ready,
+    input wire [   `BFT_SB_W-1:0] sld_sb,
+    input wire [             3:0] sld_state,
+    input wire                    rcnt_valid,
+    input wire                    rcnt_ready,
+    input wire [   `BFT_SB_W-1:0] rcnt_sb,
+    input wire [`BFT_VCOUNT_W-1:0] rcnt_add,
     input wire                    bad_wr_overflow,
     input wire                    dbg_sbt_valid,
     input wire                    dbg_sbt_done,
@@ -52,19 +77,78 @@ module bft_sbt_check (
     input wire                    ssnap_done
 );
 
-  // table operation codes, as in the unit's local definitions
-  localparam [2:0] OP_INC = 3'd0;
-  localparam [2:0] OP_DEC = 3'd1;
-  localparam [2:0] OP_ERASED = 3'd4;
+  // table operation codes and states, as in the unit's local definitions
+  localparam [3:0] OP_INC = 4'd0;
+  localparam [3:0] OP_DEC = 4'd1;
+  localparam [3:0] OP_ERASED = 4'd4;
+  localparam [3:0] OP_FLIP = 4'd7;
+  localparam [3:0] OP_LAND = 4'd8;
+  localparam [3:0] OP_MISS = 4'd9;
+  localparam [3:0] OP_ADD = 4'd10;
+  localparam [3:0] OP_GC_START = 4'd14;
+  localparam [3:0] OP_GC_FREE = 4'd15;
+  localparam [3:0] ST_OPEN = 4'd2;
+  localparam [3:0] ST_CLOSED = 4'd3;
+  localparam [3:0] ST_VICTIM = 4'd6;
+
+  wire [21:0] old_count = res_old[21:0];
+  wire [ 3:0] old_state = res_old[25:22];
+  wire [21:0] count_max = (22'd1 << `BFT_VCOUNT_W) - 22'd1;
+  wire [12:0] old_pend = res_old[76:64];
 
   bft_hs_check #(
-      .WIDTH(11)
+      .WIDTH(13)
   ) u_wcnt (
       .clk(clk),
       .rst_n(rst_n),
       .valid(wcnt_valid),
       .ready(wcnt_ready),
-      .payload({wcnt_sb, wcnt_dec})
+      .payload({wcnt_sb, wcnt_op})
+  );
+  bft_hs_check #(
+      .WIDTH(2)
+  ) u_vic_req (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(vic_req_valid),
+      .ready(vic_req_ready),
+      .payload({vic_req_policy, vic_req_prio})
+  );
+  bft_hs_check #(
+      .WIDTH(10)
+  ) u_gce (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(gce_valid),
+      .ready(gce_ready),
+      .payload(gce_sb)
+  );
+  bft_hs_check #(
+      .WIDTH(10)
+  ) u_gcnt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(gcnt_valid),
+      .ready(gcnt_ready),
+      .payload(gcnt_sb)
+  );
+  bft_hs_check #(
+      .WIDTH(14)
+  ) u_sld (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(sld_valid),
+      .ready(sld_ready),
+      .payload({sld_sb, sld_state})
+  );
+  bft_hs_check #(
+      .WIDTH(10 + `BFT_VCOUNT_W)
+  ) u_rcnt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(rcnt_valid),
+      .ready(rcnt_ready),
+      .payload({rcnt_sb, rcnt_add})
   );
   bft_hs_check #(
       .WIDTH(10)
@@ -82,7 +166,7 @@ module bft_sbt_check (
       .rst_n(rst_n),
       .valid(take_valid),
       .ready(take_ready),
-      .payload(take_cold)
+      .payload({take_class[0], take_cold})
   );
   bft_hs_check #(
       .WIDTH(18)
@@ -121,19 +205,52 @@ module bft_sbt_check (
       .payload(srec_data)
   );
 
-  // counts never wrap
+  // counts and pending flips never wrap
   a_count_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      res_valid && res_op == OP_INC |-> res_old[19:0] != 20'hFFFFF);
+      res_valid && (res_op == OP_INC || res_op == OP_LAND) |-> old_count != count_max);
   a_count_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      res_valid && res_op == OP_DEC |-> res_old[19:0] != 20'd0);
+      res_valid && res_op == OP_DEC |-> old_count != 22'd0);
+  a_pend_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid && res_op == OP_FLIP |-> old_pend != 13'h1FFF);
+  a_pend_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid && (res_op == OP_LAND || res_op == OP_MISS) |-> old_pend != 13'd0);
   a_ecount_no_wrap :
   assert property (@(posedge clk) disable iff (!rst_n)
-      res_valid && res_op == OP_ERASED |-> res_old[47:32] != 16'hFFFF);
+      res_valid && (res_op == OP_ERASED || res_op == OP_GC_FREE) |-> res_old[47:32] != 16'hFFFF);
   a_count_in_table :
   assert property (@(posedge clk) disable iff (!rst_n)
-      res_valid && (res_op == OP_INC || res_op == OP_DEC) |-> {1'b0, res_sb} < reg_geom_blocks);
+      res_valid && (res_op == OP_INC || res_op == OP_DEC || res_op == OP_FLIP ||
+                    res_op == OP_LAND || res_op == OP_MISS || res_op == OP_ADD)
+      |-> {1'b0, res_sb} < reg_geom_blocks);
+
+  // flips only into a superblock being written; a victim never waits for one
+  a_flip_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid && (res_op == OP_FLIP || res_op == OP_LAND || res_op == OP_MISS)
+      |-> old_state == ST_OPEN || old_state == ST_CLOSED);
+
+  // victims: the GC erase only of an emptied VICTIM, no lost index move, one-cycle answers
+  a_gce_victim :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid && res_op == OP_GC_START
+      |-> old_state == ST_VICTIM && old_count == 22'd0 && old_pend == 13'd0);
+  a_move_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !move_overflow);
+  a_close_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !close_overflow);
+  a_vic_rsp_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) vic_rsp_valid |=> !vic_rsp_valid);
+
+  // bad-map reads of bft_gc: held until done, dropped the cycle after
+  a_gbad_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gbad_valid && !gbad_done |=> gbad_valid && $stable(gbad_sb));
+  a_gbad_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) gbad_done |=> !gbad_valid);
 
   // pool
   a_got_not_zero :
@@ -144,7 +261,8 @@ module bft_sbt_check (
       take_valid && take_ready |-> sbt_free_count != '0);
   a_erase_opid :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ers_valid |-> ers_opid == {`BFT_OIC_ERASE, 3'd0, ers_block} && ers_pmask != 4'd0);
+      ers_valid |-> ers_opid[15:11] == {`BFT_OIC_ERASE, 2'd0} && ers_opid[9:0] == ers_block &&
+                    ers_pmask != 4'd0);
   a_est_class :
   assert property (@(posedge clk) disable iff (!rst_n)
       est_valid && est_ready |-> est_opid[`BFT_OPID_CLASS] == `BFT_OIC_ERASE);

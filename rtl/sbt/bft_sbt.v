@@ -1,34 +1,45 @@
 // Superblock table unit.
-// The table pipeline takes one operation a cycle: a close, a step of a take, an entry read
-// or a valid-count update from bft_wbuf or bft_trim, in that priority, with the two count
-// ports served round robin. Entry reads serve the debug port and the snapshot port in turn. The free pool hands out superblocks, erasing unclean ones
-// first, and the bad maps serve bft_alloc's reads and take grown and factory marks.
-// Grown bad blocks and erases are journalled through srec.
+// The table pipeline takes one operation a cycle: a close, a victim selection, a step of a
+// take or a GC erase, a recovery load, an entry read, a count update or an age sweep, in
+// that priority, with the four count ports served round robin. Every written row is
+// passed to the victim index, which keeps closed superblocks bucketed by count and age.
+// The free pool hands out superblocks, erasing unclean ones first, and the GC erase
+// returns emptied victims to it. Grown bad blocks and erases are journalled through srec.
 `include "bft_defs.vh"
 `include "bft_sbt_defs.vh"
 
 module bft_sbt #(
-    parameter CLOSE_SHIFT = 20
+    parameter CLOSE_SHIFT = 20,
+    parameter [15:0] AGE_T1 = 16'd16,
+    parameter [15:0] AGE_T2 = 16'd128,
+    parameter [15:0] AGE_T3 = 16'd1024
 ) (
     input  wire                      clk,
     input  wire                      rst_n,
     input  wire [               6:0] reg_geom_dies,
     input  wire [               2:0] reg_geom_planes,
     input  wire [              10:0] reg_geom_blocks,
+    input  wire [              11:0] reg_geom_pages,
     input  wire                      wcnt_valid,
     output wire                      wcnt_ready,
     input  wire [     `BFT_SB_W-1:0] wcnt_sb,
-    input  wire                      wcnt_dec,
+    input  wire [    `BFT_WCO_W-1:0] wcnt_op,
     input  wire                      tcnt_valid,
     output wire                      tcnt_ready,
     input  wire [     `BFT_SB_W-1:0] tcnt_sb,
     input  wire                      take_valid,
     output wire                      take_ready,
     input  wire                      take_cold,
+    input  wire [    `BFT_TKC_W-1:0] take_class,
+    input  wire [       `BFT_SB_W:0] floor_host,
+    input  wire [       `BFT_SB_W:0] floor_gc,
     output wire                      got_valid,
     output wire [     `BFT_SB_W-1:0] got_sb,
     input  wire                      close_valid,
     input  wire [     `BFT_SB_W-1:0] close_sb,
+    input  wire                      close_sum_ok,
+    input  wire                      close_mj,
+    input  wire [    `BFT_PUA_W-1:0] close_sum_pua,
     input  wire                      badrd_valid,
     input  wire [     `BFT_SB_W-1:0] badrd_sb,
     output wire [ `BFT_BADMAP_W-1:0] badrd_map,
@@ -49,7 +60,7 @@ module bft_sbt #(
     input  wire                      est_valid,
     output wire                      est_ready,
     /* verilator lint_off UNUSEDSIGNAL */
-    // the pool erases one superblock at a time, so the op id carries nothing new
+    // one bit of the op id tells a GC erase from a take's erase
     input  wire [   `BFT_OPID_W-1:0] est_opid,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [               3:0] est_status,
@@ -58,6 +69,43 @@ module bft_sbt #(
     output wire                      srec_valid,
     input  wire                      srec_ready,
     output wire [    `BFT_REC_W-1:0] srec_data,
+    input  wire                      vic_req_valid,
+    output wire                      vic_req_ready,
+    input  wire                      vic_req_policy,
+    input  wire                      vic_req_prio,
+    output wire                      vic_rsp_valid,
+    output wire                      vic_rsp_none,
+    output wire [     `BFT_SB_W-1:0] vic_rsp_sb,
+    output wire [ `BFT_VCOUNT_W-1:0] vic_rsp_count,
+    output wire                      vic_rsp_cold,
+    output wire                      vic_rsp_sum_ok,
+    output wire [    `BFT_PUA_W-1:0] vic_rsp_sum_pua,
+    output wire                      vzero_valid,
+    output wire [     `BFT_SB_W-1:0] vzero_sb,
+    input  wire                      gce_valid,
+    output wire                      gce_ready,
+    input  wire [     `BFT_SB_W-1:0] gce_sb,
+    input  wire                      gbad_valid,
+    input  wire [     `BFT_SB_W-1:0] gbad_sb,
+    output wire                      gbad_done,
+    output wire [ `BFT_BADMAP_W-1:0] gbad_map,
+    input  wire                      gcnt_valid,
+    output wire                      gcnt_ready,
+    input  wire [     `BFT_SB_W-1:0] gcnt_sb,
+    input  wire                      gprio_valid,
+    input  wire [     `BFT_SB_W-1:0] gprio_sb,
+    input  wire                      sld_valid,
+    output wire                      sld_ready,
+    input  wire [     `BFT_SB_W-1:0] sld_sb,
+    input  wire [    `BFT_SBS_W-1:0] sld_state,
+    input  wire [ `BFT_ECOUNT_W-1:0] sld_ecount,
+    input  wire                      sld_unclean,
+    input  wire                      sld_sum_ok,
+    input  wire [    `BFT_PUA_W-1:0] sld_sum_pua,
+    input  wire                      rcnt_valid,
+    output wire                      rcnt_ready,
+    input  wire [     `BFT_SB_W-1:0] rcnt_sb,
+    input  wire [ `BFT_VCOUNT_W-1:0] rcnt_add,
     input  wire                      fmt_start,
     output wire                      fmt_done,
     input  wire                      dbg_sbt_valid,
@@ -94,12 +142,16 @@ module bft_sbt #(
   // -------------------------------------------------------------------------
   // Format
   // -------------------------------------------------------------------------
-  reg  formatted_reg;
-  reg  fmt_pend_reg;
-  reg  fmt_done_reg;
+  reg formatted_reg;
+  reg fmt_pend_reg;
+  reg fmt_done_reg;
   wire table_busy;
   wire pool_quiet;
-  wire fmt_apply = fmt_pend_reg && !table_busy && pool_quiet;
+  wire gce_quiet;
+  wire vix_idle;
+  wire closes_queued;
+  wire fmt_apply = fmt_pend_reg && !table_busy && pool_quiet && gce_quiet && vix_idle &&
+                   !closes_queued;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -125,30 +177,97 @@ module bft_sbt #(
   wire                  pool_tbl_valid;
   wire [`BFT_STO_W-1:0] pool_tbl_op;
   wire [ `BFT_SB_W-1:0] pool_tbl_sb;
+  wire                  gce_tbl_valid;
+  wire [`BFT_STO_W-1:0] gce_tbl_op;
+  wire [ `BFT_SB_W-1:0] gce_tbl_sb;
+  wire                  vix_tbl_valid;
+  wire [ `BFT_SB_W-1:0] vix_tbl_sb;
   wire                  read_tbl_valid;
+  wire                  vix_freeze;
+  wire                  vix_room;
   wire                  res_valid;
   wire [`BFT_STO_W-1:0] res_op;
-  // whole results are watched by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [ `BFT_SB_W-1:0] res_sb;
   wire [`BFT_SBE_W-1:0] res_old;
   wire [`BFT_SBE_W-1:0] res_new;
+  wire                  wb_valid;
+  // the written operation is watched by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`BFT_STO_W-1:0] wb_op;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ `BFT_SB_W-1:0] wb_sb;
+  wire [`BFT_SBE_W-1:0] wb_old;
+  wire [`BFT_SBE_W-1:0] wb_new;
+
+  // Closes are pulses, so they wait in a queue for room in the victim index. Eight is enough
+  // because each of the eight open superblocks closes once before it is taken again.
+  wire                  counts_open = port_open && formatted_reg && !fmt_pend_reg;
+  wire                  cq_valid;
+  wire                  cq_ready;
+  wire                  cq_in_ready;
+  wire [ `BFT_SB_W-1:0] cq_sb;
+  wire                  cq_sum_ok;
+  wire                  cq_mj;
+  wire [`BFT_PUA_W-1:0] cq_sum_pua;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [           3:0] cq_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire                  counts_open = port_open && formatted_reg && !fmt_pend_reg;
-  wire                  sel_close = close_valid && counts_open;
-  wire                  sel_pool = !sel_close && pool_tbl_valid;
-  wire                  sel_read = !sel_close && !sel_pool && read_tbl_valid && !fmt_pend_reg;
-  wire                  count_slot = !sel_close && !sel_pool && !sel_read && counts_open;
-  wire [           1:0] count_grant;
-  wire                  count_any;
+  bft_fifo #(
+      .WIDTH(`BFT_SB_W + 2 + `BFT_PUA_W),
+      .DEPTH(8)
+  ) u_closes (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(close_valid && counts_open),
+      .s_ready(cq_in_ready),
+      .s_data ({close_sb, close_mj, close_sum_ok, close_sum_pua}),
+      .m_valid(cq_valid),
+      .m_ready(cq_ready),
+      .m_data ({cq_sb, cq_mj, cq_sum_ok, cq_sum_pua}),
+      .count  (cq_count)
+  );
+
+  // the bound checker fails a close that finds the queue full
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire close_overflow = close_valid && counts_open && !cq_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Every operation but the selection's own waits while a selection runs, and every one waits
+  // while the victim index has no room for the moves it could cause.
+  wire issue_open = !vix_freeze && vix_room;
+  wire sel_vix = vix_tbl_valid;
+  wire sel_close = !sel_vix && cq_valid && vix_room;
+  assign cq_ready = sel_close;
+  assign closes_queued = cq_valid;
+  wire sel_pool = !sel_close && !sel_vix && pool_tbl_valid && issue_open;
+  wire sel_gce = !sel_close && !sel_vix && !pool_tbl_valid && gce_tbl_valid && issue_open;
+  wire pool_idle;
+  wire                  sld_slot = !sel_close && !sel_vix && !pool_tbl_valid && !gce_tbl_valid &&
+                                   issue_open && counts_open && pool_idle;
+  wire sel_sld = sld_slot && sld_valid;
+  wire                  sel_read = !sel_close && !sel_vix && !pool_tbl_valid && !gce_tbl_valid &&
+                                   !sel_sld && read_tbl_valid && !fmt_pend_reg && issue_open;
+  wire                  free_slot = !sel_close && !sel_vix && !pool_tbl_valid && !gce_tbl_valid &&
+                                    !sel_sld && !sel_read && counts_open && issue_open;
+
+  // Age sweep: one row every eight cycles when a slot is free, and ahead of the count ports
+  // once it has waited 32 cycles, so a saturated count port never stops the ages.
+  reg [`BFT_SB_W-1:0] sweep_sb_reg;
+  reg [2:0] sweep_tick_reg;
+  reg sweep_due_reg;
+  reg [4:0] sweep_wait_reg;
+  wire sweep_force = sweep_due_reg && (&sweep_wait_reg);
+  wire count_slot = free_slot && !sweep_force;
+  wire [3:0] count_grant;
+  wire count_any;
 
   bft_rr_arb #(
-      .N(2)
+      .N(4)
   ) u_count_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    ({tcnt_valid, wcnt_valid} & {2{count_slot}}),
+      .request    ({gcnt_valid, rcnt_valid, tcnt_valid, wcnt_valid} & {4{count_slot}}),
       .accept     (count_any),
       .grant      (count_grant),
       .grant_valid(count_any)
@@ -156,60 +275,220 @@ module bft_sbt #(
 
   assign wcnt_ready = count_grant[0] && count_slot;
   assign tcnt_ready = count_grant[1] && count_slot;
+  assign rcnt_ready = count_grant[2] && count_slot;
+  assign gcnt_ready = count_grant[3] && count_slot;
+  assign sld_ready  = sld_slot;
+  wire sel_sweep = free_slot && sweep_due_reg && !count_any;
+
+  always @(posedge clk) begin
+    if (!rst_n || fmt_apply) begin
+      sweep_sb_reg   <= {`BFT_SB_W{1'b0}};
+      sweep_tick_reg <= 3'd0;
+      sweep_due_reg  <= 1'b0;
+      sweep_wait_reg <= 5'd0;
+    end else begin
+      sweep_tick_reg <= sweep_tick_reg + 3'd1;
+      if (sel_sweep) begin
+        sweep_due_reg <= 1'b0;
+        sweep_wait_reg <= 5'd0;
+        sweep_sb_reg   <= ({1'b0, sweep_sb_reg} + 11'd1 >= reg_geom_blocks) ? {`BFT_SB_W{1'b0}} :
+                          sweep_sb_reg + 1'b1;
+      end else if (sweep_due_reg) begin
+        if (!(&sweep_wait_reg)) sweep_wait_reg <= sweep_wait_reg + 5'd1;
+      end else if (&sweep_tick_reg) begin
+        sweep_due_reg <= 1'b1;
+      end
+    end
+  end
+
+  reg [`BFT_STO_W-1:0] wcnt_code;
+  always @(*) begin
+    case (wcnt_op)
+      `BFT_WCO_DEC:  wcnt_code = `BFT_STO_DEC;
+      `BFT_WCO_FLIP: wcnt_code = `BFT_STO_FLIP;
+      `BFT_WCO_LAND: wcnt_code = `BFT_STO_LAND;
+      `BFT_WCO_MISS: wcnt_code = `BFT_STO_MISS;
+      default:       wcnt_code = `BFT_STO_INC;
+    endcase
+  end
 
   reg                  op_valid;
   reg [`BFT_STO_W-1:0] op_code;
   reg [ `BFT_SB_W-1:0] op_sb;
+  reg [`BFT_STA_W-1:0] op_arg;
   reg [ `BFT_SB_W-1:0] read_sb_reg;
   always @(*) begin
     op_valid = 1'b1;
     op_code  = `BFT_STO_READ;
     op_sb    = {`BFT_SB_W{1'b0}};
-    if (sel_close) begin
-      op_code = `BFT_STO_CLOSE;
-      op_sb   = close_sb;
+    op_arg   = {`BFT_STA_W{1'b0}};
+    if (sel_vix) begin
+      op_code = `BFT_STO_SELECT;
+      op_sb   = vix_tbl_sb;
+    end else if (sel_close) begin
+      op_code                  = `BFT_STO_CLOSE;
+      op_sb                    = cq_sb;
+      op_arg[`BFT_STA_TIME]    = close_time_reg;
+      op_arg[`BFT_STA_SUM_OK]  = cq_sum_ok;
+      op_arg[`BFT_STA_STATE]   = cq_mj ? `BFT_SBS_MAPJ : `BFT_SBS_CLOSED;
+      op_arg[`BFT_STA_SUM_PUA] = cq_sum_pua;
     end else if (sel_pool) begin
       op_code = pool_tbl_op;
       op_sb   = pool_tbl_sb;
+    end else if (sel_gce) begin
+      op_code = gce_tbl_op;
+      op_sb   = gce_tbl_sb;
+    end else if (sel_sld) begin
+      op_code                  = `BFT_STO_LOAD;
+      op_sb                    = sld_sb;
+      op_arg[`BFT_STA_ECOUNT]  = sld_ecount;
+      op_arg[`BFT_STA_STATE]   = sld_state;
+      op_arg[`BFT_STA_UNCLEAN] = sld_unclean;
+      op_arg[`BFT_STA_SUM_OK]  = sld_sum_ok;
+      op_arg[`BFT_STA_SUM_PUA] = sld_sum_pua;
     end else if (sel_read) begin
       op_code = `BFT_STO_READ;
       op_sb   = read_sb_reg;
     end else if (count_any && count_grant[0]) begin
-      op_code = wcnt_dec ? `BFT_STO_DEC : `BFT_STO_INC;
+      op_code = wcnt_code;
       op_sb   = wcnt_sb;
-    end else if (count_any) begin
+    end else if (count_any && count_grant[1]) begin
       op_code = `BFT_STO_DEC;
       op_sb   = tcnt_sb;
+    end else if (count_any && count_grant[3]) begin
+      op_code = `BFT_STO_DEC;
+      op_sb   = gcnt_sb;
+    end else if (count_any) begin
+      op_code                 = `BFT_STO_ADD;
+      op_sb                   = rcnt_sb;
+      op_arg[`BFT_STA_AMOUNT] = rcnt_add;
+    end else if (sel_sweep) begin
+      op_code = `BFT_STO_SWEEP;
+      op_sb   = sweep_sb_reg;
     end else begin
       op_valid = 1'b0;
     end
   end
 
-  bft_sbt_table u_table (
+  bft_sbt_table #(
+      .AGE_T1(AGE_T1),
+      .AGE_T2(AGE_T2),
+      .AGE_T3(AGE_T3)
+  ) u_table (
       .clk        (clk),
       .rst_n      (rst_n),
       .geom_blocks(reg_geom_blocks),
       .formatted  (formatted_reg),
       .fmt_clear  (fmt_apply),
+      .now        (close_time_reg),
       .op_valid   (op_valid),
       .op_code    (op_code),
       .op_sb      (op_sb),
-      .op_arg     (close_time_reg),
+      .op_arg     (op_arg),
       .res_valid  (res_valid),
       .res_op     (res_op),
       .res_sb     (res_sb),
       .res_old    (res_old),
       .res_new    (res_new),
+      .wb_valid   (wb_valid),
+      .wb_op      (wb_op),
+      .wb_sb      (wb_sb),
+      .wb_old     (wb_old),
+      .wb_new     (wb_new),
       .busy       (table_busy)
   );
 
   // -------------------------------------------------------------------------
-  // Bad maps
+  // Victim index and selection
   // -------------------------------------------------------------------------
-  wire                 pool_brd_valid;
+  // a lost move would leave the index wrong; the bound checker fails it
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire move_overflow;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bft_sbt_vix u_vix (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .geom_dies      (reg_geom_dies),
+      .geom_planes    (reg_geom_planes),
+      .geom_pages     (reg_geom_pages),
+      .enable         (counts_open),
+      .fmt_apply      (fmt_apply),
+      .idle           (vix_idle),
+      .room           (vix_room),
+      .freeze         (vix_freeze),
+      .table_busy     (table_busy),
+      .wb_valid       (wb_valid),
+      .wb_sb          (wb_sb),
+      .wb_old         (wb_old),
+      .wb_new         (wb_new),
+      .res_valid      (res_valid),
+      .res_op         (res_op),
+      .res_sb         (res_sb),
+      .res_old        (res_old),
+      .res_new        (res_new),
+      .tbl_valid      (vix_tbl_valid),
+      .tbl_ready      (sel_vix),
+      .tbl_sb         (vix_tbl_sb),
+      .vic_req_valid  (vic_req_valid),
+      .vic_req_ready  (vic_req_ready),
+      .vic_req_policy (vic_req_policy),
+      .vic_req_prio   (vic_req_prio),
+      .vic_rsp_valid  (vic_rsp_valid),
+      .vic_rsp_none   (vic_rsp_none),
+      .vic_rsp_sb     (vic_rsp_sb),
+      .vic_rsp_count  (vic_rsp_count),
+      .vic_rsp_cold   (vic_rsp_cold),
+      .vic_rsp_sum_ok (vic_rsp_sum_ok),
+      .vic_rsp_sum_pua(vic_rsp_sum_pua),
+      .vzero_valid    (vzero_valid),
+      .vzero_sb       (vzero_sb),
+      .gprio_valid    (gprio_valid),
+      .gprio_sb       (gprio_sb),
+      .move_overflow  (move_overflow)
+  );
+
+  // -------------------------------------------------------------------------
+  // Bad maps: internal reads for the take, then the GC erase, then bft_gc's
+  // victim reads, then entry reads
+  // -------------------------------------------------------------------------
+  wire pool_brd_valid;
   wire [`BFT_SB_W-1:0] pool_brd_sb;
-  wire                 read_brd_valid;
-  wire                 ird_ready;
+  wire gce_brd_valid;
+  wire [`BFT_SB_W-1:0] gce_brd_sb;
+  wire read_brd_valid;
+  wire ird_ready;
+
+  // A gbad request is held until its done pulse and is blocked from a second answer until
+  // it drops, as on the snapshot port.
+  reg gbad_cap_reg;
+  reg gbad_done_reg;
+  reg gbad_block_reg;
+  reg [`BFT_BADMAP_W-1:0] gbad_map_reg;
+  wire                     gbad_brd_valid = gbad_valid && port_open && !gbad_block_reg &&
+                                            !gbad_cap_reg && !gbad_done_reg &&
+                                            !pool_brd_valid && !gce_brd_valid;
+  wire gbad_go = gbad_brd_valid && ird_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gbad_cap_reg   <= 1'b0;
+      gbad_done_reg  <= 1'b0;
+      gbad_block_reg <= 1'b0;
+    end else begin
+      gbad_cap_reg  <= gbad_go;
+      gbad_done_reg <= gbad_cap_reg;
+      if (gbad_done_reg) gbad_block_reg <= 1'b1;
+      else if (!gbad_valid) gbad_block_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (gbad_cap_reg) gbad_map_reg <= badrd_map;
+  end
+
+  assign gbad_done = gbad_done_reg;
+  assign gbad_map  = gbad_map_reg;
   wire                 mark_valid;
   wire                 mark_ready;
   wire [`BFT_SB_W-1:0] mark_sb;
@@ -219,48 +498,58 @@ module bft_sbt #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   bft_sbt_bad u_bad (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .live       (port_open),
-      .rd_valid   (badrd_valid),
-      .rd_sb      (badrd_sb),
-      .rd_map     (badrd_map),
-      .ird_valid  (pool_brd_valid || read_brd_valid),
-      .ird_ready  (ird_ready),
-      .ird_sb     (pool_brd_valid ? pool_brd_sb : read_sb_reg),
-      .wr_valid   (bad_wr_valid),
-      .wr_sb      (bad_wr_sb),
-      .wr_index   (bad_wr_index),
-      .wr_bad     (bad_wr_bad),
-      .mark_valid (mark_valid),
-      .mark_ready (mark_ready),
-      .mark_sb    (mark_sb),
-      .mark_index (mark_index),
+      .clk(clk),
+      .rst_n(rst_n),
+      .live(port_open),
+      .rd_valid(badrd_valid),
+      .rd_sb(badrd_sb),
+      .rd_map(badrd_map),
+      .ird_valid(pool_brd_valid || gce_brd_valid || gbad_brd_valid || read_brd_valid),
+      .ird_ready(ird_ready),
+      .ird_sb     (pool_brd_valid ? pool_brd_sb : gce_brd_valid ? gce_brd_sb :
+                   gbad_brd_valid ? gbad_sb : read_sb_reg),
+      .wr_valid(bad_wr_valid),
+      .wr_sb(bad_wr_sb),
+      .wr_index(bad_wr_index),
+      .wr_bad(bad_wr_bad),
+      .mark_valid(mark_valid),
+      .mark_ready(mark_ready),
+      .mark_sb(mark_sb),
+      .mark_index(mark_index),
       .wr_overflow(bad_wr_overflow)
   );
 
   // -------------------------------------------------------------------------
-  // Records: erases from the pool first, then grown bad blocks
+  // Records and marks: the take first, then the GC erase, then grown bad blocks
   // -------------------------------------------------------------------------
   wire                  pool_rec_valid;
   wire [`BFT_REC_W-1:0] pool_rec_data;
+  wire                  gce_rec_valid;
+  wire [`BFT_REC_W-1:0] gce_rec_data;
   wire                  rec_in_ready;
   wire [           2:0] rec_count;
   wire                  pool_fail_valid;
   wire [ `BFT_SB_W-1:0] pool_fail_sb;
   wire [           7:0] pool_fail_index;
+  wire                  gce_fail_valid;
+  wire [ `BFT_SB_W-1:0] gce_fail_sb;
+  wire [           7:0] gce_fail_index;
 
-  wire                  mark_room = mark_ready && rec_in_ready && !pool_rec_valid;
+  wire                  rec_other = pool_rec_valid || gce_rec_valid;
+  wire                  mark_room = mark_ready && rec_in_ready && !rec_other;
   wire                  pool_fail_ready = mark_room;
-  assign badmark_ready = mark_room && !pool_fail_valid && port_open;
-  assign mark_valid = pool_fail_valid || (badmark_valid && port_open);
-  assign mark_sb = pool_fail_valid ? pool_fail_sb : badmark_sb;
-  assign mark_index = pool_fail_valid ? pool_fail_index : badmark_index;
+  wire                  gce_fail_ready = mark_room && !pool_fail_valid;
+  wire                  gce_rec_ready = rec_in_ready && !pool_rec_valid;
+  assign badmark_ready = mark_room && !pool_fail_valid && !gce_fail_valid && port_open;
+  assign mark_valid = pool_fail_valid || gce_fail_valid || (badmark_valid && port_open);
+  assign mark_sb = pool_fail_valid ? pool_fail_sb : gce_fail_valid ? gce_fail_sb : badmark_sb;
+  assign mark_index = pool_fail_valid ? pool_fail_index :
+                      gce_fail_valid ? gce_fail_index : badmark_index;
   wire mark_take = mark_valid && mark_room;
 
-  wire rec_push = pool_rec_valid || mark_take;
+  wire rec_push = rec_other || mark_take;
   wire [`BFT_REC_W-1:0] rec_push_data = pool_rec_valid ? pool_rec_data :
-      {1'b0, `BFT_RT_BAD_BLOCK, 40'd0, mark_index, mark_sb};
+      gce_rec_valid ? gce_rec_data : {1'b0, `BFT_RT_BAD_BLOCK, 40'd0, mark_index, mark_sb};
 
   bft_fifo #(
       .WIDTH(`BFT_REC_W),
@@ -278,13 +567,51 @@ module bft_sbt #(
   );
 
   // -------------------------------------------------------------------------
+  // Erase port: the take's erases first; statuses go back by the op id. A GC erase that
+  // was offered and not taken keeps the port until it is, so the payload holds.
+  // -------------------------------------------------------------------------
+  wire                    pool_ers_valid;
+  wire [  `BFT_DIE_W-1:0] pool_ers_die;
+  wire [`BFT_BLOCK_W-1:0] pool_ers_block;
+  wire [ `BFT_PLANES-1:0] pool_ers_pmask;
+  wire [ `BFT_OPID_W-1:0] pool_ers_opid;
+  wire                    gce_ers_valid;
+  wire [  `BFT_DIE_W-1:0] gce_ers_die;
+  wire [`BFT_BLOCK_W-1:0] gce_ers_block;
+  wire [ `BFT_PLANES-1:0] gce_ers_pmask;
+  wire [ `BFT_OPID_W-1:0] gce_ers_opid;
+  wire                    pool_est_ready;
+  wire                    gce_est_ready;
+  wire                    est_gc = est_opid[`BFT_SB_W];
+
+  reg                     gce_ers_hold_reg;
+  wire                    pool_ers_sel = pool_ers_valid && !gce_ers_hold_reg;
+  wire                    gce_ers_sel = gce_ers_valid && !pool_ers_sel;
+
+  always @(posedge clk) begin
+    if (!rst_n) gce_ers_hold_reg <= 1'b0;
+    else gce_ers_hold_reg <= gce_ers_sel && !ers_ready;
+  end
+
+  assign ers_valid = pool_ers_sel || gce_ers_sel;
+  assign ers_die   = pool_ers_sel ? pool_ers_die : gce_ers_die;
+  assign ers_block = pool_ers_sel ? pool_ers_block : gce_ers_block;
+  assign ers_pmask = pool_ers_sel ? pool_ers_pmask : gce_ers_pmask;
+  assign ers_opid  = pool_ers_sel ? pool_ers_opid : gce_ers_opid;
+  assign est_ready = port_open && (est_gc ? gce_est_ready : pool_est_ready);
+
+  // -------------------------------------------------------------------------
   // Free pool
   // -------------------------------------------------------------------------
-  wire ev_erase_fail;
-  wire ev_erase_done;
-  wire ev_freed;
+  wire                     ev_erase_fail;
+  wire                     ev_erase_done;
+  wire                     ev_freed;
+  wire                     gce_erase_fail;
+  wire                     gce_erase_done;
+  wire                     ret_valid;
+  wire [    `BFT_SB_W-1:0] ret_sb;
+  wire [`BFT_ECOUNT_W-1:0] ret_ecount;
 
-  // superblocks return to the pool from the GC erase path, which is not in this unit yet
   bft_sbt_pool u_pool (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -297,31 +624,39 @@ module bft_sbt #(
       .take_valid   (take_valid),
       .take_ready   (take_ready),
       .take_cold    (take_cold),
+      .take_class   (take_class),
+      .floor_host   (floor_host),
+      .floor_gc     (floor_gc),
       .got_valid    (got_valid),
       .got_sb       (got_sb),
-      .ret_valid    (1'b0),
-      .ret_sb       ({`BFT_SB_W{1'b0}}),
-      .ret_ecount   ({`BFT_ECOUNT_W{1'b0}}),
+      .ret_valid    (ret_valid),
+      .ret_sb       (ret_sb),
+      .ret_ecount   (ret_ecount),
+      .ld_valid     (sel_sld),
+      .ld_sb        (sld_sb),
+      .ld_free      (sld_state == `BFT_SBS_FREE),
+      .ld_ecount    (sld_ecount),
       .tbl_valid    (pool_tbl_valid),
       .tbl_ready    (sel_pool),
       .tbl_op       (pool_tbl_op),
       .tbl_sb       (pool_tbl_sb),
       .res_valid    (res_valid),
       .res_op       (res_op),
+      .res_sb       (res_sb),
       .res_unclean  (res_old[`BFT_SBE_UNCLEAN]),
       .res_ecount   (res_new[`BFT_SBE_ECOUNT]),
       .brd_valid    (pool_brd_valid),
       .brd_ready    (ird_ready),
       .brd_sb       (pool_brd_sb),
       .brd_map      (badrd_map),
-      .ers_valid    (ers_valid),
-      .ers_ready    (ers_ready),
-      .ers_die      (ers_die),
-      .ers_block    (ers_block),
-      .ers_pmask    (ers_pmask),
-      .ers_opid     (ers_opid),
-      .est_valid    (est_valid),
-      .est_ready    (est_ready),
+      .ers_valid    (pool_ers_valid),
+      .ers_ready    (ers_ready && !gce_ers_hold_reg),
+      .ers_die      (pool_ers_die),
+      .ers_block    (pool_ers_block),
+      .ers_pmask    (pool_ers_pmask),
+      .ers_opid     (pool_ers_opid),
+      .est_valid    (est_valid && !est_gc),
+      .est_ready    (pool_est_ready),
       .est_status   (est_status),
       .est_die      (est_die),
       .est_plane    (est_plane),
@@ -337,6 +672,60 @@ module bft_sbt #(
       .ev_erase_fail(ev_erase_fail),
       .ev_erase_done(ev_erase_done),
       .ev_freed     (ev_freed)
+  );
+
+  // the pool takes a recovery load only with no take between its find and its table step
+  assign pool_idle = pool_quiet;
+
+  // -------------------------------------------------------------------------
+  // GC erase
+  // -------------------------------------------------------------------------
+  bft_sbt_gce u_gce (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .geom_dies    (reg_geom_dies),
+      .geom_planes  (reg_geom_planes),
+      .enable       (counts_open),
+      .quiet        (gce_quiet),
+      .gce_valid    (gce_valid),
+      .gce_ready    (gce_ready),
+      .gce_sb       (gce_sb),
+      .tbl_valid    (gce_tbl_valid),
+      .tbl_ready    (sel_gce),
+      .tbl_op       (gce_tbl_op),
+      .tbl_sb       (gce_tbl_sb),
+      .res_valid    (res_valid),
+      .res_op       (res_op),
+      .res_sb       (res_sb),
+      .res_ecount   (res_new[`BFT_SBE_ECOUNT]),
+      .brd_valid    (gce_brd_valid),
+      .brd_ready    (ird_ready && !pool_brd_valid),
+      .brd_sb       (gce_brd_sb),
+      .brd_map      (badrd_map),
+      .ers_valid    (gce_ers_valid),
+      .ers_ready    (ers_ready && !pool_ers_sel),
+      .ers_die      (gce_ers_die),
+      .ers_block    (gce_ers_block),
+      .ers_pmask    (gce_ers_pmask),
+      .ers_opid     (gce_ers_opid),
+      .est_valid    (est_valid && est_gc),
+      .est_ready    (gce_est_ready),
+      .est_status   (est_status),
+      .est_die      (est_die),
+      .est_plane    (est_plane),
+      .fail_valid   (gce_fail_valid),
+      .fail_ready   (gce_fail_ready),
+      .fail_sb      (gce_fail_sb),
+      .fail_index   (gce_fail_index),
+      .rec_valid    (gce_rec_valid),
+      .rec_ready    (gce_rec_ready),
+      .rec_data     (gce_rec_data),
+      .rec_empty    (rec_count == 3'd0),
+      .ret_valid    (ret_valid),
+      .ret_sb       (ret_sb),
+      .ret_ecount   (ret_ecount),
+      .ev_erase_fail(gce_erase_fail),
+      .ev_erase_done(gce_erase_done)
   );
 
   // -------------------------------------------------------------------------
@@ -361,6 +750,8 @@ module bft_sbt #(
   reg  [`BFT_SB_W-1:0] dbg_sb_reg;
   reg                  snap_block_reg;
   reg  [         47:0] read_row_reg;
+  // the row keeps 22 bits for the count, zero above the count width
+  wire [         21:0] read_count = res_old[21:0];
   reg  [          4:0] read_part_reg                                                    [0:15];
   reg  [          8:0] read_bad_reg;
   reg  [         63:0] read_data_reg;
@@ -371,7 +762,8 @@ module bft_sbt #(
   wire                 pick_snap = snap_req && (!dbg_req || !last_snap_reg);
 
   assign read_tbl_valid = read_state_reg == D_TABLE;
-  assign read_brd_valid = (read_state_reg == D_BAD) && !pool_brd_valid;
+  assign read_brd_valid = (read_state_reg == D_BAD) && !pool_brd_valid && !gce_brd_valid &&
+                          !gbad_brd_valid;
 
   reg [4:0] part_next[0:15];
   reg [8:0] sum_next;
@@ -432,7 +824,15 @@ module bft_sbt #(
 
   always @(posedge clk) begin
     if (read_start) read_sb_reg <= pick_snap ? ssnap_sb : dbg_sb_reg;
-    if (read_state_reg == D_TRES && res_valid) read_row_reg <= res_old[47:0];
+    if (read_state_reg == D_TRES && res_valid)
+      read_row_reg <= {
+        res_old[`BFT_SBE_ECOUNT],
+        5'd0,
+        read_count[21:20],
+        res_old[`BFT_SBE_UNCLEAN],
+        res_old[`BFT_SBE_STATE],
+        read_count[19:0]
+      };
     if (read_state_reg == D_BCAP) begin
       for (p = 0; p < 16; p = p + 1) read_part_reg[p] <= part_next[p];
     end
@@ -467,9 +867,9 @@ module bft_sbt #(
     if (!rst_n) begin
       events_reg <= {`BFT_SBT_EVT_W{1'b0}};
     end else begin
-      events_reg[`BFT_BEV_ERASE_FAIL] <= ev_erase_fail;
+      events_reg[`BFT_BEV_ERASE_FAIL] <= ev_erase_fail || gce_erase_fail;
       events_reg[`BFT_BEV_SB_FREED]   <= ev_freed;
-      events_reg[`BFT_BEV_ERASE_DONE] <= ev_erase_done;
+      events_reg[`BFT_BEV_ERASE_DONE] <= ev_erase_done || gce_erase_done;
       events_reg[`BFT_BEV_BAD_MARK]   <= mark_take;
     end
   end

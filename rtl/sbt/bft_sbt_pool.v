@@ -4,7 +4,9 @@
 // each falling back to the other. A take finds the first set bit with the pipelined
 // find-first, marks the row taken and, if the superblock is unclean, erases every good
 // (die, plane mask) of it before handing it out with got. A superblock that loses its last
-// good block is retired and the take moves on to the next free one.
+// good block is retired and the take moves on to the next free one. A host take is granted
+// only above the host floor, a GC take above the GC floor, and a map/journal take while any
+// superblock is free.
 `include "bft_defs.vh"
 `include "bft_sbt_defs.vh"
 
@@ -20,17 +22,25 @@ module bft_sbt_pool (
     input  wire                     take_valid,
     output wire                     take_ready,
     input  wire                     take_cold,
+    input  wire [   `BFT_TKC_W-1:0] take_class,
+    input  wire [      `BFT_SB_W:0] floor_host,
+    input  wire [      `BFT_SB_W:0] floor_gc,
     output wire                     got_valid,
     output wire [    `BFT_SB_W-1:0] got_sb,
     input  wire                     ret_valid,
     input  wire [    `BFT_SB_W-1:0] ret_sb,
     input  wire [`BFT_ECOUNT_W-1:0] ret_ecount,
+    input  wire                     ld_valid,
+    input  wire [    `BFT_SB_W-1:0] ld_sb,
+    input  wire                     ld_free,
+    input  wire [`BFT_ECOUNT_W-1:0] ld_ecount,
     output wire                     tbl_valid,
     input  wire                     tbl_ready,
     output wire [   `BFT_STO_W-1:0] tbl_op,
     output wire [    `BFT_SB_W-1:0] tbl_sb,
     input  wire                     res_valid,
     input  wire [   `BFT_STO_W-1:0] res_op,
+    input  wire [    `BFT_SB_W-1:0] res_sb,
     input  wire                     res_unclean,
     input  wire [`BFT_ECOUNT_W-1:0] res_ecount,
     output wire                     brd_valid,
@@ -94,7 +104,7 @@ module bft_sbt_pool (
   reg                      retire_reg;
   reg  [`BFT_ECOUNT_W-1:0] ecount_reg;
   reg  [`BFT_ECOUNT_W-1:0] mean_reg;
-  reg  [             10:0] mean_acc_reg;
+  reg  [             26:0] mean_acc_reg;
 
   wire [             10:0] pool_size = (geom_blocks == 11'd0) ? 11'd0 : geom_blocks - 11'd1;
 
@@ -162,8 +172,9 @@ module bft_sbt_pool (
   wire erasing = (state_reg == P_WALK) || (state_reg == P_COLLECT);
   wire est_take = est_valid && est_ready;
   wire est_fail = est_take && (est_status == `BFT_NSTS_ERASE_FAIL);
-  wire res_take = res_valid && (res_op == `BFT_STO_TAKE);
-  wire res_final = res_valid && ((res_op == `BFT_STO_ERASED) || (res_op == `BFT_STO_RETIRE));
+  wire res_mine = res_valid && (res_sb == sb_reg);
+  wire res_take = res_mine && (res_op == `BFT_STO_TAKE);
+  wire res_final = res_mine && ((res_op == `BFT_STO_ERASED) || (res_op == `BFT_STO_RETIRE));
 
   assign ers_valid = walk_issue;
   assign ers_die   = walk_die_reg[`BFT_DIE_W-1:0];
@@ -257,8 +268,16 @@ module bft_sbt_pool (
     if (res_final) ecount_reg <= res_ecount;
   end
 
-  assign take_ready = enable && (state_reg == P_IDLE) &&
-                      (free_count_reg != {(`BFT_SB_W + 1) {1'b0}});
+  reg [`BFT_SB_W:0] take_floor;
+  always @(*) begin
+    case (take_class)
+      `BFT_TKC_HOST: take_floor = floor_host;
+      `BFT_TKC_GC:   take_floor = floor_gc;
+      default:       take_floor = {(`BFT_SB_W + 1) {1'b0}};
+    endcase
+  end
+
+  assign take_ready = enable && (state_reg == P_IDLE) && (free_count_reg > take_floor);
   assign quiet = (state_reg == P_IDLE) || (state_reg == P_EMPTY);
   assign got_valid = state_reg == P_GOT;
   assign got_sb = sb_reg;
@@ -277,9 +296,18 @@ module bft_sbt_pool (
   // -------------------------------------------------------------------------
   // Bitmaps, free count and the running mean erase count
   // -------------------------------------------------------------------------
-  // the mean moves up by one each time the pool has seen as many erases as it has superblocks
+  // The mean is the floor of the pool's total erase count over its size. Erases and loaded
+  // erase counts go into an accumulator that gives back one pool size a cycle, each time
+  // raising the mean by one.
   wire erased_now = res_final && !retire_reg && (state_reg == P_FRES);
   wire ret_high = ret_ecount > mean_reg;
+  wire ld_high = ld_ecount > mean_reg;
+  wire ld_was_free = low_reg[ld_sb] || high_reg[ld_sb];
+  wire [26:0] acc_add = {26'd0, erased_now} + {26'd0, ret_valid} +
+                        (ld_valid ? {11'd0, ld_ecount} : 27'd0);
+  wire acc_wrap = (pool_size != 11'd0) && (mean_acc_reg >= {16'd0, pool_size});
+  wire [`BFT_SB_W:0] free_up = {10'd0, ret_valid} + {10'd0, ld_valid && ld_free};
+  wire [`BFT_SB_W:0] free_down = {10'd0, picked} + {10'd0, ld_valid && ld_was_free};
 
   integer i;
   always @(posedge clk) begin
@@ -288,7 +316,7 @@ module bft_sbt_pool (
       high_reg       <= {SBS{1'b0}};
       free_count_reg <= {(`BFT_SB_W + 1) {1'b0}};
       mean_reg       <= {`BFT_ECOUNT_W{1'b0}};
-      mean_acc_reg   <= 11'd0;
+      mean_acc_reg   <= 27'd0;
     end else if (fmt_apply) begin
       for (i = 0; i < SBS; i = i + 1) begin
         low_reg[i] <= (i != 0) && ($unsigned(i) < {21'd0, geom_blocks});
@@ -296,7 +324,7 @@ module bft_sbt_pool (
       high_reg       <= {SBS{1'b0}};
       free_count_reg <= pool_size;
       mean_reg       <= {`BFT_ECOUNT_W{1'b0}};
-      mean_acc_reg   <= 11'd0;
+      mean_acc_reg   <= 27'd0;
     end else begin
       if (picked) begin
         if (use_high) high_reg[pick_sb] <= 1'b0;
@@ -306,15 +334,13 @@ module bft_sbt_pool (
         if (ret_high) high_reg[ret_sb] <= 1'b1;
         else low_reg[ret_sb] <= 1'b1;
       end
-      free_count_reg <= free_count_reg + {10'd0, ret_valid} - {10'd0, picked};
-      if (erased_now) begin
-        if (mean_acc_reg + 11'd1 >= pool_size) begin
-          mean_acc_reg <= 11'd0;
-          if (mean_reg != {`BFT_ECOUNT_W{1'b1}}) mean_reg <= mean_reg + 16'd1;
-        end else begin
-          mean_acc_reg <= mean_acc_reg + 11'd1;
-        end
+      if (ld_valid) begin
+        low_reg[ld_sb]  <= ld_free && !ld_high;
+        high_reg[ld_sb] <= ld_free && ld_high;
       end
+      free_count_reg <= free_count_reg + free_up - free_down;
+      mean_acc_reg   <= mean_acc_reg + acc_add - (acc_wrap ? {16'd0, pool_size} : 27'd0);
+      if (acc_wrap && mean_reg != {`BFT_ECOUNT_W{1'b1}}) mean_reg <= mean_reg + 16'd1;
     end
   end
 
@@ -322,7 +348,5 @@ module bft_sbt_pool (
   assign ev_erase_fail = est_fail;
   assign ev_erase_done = erased_now;
   assign ev_freed      = ret_valid;
-
-
 
 endmodule
