@@ -3,9 +3,18 @@ bft_alloc: allocator
 
 The allocator gives every unit a PUA in the open superblock of its stream,
 builds program groups for ``bft_sched`` and logs each placed unit's GMI to the
-superblock's P2L area in DDR. It places one unit a cycle. When a program
-completes it sends a flip per slot to ``bft_wbuf``, or places the units again
-after a program failure.
+superblock's P2L area in DDR. It places one unit a cycle. The last positions
+of every data superblock get its summary, the P2L area written to NAND. When a
+program completes it sends a flip per slot to ``bft_wbuf``, or places the
+units again after a program failure.
+
+The unit is split by function: ``bft_alloc`` keeps the contexts, the
+placement stages and the group table, ``bft_alloc_in`` the input queues and
+the stream map, ``bft_alloc_open`` the opener, ``bft_alloc_look`` the
+lookahead, ``bft_alloc_pad`` the flush and pad control, ``bft_alloc_issue`` the
+group ids and the issue queue, ``bft_alloc_trk`` the trackers and close,
+``bft_alloc_p2l`` the P2L log, ``bft_alloc_walk`` the status walker and
+``bft_alloc_mj`` the map/journal positions.
 
 Open superblocks
 ----------------
@@ -35,12 +44,19 @@ Open superblocks
      - none
 
 A context opens lazily, when a unit for it is at the head of its input. The
-opener sends ``take``, waits for ``got`` (an erased superblock), reads the bad
-map on ``badrd``, finds the first good die and writes an SB_OPEN record on
-``arec`` (argument = context number). Only then can units be placed. One open
+opener sends ``take`` with ``take_class`` (HOST for contexts 0 to 3, GC for 4
+and 5, MJ for 6), waits for ``got`` (an erased superblock), reads the bad map
+on ``badrd``, counts the good planes 16 map bits a cycle, builds the number of
+units by shift and add over the page count, finds the first good die and
+writes an SB_OPEN record on ``arec`` (argument = context number). Only then
+can units be placed. An open takes about 35 cycles beyond ``got``. One open
 runs at a time and the map/journal context goes first. While the free pool is
 empty ``take_ready`` stays low, the unit waits at the head of its queue, and
-``wa_ready`` or ``jal_ready`` drops once the queue is full. Nothing is dropped.
+``wa_ready`` or ``jal_ready`` drops once the queue is full. Nothing is dropped. Host and
+GC units share the ``wa`` input, so a unit that waits for its context to open
+holds up the units behind it, relocations included. Pacing must therefore
+never admit a host unit that would wait for a superblock GC has to free first,
+as the contract's rules require.
 Erasing an unclean superblock before ``got`` is the superblock table's work.
 
 Superblocks held out of the data pool
@@ -56,14 +72,15 @@ The WA budget must count these superblocks:
    * - host streams 0 to 3
      - one each while the stream has data, so at most 4
    * - GC hot and GC cold
-     - at most 2 once GC feeds them, none today
+     - at most 2 once GC feeds them
    * - map/journal stream
-     - 1 once the journal has written a unit
+     - 2 once the journal has written a unit: the open superblock and its
+       successor (see `Map/journal successor`_)
    * - spare
      - none, it is never opened
    * - full superblocks waiting for their last program status
      - up to 8 more for a few program times, closed as soon as their groups
-       return
+       return and their FLIPs are counted
 
 So the steady state holds at most 7 superblocks open, 5 of them without GC.
 
@@ -118,25 +135,84 @@ Each pad unit raises ``alloc_events[PAD_UNIT]`` for one cycle.
 P2L log
 -------
 
-Every placed unit writes a 32-bit word to the P2L area of its context:
+Every placed unit writes a 32-bit word to the P2L area in use by its context:
 
 .. code-block:: text
 
-   address = (reg_p2l_base << 12) + context * 16 MiB + index * 4
+   address = (reg_p2l_base << 12) + (2 * context + copy) * 16 MiB + index * 4
    index   = {page[11:0], die[5:0], plane[1:0], unit[1:0]}
 
-Each context owns 16 MiB, the largest superblock times four bytes, and all
-eight take 128 MiB. The word is ``{0, GMI}`` for host and GC data,
-``0xFFFFFFFE`` for a map/journal unit and ``0xFFFFFFFF`` for padding. Words of
-bad planes are not written. Eight words make one 256-bit beat, written as a
-single-beat burst with byte strobes once the group leaves that beat, so a full
-four-plane group costs two beats. The area keeps a superblock's P2L until the
-context opens its next superblock.
+Each context owns two areas of 16 MiB, the largest superblock times four
+bytes, and uses them in turn: copy 0 for its first superblock after reset,
+copy 1 for the next, and so on. The 16 areas take 256 MiB of the 288 MiB P2L
+region. Page k of the superblock fills 4 KiB unit k of the area.
 
-Summary units are not written at close yet. GC therefore reads the P2L of a
-closed superblock only while its context has not reopened, and replay
-rebuilds the P2L of open superblocks from the map as the architecture says.
-DDR write errors on ``m_ddr_b_err`` are not reported by this unit.
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - P2L word
+   * - host or GC data
+     - ``{0, GMI}``
+   * - map/journal unit
+     - ``0xFFFFFFFE``
+   * - padding
+     - ``0xFFFFFFFF``
+   * - summary unit
+     - ``0xFFFFFFFD``
+
+Words of bad planes are not written. Eight words make one 256-bit beat,
+written as a single-beat burst with byte strobes once the group leaves that
+beat, so a full four-plane group costs two beats. Up to 64 writes may wait for
+their response, enough for a 220-cycle DDR latency, and the logger counts the
+writes of each context that have no response yet.
+
+A DDR write response with ``m_ddr_b_err`` sets ``alloc_fatal``, which stays
+high until reset. ``bft_top`` merges it into the fatal status that
+``bft_csr`` reports with its interrupt, as for the map cache and the journal,
+and ``bft_cmd_in`` then refuses new commands.
+
+Summary units
+-------------
+
+A data superblock (contexts 0 to 5) carries one summary unit per page in its
+last good positions, unit 0 first. Summary unit k is programmed from unit k
+of the P2L area (kind 1 on ``gt_rd``, reference ``reg_p2l_base + (2 * context
++ copy) * 4096 + k`` in 4 KiB units). The map/journal context has no summary.
+
+At open the opener computes the data positions, ``4 * good planes * pages -
+pages``. Each placed data, retry or pad unit takes one. A failed block takes
+its later positions out: when ``bad`` removes plane p of die d while the
+cursor stands at page c and die e, the count drops by ``4 * (pages - 1 - c)``,
+plus 4 if d > e. The context places nothing in that cycle, so the cursor is at
+rest. When the count reaches zero the summary runs in three phases:
+
+#. MARK walks the remaining positions and writes ``0xFFFFFFFD`` to their P2L
+   words, without group table entries, groups or trackers. The first marked
+   position is saved.
+#. WAIT lasts until every P2L write of the context has its response.
+#. PLACE goes back to the saved position and walks the same positions again,
+   placing summary unit k at the k-th one. These units write no P2L word, so
+   every write of the superblock is in DDR before any summary unit is placed.
+
+Once the summary has started, the context takes no data, retry or pad units.
+Data units that come back from a failed group wait and go to the stream's next
+superblock. The good map of the context is frozen from MARK on, so both passes
+walk the same positions. A block that fails after that stays in the map, and
+the summary unit placed on it fails again.
+
+``close`` carries ``close_sum_ok`` and ``close_sum_pua``, the PUA of summary
+unit 0. ``close_sum_ok`` is low if a group holding summary units failed or
+fewer than ``pages`` summary units were placed. A context opens a superblock on
+the area it used two superblocks ago only once that superblock has closed, so
+an area is reused only after its summary has programmed or failed.
+
+For example, on the small geometry (8 dies, 4 planes, 16 pages, no bad block)
+a superblock has 2,048 positions, 2,032 data positions and 16 summary units,
+which take the four units of planes 0 to 3 of die 7 on page 15. The summary
+costs 16 of 2,048 units, 0.78 %. The unit test measured 80 summary units in
+9,496 programmed units (0.84 %, padding included) on that geometry
+(``make unit-wbuf_alloc``, test ``summary_small_geometry``).
 
 Program status
 --------------
@@ -152,13 +228,17 @@ the good planes:
   on the next good die of that stream. Programs on other dies carry on. The
   block (superblock, die * 4 + failing plane) is sent on ``badmark`` and leaves
   the context's bad map, so later groups skip it.
-  ``alloc_events[PROGRAM_FAIL]`` pulses once.
+  ``alloc_events[PROGRAM_FAIL]`` pulses once. For a host or GC group,
+  ``gprio`` pulses with the superblock, which queues it for priority GC.
+* A summary unit of a failed group is not placed again. Its superblock closes
+  with ``close_sum_ok`` low.
 
 The group id is then released. A superblock sends ``close`` and an SB_CLOSE
-record only when it is full and every group of it has returned, so nothing
-flips into a closed superblock from a program still on the die. Queuing a
-failed superblock for priority GC is left to GC, which sees the bad block
-through ``badmark``.
+record only when it is full, every group of it has returned and
+``wcnt_flips`` from ``bft_wbuf`` has passed the count of flips the walker had
+queued at the last release, so nothing flips into a closed superblock from a
+program still on the die and ``bft_sbt`` sees every FLIP into the superblock
+before its close.
 
 Map/journal positions
 ---------------------
@@ -203,6 +283,36 @@ originals. Copies are placed while fewer than 500 positions are open from the
 first unfinished one, and every group returns its status, so copies always
 move on and a round retries until every copy has programmed.
 
+Map/journal successor
+---------------------
+
+REPLAY walks the map/journal stream superblock by superblock, and it can only
+leave superblock X for the one that the stream opened next if a NEXT_MAP_SB
+record inside X names it. So as soon as the map/journal context has opened X,
+and X's P2L area pair allows it, the opener takes the successor Y with class
+MJ, appends SB_OPEN(Y) and NEXT_MAP_SB(Y), and gives Y a tracker. The context
+itself stays on X, and Y is parked. ``bft_jrnl`` closes the unit that holds
+NEXT_MAP_SB as soon as the record is in, so that unit is handed over and
+placed shortly after the start of X. When X is full the context goes on at
+the first position of Y in the next cycle, with no take and no open record,
+and the next successor is taken right away. If X fills before its successor
+was taken (an empty pool, a race at the open), the context opens the next
+superblock lazily as before, and a walk will end at the end of X.
+
+The margin is the whole superblock less the positions placed before the
+record's unit: the journal units and checkpoint pages already handed over,
+and the positions that the open of Y waited for. A failed program of the
+record's unit is copied by the recovery round at most 629 positions later
+(128 originals and fewer than 500 open copies), so the copy also lands in X
+while X has that many positions left after the original. The small geometry
+(2,048 units a superblock) keeps this with a wide margin. A 4-page geometry
+of 512 units does not guarantee it under a failure storm.
+
+The successor costs one superblock of the pool for the life of X. Its take
+uses the map/journal class, which the table grants while any superblock is
+free, and while the pool is empty the opener waits in the take and holds other
+opens behind it, as for any map/journal open.
+
 Ports of note
 -------------
 
@@ -217,12 +327,22 @@ Ports of note
    * - ``take_cold``
      - high only for the GC cold context
    * - ``close``
-     - one-cycle pulse after the SB_CLOSE record is queued
+     - one-cycle pulse after the SB_CLOSE record is queued, with
+       ``close_sum_ok`` and ``close_sum_pua``
+   * - ``gprio``
+     - one-cycle pulse per failed host or GC group
+   * - ``wcnt_flips``
+     - FLIPs taken by ``bft_sbt``, counted by ``bft_wbuf``
+   * - ``alloc_fatal``
+     - level, set by a DDR write error, cleared by reset
    * - ``arec``
      - SB_OPEN {type 2, context, superblock} and SB_CLOSE {type 3,
        superblock}, closes ahead of opens
    * - ``m_ddr_ar``, ``m_ddr_r``
      - unused, ``ar_valid`` low and ``r_ready`` high
+   * - ``m_ddr_b``
+     - ``b_ready`` high out of reset, responses matched to contexts in
+       order
    * - ``alloc_events``
      - PROGRAM_FAIL, PAD_UNIT, SB_OPEN and SB_CLOSE pulses
 
@@ -247,13 +367,35 @@ Unit test
 ---------
 
 ``dv/unit/wbuf_alloc`` runs ``bft_wbuf`` and ``bft_alloc`` together, wired as
-in ``bft_top``, with C++ models of the map cache, the trim engine, the
-superblock table, the scheduler, the journal and DDR. The map-cache model
-keeps its own map and decides each CAS, and the test's expected values come
-from these models. At the end of each test the valid count of every
-superblock, built from the ``wcnt`` stream, the trim decrements and the random
-initial map, must equal the references in the model's final map. Run it with
-``make unit-wbuf_alloc``. It builds with ``--assert`` and random initial state.
+in ``bft_top``, with C++ models of the front end, GC, the map cache, the trim
+engine, the superblock table, the scheduler, the journal and DDR. The
+map-cache model keeps its own map and decides each CAS, and the test's
+expected values come from these models. At the end of each test the valid
+count of every superblock, built from the ``wcnt`` stream, the trim
+decrements and the random initial map, must equal the references in the
+model's final map, and every pending-flip count must be back at zero. The
+models also check, in every test:
+
+* that a LAND or MISS never comes before its FLIP (no pending count below
+  zero), that there is one FLIP per flip CAS, and that a superblock closes
+  only after the FLIPs of all its programmed units;
+* that summary units sit in the last positions of their superblock, carry the
+  references of P2L units 0, 1, 2 and so on of the area, go out only with no
+  P2L write of the area outstanding, and that at close every P2L word of the
+  superblock (data, padding and summary markers) is in DDR and
+  ``close_sum_ok`` and ``close_sum_pua`` match;
+* that each context alternates its two areas and reuses one only after the
+  superblock that used it has closed, and that ``take_class`` matches the
+  context;
+* that ``gprio`` names the superblock of every failed host or GC group, in
+  order.
+
+A test that makes no progress for 50,000 cycles fails with a watchdog
+message, so a hang is a failure and not a time-out. Progress means flip
+results, slots or GC slots taken, journal units taken, durable positions or
+trim drops. Pads and announced positions do not count, since a broken stream
+can pad or copy forever. Run it with ``make unit-wbuf_alloc``. It builds with
+``--assert`` and random initial state.
 
 .. list-table::
    :header-rows: 1
@@ -272,6 +414,9 @@ initial map, must equal the references in the model's final map. Run it with
        per superblock, close and reopen
    * - pad_flush, pad_timeout, pad_pace_stop
      - three units then a pad request: issue time, 13 pads, pad events
+   * - flush_lapses
+     - a flush with nothing to pad, then three units 100 cycles later: the
+       request must have lapsed, so no group goes out until the next flush
    * - program_fail
      - 8 % of groups fail with other dies in flight, badmark, re-placement
    * - mj_durable
@@ -285,9 +430,28 @@ initial map, must equal the references in the model's final map. Run it with
    * - backpressure
      - every ready and valid of the models high only 35 % of the time
    * - reset_mid_traffic
-     - reset under traffic, then a slot request and a journal unit in the
-       first cycle after reset
+     - reset under host, GC and journal traffic, then a slot request, a GC
+       slot request, a GC init and a journal unit in the first cycle after
+       reset
    * - random_1, random_2
-     - everything together on two seeds
+     - everything together on two seeds, with 800 relocated units each
+   * - trim_late_drop
+     - drops arriving up to 3,000 cycles after the failed CAS, then every host
+       slot must come back to the free list
+   * - gc_slots
+     - 1,500 relocated units, about a third expecting an address the map no
+       longer holds, with host writes and trims on the same GMIs: GC_CAS
+       fields, LAND and DEC on success, MISS alone on failure
+   * - summary_small_geometry
+     - 8 dies, 4 planes, 16 pages, 3 % bad planes, one stream, DDR responses
+       up to 200 cycles late: summary positions, references, order after the
+       P2L responses, sum PUA, area alternation, summary overhead
+   * - summary_fail
+     - half of the last-page groups and 3 % of all groups fail: summaries
+       closed with ``close_sum_ok`` low, data sent to the next superblock
+   * - ddr_write_error
+     - an error on the 41st P2L write response: ``alloc_fatal`` rises, holds
+       and clears at reset
 
-All 15 pass with random initial state on Verilator seeds 1 to 4 and 7.
+All 21 pass with random initial state on Verilator seed 7 (``make
+unit-wbuf_alloc``).

@@ -39,6 +39,35 @@ overwrite is on NAND, as the architecture's write path requires.
 The PUA travels on the CAS and returns in ``mres_new``, so the slot does not
 store it.
 
+GC slots
+--------
+
+Relocated units use slots 3,840 to 4,095, a share of 256 slots that
+``wslot`` never hands out. The share is a constant (``GC_SLOTS`` in
+``bft_wbuf.v``), so host writes can never starve relocation and relocation
+can never take more than 256 slots from the host. A GC slot lives like this:
+
+#. ``gslot`` hands out a free id of the share, from its own free list.
+#. ``gsinit`` (valid/ready) fills it with the GMI, the GC buffer handle, the
+   expected PUA (the victim address) and the cold bit. The init enters the
+   event pipeline like a result: the expected PUA becomes the slot's previous
+   value, the flip-info RAM gets the GC flag and the GMI, and the slot goes
+   to ``bft_alloc`` on ``wa`` with ``wa_gc`` = 1 and ``wa_stream[0]`` = cold.
+   ``gsinit_ready`` is low in a cycle with a map result for us or a
+   ``wsinit`` pulse, because those share the pipeline and the flip-info
+   write port.
+#. The flip sends GC_CAS expecting the previous value, so the relocation
+   lands only if the map still holds the victim address.
+#. A success lands the unit (LAND on the new superblock) and takes one from
+   the victim's superblock (DEC). A failure means a host write or a trim got
+   there first, and only the pending flip is dropped (MISS). The slot frees at
+   its CAS result in both cases. No buffer release goes out, since the context
+   has bit 23 set and ``bft_gc`` frees the handle itself.
+
+For example, GC relocates GMI 900 from A in victim 40 with slot 3,850. If the
+host overwrites GMI 900 before the flip, the map holds BUFRES(h) and the
+GC_CAS fails: superblock 40 keeps its count until slot h flips and takes it.
+
 CAS request
 -----------
 
@@ -68,9 +97,9 @@ CAS request
      - 1
 
 The generation rides in the context so that the generation count can drop in
-the cycle after the result without a table read. GC slots have no init port
-yet. Their flag bit is read from the slot table, and ``wsinit`` always clears
-it.
+the cycle after the result without a table read. The GC flag is read from the
+flip-info RAM, which ``wsinit`` writes with the flag clear and ``gsinit`` with
+it set.
 
 Trim drops
 ----------
@@ -118,9 +147,42 @@ result takes the pipeline ahead of a drop in the same cycle.
 ``wbuf_mres_ready`` high as a transfer, which holds because the map cache
 raises ``mres_valid`` only when every consumer is ready.
 
-The count queue holds an increment and a decrement as one entry and sends them
-one a cycle on ``wcnt``, increment first, so a decrement never overtakes the
-increment it undoes.
+Count transfers
+---------------
+
+``wcnt`` carries one operation a transfer in ``wcnt_op``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - op
+     - sent when
+     - superblock
+   * - FLIP (2)
+     - a flip leaves the flip queue for its CAS
+     - of the programmed PUA
+   * - LAND (3)
+     - that CAS succeeded
+     - of the programmed PUA
+   * - MISS (4)
+     - that CAS failed
+     - of the programmed PUA
+   * - DEC (1)
+     - a landed flip or a trim drop retires a previous NAND value
+     - of the previous value (for a GC slot, the expected PUA)
+
+INC (0) is not sent, since every increment comes with a landed flip. Every
+flip CAS, host or GC, gives exactly one FLIP and then one LAND or MISS, so the
+pending-flip count of every superblock returns to zero. FLIPs wait in their
+own four-entry queue and go ahead of results, and a flip leaves the flip queue
+only while that queue has room. A FLIP is queued many cycles before its CAS can
+return, so the table never sees a LAND or MISS before its FLIP. A LAND and its
+DEC travel as one entry and go one a cycle, LAND first. An offer that waits
+keeps its choice, so the payload holds until ready.
+
+``wcnt_flips`` counts the FLIPs taken. ``bft_alloc`` holds the close of a
+superblock until this count has passed every flip it sent for it, so
+``bft_sbt`` always sees the FLIPs of a superblock before its close.
 
 Read ports
 ----------
@@ -148,8 +210,11 @@ Levels and events
    * - output
      - meaning
    * - wbuf_live_count
-     - slots handed out and not yet resolved by their CAS result. Registered,
-       updated the cycle after the ``wslot`` transfer or the result.
+     - host and GC slots handed out and not yet resolved by their CAS result.
+       Registered, updated the cycle after the ``wslot`` or ``gslot`` transfer
+       or the result.
+   * - wcnt_flips
+     - running count (16 bits, wrapping) of FLIPs taken on ``wcnt``
    * - wbuf_gen_busy[g]
      - some live slot belongs to flush generation g. Raised the cycle after
        ``wsinit`` and dropped the cycle after the last CAS result of g.
@@ -182,9 +247,9 @@ RAMs
    * - flags
      - 4,096 x 2
      - the event pipeline
-   * - recycle queue
-     - 4,096 x 12
-     - the free list
+   * - recycle queues
+     - 4,096 x 12 (host) and 256 x 12 (GC)
+     - the free lists
 
 All are one-read one-write (``bft_ram_1r1w``). The handle and previous value
 are kept twice because their read ports have no back-pressure.
@@ -200,9 +265,12 @@ Checks and tests
 ----------------
 
 ``dv/sva/bft_wbuf_check.sv`` asserts that a slot is never handed out twice,
-that every flip, UPDATE result and CAS result is for a live slot, that every
-drop is for a slot not yet freed, that the live count matches the slots handed
-out and that no generation or live count goes below zero. Handshake stability
-on ``wslot``, ``wa``, ``wbuf_map`` and ``wcnt`` is checked with
-``bft_hs_check``. The unit test is shared with ``bft_alloc`` and described in
+that ``wslot`` ids lie below 3,840 and ``gslot`` ids at or above it, that a
+GC init is for a live GC slot, that context bit 23 of a CAS result marks
+exactly the GC slots, that every flip, UPDATE result and CAS result is for a
+live slot, that every drop is for a slot not yet freed, that the live count
+matches the slots handed out and that no generation or live count goes below
+zero, and that ``wcnt_op`` is always DEC, FLIP, LAND or MISS. Handshake
+stability on ``wslot``, ``gslot``, ``wa``, ``wbuf_map`` and ``wcnt`` is
+checked with ``bft_hs_check``. The unit test is shared with ``bft_alloc`` and described in
 :doc:`unit_alloc`.

@@ -5,6 +5,12 @@ bind bft_wbuf bft_wbuf_check u_wbuf_check (
     .wslot_valid    (wslot_valid),
     .wslot_ready    (wslot_ready),
     .wslot_id       (wslot_id),
+    .gslot_valid    (gslot_valid),
+    .gslot_ready    (gslot_ready),
+    .gslot_id       (gslot_id),
+    .gsinit_valid   (gsinit_valid),
+    .gsinit_ready   (gsinit_ready),
+    .gsinit_slot    (gsinit_slot),
     .flip_valid     (flip_valid),
     .flip_ready     (flip_ready),
     .flip_slot      (flip_slot),
@@ -20,7 +26,9 @@ bind bft_wbuf bft_wbuf_check u_wbuf_check (
     .wbuf_gen_busy  (wbuf_gen_busy),
     .wbuf_live_count(wbuf_live_count),
     .free_valid     (free_push_reg),
-    .free_slot      (free_slot_reg)
+    .free_slot      (free_slot_reg),
+    .wcnt_valid     (wcnt_valid),
+    .wcnt_op        (wcnt_op)
 );
 
 bind bft_wbuf bft_hs_check #(
@@ -54,13 +62,23 @@ bind bft_wbuf bft_hs_check #(
 );
 
 bind bft_wbuf bft_hs_check #(
-    .WIDTH(11)
+    .WIDTH(13)
 ) u_wcnt_hs (
     .clk    (clk),
     .rst_n  (rst_n),
     .valid  (wcnt_valid),
     .ready  (wcnt_ready),
-    .payload({wcnt_sb, wcnt_dec})
+    .payload({wcnt_sb, wcnt_op})
+);
+
+bind bft_wbuf bft_hs_check #(
+    .WIDTH(12)
+) u_gslot_hs (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (gslot_valid),
+    .ready  (gslot_ready),
+    .payload(gslot_id)
 );
 
 bind bft_alloc bft_alloc_check u_alloc_check (
@@ -85,8 +103,8 @@ bind bft_alloc bft_alloc_check u_alloc_check (
     .mj_durable_pos(mj_durable_pos),
     .jal_ready     (jal_ready),
     .prg_class     (prg_class),
-    .prg_posfirst  (iq_posfirst),
-    .prg_mjcnt     (iq_mjcnt),
+    .prg_posfirst  (u_issue.ann_pos),
+    .prg_mjcnt     (u_issue.ann_count),
     .pst_status    (pst_status),
     .jpos_valid    (jpos_valid),
     .jpos_pos      (jpos_pos),

@@ -1,10 +1,16 @@
-// Write-buffer slot invariants: single hand-out, live flips, drops and results, counts
+// Write-buffer slot invariants: single hand-out, GC share, live flips, drops and results, counts
 module bft_wbuf_check (
     input wire        clk,
     input wire        rst_n,
     input wire        wslot_valid,
     input wire        wslot_ready,
     input wire [11:0] wslot_id,
+    input wire        gslot_valid,
+    input wire        gslot_ready,
+    input wire [11:0] gslot_id,
+    input wire        gsinit_valid,
+    input wire        gsinit_ready,
+    input wire [11:0] gsinit_slot,
     input wire        flip_valid,
     input wire        flip_ready,
     input wire [11:0] flip_slot,
@@ -20,7 +26,9 @@ module bft_wbuf_check (
     input wire [ 3:0] wbuf_gen_busy,
     input wire [12:0] wbuf_live_count,
     input wire        free_valid,
-    input wire [11:0] free_slot
+    input wire [11:0] free_slot,
+    input wire        wcnt_valid,
+    input wire [ 2:0] wcnt_op
 );
 
   localparam MCL_HOST = 3'd0;
@@ -28,6 +36,7 @@ module bft_wbuf_check (
   localparam MOP_UPDATE = 4'd1;
   localparam MOP_CAS = 4'd2;
   localparam MOP_GC_CAS = 4'd10;
+  localparam GC_FIRST = 12'd3840;
 
   // live: handed out until its CAS result; held: handed out until it is back on the free list
   bit [4095:0] live;
@@ -35,6 +44,8 @@ module bft_wbuf_check (
   int unsigned live_total;
 
   wire take = wslot_valid && wslot_ready;
+  wire gtake = gslot_valid && gslot_ready;
+  wire ginit = gsinit_valid && gsinit_ready;
   wire mres_take = mres_valid && wbuf_mres_ready;
   wire cas_result = mres_take && (mres_client == MCL_WBUF) &&
       ((mres_op == MOP_CAS) || (mres_op == MOP_GC_CAS));
@@ -51,13 +62,27 @@ module bft_wbuf_check (
       if (free_valid) held[free_slot] <= 1'b0;
       if (take) held[wslot_id] <= 1'b1;
       if (take) live[wslot_id] <= 1'b1;
+      if (gtake) held[gslot_id] <= 1'b1;
+      if (gtake) live[gslot_id] <= 1'b1;
       if (cas_result) live[cas_slot] <= 1'b0;
-      live_total <= live_total + (take ? 1 : 0) - (cas_result ? 1 : 0);
+      live_total <= live_total + (take ? 1 : 0) + (gtake ? 1 : 0) - (cas_result ? 1 : 0);
     end
   end
 
   a_slot_once :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> !held[wslot_id]);
+  a_gc_slot_once :
+  assert property (@(posedge clk) disable iff (!rst_n) gtake |-> !held[gslot_id]);
+  a_host_share :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> wslot_id < GC_FIRST);
+  a_gc_share :
+  assert property (@(posedge clk) disable iff (!rst_n) gtake |-> gslot_id >= GC_FIRST);
+  a_gc_init_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ginit |-> live[gsinit_slot] && gsinit_slot >= GC_FIRST);
+  a_gc_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cas_result |-> (mres_ctx[23] == (cas_slot >= GC_FIRST)));
   a_free_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       free_valid |-> held[free_slot] && !live[free_slot]);
@@ -75,6 +100,10 @@ module bft_wbuf_check (
   assert property (@(posedge clk) disable iff (!rst_n) wbuf_live_count == live_total[12:0]);
   a_live_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) cas_result |-> wbuf_live_count != 13'd0);
+  // increments only come with a landed flip, so INC and codes above MISS never go out
+  a_wcnt_op :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wcnt_valid |-> (wcnt_op >= 3'd1) && (wcnt_op <= 3'd4));
   a_gen_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n)
       (cas_result && !mres_ctx[23]) |-> wbuf_gen_busy[mres_ctx[13:12]]);

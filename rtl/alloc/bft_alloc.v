@@ -1,8 +1,10 @@
-// Allocator: eight open superblocks, die and plane striping, program groups and P2L logging.
-// One unit a cycle is placed at the cursor of its open superblock, written to the group table
-// and logged to the P2L area. A group that fills, or is padded, goes to bft_sched and the cursor
-// moves to the next good die of the page. Program status returns through the walker, which sends
-// flips, replaces the units of a failed group and releases the group.
+// Allocator: eight open superblocks, die and plane striping, program groups, P2L logging and
+// summary units. One unit a cycle is placed at the cursor of its open superblock, written to the
+// group table and logged to the P2L area. A group that fills, or is padded, goes to bft_sched and
+// the cursor moves to the next good die of the page. The last positions of a data superblock get
+// its summary: we first walk them writing marker words to the P2L, wait for every write response,
+// then walk them again placing one summary unit per page. Program status returns through the
+// walker, which sends flips, replaces the units of a failed group and releases the group.
 `include "bft_defs.vh"
 
 module bft_alloc (
@@ -25,6 +27,7 @@ module bft_alloc (
     input  wire                        flip_ready,
     output wire [     `BFT_SLOT_W-1:0] flip_slot,
     output wire [      `BFT_PUA_W-1:0] flip_pua,
+    input  wire [                15:0] wcnt_flips,
     input  wire                        smap_wr_valid,
     input  wire [   `BFT_STREAM_W-1:0] smap_wr_stream,
     input  wire [                 1:0] smap_wr_slot,
@@ -63,10 +66,16 @@ module bft_alloc (
     output wire                        take_valid,
     input  wire                        take_ready,
     output wire                        take_cold,
+    output wire [      `BFT_TKC_W-1:0] take_class,
     input  wire                        got_valid,
     input  wire [       `BFT_SB_W-1:0] got_sb,
-    output reg                         close_valid,
-    output reg  [       `BFT_SB_W-1:0] close_sb,
+    output wire                        close_valid,
+    output wire [       `BFT_SB_W-1:0] close_sb,
+    output wire                        close_sum_ok,
+    output wire                        close_mj,
+    output wire [      `BFT_PUA_W-1:0] close_sum_pua,
+    output wire                        gprio_valid,
+    output wire [       `BFT_SB_W-1:0] gprio_sb,
     output wire                        badrd_valid,
     output wire [       `BFT_SB_W-1:0] badrd_sb,
     input  wire [   `BFT_BADMAP_W-1:0] badrd_map,
@@ -98,12 +107,11 @@ module bft_alloc (
     input  wire                        m_ddr_b_valid,
     output wire                        m_ddr_b_ready,
     input  wire                        m_ddr_b_err,
+    output reg                         alloc_fatal,
     output reg  [`BFT_ALLOC_EVT_W-1:0] alloc_events
 );
 
   localparam OSBS = 8;
-  localparam TRACKERS = 16;
-  localparam ISSUE_DEPTH = 8;
   localparam RETRY_DEPTH = 16;
 
   localparam MJ_INDEX = 6;
@@ -112,188 +120,187 @@ module bft_alloc (
   localparam OS_OPENING = 2'd1;
   localparam OS_OPEN = 2'd2;
 
+  // summary phases of a data context
+  localparam PH_DATA = 2'd0;
+  localparam PH_MARK = 2'd1;
+  localparam PH_WAIT = 2'd2;
+  localparam PH_PLACE = 2'd3;
+
   localparam KIND_DATA = 2'd0;
   localparam KIND_PAD = 2'd1;
   localparam KIND_MJ = 2'd2;
+  localparam KIND_SUM = 2'd3;
 
   // P2L words for units that hold no host data
   localparam P2L_PAD = 32'hFFFF_FFFF;
   localparam P2L_MJ = 32'hFFFF_FFFE;
+  localparam P2L_SUM = 32'hFFFF_FFFD;
 
   localparam HDR_W = 111;
   localparam UNIT_W = 78;
   localparam RETRY_W = `BFT_OSB_W + `BFT_SLOT_W + `BFT_GMI_W + `BFT_HANDLE_W;
-  localparam WA_W = `BFT_SLOT_W + `BFT_STREAM_W + 1 + `BFT_HANDLE_W + `BFT_GMI_W;
-  localparam JAL_W = `BFT_HANDLE_W + 8 + 1;
-  localparam ISSUE_W = `BFT_DIE_W + `BFT_PLANES + `BFT_BLOCK_W + `BFT_PAGE_W + `BFT_GROUP_W +
-      `BFT_PCLS_W + 1 + 5 + 32;
 
   // No port takes a transfer while reset is asserted. The state behind every
   // port is already reset in the first cycle after it, so that cycle accepts.
-  wire             active = rst_n;
+  wire                     active = rst_n;
 
   // -------------------------------------------------------------------------
   // Input queues
   // -------------------------------------------------------------------------
-  wire [ WA_W-1:0] wq_head;
-  wire             wq_valid;
-  wire             wq_pop;
-  wire [      2:0] wq_count;
-  wire             wq_push_ready;
-  wire [JAL_W-1:0] jq_head;
-  wire             jq_valid;
-  wire             jq_pop;
-  wire [      1:0] jq_count;
-  wire             jq_push_ready;
+  wire                     wq_valid;
+  wire                     wq_pop;
+  wire [  `BFT_SLOT_W-1:0] wq_slot;
+  wire [`BFT_HANDLE_W-1:0] wq_handle;
+  wire [   `BFT_GMI_W-1:0] wq_gmi;
+  wire [   `BFT_OSB_W-1:0] wq_osb;
+  wire                     jq_valid;
+  wire                     jq_pop;
+  wire [`BFT_HANDLE_W-1:0] jq_ref;
+  wire [              7:0] jq_id;
+  wire                     jq_urgent;
+  wire                     rt_push;
+  wire [      RETRY_W-1:0] rt_push_data;
+  wire                     rt_valid;
+  wire                     rt_pop;
+  wire [              4:0] rt_count;
+  wire [   `BFT_OSB_W-1:0] rt_osb;
+  wire [  `BFT_SLOT_W-1:0] rt_slot;
+  wire [   `BFT_GMI_W-1:0] rt_gmi;
+  wire [`BFT_HANDLE_W-1:0] rt_ref;
 
-  bft_fifo #(
-      .WIDTH(WA_W),
-      .DEPTH(4)
-  ) u_wa_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(wa_valid && active),
-      .s_ready(wq_push_ready),
-      .s_data ({wa_slot, wa_stream, wa_gc, wa_handle, wa_gmi}),
-      .m_valid(wq_valid),
-      .m_ready(wq_pop),
-      .m_data (wq_head),
-      .count  (wq_count)
+  bft_alloc_in #(
+      .RETRY_W    (RETRY_W),
+      .RETRY_DEPTH(RETRY_DEPTH)
+  ) u_in (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .active        (active),
+      .wa_valid      (wa_valid),
+      .wa_ready      (wa_ready),
+      .wa_slot       (wa_slot),
+      .wa_stream     (wa_stream),
+      .wa_gc         (wa_gc),
+      .wa_handle     (wa_handle),
+      .wa_gmi        (wa_gmi),
+      .jal_valid     (jal_valid),
+      .jal_ready     (jal_ready),
+      .jal_ref       (jal_ref),
+      .jal_id        (jal_id),
+      .jal_urgent    (jal_urgent),
+      .smap_wr_valid (smap_wr_valid),
+      .smap_wr_stream(smap_wr_stream),
+      .smap_wr_slot  (smap_wr_slot),
+      .retry_valid   (rt_push),
+      .retry_data    (rt_push_data),
+      .wq_valid      (wq_valid),
+      .wq_pop        (wq_pop),
+      .wq_slot       (wq_slot),
+      .wq_handle     (wq_handle),
+      .wq_gmi        (wq_gmi),
+      .wq_osb        (wq_osb),
+      .jq_valid      (jq_valid),
+      .jq_pop        (jq_pop),
+      .jq_ref        (jq_ref),
+      .jq_id         (jq_id),
+      .jq_urgent     (jq_urgent),
+      .rt_valid      (rt_valid),
+      .rt_pop        (rt_pop),
+      .rt_count      (rt_count),
+      .rt_osb        (rt_osb),
+      .rt_slot       (rt_slot),
+      .rt_gmi        (rt_gmi),
+      .rt_ref        (rt_ref)
   );
-
-  assign wa_ready = wq_push_ready && active;
-
-  bft_fifo #(
-      .WIDTH(JAL_W),
-      .DEPTH(2)
-  ) u_jal_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(jal_valid && active),
-      .s_ready(jq_push_ready),
-      .s_data ({jal_ref, jal_id, jal_urgent}),
-      .m_valid(jq_valid),
-      .m_ready(jq_pop),
-      .m_data (jq_head),
-      .count  (jq_count)
-  );
-
-  assign jal_ready = jq_push_ready && active;
-
-  wire    [  `BFT_SLOT_W-1:0] wq_slot = wq_head[WA_W-1-:`BFT_SLOT_W];
-  wire    [`BFT_STREAM_W-1:0] wq_stream = wq_head[WA_W-1-`BFT_SLOT_W-:`BFT_STREAM_W];
-  wire                        wq_gc = wq_head[`BFT_HANDLE_W+`BFT_GMI_W];
-  wire    [`BFT_HANDLE_W-1:0] wq_handle = wq_head[`BFT_GMI_W+:`BFT_HANDLE_W];
-  wire    [   `BFT_GMI_W-1:0] wq_gmi = wq_head[`BFT_GMI_W-1:0];
-  wire    [`BFT_HANDLE_W-1:0] jq_ref = jq_head[JAL_W-1-:`BFT_HANDLE_W];
-  wire    [              7:0] jq_id = jq_head[8:1];
-  wire                        jq_urgent = jq_head[0];
-
-  // stream map
-  reg     [              1:0] smap_reg                                               [0:15];
-
-  integer                     s_1;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      for (s_1 = 0; s_1 < 16; s_1 = s_1 + 1) smap_reg[s_1] <= s_1[1:0];
-    end else if (smap_wr_valid) begin
-      smap_reg[smap_wr_stream] <= smap_wr_slot;
-    end
-  end
-
-  // GC units pick their stream with bit 0 of the stream number
-  wire [`BFT_OSB_W-1:0] wq_osb = wq_gc ? (wq_stream[0] ? `BFT_OSB_GC_COLD : `BFT_OSB_GC_HOT) :
-      {1'b0, smap_reg[wq_stream]};
-
-  // replacement units of failed groups
-  wire rt_push;
-  wire [RETRY_W-1:0] rt_push_data;
-  wire [RETRY_W-1:0] rt_head;
-  wire rt_valid;
-  wire rt_pop;
-  wire [4:0] rt_count;
-  wire rt_push_ready;
-
-  bft_fifo #(
-      .WIDTH(RETRY_W),
-      .DEPTH(RETRY_DEPTH)
-  ) u_retry_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(rt_push),
-      .s_ready(rt_push_ready),
-      .s_data (rt_push_data),
-      .m_valid(rt_valid),
-      .m_ready(rt_pop),
-      .m_data (rt_head),
-      .count  (rt_count)
-  );
-
-  wire [   `BFT_OSB_W-1:0] rt_osb = rt_head[RETRY_W-1-:`BFT_OSB_W];
-  wire [  `BFT_SLOT_W-1:0] rt_slot = rt_head[RETRY_W-1-`BFT_OSB_W-:`BFT_SLOT_W];
-  wire [   `BFT_GMI_W-1:0] rt_gmi = rt_head[`BFT_HANDLE_W+:`BFT_GMI_W];
-  wire [`BFT_HANDLE_W-1:0] rt_ref = rt_head[`BFT_HANDLE_W-1:0];
 
   // -------------------------------------------------------------------------
   // Open superblock contexts
   // -------------------------------------------------------------------------
-  reg  [              1:0] osb_state_reg                                        [0:OSBS-1];
-  reg  [    `BFT_SB_W-1:0] osb_sb_reg                                           [0:OSBS-1];
-  reg  [              3:0] osb_trk_reg                                          [0:OSBS-1];
-  reg  [`BFT_BADMAP_W-1:0] osb_good_reg                                         [0:OSBS-1];
-  reg  [  `BFT_PAGE_W-1:0] osb_page_reg                                         [0:OSBS-1];
-  reg  [   `BFT_DIE_W-1:0] osb_die_reg                                          [0:OSBS-1];
-  reg  [  `BFT_PLANES-1:0] osb_pmask_reg                                        [0:OSBS-1];
-  reg  [ `BFT_PLANE_W-1:0] osb_plane_reg                                        [0:OSBS-1];
-  reg  [  `BFT_UNIT_W-1:0] osb_unit_reg                                         [0:OSBS-1];
-  reg  [   `BFT_DIE_W-1:0] osb_next_die_reg                                     [0:OSBS-1];
-  reg  [  `BFT_PLANES-1:0] osb_next_pmask_reg                                   [0:OSBS-1];
-  reg  [   `BFT_DIE_W-1:0] osb_first_die_reg                                    [0:OSBS-1];
-  reg  [  `BFT_PLANES-1:0] osb_first_pmask_reg                                  [0:OSBS-1];
-  reg  [ `BFT_GROUP_W-1:0] osb_grp_reg                                          [0:OSBS-1];
-  reg  [              4:0] osb_mjcnt_reg                                        [0:OSBS-1];
-  reg  [             31:0] osb_posfirst_reg                                     [0:OSBS-1];
-  reg  [             23:0] osb_timer_reg                                        [0:OSBS-1];
-  reg  [         OSBS-1:0] osb_next_valid_reg;
-  reg  [         OSBS-1:0] osb_look_valid_reg;
-  reg  [         OSBS-1:0] osb_look_pend_reg;
-  reg  [         OSBS-1:0] osb_grp_valid_reg;
-  reg  [         OSBS-1:0] osb_started_reg;
-  reg  [         OSBS-1:0] osb_urgent_reg;
-  reg  [         OSBS-1:0] flush_req_reg;
-  reg                      mj_copies_reg;
-  reg  [             31:0] mj_orig_reg;
-  reg  [              2:0] flush_hold_reg;
+  reg [              1:0] osb_state_reg      [0:OSBS-1];
+  reg [    `BFT_SB_W-1:0] osb_sb_reg         [0:OSBS-1];
+  reg [              3:0] osb_trk_reg        [0:OSBS-1];
+  reg [`BFT_BADMAP_W-1:0] osb_good_reg       [0:OSBS-1];
+  reg [  `BFT_PAGE_W-1:0] osb_page_reg       [0:OSBS-1];
+  reg [   `BFT_DIE_W-1:0] osb_die_reg        [0:OSBS-1];
+  reg [  `BFT_PLANES-1:0] osb_pmask_reg      [0:OSBS-1];
+  reg [ `BFT_PLANE_W-1:0] osb_plane_reg      [0:OSBS-1];
+  reg [  `BFT_UNIT_W-1:0] osb_unit_reg       [0:OSBS-1];
+  reg [   `BFT_DIE_W-1:0] osb_next_die_reg   [0:OSBS-1];
+  reg [  `BFT_PLANES-1:0] osb_next_pmask_reg [0:OSBS-1];
+  reg [   `BFT_DIE_W-1:0] osb_first_die_reg  [0:OSBS-1];
+  reg [  `BFT_PLANES-1:0] osb_first_pmask_reg[0:OSBS-1];
+  reg [ `BFT_GROUP_W-1:0] osb_grp_reg        [0:OSBS-1];
+  reg [              4:0] osb_mjcnt_reg      [0:OSBS-1];
+  reg [             31:0] osb_posfirst_reg   [0:OSBS-1];
+  reg [         OSBS-1:0] osb_next_valid_reg;
+  reg [         OSBS-1:0] osb_look_valid_reg;
+  reg [         OSBS-1:0] osb_look_pend_reg;
+  reg [         OSBS-1:0] osb_grp_valid_reg;
+  reg [         OSBS-1:0] osb_started_reg;
+  reg [         OSBS-1:0] osb_urgent_reg;
+  reg                     mj_copies_reg;
+  reg [             31:0] mj_orig_reg;
+
+  // summary state of the data contexts
+  reg [              1:0] osb_phase_reg      [0:OSBS-1];
+  reg [             23:0] osb_left_reg       [0:OSBS-1];
+  reg [  `BFT_PAGE_W-1:0] osb_sumk_reg       [0:OSBS-1];
+  reg [`BFT_HANDLE_W-1:0] osb_sumref_reg     [0:OSBS-1];
+  reg [         OSBS-1:0] osb_copy_reg;
+  reg [         OSBS-1:0] osb_saved_reg;
+  reg [  `BFT_PAGE_W-1:0] osb_save_page_reg  [0:OSBS-1];
+  reg [   `BFT_DIE_W-1:0] osb_save_die_reg   [0:OSBS-1];
+  reg [  `BFT_PLANES-1:0] osb_save_pmask_reg [0:OSBS-1];
+  reg [ `BFT_PLANE_W-1:0] osb_save_plane_reg [0:OSBS-1];
+  reg [  `BFT_UNIT_W-1:0] osb_save_unit_reg  [0:OSBS-1];
+  reg [             15:0] area_busy_reg;
 
   function [`BFT_PLANE_W-1:0] low_plane;
     input [`BFT_PLANES-1:0] mask;
-    integer j;
+    integer plane;
     begin
       low_plane = {`BFT_PLANE_W{1'b0}};
-      for (j = `BFT_PLANES - 1; j >= 0; j = j - 1) begin
-        if (mask[j]) low_plane = j[`BFT_PLANE_W-1:0];
+      for (plane = `BFT_PLANES - 1; plane >= 0; plane = plane - 1) begin
+        if (mask[plane]) low_plane = plane[`BFT_PLANE_W-1:0];
       end
     end
   endfunction
 
-  // per-context readiness
-  reg [OSBS-1:0] osb_open;
-  reg [OSBS-1:0] osb_completes;
-  reg [OSBS-1:0] osb_ready;
-  reg [OSBS-1:0] osb_timer_hit;
-  reg [`BFT_PLANES-1:0] above_mask;
+  // failed block reported by the status walker
+  wire                       bad_valid;
+  wire    [   `BFT_SB_W-1:0] bad_sb;
+  wire    [  `BFT_DIE_W-1:0] bad_die;
+  wire    [`BFT_PLANE_W-1:0] bad_plane;
 
-  integer o_2;
-  integer k_2;
+  // per-context readiness
+  reg     [        OSBS-1:0] osb_open;
+  reg     [        OSBS-1:0] osb_completes;
+  reg     [        OSBS-1:0] osb_ready;
+  reg     [        OSBS-1:0] osb_sum_en;
+  reg     [        OSBS-1:0] osb_data_ok;
+  reg     [        OSBS-1:0] osb_sum_go;
+  reg     [        OSBS-1:0] bad_hit;
+  reg     [ `BFT_PLANES-1:0] above_mask;
+
+  integer                    osb;
+  integer                    plane_index;
   always @(*) begin
-    for (o_2 = 0; o_2 < OSBS; o_2 = o_2 + 1) begin
-      for (k_2 = 0; k_2 < `BFT_PLANES; k_2 = k_2 + 1) above_mask[k_2] = (k_2 > osb_plane_reg[o_2]);
-      osb_open[o_2] = (osb_state_reg[o_2] == OS_OPEN);
-      osb_completes[o_2] = (osb_unit_reg[o_2] == 2'd3) && !(|(osb_pmask_reg[o_2] & above_mask));
-      osb_ready[o_2] = osb_open[o_2] && osb_grp_valid_reg[o_2] &&
-          (osb_look_valid_reg[o_2] || !osb_completes[o_2]);
-      osb_timer_hit[o_2] = osb_started_reg[o_2] && (reg_group_timeout != 24'd0) &&
-          (osb_timer_reg[o_2] == 24'd0);
+    for (osb = 0; osb < OSBS; osb = osb + 1) begin
+      for (plane_index = 0; plane_index < `BFT_PLANES; plane_index = plane_index + 1) begin
+        above_mask[plane_index] = (plane_index > osb_plane_reg[osb]);
+      end
+      osb_open[osb] = (osb_state_reg[osb] == OS_OPEN);
+      osb_completes[osb] = (osb_unit_reg[osb] == 2'd3) && !(|(osb_pmask_reg[osb] & above_mask));
+      // A context places nothing in the cycle a failed block leaves its map,
+      // so the positions taken out are counted against a cursor at rest.
+      bad_hit[osb] = bad_valid && osb_open[osb] && (osb_sb_reg[osb] == bad_sb) &&
+          (osb_phase_reg[osb] == PH_DATA);
+      osb_ready[osb] = osb_open[osb] && osb_grp_valid_reg[osb] && !bad_hit[osb] &&
+          (osb_look_valid_reg[osb] || !osb_completes[osb]);
+      osb_sum_en[osb] = (osb < MJ_INDEX);
+      osb_data_ok[osb] = !osb_sum_en[osb] ||
+          ((osb_phase_reg[osb] == PH_DATA) && (osb_left_reg[osb] != 24'd0));
+      osb_sum_go[osb] = osb_sum_en[osb] && osb_ready[osb] &&
+          ((osb_phase_reg[osb] == PH_MARK) || (osb_phase_reg[osb] == PH_PLACE));
     end
   end
 
@@ -311,51 +318,48 @@ module bft_alloc (
   wire    [              3:0] cp_gen;
   wire                        issue_room;
   wire                        p2l_room;
+  wire                        pad_any;
+  wire    [   `BFT_OSB_W-1:0] pad_osb;
+  reg     [   `BFT_OSB_W-1:0] sum_osb;
 
-  reg     [         OSBS-1:0] pad_want;
-
-  integer                     o_3;
+  integer                     sum_pick;
   always @(*) begin
-    for (o_3 = 0; o_3 < OSBS; o_3 = o_3 + 1) begin
-      pad_want[o_3] = osb_started_reg[o_3] && (osb_timer_hit[o_3] || flush_req_reg[o_3] ||
-          ((o_3 < MJ_INDEX) && pace_stop) || ((o_3 == MJ_INDEX) && mj_urgent));
-    end
-  end
-
-  wire [OSBS-1:0] pad_cand = pad_want & osb_ready;
-  reg [`BFT_OSB_W-1:0] pad_osb;
-
-  integer o_4;
-  always @(*) begin
-    pad_osb = {`BFT_OSB_W{1'b0}};
-    for (o_4 = OSBS - 1; o_4 >= 0; o_4 = o_4 - 1) begin
-      if (pad_cand[o_4]) pad_osb = o_4[`BFT_OSB_W-1:0];
+    sum_osb = {`BFT_OSB_W{1'b0}};
+    for (sum_pick = OSBS - 1; sum_pick >= 0; sum_pick = sum_pick - 1) begin
+      if (osb_sum_go[sum_pick]) sum_osb = sum_pick[`BFT_OSB_W-1:0];
     end
   end
 
   wire place_ok = active && issue_room && p2l_room;
-  wire go_retry = place_ok && rt_valid && osb_ready[rt_osb];
-  wire go_pad = place_ok && !go_retry && (|pad_cand);
-  wire go_copy = place_ok && !go_retry && !go_pad && cp_valid && mj_copy_ok &&
+  wire go_retry = place_ok && rt_valid && osb_ready[rt_osb] && osb_data_ok[rt_osb];
+  wire go_pad = place_ok && !go_retry && pad_any;
+  wire go_sum = place_ok && !go_retry && !go_pad && (|osb_sum_go);
+  wire go_copy = place_ok && !go_retry && !go_pad && !go_sum && cp_valid && mj_copy_ok &&
       osb_ready[`BFT_OSB_MJ];
-  wire go_jal = place_ok && !go_retry && !go_pad && !go_copy && jq_valid && mj_jal_ok &&
-      osb_ready[`BFT_OSB_MJ];
-  wire go_wa = place_ok && !go_retry && !go_pad && !go_copy && !go_jal && wq_valid &&
-      osb_ready[wq_osb];
-  wire go = go_retry || go_pad || go_copy || go_jal || go_wa;
+  wire go_jal = place_ok && !go_retry && !go_pad && !go_sum && !go_copy && jq_valid &&
+      mj_jal_ok && osb_ready[`BFT_OSB_MJ];
+  wire go_wa = place_ok && !go_retry && !go_pad && !go_sum && !go_copy && !go_jal && wq_valid &&
+      osb_ready[wq_osb] && osb_data_ok[wq_osb];
+  wire go = go_retry || go_pad || go_sum || go_copy || go_jal || go_wa;
+  wire go_data = go_retry || go_pad || go_wa;
 
   assign rt_pop = go_retry;
   assign jq_pop = go_jal;
   assign wq_pop = go_wa;
 
-  reg [   `BFT_OSB_W-1:0] sel_osb;
-  reg [              1:0] sel_kind;
-  reg [  `BFT_SLOT_W-1:0] sel_slot;
-  reg [   `BFT_GMI_W-1:0] sel_gmi;
-  reg [`BFT_HANDLE_W-1:0] sel_ref;
-  reg [              7:0] sel_id;
-  reg                     sel_urgent;
-  reg                     sel_copy;
+  reg  [   `BFT_OSB_W-1:0] sel_osb;
+  reg  [              1:0] sel_kind;
+  reg  [  `BFT_SLOT_W-1:0] sel_slot;
+  reg  [   `BFT_GMI_W-1:0] sel_gmi;
+  reg  [`BFT_HANDLE_W-1:0] sel_ref;
+  reg  [              7:0] sel_id;
+  reg                      sel_urgent;
+  reg                      sel_copy;
+
+  wire [              1:0] sum_phase = osb_phase_reg[sum_osb];
+  wire                     sum_more = (osb_sumk_reg[sum_osb] < reg_geom_pages);
+  wire                     sel_mark = go_sum && (sum_phase == PH_MARK);
+  wire                     sel_place = go_sum && (sum_phase == PH_PLACE);
 
   always @(*) begin
     sel_osb    = wq_osb;
@@ -375,6 +379,11 @@ module bft_alloc (
       sel_osb  = pad_osb;
       sel_kind = KIND_PAD;
       sel_ref  = reg_pad_handle;
+    end else if (go_sum) begin
+      // positions past the last summary unit, if any, are padded
+      sel_osb  = sum_osb;
+      sel_kind = (sum_phase == PH_MARK || sum_more) ? KIND_SUM : KIND_PAD;
+      sel_ref  = sum_more ? osb_sumref_reg[sum_osb] : reg_pad_handle;
     end else if (go_copy) begin
       sel_osb    = `BFT_OSB_MJ;
       sel_kind   = KIND_MJ;
@@ -404,11 +413,11 @@ module bft_alloc (
 
   reg     [`BFT_PLANE_W-1:0] np;
 
-  integer                    k_5;
+  integer                    next_plane;
   always @(*) begin
     np = {`BFT_PLANE_W{1'b0}};
-    for (k_5 = `BFT_PLANES - 1; k_5 >= 0; k_5 = k_5 - 1) begin
-      if (cur_pmask[k_5] && (k_5 > cur_plane)) np = k_5[`BFT_PLANE_W-1:0];
+    for (next_plane = `BFT_PLANES - 1; next_plane >= 0; next_plane = next_plane - 1) begin
+      if (cur_pmask[next_plane] && (next_plane > cur_plane)) np = next_plane[`BFT_PLANE_W-1:0];
     end
   end
 
@@ -468,6 +477,11 @@ module bft_alloc (
   reg [              3:0] p1_gen_reg;
   reg                     p1_copies_reg;
   reg [             31:0] p1_orig_min_reg;
+  reg                     p1_area_copy_reg;
+  reg                     p1_mark_reg;
+  reg                     p1_place_reg;
+  reg                     p1_sum_first_reg;
+  reg                     p1_sum_short_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -506,13 +520,21 @@ module bft_alloc (
       p1_gen_reg       <= cp_gen;
       p1_copies_reg    <= new_copies;
       p1_orig_min_reg  <= new_orig;
+      p1_area_copy_reg <= osb_copy_reg[sel_osb];
+      p1_mark_reg      <= sel_mark;
+      p1_place_reg     <= sel_place;
+      p1_sum_first_reg <= sel_place && (osb_sumk_reg[sel_osb] == {`BFT_PAGE_W{1'b0}});
+      p1_sum_short_reg <= sel_place && sb_full && (osb_sumk_reg[sel_osb] + 1'b1 < reg_geom_pages);
     end
   end
 
   wire [`BFT_PUA_W-1:0] p1_pua = {p1_die_reg, p1_plane_reg, p1_sb_reg, p1_page_reg, p1_unit_reg};
   wire [3:0] p1_index = {p1_plane_reg, p1_unit_reg};
   wire p1_mj = (p1_kind_reg == KIND_MJ);
-  wire p1_issue = p1_valid_reg && p1_completes_reg;
+  wire p1_ddr = p1_mj || (p1_kind_reg == KIND_SUM);
+  // A marking pass only writes P2L words, so it leaves no unit and no group.
+  wire p1_table = p1_valid_reg && !p1_mark_reg;
+  wire p1_issue = p1_table && p1_completes_reg;
 
   // -------------------------------------------------------------------------
   // Group table, unit table and group headers
@@ -546,9 +568,9 @@ module bft_alloc (
       .rd_en  (1'b1),
       .rd_addr({gt_rd_group, gt_rd_index}),
       .rd_data({gt_rd_kind, gt_rd_ref}),
-      .wr_en  (p1_valid_reg),
+      .wr_en  (p1_table),
       .wr_addr({p1_grp_reg, p1_index}),
-      .wr_data({p1_mj, p1_ref_reg})
+      .wr_data({p1_ddr, p1_ref_reg})
   );
 
   wire              unit_rd_en;
@@ -566,7 +588,7 @@ module bft_alloc (
       .rd_en  (unit_rd_en),
       .rd_addr(unit_rd_addr),
       .rd_data(unit_rd_data),
-      .wr_en  (p1_valid_reg),
+      .wr_en  (p1_table),
       .wr_addr({p1_grp_reg, p1_index}),
       .wr_data(unit_wdata)
   );
@@ -585,7 +607,7 @@ module bft_alloc (
   );
 
   // -------------------------------------------------------------------------
-  // P2L log
+  // P2L log: a placing pass writes nothing, its words went in while marking
   // -------------------------------------------------------------------------
   reg [31:0] p1_p2l_entry;
 
@@ -593,9 +615,13 @@ module bft_alloc (
     case (p1_kind_reg)
       KIND_DATA: p1_p2l_entry = {1'b0, p1_gmi_reg};
       KIND_MJ:   p1_p2l_entry = P2L_MJ;
+      KIND_SUM:  p1_p2l_entry = P2L_SUM;
       default:   p1_p2l_entry = P2L_PAD;
     endcase
   end
+
+  wire [OSBS-1:0] p2l_busy;
+  wire            p2l_write_error;
 
   bft_alloc_p2l u_p2l (
       .clk           (clk),
@@ -603,11 +629,14 @@ module bft_alloc (
       .active        (active),
       .reg_p2l_base  (reg_p2l_base),
       .in_room       (p2l_room),
-      .in_valid      (p1_valid_reg),
+      .in_valid      (p1_valid_reg && !p1_place_reg),
       .in_osb        (p1_osb_reg),
+      .in_copy       (p1_area_copy_reg),
       .in_index      ({p1_page_reg, p1_die_reg, p1_plane_reg, p1_unit_reg}),
       .in_entry      (p1_p2l_entry),
       .in_beat_end   (p1_beat_end_reg),
+      .osb_busy      (p2l_busy),
+      .write_error   (p2l_write_error),
       .m_ddr_ar_valid(m_ddr_ar_valid),
       .m_ddr_ar_ready(m_ddr_ar_ready),
       .m_ddr_ar_addr (m_ddr_ar_addr),
@@ -632,53 +661,59 @@ module bft_alloc (
   );
 
   // -------------------------------------------------------------------------
-  // Issue queue to bft_sched
+  // Group ids and the issue queue
   // -------------------------------------------------------------------------
-  wire [ISSUE_W-1:0] iq_head;
-  wire               iq_valid;
-  wire [        3:0] iq_count;
-  wire               iq_push_ready;
-  wire               ann_room;
+  wire                    grp_assign;
+  wire [  `BFT_OSB_W-1:0] assign_osb;
+  wire [`BFT_GROUP_W-1:0] grp_next;
+  wire                    release_valid;
+  wire [`BFT_GROUP_W-1:0] release_group;
+  wire                    ann_room;
+  wire                    ann_valid;
+  wire [            31:0] ann_pos;
+  wire [             4:0] ann_count;
+  reg  [        OSBS-1:0] need_grp;
 
-  bft_fifo #(
-      .WIDTH(ISSUE_W),
-      .DEPTH(ISSUE_DEPTH)
-  ) u_issue_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_valid(p1_issue),
-      .s_ready(iq_push_ready),
-      .s_data({
-        p1_die_reg,
-        p1_pmask_reg,
-        p1_sb_reg,
-        p1_page_reg,
-        p1_grp_reg,
-        p1_class_reg,
-        p1_urgent_reg,
-        p1_mjcnt_reg,
-        p1_posfirst_reg
-      }),
-      .m_valid(iq_valid),
-      .m_ready(prg_valid && prg_ready),
-      .m_data(iq_head),
-      .count(iq_count)
+  always @(*) begin
+    for (osb = 0; osb < OSBS; osb = osb + 1)
+    need_grp[osb] = osb_open[osb] && !osb_grp_valid_reg[osb];
+  end
+
+  bft_alloc_issue u_issue (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .active        (active),
+      .need_group    (need_grp),
+      .assign_valid  (grp_assign),
+      .assign_osb    (assign_osb),
+      .assign_group  (grp_next),
+      .release_valid (release_valid),
+      .release_group (release_group),
+      .issue_room    (issue_room),
+      .issue_valid   (p1_issue),
+      .issue_die     (p1_die_reg),
+      .issue_pmask   (p1_pmask_reg),
+      .issue_sb      (p1_sb_reg),
+      .issue_page    (p1_page_reg),
+      .issue_group   (p1_grp_reg),
+      .issue_class   (p1_class_reg),
+      .issue_urgent  (p1_urgent_reg),
+      .issue_mjcnt   (p1_mjcnt_reg),
+      .issue_posfirst(p1_posfirst_reg),
+      .ann_room      (ann_room),
+      .ann_valid     (ann_valid),
+      .ann_pos       (ann_pos),
+      .ann_count     (ann_count),
+      .prg_valid     (prg_valid),
+      .prg_ready     (prg_ready),
+      .prg_die       (prg_die),
+      .prg_pmask     (prg_pmask),
+      .prg_block     (prg_block),
+      .prg_page      (prg_page),
+      .prg_group     (prg_group),
+      .prg_class     (prg_class),
+      .prg_urgent    (prg_urgent)
   );
-
-  assign issue_room = (iq_count < ISSUE_DEPTH - 1);
-
-  wire [ 4:0] iq_mjcnt = iq_head[36:32];
-  wire [31:0] iq_posfirst = iq_head[31:0];
-  wire        iq_announce = (iq_mjcnt != 5'd0);
-
-  assign prg_valid  = iq_valid && active && (!iq_announce || ann_room);
-  assign prg_die    = iq_head[ISSUE_W-1-:`BFT_DIE_W];
-  assign prg_pmask  = iq_head[ISSUE_W-1-`BFT_DIE_W-:`BFT_PLANES];
-  assign prg_block  = iq_head[ISSUE_W-1-`BFT_DIE_W-`BFT_PLANES-:`BFT_BLOCK_W];
-  assign prg_page   = iq_head[ISSUE_W-1-`BFT_DIE_W-`BFT_PLANES-`BFT_BLOCK_W-:`BFT_PAGE_W];
-  assign prg_group  = iq_head[38+`BFT_PCLS_W+:`BFT_GROUP_W];
-  assign prg_class  = iq_head[38+:`BFT_PCLS_W];
-  assign prg_urgent = iq_head[37];
 
   // -------------------------------------------------------------------------
   // Map/journal positions
@@ -716,10 +751,10 @@ module bft_alloc (
       .copy_orig     (cp_orig),
       .copy_last     (cp_last),
       .copy_gen      (cp_gen),
-      .ann_valid     (prg_valid && prg_ready && (prg_class == `BFT_PCLS_MJ) && iq_announce),
+      .ann_valid     (ann_valid),
       .ann_room      (ann_room),
-      .ann_pos       (iq_posfirst),
-      .ann_count     (iq_mjcnt),
+      .ann_pos       (ann_pos),
+      .ann_count     (ann_count),
       .jpos_valid    (jpos_valid),
       .jpos_id       (jpos_id),
       .jpos_pos      (jpos_pos),
@@ -737,17 +772,14 @@ module bft_alloc (
   // -------------------------------------------------------------------------
   // Status walker
   // -------------------------------------------------------------------------
-  wire                    release_valid;
-  wire [`BFT_GROUP_W-1:0] release_group;
-  wire [             3:0] release_tracker;
-  wire                    bad_valid;
-  wire [   `BFT_SB_W-1:0] bad_sb;
-  wire [  `BFT_DIE_W-1:0] bad_die;
-  wire [`BFT_PLANE_W-1:0] bad_plane;
-  wire                    walk_fail_event;
+  wire [3:0] release_tracker;
+  wire       walk_fail_event;
+  wire       walk_fail_data;
+  wire       walk_sumfail;
+  wire       walk_flip_queued;
 
   // the walker may still push two units after a read it starts now
-  wire                    retry_room = (rt_count < RETRY_DEPTH - 3);
+  wire       retry_room = (rt_count < RETRY_DEPTH - 3);
 
   bft_alloc_walk #(
       .HDR_W  (HDR_W),
@@ -794,137 +826,155 @@ module bft_alloc (
       .bad_sb         (bad_sb),
       .bad_die        (bad_die),
       .bad_plane      (bad_plane),
-      .fail_event     (walk_fail_event)
+      .fail_event     (walk_fail_event),
+      .fail_data      (walk_fail_data),
+      .sumfail_valid  (walk_sumfail),
+      .flip_queued    (walk_flip_queued)
   );
 
-  // -------------------------------------------------------------------------
-  // Group ids: fresh after reset, then recycled
-  // -------------------------------------------------------------------------
-  reg     [  `BFT_GROUP_W:0] fresh_grp_reg;
-  wire                       gq_valid;
-  wire    [`BFT_GROUP_W-1:0] gq_head;
-  wire    [  `BFT_GROUP_W:0] gq_count;
-  wire                       gq_push_ready;
-  wire                       fresh_grp_left = (fresh_grp_reg != `BFT_GROUPS);
-  wire                       grp_avail = fresh_grp_left || gq_valid;
-  wire    [`BFT_GROUP_W-1:0] grp_next = fresh_grp_left ? fresh_grp_reg[`BFT_GROUP_W-1:0] : gq_head;
-
-  reg     [        OSBS-1:0] need_grp;
-  reg     [  `BFT_OSB_W-1:0] assign_osb;
-
-  integer                    o_6;
-  always @(*) begin
-    for (o_6 = 0; o_6 < OSBS; o_6 = o_6 + 1) begin
-      need_grp[o_6] = osb_open[o_6] && !osb_grp_valid_reg[o_6];
-    end
-    assign_osb = {`BFT_OSB_W{1'b0}};
-    for (o_6 = OSBS - 1; o_6 >= 0; o_6 = o_6 - 1) begin
-      if (need_grp[o_6]) assign_osb = o_6[`BFT_OSB_W-1:0];
-    end
-  end
-
-  wire grp_assign = active && (|need_grp) && grp_avail;
-
-  bft_fifo #(
-      .WIDTH(`BFT_GROUP_W),
-      .DEPTH(`BFT_GROUPS)
-  ) u_group_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(release_valid),
-      .s_ready(gq_push_ready),
-      .s_data (release_group),
-      .m_valid(gq_valid),
-      .m_ready(grp_assign && !fresh_grp_left),
-      .m_data (gq_head),
-      .count  (gq_count)
-  );
+  // running count of flips queued by the walker, in the order bft_wbuf counts them
+  reg [15:0] flips_queued_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) fresh_grp_reg <= {(`BFT_GROUP_W + 1) {1'b0}};
-    else if (grp_assign && fresh_grp_left) fresh_grp_reg <= fresh_grp_reg + 1'b1;
+    if (!rst_n) flips_queued_reg <= 16'd0;
+    else if (walk_flip_queued) flips_queued_reg <= flips_queued_reg + 16'd1;
   end
 
-  // -------------------------------------------------------------------------
-  // Superblock trackers: a full superblock closes once its groups are back
-  // -------------------------------------------------------------------------
-  reg     [ TRACKERS-1:0] trk_valid_reg;
-  reg     [ TRACKERS-1:0] trk_full_reg;
-  reg     [`BFT_SB_W-1:0] trk_sb_reg      [0:TRACKERS-1];
-  reg     [          8:0] trk_out_reg     [0:TRACKERS-1];
-  reg                     trk_free_found;
-  reg     [          3:0] trk_free;
-  reg                     trk_close_found;
-  reg     [          3:0] trk_close;
+  // a program failure queues a data superblock for priority GC
+  assign gprio_valid = walk_fail_data;
+  assign gprio_sb    = bad_sb;
 
-  integer                 t_7;
-  always @(*) begin
-    trk_free_found  = 1'b0;
-    trk_free        = 4'd0;
-    trk_close_found = 1'b0;
-    trk_close       = 4'd0;
-    for (t_7 = TRACKERS - 1; t_7 >= 0; t_7 = t_7 - 1) begin
-      if (!trk_valid_reg[t_7]) begin
-        trk_free_found = 1'b1;
-        trk_free       = t_7[3:0];
-      end
-      if (trk_valid_reg[t_7] && trk_full_reg[t_7] && (trk_out_reg[t_7] == 9'd0)) begin
-        trk_close_found = 1'b1;
-        trk_close       = t_7[3:0];
-      end
+  // -------------------------------------------------------------------------
+  // Trackers, close and records
+  // -------------------------------------------------------------------------
+  wire                  trk_free_found;
+  wire [           3:0] trk_free;
+  wire                  open_rec_valid;
+  wire                  open_rec_ready;
+  wire [`BFT_REC_W-1:0] open_rec_data;
+  wire                  commit_valid;
+  wire [`BFT_OSB_W-1:0] commit_osb;
+  wire [ `BFT_SB_W-1:0] commit_sb;
+  wire                  commit_empty;
+  wire [           3:0] close_area;
+  assign close_mj = close_area[3:1] == `BFT_OSB_MJ;
+  wire [           3:0] commit_area = {commit_osb, !osb_copy_reg[commit_osb]};
+
+  bft_alloc_trk u_trk (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .active           (active),
+      .commit_valid     (commit_valid),
+      .commit_sb        (commit_sb),
+      .commit_empty     (commit_empty),
+      .commit_area      (commit_area),
+      .free_found       (trk_free_found),
+      .free_index       (trk_free),
+      .issue_valid      (p1_issue),
+      .issue_tracker    (p1_trk_reg),
+      .issue_full       (p1_sb_full_reg),
+      .release_valid    (release_valid),
+      .release_tracker  (release_tracker),
+      .flips_queued     (flips_queued_reg),
+      .flips_counted    (wcnt_flips),
+      .sum_first_valid  (p1_table && p1_sum_first_reg),
+      .sum_first_tracker(p1_trk_reg),
+      .sum_first_pua    (p1_pua),
+      .sum_bad_valid    (p1_table && p1_sum_short_reg),
+      .sum_bad_tracker  (p1_trk_reg),
+      .sum_fail_valid   (walk_sumfail),
+      .sum_fail_tracker (release_tracker),
+      .open_rec_valid   (open_rec_valid),
+      .open_rec_ready   (open_rec_ready),
+      .open_rec_data    (open_rec_data),
+      .arec_valid       (arec_valid),
+      .arec_ready       (arec_ready),
+      .arec_data        (arec_data),
+      .close_valid      (close_valid),
+      .close_sb         (close_sb),
+      .close_sum_ok     (close_sum_ok),
+      .close_sum_pua    (close_sum_pua),
+      .close_area       (close_area)
+  );
+
+  // -------------------------------------------------------------------------
+  // Opener: a context opens only once the P2L area it is due to use is free
+  // -------------------------------------------------------------------------
+  wire                     start_valid;
+  wire [   `BFT_OSB_W-1:0] start_osb;
+  wire [`BFT_BADMAP_W-1:0] commit_good;
+  wire [   `BFT_DIE_W-1:0] commit_first_die;
+  wire [  `BFT_PLANES-1:0] commit_first_pmask;
+  wire [             23:0] commit_data_units;
+  reg  [         OSBS-1:0] open_request;
+  reg  [         OSBS-1:0] area_free;
+  reg                      opener_busy_reg;
+
+  // Map/journal successor. Once the stream has opened superblock X we take
+  // its successor Y at once, append SB_OPEN(Y) and NEXT_MAP_SB(Y), and park
+  // Y until X is full. The record's unit is forced out by bft_jrnl and so
+  // lands near the start of X, well ahead of X's end.
+  reg                      mj_pre_reg;
+  reg                      mj_park_reg;
+  reg  [    `BFT_SB_W-1:0] mj_park_sb_reg;
+  reg  [              3:0] mj_park_trk_reg;
+  reg  [`BFT_BADMAP_W-1:0] mj_park_good_reg;
+  reg  [   `BFT_DIE_W-1:0] mj_park_first_die_reg;
+  reg  [  `BFT_PLANES-1:0] mj_park_first_pmask_reg;
+  reg                      mj_park_empty_reg;
+  wire                     mj_is_open = (osb_state_reg[`BFT_OSB_MJ] == OS_OPEN);
+  wire                     mj_pre_start = start_valid && (start_osb == `BFT_OSB_MJ) && mj_is_open;
+  wire                     mj_park = commit_valid && (commit_osb == `BFT_OSB_MJ) && mj_pre_reg &&
+                                     mj_is_open;
+  wire                     mj_unpark = mj_park_reg && !commit_valid &&
+                                       (osb_state_reg[`BFT_OSB_MJ] == OS_CLOSED);
+
+  // context commit: an open, or a parked successor taking over
+  wire                     ctx_commit = (commit_valid && !mj_park) || mj_unpark;
+  wire [   `BFT_OSB_W-1:0] ctx_osb = mj_unpark ? `BFT_OSB_MJ : commit_osb;
+  wire [    `BFT_SB_W-1:0] ctx_sb = mj_unpark ? mj_park_sb_reg : commit_sb;
+  wire [              3:0] ctx_trk = mj_unpark ? mj_park_trk_reg : trk_free;
+  wire [`BFT_BADMAP_W-1:0] ctx_good = mj_unpark ? mj_park_good_reg : commit_good;
+  wire [   `BFT_DIE_W-1:0] ctx_first_die = mj_unpark ? mj_park_first_die_reg : commit_first_die;
+  wire [  `BFT_PLANES-1:0] ctx_first_pmask = mj_unpark ? mj_park_first_pmask_reg :
+                                                         commit_first_pmask;
+  wire                     ctx_empty = mj_unpark ? mj_park_empty_reg : commit_empty;
+  wire [             23:0] ctx_data_units = mj_unpark ? 24'd0 : commit_data_units;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mj_pre_reg  <= 1'b0;
+      mj_park_reg <= 1'b0;
+    end else begin
+      if (mj_pre_start) mj_pre_reg <= 1'b1;
+      else if (commit_valid && (commit_osb == `BFT_OSB_MJ)) mj_pre_reg <= 1'b0;
+      if (mj_park) mj_park_reg <= 1'b1;
+      else if (mj_unpark) mj_park_reg <= 1'b0;
     end
   end
 
-  // records: closes go ahead of opens
-  wire                  open_rec_valid;
-  wire [`BFT_REC_W-1:0] open_rec_data;
-  wire                  rq_push_ready;
-  wire [           1:0] rq_count;
-  wire                  close_go = active && trk_close_found && rq_push_ready;
-  wire                  open_rec_ready = rq_push_ready && !close_go;
-  wire [`BFT_REC_W-1:0] close_rec = {1'b0, `BFT_RT_SB_CLOSE, {48{1'b0}}, trk_sb_reg[trk_close]};
-  wire                  arec_fifo_valid;
+  always @(posedge clk) begin
+    if (mj_park) begin
+      mj_park_sb_reg          <= commit_sb;
+      mj_park_trk_reg         <= trk_free;
+      mj_park_good_reg        <= commit_good;
+      mj_park_first_die_reg   <= commit_first_die;
+      mj_park_first_pmask_reg <= commit_first_pmask;
+      mj_park_empty_reg       <= commit_empty;
+    end
+  end
 
-  bft_fifo #(
-      .WIDTH(`BFT_REC_W),
-      .DEPTH(2)
-  ) u_rec_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(close_go || open_rec_valid),
-      .s_ready(rq_push_ready),
-      .s_data (close_go ? close_rec : open_rec_data),
-      .m_valid(arec_fifo_valid),
-      .m_ready(arec_ready && active),
-      .m_data (arec_data),
-      .count  (rq_count)
-  );
-
-  assign arec_valid = arec_fifo_valid && active;
-
-  // -------------------------------------------------------------------------
-  // Opener
-  // -------------------------------------------------------------------------
-  wire                        start_valid;
-  wire    [   `BFT_OSB_W-1:0] start_osb;
-  wire                        commit_valid;
-  wire    [   `BFT_OSB_W-1:0] commit_osb;
-  wire    [    `BFT_SB_W-1:0] commit_sb;
-  wire    [`BFT_BADMAP_W-1:0] commit_good;
-  wire    [   `BFT_DIE_W-1:0] commit_first_die;
-  wire    [  `BFT_PLANES-1:0] commit_first_pmask;
-  wire                        commit_empty;
-  reg     [         OSBS-1:0] open_request;
-  reg                         opener_busy_reg;
-
-  integer                     o_8;
   always @(*) begin
-    for (o_8 = 0; o_8 < OSBS; o_8 = o_8 + 1) open_request[o_8] = 1'b0;
+    for (osb = 0; osb < OSBS; osb = osb + 1) begin
+      open_request[osb] = 1'b0;
+      area_free[osb] = !area_busy_reg[{osb[2:0], !osb_copy_reg[osb]}];
+    end
     if (!opener_busy_reg && !start_valid) begin
       if (rt_valid && (osb_state_reg[rt_osb] == OS_CLOSED)) open_request[rt_osb] = 1'b1;
       if (wq_valid && (osb_state_reg[wq_osb] == OS_CLOSED)) open_request[wq_osb] = 1'b1;
-      if ((jq_valid || cp_valid) && (osb_state_reg[`BFT_OSB_MJ] == OS_CLOSED))
+      if ((jq_valid || cp_valid) && (osb_state_reg[`BFT_OSB_MJ] == OS_CLOSED) && !mj_park_reg)
         open_request[`BFT_OSB_MJ] = 1'b1;
+      if (mj_is_open && !mj_pre_reg && !mj_park_reg) open_request[`BFT_OSB_MJ] = 1'b1;
     end
   end
 
@@ -940,13 +990,16 @@ module bft_alloc (
       .active            (active),
       .reg_geom_dies     (reg_geom_dies),
       .reg_geom_planes   (reg_geom_planes),
-      .open_request      (open_request),
+      .reg_geom_pages    (reg_geom_pages),
+      .open_request      (open_request & area_free),
       .tracker_free      (trk_free_found),
+      .next_record       (mj_is_open),
       .start_valid       (start_valid),
       .start_osb         (start_osb),
       .take_valid        (take_valid),
       .take_ready        (take_ready),
       .take_cold         (take_cold),
+      .take_class        (take_class),
       .got_valid         (got_valid),
       .got_sb            (got_sb),
       .badrd_valid       (badrd_valid),
@@ -961,91 +1014,117 @@ module bft_alloc (
       .commit_good       (commit_good),
       .commit_first_die  (commit_first_die),
       .commit_first_pmask(commit_first_pmask),
-      .commit_empty      (commit_empty)
+      .commit_empty      (commit_empty),
+      .commit_data_units (commit_data_units)
   );
 
   // -------------------------------------------------------------------------
-  // Lookahead: next good die after the cursor and first good die of a page
+  // Lookahead
   // -------------------------------------------------------------------------
-  reg                      look_pick_found;
-  reg     [`BFT_OSB_W-1:0] look_pick;
+  reg                       look_pick_found;
+  reg     [ `BFT_OSB_W-1:0] look_pick;
+  reg     [       OSBS-1:0] look_restart;
+  reg     [       OSBS-1:0] sum_restore;
+  wire                      look_valid;
+  wire    [ `BFT_OSB_W-1:0] look_osb;
+  wire                      look_next_found;
+  wire    [ `BFT_DIE_W-1:0] look_next_die;
+  wire    [`BFT_PLANES-1:0] look_next_pmask;
+  wire    [ `BFT_DIE_W-1:0] look_first_die;
+  wire    [`BFT_PLANES-1:0] look_first_pmask;
 
-  integer                  o_9;
+  integer                   look_index;
+  always @(*) begin
+    for (look_index = 0; look_index < OSBS; look_index = look_index + 1) begin
+      sum_restore[look_index] = osb_sum_en[look_index] &&
+          (osb_phase_reg[look_index] == PH_WAIT) && !p2l_busy[look_index];
+      look_restart[look_index] = bad_hit[look_index] || sum_restore[look_index] ||
+          (go && cur_completes && (sel_osb == look_index[2:0])) ||
+          (ctx_commit && (ctx_osb == look_index[2:0]));
+    end
+  end
+
   always @(*) begin
     look_pick_found = 1'b0;
     look_pick       = {`BFT_OSB_W{1'b0}};
-    for (o_9 = OSBS - 1; o_9 >= 0; o_9 = o_9 - 1) begin
-      if (osb_look_pend_reg[o_9] && osb_open[o_9]) begin
+    for (look_index = OSBS - 1; look_index >= 0; look_index = look_index - 1) begin
+      if (osb_look_pend_reg[look_index] && osb_open[look_index]) begin
         look_pick_found = 1'b1;
-        look_pick       = o_9[`BFT_OSB_W-1:0];
+        look_pick       = look_index[`BFT_OSB_W-1:0];
       end
     end
   end
 
-  reg                         l1_valid_reg;
-  reg     [   `BFT_OSB_W-1:0] l1_osb_reg;
-  reg     [`BFT_BADMAP_W-1:0] l1_good_reg;
-  reg     [   `BFT_DIE_W-1:0] l1_die_reg;
-  reg                         l2_valid_reg;
-  reg     [   `BFT_OSB_W-1:0] l2_osb_reg;
-  reg     [`BFT_BADMAP_W-1:0] l2_good_reg;
-  reg                         l2_next_found_reg;
-  reg     [   `BFT_DIE_W-1:0] l2_next_die_reg;
-  reg     [   `BFT_DIE_W-1:0] l2_first_die_reg;
+  bft_alloc_look u_look (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .pick_valid        (look_pick_found),
+      .pick_osb          (look_pick),
+      .pick_good         (osb_good_reg[look_pick]),
+      .pick_die          (osb_die_reg[look_pick]),
+      .restart           (look_restart),
+      .result_valid      (look_valid),
+      .result_osb        (look_osb),
+      .result_next_found (look_next_found),
+      .result_next_die   (look_next_die),
+      .result_next_pmask (look_next_pmask),
+      .result_first_die  (look_first_die),
+      .result_first_pmask(look_first_pmask)
+  );
 
-  reg     [    `BFT_DIES-1:0] l1_gdie;
-  reg                         l1_next_found;
-  reg     [   `BFT_DIE_W-1:0] l1_next_die;
-  reg     [   `BFT_DIE_W-1:0] l1_first_die;
+  // -------------------------------------------------------------------------
+  // Flush and pad control
+  // -------------------------------------------------------------------------
+  bft_alloc_pad u_pad (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .reg_group_timeout(reg_group_timeout),
+      .flush_pad        (flush_pad),
+      .pace_stop        (pace_stop),
+      .mj_urgent        (mj_urgent),
+      .wa_valid         (wa_valid),
+      .wq_valid         (wq_valid),
+      .started          (osb_started_reg),
+      .padable          (osb_ready & osb_data_ok),
+      .go               (go && !sel_mark),
+      .go_osb           (sel_osb),
+      .go_completes     (cur_completes),
+      .pad_any          (pad_any),
+      .pad_osb          (pad_osb)
+  );
 
-  integer                     d_10;
+  // -------------------------------------------------------------------------
+  // Data positions left before the summary
+  // -------------------------------------------------------------------------
+  // A block that fails mid-superblock takes its later pages out of the
+  // positions still ahead, so the summary still lands on the last ones.
+  reg [23:0] left_next [0:OSBS-1];
+  reg [13:0] removed;
+  reg [24:0] left_diff;
+
   always @(*) begin
-    for (d_10 = 0; d_10 < `BFT_DIES; d_10 = d_10 + 1) l1_gdie[d_10] = |l1_good_reg[d_10*4+:4];
-    l1_next_found = 1'b0;
-    l1_next_die   = {`BFT_DIE_W{1'b0}};
-    l1_first_die  = {`BFT_DIE_W{1'b0}};
-    for (d_10 = `BFT_DIES - 1; d_10 >= 0; d_10 = d_10 - 1) begin
-      if (l1_gdie[d_10] && (d_10 > l1_die_reg)) begin
-        l1_next_found = 1'b1;
-        l1_next_die   = d_10[`BFT_DIE_W-1:0];
+    for (osb = 0; osb < OSBS; osb = osb + 1) begin
+      removed = 14'd0;
+      if (bad_hit[osb] && osb_good_reg[osb][{bad_die, bad_plane}]) begin
+        removed = {reg_geom_pages - 12'd1 - osb_page_reg[osb], 2'b00} +
+            ((bad_die > osb_die_reg[osb]) ? 14'd4 : 14'd0);
       end
-      if (l1_gdie[d_10]) l1_first_die = d_10[`BFT_DIE_W-1:0];
+      left_diff = {1'b0, osb_left_reg[osb]} - {11'd0, removed} -
+          {24'd0, go_data && (sel_osb == osb[2:0])};
+      left_next[osb] = left_diff[24] ? 24'd0 : left_diff[23:0];
     end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      l1_valid_reg <= 1'b0;
-      l2_valid_reg <= 1'b0;
-    end else begin
-      l1_valid_reg <= look_pick_found;
-      l2_valid_reg <= l1_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    l1_osb_reg        <= look_pick;
-    l1_good_reg       <= osb_good_reg[look_pick];
-    l1_die_reg        <= osb_die_reg[look_pick];
-    l2_osb_reg        <= l1_osb_reg;
-    l2_good_reg       <= l1_good_reg;
-    l2_next_found_reg <= l1_next_found;
-    l2_next_die_reg   <= l1_next_die;
-    l2_first_die_reg  <= l1_first_die;
   end
 
   // -------------------------------------------------------------------------
   // Context updates
   // -------------------------------------------------------------------------
-  wire pad_flush_idle = (flush_hold_reg == 3'd0) && !wa_valid && !wq_valid;
-
-  integer o_11;
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (o_11 = 0; o_11 < OSBS; o_11 = o_11 + 1) begin
-        osb_state_reg[o_11] <= OS_CLOSED;
-        osb_timer_reg[o_11] <= 24'd0;
-        osb_mjcnt_reg[o_11] <= 5'd0;
+      for (osb = 0; osb < OSBS; osb = osb + 1) begin
+        osb_state_reg[osb] <= OS_CLOSED;
+        osb_mjcnt_reg[osb] <= 5'd0;
+        osb_phase_reg[osb] <= PH_DATA;
+        osb_left_reg[osb]  <= 24'd0;
       end
       osb_next_valid_reg <= {OSBS{1'b0}};
       osb_look_valid_reg <= {OSBS{1'b0}};
@@ -1053,45 +1132,27 @@ module bft_alloc (
       osb_grp_valid_reg  <= {OSBS{1'b0}};
       osb_started_reg    <= {OSBS{1'b0}};
       osb_urgent_reg     <= {OSBS{1'b0}};
-      flush_req_reg      <= {OSBS{1'b0}};
-      flush_hold_reg     <= 3'd0;
+      osb_copy_reg       <= {OSBS{1'b1}};
+      osb_saved_reg      <= {OSBS{1'b0}};
+      area_busy_reg      <= 16'd0;
       mj_copies_reg      <= 1'b0;
     end else begin
-      // flush requests hold until the units already on their way are placed
-      if (flush_pad) flush_hold_reg <= 3'd7;
-      else if (flush_hold_reg != 3'd0) flush_hold_reg <= flush_hold_reg - 1'b1;
-      for (o_11 = 0; o_11 < OSBS; o_11 = o_11 + 1) begin
-        if (flush_pad && (o_11 < MJ_INDEX)) flush_req_reg[o_11] <= 1'b1;
-        else if (!osb_started_reg[o_11] && pad_flush_idle) flush_req_reg[o_11] <= 1'b0;
-        if (osb_started_reg[o_11] && (osb_timer_reg[o_11] != 24'd0))
-          osb_timer_reg[o_11] <= osb_timer_reg[o_11] - 1'b1;
-      end
+      // opener; a successor's open leaves the open map/journal context alone
+      if (start_valid && !mj_pre_start) osb_state_reg[start_osb] <= OS_OPENING;
 
-      // opener
-      if (start_valid) osb_state_reg[start_osb] <= OS_OPENING;
-      if (commit_valid) begin
-        osb_state_reg[commit_osb]      <= commit_empty ? OS_CLOSED : OS_OPEN;
-        osb_page_reg[commit_osb]       <= {`BFT_PAGE_W{1'b0}};
-        osb_die_reg[commit_osb]        <= commit_first_die;
-        osb_pmask_reg[commit_osb]      <= commit_first_pmask;
-        osb_plane_reg[commit_osb]      <= low_plane(commit_first_pmask);
-        osb_unit_reg[commit_osb]       <= {`BFT_UNIT_W{1'b0}};
-        osb_look_valid_reg[commit_osb] <= 1'b0;
-        osb_look_pend_reg[commit_osb]  <= 1'b1;
-        osb_started_reg[commit_osb]    <= 1'b0;
-        osb_urgent_reg[commit_osb]     <= 1'b0;
-        osb_mjcnt_reg[commit_osb]      <= 5'd0;
-      end
+      // P2L areas
+      if (close_valid) area_busy_reg[close_area] <= 1'b0;
+      if (commit_valid) area_busy_reg[commit_area] <= 1'b1;
 
       // lookahead pick and result
       if (look_pick_found) osb_look_pend_reg[look_pick] <= 1'b0;
-      if (l2_valid_reg && !osb_look_pend_reg[l2_osb_reg]) begin
-        osb_look_valid_reg[l2_osb_reg]  <= 1'b1;
-        osb_next_valid_reg[l2_osb_reg]  <= l2_next_found_reg;
-        osb_next_die_reg[l2_osb_reg]    <= l2_next_die_reg;
-        osb_next_pmask_reg[l2_osb_reg]  <= l2_good_reg[l2_next_die_reg*4+:4];
-        osb_first_die_reg[l2_osb_reg]   <= l2_first_die_reg;
-        osb_first_pmask_reg[l2_osb_reg] <= l2_good_reg[l2_first_die_reg*4+:4];
+      if (look_valid && !osb_look_pend_reg[look_osb]) begin
+        osb_look_valid_reg[look_osb]  <= 1'b1;
+        osb_next_valid_reg[look_osb]  <= look_next_found;
+        osb_next_die_reg[look_osb]    <= look_next_die;
+        osb_next_pmask_reg[look_osb]  <= look_next_pmask;
+        osb_first_die_reg[look_osb]   <= look_first_die;
+        osb_first_pmask_reg[look_osb] <= look_first_pmask;
       end
 
       // group id
@@ -1100,32 +1161,52 @@ module bft_alloc (
         osb_grp_reg[assign_osb]       <= grp_next;
       end
 
-      // a failed block leaves the good map; later groups see it after a fresh lookahead
+      // A failed block leaves the good map and later groups see it after a
+      // fresh lookahead. Once the summary has started the map stays as it was,
+      // so both summary passes walk the same positions.
       if (bad_valid) begin
-        for (o_11 = 0; o_11 < OSBS; o_11 = o_11 + 1) begin
-          if ((osb_state_reg[o_11] == OS_OPEN) && (osb_sb_reg[o_11] == bad_sb)) begin
-            osb_good_reg[o_11][{bad_die, bad_plane}] <= 1'b0;
-            osb_look_valid_reg[o_11]                 <= 1'b0;
-            osb_look_pend_reg[o_11]                  <= 1'b1;
+        for (osb = 0; osb < OSBS; osb = osb + 1) begin
+          if (bad_hit[osb]) begin
+            osb_good_reg[osb][{bad_die, bad_plane}] <= 1'b0;
+            osb_look_valid_reg[osb]                 <= 1'b0;
+            osb_look_pend_reg[osb]                  <= 1'b1;
+          end
+        end
+      end
+
+      // summary phases: mark the P2L words, wait for their responses, place
+      for (osb = 0; osb < OSBS; osb = osb + 1) begin
+        if (osb_sum_en[osb]) begin
+          osb_left_reg[osb] <= left_next[osb];
+          if (osb_open[osb] && (osb_phase_reg[osb] == PH_DATA) && (left_next[osb] == 24'd0))
+            osb_phase_reg[osb] <= PH_MARK;
+          if (sum_restore[osb]) begin
+            osb_phase_reg[osb] <= PH_PLACE;
+            osb_page_reg[osb] <= osb_save_page_reg[osb];
+            osb_die_reg[osb] <= osb_save_die_reg[osb];
+            osb_pmask_reg[osb] <= osb_save_pmask_reg[osb];
+            osb_plane_reg[osb] <= osb_save_plane_reg[osb];
+            osb_unit_reg[osb] <= osb_save_unit_reg[osb];
+            osb_look_valid_reg[osb] <= 1'b0;
+            osb_look_pend_reg[osb] <= 1'b1;
+            osb_sumk_reg[osb] <= {`BFT_PAGE_W{1'b0}};
+            osb_sumref_reg[osb] <= {
+              4'd0, reg_p2l_base + {12'd0, osb[2:0], osb_copy_reg[osb], 12'd0}
+            };
           end
         end
       end
 
       // recovery copies of the open map/journal group
-      if (commit_valid && (commit_osb == `BFT_OSB_MJ)) mj_copies_reg <= 1'b0;
+      if (ctx_commit && (ctx_osb == `BFT_OSB_MJ)) mj_copies_reg <= 1'b0;
       if (go && (sel_osb == `BFT_OSB_MJ)) begin
         mj_copies_reg <= new_copies && !cur_completes;
         mj_orig_reg   <= new_orig;
       end
 
-      // placement
+      // placement: the cursor moves for every unit, marking ones included
       if (go) begin
-        if (!osb_started_reg[sel_osb]) osb_timer_reg[sel_osb] <= reg_group_timeout;
         if (!cur_completes) begin
-          osb_started_reg[sel_osb]  <= 1'b1;
-          osb_urgent_reg[sel_osb]   <= new_urgent;
-          osb_mjcnt_reg[sel_osb]    <= new_mjcnt;
-          osb_posfirst_reg[sel_osb] <= new_posfirst;
           if (cur_unit != 2'd3) begin
             osb_unit_reg[sel_osb] <= cur_unit + 1'b1;
           end else begin
@@ -1133,10 +1214,6 @@ module bft_alloc (
             osb_plane_reg[sel_osb] <= np;
           end
         end else begin
-          osb_started_reg[sel_osb]    <= 1'b0;
-          osb_urgent_reg[sel_osb]     <= 1'b0;
-          osb_mjcnt_reg[sel_osb]      <= 5'd0;
-          osb_grp_valid_reg[sel_osb]  <= 1'b0;
           osb_unit_reg[sel_osb]       <= {`BFT_UNIT_W{1'b0}};
           osb_look_valid_reg[sel_osb] <= 1'b0;
           osb_look_pend_reg[sel_osb]  <= 1'b1;
@@ -1149,75 +1226,90 @@ module bft_alloc (
             osb_die_reg[sel_osb]   <= osb_first_die_reg[sel_osb];
             osb_pmask_reg[sel_osb] <= osb_first_pmask_reg[sel_osb];
             osb_plane_reg[sel_osb] <= low_plane(osb_first_pmask_reg[sel_osb]);
+          end else if (sel_mark) begin
+            osb_phase_reg[sel_osb] <= PH_WAIT;
           end else begin
             osb_state_reg[sel_osb] <= OS_CLOSED;
           end
-          flush_req_reg[sel_osb] <= 1'b0;
         end
+
+        if (!sel_mark) begin
+          if (!cur_completes) begin
+            osb_started_reg[sel_osb]  <= 1'b1;
+            osb_urgent_reg[sel_osb]   <= new_urgent;
+            osb_mjcnt_reg[sel_osb]    <= new_mjcnt;
+            osb_posfirst_reg[sel_osb] <= new_posfirst;
+          end else begin
+            osb_started_reg[sel_osb]   <= 1'b0;
+            osb_urgent_reg[sel_osb]    <= 1'b0;
+            osb_mjcnt_reg[sel_osb]     <= 5'd0;
+            osb_grp_valid_reg[sel_osb] <= 1'b0;
+          end
+        end
+
+        // the first marked position is where summary unit 0 goes
+        if (sel_mark && !osb_saved_reg[sel_osb]) begin
+          osb_saved_reg[sel_osb]      <= 1'b1;
+          osb_save_page_reg[sel_osb]  <= cur_page;
+          osb_save_die_reg[sel_osb]   <= cur_die;
+          osb_save_pmask_reg[sel_osb] <= cur_pmask;
+          osb_save_plane_reg[sel_osb] <= cur_plane;
+          osb_save_unit_reg[sel_osb]  <= cur_unit;
+        end
+
+        if (sel_place) begin
+          osb_sumk_reg[sel_osb]   <= osb_sumk_reg[sel_osb] + 1'b1;
+          osb_sumref_reg[sel_osb] <= osb_sumref_reg[sel_osb] + 1'b1;
+        end
+      end
+
+      if (ctx_commit) begin
+        osb_state_reg[ctx_osb]      <= ctx_empty ? OS_CLOSED : OS_OPEN;
+        osb_page_reg[ctx_osb]       <= {`BFT_PAGE_W{1'b0}};
+        osb_die_reg[ctx_osb]        <= ctx_first_die;
+        osb_pmask_reg[ctx_osb]      <= ctx_first_pmask;
+        osb_plane_reg[ctx_osb]      <= low_plane(ctx_first_pmask);
+        osb_unit_reg[ctx_osb]       <= {`BFT_UNIT_W{1'b0}};
+        osb_look_valid_reg[ctx_osb] <= 1'b0;
+        osb_look_pend_reg[ctx_osb]  <= 1'b1;
+        osb_started_reg[ctx_osb]    <= 1'b0;
+        osb_urgent_reg[ctx_osb]     <= 1'b0;
+        osb_mjcnt_reg[ctx_osb]      <= 5'd0;
+        osb_copy_reg[ctx_osb]       <= !osb_copy_reg[ctx_osb];
+        osb_phase_reg[ctx_osb]      <= PH_DATA;
+        osb_left_reg[ctx_osb]       <= ctx_data_units;
+        osb_saved_reg[ctx_osb]      <= 1'b0;
       end
     end
   end
 
   // data-only context fields
   always @(posedge clk) begin
-    if (commit_valid) begin
-      osb_sb_reg[commit_osb]   <= commit_sb;
-      osb_trk_reg[commit_osb]  <= trk_free;
-      osb_good_reg[commit_osb] <= commit_good;
+    if (ctx_commit) begin
+      osb_sb_reg[ctx_osb]   <= ctx_sb;
+      osb_trk_reg[ctx_osb]  <= ctx_trk;
+      osb_good_reg[ctx_osb] <= ctx_good;
     end
   end
 
   // -------------------------------------------------------------------------
-  // Trackers and close
-  // -------------------------------------------------------------------------
-  wire [TRACKERS-1:0] trk_up = p1_issue ? (16'd1 << p1_trk_reg) : 16'd0;
-  wire [TRACKERS-1:0] trk_down = release_valid ? (16'd1 << release_tracker) : 16'd0;
-
-  integer t_12;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      trk_valid_reg <= {TRACKERS{1'b0}};
-      trk_full_reg  <= {TRACKERS{1'b0}};
-      close_valid   <= 1'b0;
-      for (t_12 = 0; t_12 < TRACKERS; t_12 = t_12 + 1) trk_out_reg[t_12] <= 9'd0;
-    end else begin
-      close_valid <= close_go;
-      for (t_12 = 0; t_12 < TRACKERS; t_12 = t_12 + 1) begin
-        if (trk_up[t_12] && !trk_down[t_12]) trk_out_reg[t_12] <= trk_out_reg[t_12] + 1'b1;
-        else if (!trk_up[t_12] && trk_down[t_12]) trk_out_reg[t_12] <= trk_out_reg[t_12] - 1'b1;
-      end
-      if (p1_issue && p1_sb_full_reg) trk_full_reg[p1_trk_reg] <= 1'b1;
-      if (close_go) trk_valid_reg[trk_close] <= 1'b0;
-      if (commit_valid) begin
-        trk_valid_reg[trk_free] <= 1'b1;
-        trk_full_reg[trk_free]  <= commit_empty;
-        trk_out_reg[trk_free]   <= 9'd0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (commit_valid) trk_sb_reg[trk_free] <= commit_sb;
-    if (close_go) close_sb <= trk_sb_reg[trk_close];
-  end
-
-  // -------------------------------------------------------------------------
-  // Events
+  // Events and fatal status
   // -------------------------------------------------------------------------
   always @(posedge clk) begin
     if (!rst_n) begin
       alloc_events <= {`BFT_ALLOC_EVT_W{1'b0}};
+      alloc_fatal  <= 1'b0;
     end else begin
       alloc_events[`BFT_AEV_PROGRAM_FAIL] <= walk_fail_event;
-      alloc_events[`BFT_AEV_PAD_UNIT]     <= p1_valid_reg && (p1_kind_reg == KIND_PAD);
+      alloc_events[`BFT_AEV_PAD_UNIT]     <= p1_table && (p1_kind_reg == KIND_PAD);
       alloc_events[`BFT_AEV_SB_OPEN]      <= commit_valid && !commit_empty;
-      alloc_events[`BFT_AEV_SB_CLOSE]     <= close_go;
+      alloc_events[`BFT_AEV_SB_CLOSE]     <= close_valid;
+      if (p2l_write_error) alloc_fatal <= 1'b1;
     end
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, wq_count, jq_count, rt_push_ready, iq_push_ready, gq_count,
-      gq_push_ready, rq_count, mj_hold, orig_diff[30:0]};
+  wire unused_ok = &{1'b0, mj_hold, orig_diff[30:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -1,4 +1,4 @@
-// Superblock opener: takes a free superblock, loads its bad map and logs the open record
+// Superblock opener: takes a free superblock, loads its bad map, sizes it and logs the open record
 `include "bft_defs.vh"
 
 module bft_alloc_open (
@@ -7,13 +7,16 @@ module bft_alloc_open (
     input  wire                     active,
     input  wire [              6:0] reg_geom_dies,
     input  wire [              2:0] reg_geom_planes,
+    input  wire [             11:0] reg_geom_pages,
     input  wire [              7:0] open_request,
     input  wire                     tracker_free,
+    input  wire                     next_record,
     output reg                      start_valid,
     output reg  [   `BFT_OSB_W-1:0] start_osb,
     output wire                     take_valid,
     input  wire                     take_ready,
     output wire                     take_cold,
+    output reg  [   `BFT_TKC_W-1:0] take_class,
     input  wire                     got_valid,
     input  wire [    `BFT_SB_W-1:0] got_sb,
     output wire                     badrd_valid,
@@ -28,24 +31,34 @@ module bft_alloc_open (
     output reg  [`BFT_BADMAP_W-1:0] commit_good,
     output reg  [   `BFT_DIE_W-1:0] commit_first_die,
     output reg  [  `BFT_PLANES-1:0] commit_first_pmask,
-    output reg                      commit_empty
+    output reg                      commit_empty,
+    output reg  [             23:0] commit_data_units
 );
 
-  localparam ST_IDLE = 3'd0;
-  localparam ST_TAKE = 3'd1;
-  localparam ST_GOT = 3'd2;
-  localparam ST_BADRD = 3'd3;
-  localparam ST_MAP = 3'd4;
-  localparam ST_FIRST = 3'd5;
-  localparam ST_RECORD = 3'd6;
+  localparam ST_IDLE = 4'd0;
+  localparam ST_TAKE = 4'd1;
+  localparam ST_GOT = 4'd2;
+  localparam ST_BADRD = 4'd3;
+  localparam ST_MAP = 4'd4;
+  localparam ST_FIRST = 4'd5;
+  localparam ST_RECORD = 4'd6;
+  localparam ST_COUNT = 4'd7;
+  localparam ST_MULTIPLY = 4'd8;
+  localparam ST_NEXT = 4'd9;
 
-  reg     [              2:0] state_reg;
+  reg     [              3:0] state_reg;
   reg     [   `BFT_OSB_W-1:0] osb_reg;
   reg     [    `BFT_SB_W-1:0] sb_reg;
   reg     [`BFT_BADMAP_W-1:0] good_reg;
   reg     [    `BFT_DIES-1:0] gdie_reg;
   reg     [   `BFT_DIE_W-1:0] first_die_reg;
   reg                         first_found_reg;
+  reg     [              3:0] chunk_reg;
+  reg     [              8:0] planes_reg;
+  reg     [             23:0] multiplicand_reg;
+  reg     [             11:0] multiplier_reg;
+  reg     [             23:0] units_reg;
+  reg                         next_rec_reg;
 
   // map/journal first, then the lowest stream
   reg                         pick_any;
@@ -53,12 +66,12 @@ module bft_alloc_open (
 
   reg     [   `BFT_OSB_W-1:0] pick_low;
 
-  integer                     i_1;
+  integer                     index;
   always @(*) begin
     pick_any = |open_request;
     pick_low = `BFT_OSB_MJ;
-    for (i_1 = 7; i_1 >= 0; i_1 = i_1 - 1) begin
-      if (open_request[i_1]) pick_low = i_1[`BFT_OSB_W-1:0];
+    for (index = 7; index >= 0; index = index - 1) begin
+      if (open_request[index]) pick_low = index[`BFT_OSB_W-1:0];
     end
     pick = open_request[`BFT_OSB_MJ] ? `BFT_OSB_MJ : pick_low;
   end
@@ -66,26 +79,43 @@ module bft_alloc_open (
   // good planes within the programmed geometry
   reg [`BFT_BADMAP_W-1:0] good_next;
 
-  integer d_2;
-  integer p_2;
+  integer die;
+  integer plane;
   always @(*) begin
-    for (d_2 = 0; d_2 < `BFT_DIES; d_2 = d_2 + 1) begin
-      for (p_2 = 0; p_2 < `BFT_PLANES; p_2 = p_2 + 1) begin
-        good_next[d_2*4+p_2] = !badrd_map[d_2*4+p_2] && (d_2 < reg_geom_dies) && (p_2 < reg_geom_planes);
+    for (die = 0; die < `BFT_DIES; die = die + 1) begin
+      for (plane = 0; plane < `BFT_PLANES; plane = plane + 1) begin
+        good_next[die*4+plane] = !badrd_map[die*4+plane] && (die < reg_geom_dies) && (plane < reg_geom_planes);
       end
     end
   end
 
-  reg     [`BFT_DIE_W-1:0] first_next;
-  reg                      found_next;
+  // Good planes are counted 16 map bits a cycle and the unit total is built
+  // by shift and add over the page count, which costs about 30 cycles an open
+  // and keeps a multiplier off the path.
+  reg     [4:0] chunk_planes;
 
-  integer                  d_3;
+  integer       bit_index;
+  always @(*) begin
+    chunk_planes = 5'd0;
+    for (bit_index = 0; bit_index < 16; bit_index = bit_index + 1) begin
+      chunk_planes = chunk_planes + {4'd0, good_reg[{chunk_reg, bit_index[3:0]}]};
+    end
+  end
+
+  wire [23:0] units_sum = units_reg + (multiplier_reg[0] ? multiplicand_reg : 24'd0);
+  wire [23:0] data_units = (units_reg > {12'd0, reg_geom_pages}) ?
+      units_reg - {12'd0, reg_geom_pages} : 24'd0;
+
+  reg [`BFT_DIE_W-1:0] first_next;
+  reg found_next;
+
+  integer die_scan;
   always @(*) begin
     first_next = {`BFT_DIE_W{1'b0}};
     found_next = 1'b0;
-    for (d_3 = `BFT_DIES - 1; d_3 >= 0; d_3 = d_3 - 1) begin
-      if (gdie_reg[d_3]) begin
-        first_next = d_3[`BFT_DIE_W-1:0];
+    for (die_scan = `BFT_DIES - 1; die_scan >= 0; die_scan = die_scan - 1) begin
+      if (gdie_reg[die_scan]) begin
+        first_next = die_scan[`BFT_DIE_W-1:0];
         found_next = 1'b1;
       end
     end
@@ -113,9 +143,17 @@ module bft_alloc_open (
           if (got_valid) state_reg <= ST_BADRD;
         end
         ST_BADRD: state_reg <= ST_MAP;
-        ST_MAP:   state_reg <= ST_FIRST;
+        ST_MAP:   state_reg <= ST_COUNT;
+        ST_COUNT: if (chunk_reg == 4'd15) state_reg <= ST_MULTIPLY;
+        ST_MULTIPLY: if (multiplier_reg == 12'd0) state_reg <= ST_FIRST;
         ST_FIRST: state_reg <= ST_RECORD;
         ST_RECORD: begin
+          if (rec_ready) begin
+            commit_valid <= !next_rec_reg;
+            state_reg    <= next_rec_reg ? ST_NEXT : ST_IDLE;
+          end
+        end
+        ST_NEXT: begin
           if (rec_ready) begin
             commit_valid <= 1'b1;
             state_reg    <= ST_IDLE;
@@ -126,18 +164,37 @@ module bft_alloc_open (
     end
   end
 
-  integer d_4;
+  integer die_index;
   always @(posedge clk) begin
     if (state_reg == ST_IDLE) begin
-      osb_reg   <= pick;
-      start_osb <= pick;
+      osb_reg      <= pick;
+      start_osb    <= pick;
+      next_rec_reg <= next_record && (pick == `BFT_OSB_MJ);
     end
     if (((state_reg == ST_TAKE) && take_ready) || (state_reg == ST_GOT)) begin
       if (got_valid) sb_reg <= got_sb;
     end
     if (state_reg == ST_MAP) begin
       good_reg <= good_next;
-      for (d_4 = 0; d_4 < `BFT_DIES; d_4 = d_4 + 1) gdie_reg[d_4] <= |good_next[d_4*4+:4];
+      for (die_index = 0; die_index < `BFT_DIES; die_index = die_index + 1) begin
+        gdie_reg[die_index] <= |good_next[die_index*4+:4];
+      end
+      chunk_reg  <= 4'd0;
+      planes_reg <= 9'd0;
+    end
+    if (state_reg == ST_COUNT) begin
+      chunk_reg  <= chunk_reg + 1'b1;
+      planes_reg <= planes_reg + {4'd0, chunk_planes};
+      if (chunk_reg == 4'd15) begin
+        multiplicand_reg <= {13'd0, planes_reg + {4'd0, chunk_planes}, 2'b00};
+        multiplier_reg   <= reg_geom_pages;
+        units_reg        <= 24'd0;
+      end
+    end
+    if (state_reg == ST_MULTIPLY) begin
+      units_reg        <= units_sum;
+      multiplicand_reg <= {multiplicand_reg[22:0], 1'b0};
+      multiplier_reg   <= {1'b0, multiplier_reg[11:1]};
     end
     if (state_reg == ST_FIRST) begin
       first_die_reg   <= first_next;
@@ -150,16 +207,25 @@ module bft_alloc_open (
       commit_first_die   <= first_die_reg;
       commit_first_pmask <= good_reg[first_die_reg*4+:4];
       commit_empty       <= !first_found_reg;
+      commit_data_units  <= data_units;
     end
   end
 
-  assign take_valid  = (state_reg == ST_TAKE);
-  assign take_cold   = (osb_reg == `BFT_OSB_GC_COLD);
+  assign take_valid = (state_reg == ST_TAKE);
+  assign take_cold  = (osb_reg == `BFT_OSB_GC_COLD);
+
+  always @(*) begin
+    if (osb_reg == `BFT_OSB_MJ) take_class = `BFT_TKC_MJ;
+    else if ((osb_reg == `BFT_OSB_GC_HOT) || (osb_reg == `BFT_OSB_GC_COLD))
+      take_class = `BFT_TKC_GC;
+    else take_class = `BFT_TKC_HOST;
+  end
   assign badrd_valid = (state_reg == ST_BADRD);
-  assign badrd_sb    = sb_reg;
-  assign rec_valid   = (state_reg == ST_RECORD);
-  assign rec_data    = {
-    1'b0, `BFT_RT_SB_OPEN, {(48 - `BFT_OSB_W) {1'b0}}, osb_reg, sb_reg
-  };
+  assign badrd_sb = sb_reg;
+  // A successor of the map/journal stream is named by NEXT_MAP_SB after
+  // its SB_OPEN.
+  assign rec_valid = (state_reg == ST_RECORD) || (state_reg == ST_NEXT);
+  assign rec_data = (state_reg == ST_NEXT) ? {1'b0, `BFT_RT_NEXT_MAP_SB, 48'd0, sb_reg} :
+      {1'b0, `BFT_RT_SB_OPEN, {(48 - `BFT_OSB_W) {1'b0}}, osb_reg, sb_reg};
 
 endmodule

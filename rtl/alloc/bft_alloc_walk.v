@@ -53,7 +53,10 @@ module bft_alloc_walk #(
     output reg  [   `BFT_SB_W-1:0] bad_sb,
     output reg  [  `BFT_DIE_W-1:0] bad_die,
     output reg  [`BFT_PLANE_W-1:0] bad_plane,
-    output reg                     fail_event
+    output reg                     fail_event,
+    output reg                     fail_data,
+    output reg                     sumfail_valid,
+    output wire                    flip_queued
 );
 
   localparam ST_IDLE = 3'd0;
@@ -65,6 +68,7 @@ module bft_alloc_walk #(
 
   localparam KIND_DATA = 2'd0;
   localparam KIND_MJ = 2'd2;
+  localparam KIND_SUM = 2'd3;
 
   localparam FLIP_DEPTH = 4;
   localparam FLIP_W = `BFT_SLOT_W + `BFT_PUA_W;
@@ -141,14 +145,14 @@ module bft_alloc_walk #(
   reg                        next_plane_found;
   reg     [`BFT_PLANE_W-1:0] next_plane;
 
-  integer                    p_1;
+  integer                    plane;
   always @(*) begin
     next_plane_found = 1'b0;
     next_plane       = {`BFT_PLANE_W{1'b0}};
-    for (p_1 = `BFT_PLANES - 1; p_1 >= 0; p_1 = p_1 - 1) begin
-      if (hdr_pmask[p_1] && (p_1 > index_reg[3:2])) begin
+    for (plane = `BFT_PLANES - 1; plane >= 0; plane = plane - 1) begin
+      if (hdr_pmask[plane] && (plane > index_reg[3:2])) begin
         next_plane_found = 1'b1;
-        next_plane       = p_1[`BFT_PLANE_W-1:0];
+        next_plane       = plane[`BFT_PLANE_W-1:0];
       end
     end
   end
@@ -159,11 +163,11 @@ module bft_alloc_walk #(
   // are released, so the durable prefix never passes them.
   wire rd_mj_need = (hdr_rd_data[H_CLASS+:2] == `BFT_PCLS_MJ) && (hdr_rd_data[H_MJCNT+:5] != 5'd0);
 
-  integer p_2;
+  integer first;
   always @(*) begin
     first_plane = {`BFT_PLANE_W{1'b0}};
-    for (p_2 = `BFT_PLANES - 1; p_2 >= 0; p_2 = p_2 - 1) begin
-      if (rd_pmask[p_2]) first_plane = p_2[`BFT_PLANE_W-1:0];
+    for (first = `BFT_PLANES - 1; first >= 0; first = first - 1) begin
+      if (rd_pmask[first]) first_plane = first[`BFT_PLANE_W-1:0];
     end
   end
 
@@ -240,9 +244,10 @@ module bft_alloc_walk #(
       .count  (flip_count)
   );
 
+  assign flip_queued = flip_push;
   assign flip_valid = flip_fifo_valid && active;
-  assign flip_slot  = flip_head[FLIP_W-1-:`BFT_SLOT_W];
-  assign flip_pua   = flip_head[`BFT_PUA_W-1:0];
+  assign flip_slot = flip_head[FLIP_W-1-:`BFT_SLOT_W];
+  assign flip_pua = flip_head[`BFT_PUA_W-1:0];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -251,12 +256,16 @@ module bft_alloc_walk #(
       release_valid <= 1'b0;
       bad_valid     <= 1'b0;
       fail_event    <= 1'b0;
+      fail_data     <= 1'b0;
+      sumfail_valid <= 1'b0;
     end else begin
       retry_valid   <= r1_valid_reg && (u_kind == KIND_DATA) && pq_fail;
       done_valid    <= r1_valid_reg && (u_kind == KIND_MJ);
       release_valid <= end_done;
       bad_valid     <= end_done && pq_fail;
       fail_event    <= end_done && pq_fail;
+      fail_data     <= end_done && pq_fail && (hdr_reg[H_CLASS+:2] != `BFT_PCLS_MJ);
+      sumfail_valid <= r1_valid_reg && (u_kind == KIND_SUM) && pq_fail;
     end
   end
 

@@ -3,6 +3,8 @@
 // pipeline that reads the previous value and the slot flags in the first stage and writes them in
 // the second, with one level of forwarding. Flips read the slot's GMI and send the CAS on their
 // own path. A slot whose CAS failed because a trim replaced it frees only once its drop is in.
+// GC slots come from their own share of the table and enter the same pipeline at init, with the
+// expected victim PUA as their previous value.
 `include "bft_defs.vh"
 
 module bft_wbuf (
@@ -17,6 +19,16 @@ module bft_wbuf (
     input  wire [  `BFT_HANDLE_W-1:0] wsinit_handle,
     input  wire [     `BFT_GEN_W-1:0] wsinit_gen,
     input  wire [  `BFT_STREAM_W-1:0] wsinit_stream,
+    output wire                       gslot_valid,
+    input  wire                       gslot_ready,
+    output wire [    `BFT_SLOT_W-1:0] gslot_id,
+    input  wire                       gsinit_valid,
+    output wire                       gsinit_ready,
+    input  wire [    `BFT_SLOT_W-1:0] gsinit_slot,
+    input  wire [     `BFT_GMI_W-1:0] gsinit_gmi,
+    input  wire [  `BFT_HANDLE_W-1:0] gsinit_handle,
+    input  wire [     `BFT_PUA_W-1:0] gsinit_expect,
+    input  wire                       gsinit_cold,
     input  wire                       whrd_valid,
     input  wire [    `BFT_SLOT_W-1:0] whrd_slot,
     output wire [  `BFT_HANDLE_W-1:0] whrd_handle,
@@ -55,7 +67,8 @@ module bft_wbuf (
     output wire                       wcnt_valid,
     input  wire                       wcnt_ready,
     output wire [      `BFT_SB_W-1:0] wcnt_sb,
-    output wire                       wcnt_dec,
+    output wire [     `BFT_WCO_W-1:0] wcnt_op,
+    output wire [               15:0] wcnt_flips,
     input  wire                       tdrop_valid,
     output wire                       tdrop_ready,
     input  wire [    `BFT_SLOT_W-1:0] tdrop_slot,
@@ -66,13 +79,13 @@ module bft_wbuf (
 );
 
   localparam WA_DEPTH = 8;
-  localparam CNT_DEPTH = 8;
   localparam CAS_DEPTH = 4;
 
   // event kinds of the slot pipeline
   localparam EV_UPDATE = 2'd0;
   localparam EV_CAS = 2'd1;
   localparam EV_DROP = 2'd2;
+  localparam EV_GCINIT = 2'd3;
 
   // slot flags: how BUFRES(slot) left the map, or that the slot waits for its drop
   localparam FL_NONE = 2'd0;
@@ -85,7 +98,10 @@ module bft_wbuf (
   localparam CTX_GEN_LO = 12;
 
   localparam WA_W = `BFT_SLOT_W + `BFT_STREAM_W + 1 + `BFT_HANDLE_W + `BFT_GMI_W;
-  localparam CNT_W = 2 * (`BFT_SB_W + 1);
+  // GC slots are the top of the table, a share that wslot never hands out
+  localparam GC_SLOTS = 256;
+  localparam GC_BASE = `BFT_SLOTS - GC_SLOTS;
+  localparam [`BFT_SLOT_W-1:0] GC_FIRST = GC_BASE[`BFT_SLOT_W-1:0];
   localparam CAS_W = `BFT_MOP_W + `BFT_GMI_W + 2 * `BFT_PUA_W + `BFT_MCTX_W;
   localparam DESC_W = `BFT_STREAM_W + `BFT_HANDLE_W;
   localparam FLIPINFO_W = 1 + `BFT_GEN_W + `BFT_GMI_W;
@@ -98,18 +114,26 @@ module bft_wbuf (
   // Free list and live count
   // -------------------------------------------------------------------------
   wire                   free_out_valid;
+  wire                   gfree_out_valid;
   wire                   slot_take = wslot_valid && wslot_ready;
+  wire                   gslot_take = gslot_valid && gslot_ready;
   reg                    free_push_reg;
   reg  [`BFT_SLOT_W-1:0] free_slot_reg;
+  wire                   free_gc = (free_slot_reg >= GC_FIRST);
 
   assign wslot_valid = free_out_valid && active;
+  assign gslot_valid = gfree_out_valid && active;
 
   // The flag RAM is cleared after reset one slot a cycle, and fresh slots are
   // handed out only behind the sweep.
   reg  [`BFT_SLOT_W:0] sweep_reg;
   wire                 sweep_busy = (sweep_reg != `BFT_SLOTS);
 
-  bft_wbuf_free u_free (
+  bft_wbuf_free #(
+      .BASE (0),
+      .COUNT(GC_BASE),
+      .PTR_W(`BFT_SLOT_W)
+  ) u_free (
       .clk        (clk),
       .rst_n      (rst_n),
       .active     (active),
@@ -117,7 +141,23 @@ module bft_wbuf (
       .out_valid  (free_out_valid),
       .out_ready  (slot_take),
       .out_id     (wslot_id),
-      .free_valid (free_push_reg),
+      .free_valid (free_push_reg && !free_gc),
+      .free_id    (free_slot_reg)
+  );
+
+  bft_wbuf_free #(
+      .BASE (GC_BASE),
+      .COUNT(GC_SLOTS),
+      .PTR_W(8)
+  ) u_gc_free (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .active     (active),
+      .fresh_limit(sweep_reg),
+      .out_valid  (gfree_out_valid),
+      .out_ready  (gslot_take),
+      .out_id     (gslot_id),
+      .free_valid (free_push_reg && free_gc),
       .free_id    (free_slot_reg)
   );
 
@@ -149,7 +189,7 @@ module bft_wbuf (
 
   // One event a cycle enters the pipeline and the one ahead of it may still
   // push, so each queue keeps two places free.
-  wire queue_room = (wa_count < WA_DEPTH - 1) && (cnt_count < CNT_DEPTH - 1);
+  wire queue_room = (wa_count < WA_DEPTH - 1) && (cnt_count < 4'd7);
 
   assign wbuf_mres_ready = active && queue_room;
 
@@ -160,10 +200,18 @@ module bft_wbuf (
   wire update_fire = mres_fire && mres_update;
   wire cas_fire = mres_fire && mres_cas;
 
-  assign tdrop_ready = active && queue_room && !(mres_fire && (mres_update || mres_cas));
+  // GC inits share the write port of the flip info with host inits, which
+  // cannot wait, so they step aside for them.
+  assign gsinit_ready = active && queue_room && !(mres_fire && (mres_update || mres_cas)) &&
+      !wsinit_valid;
+
+  wire gs_fire = gsinit_valid && gsinit_ready;
+
+  assign tdrop_ready = active && queue_room && !(mres_fire && (mres_update || mres_cas)) &&
+      !gs_fire;
 
   wire drop_fire = tdrop_valid && tdrop_ready;
-  wire event_fire = update_fire || cas_fire || drop_fire;
+  wire event_fire = update_fire || cas_fire || gs_fire || drop_fire;
 
   wire [`BFT_SLOT_W-1:0] cas_slot = mres_ctx[`BFT_SLOT_W-1:0];
   wire [`BFT_SLOT_W-1:0] update_slot = `BFT_BUFRES_SLOT(mres_new);
@@ -174,21 +222,43 @@ module bft_wbuf (
   always @(*) begin
     if (update_fire) prev_rd_addr = chain_slot;
     else if (cas_fire) prev_rd_addr = cas_slot;
+    else if (gs_fire) prev_rd_addr = gsinit_slot;
     else prev_rd_addr = tdrop_slot;
   end
 
   // -------------------------------------------------------------------------
   // Event stage 1 registers
   // -------------------------------------------------------------------------
-  reg                   s1_valid_reg;
-  reg [            1:0] s1_kind_reg;
-  reg [`BFT_SLOT_W-1:0] s1_slot_reg;
-  reg [`BFT_SLOT_W-1:0] s1_src_reg;
-  reg [ `BFT_PUA_W-1:0] s1_old_reg;
-  reg                   s1_chain_reg;
-  reg [  `BFT_SB_W-1:0] s1_new_sb_reg;
-  reg                   s1_ok_reg;
-  reg [ `BFT_GMI_W-1:0] s1_gmi_reg;
+  reg                     s1_valid_reg;
+  reg [              1:0] s1_kind_reg;
+  reg [  `BFT_SLOT_W-1:0] s1_slot_reg;
+  reg [  `BFT_SLOT_W-1:0] s1_src_reg;
+  reg [   `BFT_PUA_W-1:0] s1_old_reg;
+  reg                     s1_chain_reg;
+  reg [    `BFT_SB_W-1:0] s1_new_sb_reg;
+  reg                     s1_ok_reg;
+  reg [   `BFT_GMI_W-1:0] s1_gmi_reg;
+  reg                     s1_gc_reg;
+  reg [`BFT_HANDLE_W-1:0] s1_handle_reg;
+  reg                     s1_cold_reg;
+  reg [  `BFT_SLOT_W-1:0] s1_event_slot;
+  reg [              1:0] s1_event_kind;
+
+  always @(*) begin
+    if (update_fire) begin
+      s1_event_kind = EV_UPDATE;
+      s1_event_slot = update_slot;
+    end else if (cas_fire) begin
+      s1_event_kind = EV_CAS;
+      s1_event_slot = cas_slot;
+    end else if (gs_fire) begin
+      s1_event_kind = EV_GCINIT;
+      s1_event_slot = gsinit_slot;
+    end else begin
+      s1_event_kind = EV_DROP;
+      s1_event_slot = tdrop_slot;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -200,14 +270,17 @@ module bft_wbuf (
 
   always @(posedge clk) begin
     if (event_fire) begin
-      s1_kind_reg  <= update_fire ? EV_UPDATE : (cas_fire ? EV_CAS : EV_DROP);
-      s1_slot_reg  <= update_fire ? update_slot : (cas_fire ? cas_slot : tdrop_slot);
-      s1_src_reg   <= prev_rd_addr;
-      s1_old_reg   <= mres_old;
-      s1_chain_reg <= `BFT_IS_BUFRES(mres_old);
+      s1_kind_reg   <= s1_event_kind;
+      s1_slot_reg   <= s1_event_slot;
+      s1_src_reg    <= prev_rd_addr;
+      s1_old_reg    <= gs_fire ? gsinit_expect : mres_old;
+      s1_chain_reg  <= `BFT_IS_BUFRES(mres_old);
       s1_new_sb_reg <= mres_new[`BFT_PUA_BLOCK];
-      s1_ok_reg    <= mres_ok;
-      s1_gmi_reg   <= mres_gmi;
+      s1_ok_reg     <= mres_ok;
+      s1_gmi_reg    <= gs_fire ? gsinit_gmi : mres_gmi;
+      s1_gc_reg     <= mres_ctx[CTX_GC];
+      s1_handle_reg <= gsinit_handle;
+      s1_cold_reg   <= gsinit_cold;
     end
   end
 
@@ -331,12 +404,17 @@ module bft_wbuf (
         end
         EV_CAS: begin
           flags_we = 1'b1;
-          if (s1_ok_reg || (s1_flags == FL_SUPERSEDED) || (s1_flags == FL_DROPPED)) begin
+          if (s1_ok_reg || s1_gc_reg || (s1_flags == FL_SUPERSEDED) ||
+              (s1_flags == FL_DROPPED)) begin
             flags_wdata = FL_NONE;
             s1_free     = 1'b1;
           end else begin
             flags_wdata = FL_WAIT_DROP;
           end
+        end
+        EV_GCINIT: begin
+          flags_we    = 1'b1;
+          flags_wdata = FL_NONE;
         end
         default: begin
           flags_we = 1'b1;
@@ -379,6 +457,10 @@ module bft_wbuf (
           prev_we    = 1'b1;
           prev_wdata = `BFT_MAP_UNMAPPED;
         end
+        EV_GCINIT: begin
+          prev_we    = 1'b1;
+          prev_wdata = s1_old_reg;
+        end
         default: prev_we = 1'b0;
       endcase
     end
@@ -403,16 +485,21 @@ module bft_wbuf (
   wire s1_update = s1_valid_reg && (s1_kind_reg == EV_UPDATE);
   wire s1_cas = s1_valid_reg && (s1_kind_reg == EV_CAS);
   wire s1_drop = s1_valid_reg && (s1_kind_reg == EV_DROP);
+  wire s1_gcinit = s1_valid_reg && (s1_kind_reg == EV_GCINIT);
   wire s1_prev_nand = `BFT_IS_NAND(s1_prev);
 
-  wire cnt_push = (s1_cas && s1_ok_reg) || (s1_drop && s1_prev_nand);
-  wire cnt_inc = s1_cas;
-  wire cnt_dec = s1_prev_nand;
-  wire [CNT_W-1:0] cnt_entry = {cnt_inc, s1_new_sb_reg, cnt_dec, s1_prev[`BFT_PUA_BLOCK]};
+  // A landed flip takes one from the superblock of the previous NAND value,
+  // which for a GC slot is the victim address it expected.
+  wire cnt_push = s1_cas || (s1_drop && s1_prev_nand);
+  wire cnt_dec = s1_prev_nand && (s1_drop || s1_ok_reg);
 
-  wire [WA_W-1:0] wa_entry = {
+  wire [WA_W-1:0] wa_host = {
     s1_slot_reg, desc_rdata[DESC_W-1:`BFT_HANDLE_W], 1'b0, desc_rdata[`BFT_HANDLE_W-1:0], s1_gmi_reg
   };
+  wire [WA_W-1:0] wa_gc_entry = {
+    s1_slot_reg, {(`BFT_STREAM_W - 1) {1'b0}}, s1_cold_reg, 1'b1, s1_handle_reg, s1_gmi_reg
+  };
+  wire [WA_W-1:0] wa_entry = s1_gcinit ? wa_gc_entry : wa_host;
   wire [WA_W-1:0] wa_head;
   wire wa_fifo_valid;
   wire wa_push_ready;
@@ -423,7 +510,7 @@ module bft_wbuf (
   ) u_wa_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(s1_update),
+      .s_valid(s1_update || s1_gcinit),
       .s_ready(wa_push_ready),
       .s_data (wa_entry),
       .m_valid(wa_fifo_valid),
@@ -457,45 +544,30 @@ module bft_wbuf (
   end
 
   // -------------------------------------------------------------------------
-  // Count transfers: an increment and a decrement may travel as one entry
+  // Count transfers
   // -------------------------------------------------------------------------
-  wire [CNT_W-1:0] cnt_head;
-  wire             cnt_fifo_valid;
-  wire             cnt_push_ready;
-  reg              cnt_half_reg;
+  wire flip_cnt_room;
 
-  wire             head_inc = cnt_head[CNT_W-1];
-  wire             head_dec = cnt_head[`BFT_SB_W];
-  wire             send_inc = head_inc && !cnt_half_reg;
-  wire             wcnt_fire = wcnt_valid && wcnt_ready;
-  wire             cnt_pop = wcnt_fire && !(send_inc && head_dec);
-
-  bft_fifo #(
-      .WIDTH(CNT_W),
-      .DEPTH(CNT_DEPTH)
-  ) u_cnt_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(cnt_push),
-      .s_ready(cnt_push_ready),
-      .s_data (cnt_entry),
-      .m_valid(cnt_fifo_valid),
-      .m_ready(cnt_pop),
-      .m_data (cnt_head),
-      .count  (cnt_count)
+  bft_wbuf_cnt u_cnt (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .active       (active),
+      .flip_push    (flip_fire),
+      .flip_sb      (fq_pua[`BFT_PUA_BLOCK]),
+      .flip_room    (flip_cnt_room),
+      .pair_push    (cnt_push),
+      .pair_first   (s1_cas),
+      .pair_miss    (!s1_ok_reg),
+      .pair_first_sb(s1_new_sb_reg),
+      .pair_dec     (cnt_dec),
+      .pair_dec_sb  (s1_prev[`BFT_PUA_BLOCK]),
+      .pair_count   (cnt_count),
+      .wcnt_valid   (wcnt_valid),
+      .wcnt_ready   (wcnt_ready),
+      .wcnt_sb      (wcnt_sb),
+      .wcnt_op      (wcnt_op),
+      .flips_counted(wcnt_flips)
   );
-
-  assign wcnt_valid = cnt_fifo_valid && active;
-  assign wcnt_dec   = !send_inc;
-  assign wcnt_sb    = send_inc ? cnt_head[CNT_W-2-:`BFT_SB_W] : cnt_head[`BFT_SB_W-1:0];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cnt_half_reg <= 1'b0;
-    end else if (wcnt_fire) begin
-      cnt_half_reg <= send_inc && head_dec;
-    end
-  end
 
   // -------------------------------------------------------------------------
   // Generation and live counts
@@ -509,20 +581,20 @@ module bft_wbuf (
   wire    [ `BFT_GENS-1:0] gen_up = wsinit_valid ? (4'd1 << wsinit_gen) : 4'd0;
   wire    [ `BFT_GENS-1:0] gen_down = cas_host ? (4'd1 << cas_gen) : 4'd0;
 
-  integer                  g_1;
+  integer                  gen;
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (g_1 = 0; g_1 < `BFT_GENS; g_1 = g_1 + 1) begin
-        gen_count_reg[g_1] <= {(`BFT_SLOT_W + 1) {1'b0}};
+      for (gen = 0; gen < `BFT_GENS; gen = gen + 1) begin
+        gen_count_reg[gen] <= {(`BFT_SLOT_W + 1) {1'b0}};
       end
       live_count_reg <= {(`BFT_SLOT_W + 1) {1'b0}};
     end else begin
-      for (g_1 = 0; g_1 < `BFT_GENS; g_1 = g_1 + 1) begin
-        if (gen_up[g_1] && !gen_down[g_1]) gen_count_reg[g_1] <= gen_count_reg[g_1] + 1'b1;
-        else if (!gen_up[g_1] && gen_down[g_1]) gen_count_reg[g_1] <= gen_count_reg[g_1] - 1'b1;
+      for (gen = 0; gen < `BFT_GENS; gen = gen + 1) begin
+        if (gen_up[gen] && !gen_down[gen]) gen_count_reg[gen] <= gen_count_reg[gen] + 1'b1;
+        else if (!gen_up[gen] && gen_down[gen]) gen_count_reg[gen] <= gen_count_reg[gen] - 1'b1;
       end
-      if (slot_take && !cas_fire) live_count_reg <= live_count_reg + 1'b1;
-      else if (!slot_take && cas_fire) live_count_reg <= live_count_reg - 1'b1;
+      live_count_reg <= live_count_reg + {{`BFT_SLOT_W{1'b0}}, slot_take} +
+          {{`BFT_SLOT_W{1'b0}}, gslot_take} - {{`BFT_SLOT_W{1'b0}}, cas_fire};
     end
   end
 
@@ -546,19 +618,20 @@ module bft_wbuf (
   wire [      CAS_W-1:0] cas_head;
 
   assign flip_ready = active && fq_push_ready;
-  assign flip_take  = active && !pv_rd_valid && (cas_count < CAS_DEPTH - 1);
+  assign flip_take  = active && !pv_rd_valid && (cas_count < CAS_DEPTH - 1) && flip_cnt_room;
 
   bft_ram_1r1w #(
       .WIDTH(FLIPINFO_W),
       .DEPTH(`BFT_SLOTS)
   ) u_flipinfo_ram (
-      .clk    (clk),
-      .rd_en  (flip_fire),
+      .clk(clk),
+      .rd_en(flip_fire),
       .rd_addr(fq_slot),
       .rd_data(flipinfo_rdata),
-      .wr_en  (wsinit_valid),
-      .wr_addr(wsinit_slot),
-      .wr_data({1'b0, wsinit_gen, wsinit_gmi})
+      .wr_en(wsinit_valid || gs_fire),
+      .wr_addr(wsinit_valid ? wsinit_slot : gsinit_slot),
+      .wr_data(wsinit_valid ? {1'b0, wsinit_gen, wsinit_gmi} :
+               {1'b1, {`BFT_GEN_W{1'b0}}, gsinit_gmi})
   );
 
   always @(posedge clk) begin
@@ -631,7 +704,7 @@ module bft_wbuf (
 
   // Push readies are covered by the room checks above.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, wa_push_ready, cnt_push_ready, cas_push_ready, fq_count};
+  wire unused_ok = &{1'b0, wa_push_ready, cas_push_ready, fq_count};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -1,7 +1,11 @@
 // Write-buffer slot free list: fresh ids after reset, then recycled ids in free order
 `include "bft_defs.vh"
 
-module bft_wbuf_free (
+module bft_wbuf_free #(
+    parameter BASE  = 0,
+    parameter COUNT = 4096,
+    parameter PTR_W = 12
+) (
     input  wire                   clk,
     input  wire                   rst_n,
     input  wire                   active,
@@ -14,13 +18,16 @@ module bft_wbuf_free (
 );
 
   localparam PREFETCH = 4;
+  localparam integer LAST = BASE + COUNT;
+  localparam [`BFT_SLOT_W:0] FIRST = BASE[`BFT_SLOT_W:0];
+  localparam [`BFT_SLOT_W:0] END = LAST[`BFT_SLOT_W:0];
 
-  // Fresh ids cover the table after reset, so nothing has to be written
+  // Fresh ids cover the range after reset, so nothing has to be written
   // into the recycle RAM before the first slot is handed out.
   reg [`BFT_SLOT_W:0] fresh_reg;
-  reg [`BFT_SLOT_W-1:0] wr_ptr_reg;
-  reg [`BFT_SLOT_W-1:0] rd_ptr_reg;
-  reg [`BFT_SLOT_W:0] recycle_count_reg;
+  reg [PTR_W-1:0] wr_ptr_reg;
+  reg [PTR_W-1:0] rd_ptr_reg;
+  reg [PTR_W:0] recycle_count_reg;
   reg fetch_valid_reg;
   reg fetch_fresh_reg;
   reg [`BFT_SLOT_W-1:0] fetch_id_reg;
@@ -32,7 +39,7 @@ module bft_wbuf_free (
   wire prefetch_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire fresh_left = (fresh_reg != `BFT_SLOTS);
+  wire fresh_left = (fresh_reg != END);
   wire fresh_ready = (fresh_reg < fresh_limit);
   wire room = ({1'b0, prefetch_count} + {3'b000, fetch_valid_reg}) < (PREFETCH - 1);
   wire fetch_fresh = active && room && fresh_left && fresh_ready;
@@ -41,7 +48,7 @@ module bft_wbuf_free (
 
   bft_ram_1r1w #(
       .WIDTH(`BFT_SLOT_W),
-      .DEPTH(`BFT_SLOTS)
+      .DEPTH(1 << PTR_W)
   ) u_recycle (
       .clk    (clk),
       .rd_en  (fetch_recycle),
@@ -54,10 +61,10 @@ module bft_wbuf_free (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      fresh_reg         <= {(`BFT_SLOT_W + 1) {1'b0}};
-      wr_ptr_reg        <= {`BFT_SLOT_W{1'b0}};
-      rd_ptr_reg        <= {`BFT_SLOT_W{1'b0}};
-      recycle_count_reg <= {(`BFT_SLOT_W + 1) {1'b0}};
+      fresh_reg         <= FIRST;
+      wr_ptr_reg        <= {PTR_W{1'b0}};
+      rd_ptr_reg        <= {PTR_W{1'b0}};
+      recycle_count_reg <= {(PTR_W + 1) {1'b0}};
       fetch_valid_reg   <= 1'b0;
       fetch_fresh_reg   <= 1'b0;
     end else begin
