@@ -257,6 +257,14 @@ register in the current cycle, which for a pulse source is normally 0.
      - REPLAY_DONE
      - pulse
      - REPLAY finished
+   * - 8
+     - CFG_COMMIT
+     - pulse
+     - a config operation committed (counted by CFG_COMMITS)
+   * - 9
+     - UNMAP_DONE
+     - pulse
+     - a namespace unmap was released (counted by UNMAPS_DONE)
 
 Event counters
 --------------
@@ -347,6 +355,32 @@ Counters are read-only.
    * - 0x1B8
      - JRNL_RECORDS
      - journal records appended
+   * - 0x1C0
+     - GC_VICTIMS
+     - victims chosen by GC
+   * - 0x1C8
+     - GC_RELOCATED
+     - units placed on a GC stream for relocation
+   * - 0x1D0
+     - GC_CAS_FAILS
+     - relocation flips whose CAS failed because the host replaced the entry
+   * - 0x1D8
+     - GC_LOST
+     - map entries set to LOST after an uncorrectable relocation read
+   * - 0x1E0
+     - PACE_STALLS
+     - cycles in which pacing held host units back
+   * - 0x1E8
+     - GC_ERASES
+     - erases of emptied victims requested by GC
+   * - 0x1F0
+     - CFG_COMMITS
+     - config operations committed (epoch flips of NS_CREATE, NS_RESIZE,
+       NS_DELETE, GC_TUNE and STREAM_MAP)
+   * - 0x1F8
+     - UNMAPS_DONE
+     - namespace unmaps released: the removed range of a shrink or a delete
+       is unmapped, its release record is durable and its extents are free
 
 Status
 ------

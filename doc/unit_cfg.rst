@@ -1,15 +1,23 @@
 Config unit (bft_cfg)
 =====================
 
-``bft_cfg`` owns the config queue, the namespace and extent tables and the
-epoch commit. It takes one operation at a time from a four-entry queue,
-validates it against the committed configuration, builds the change in the
-inactive bank of its tables and commits it by offering a config record to the
-journal. The bank select and the epoch flip in the cycle that record is
-accepted, so every command accepted from the next cycle on translates with the
-new configuration. The operation completes once the journal is durable past
-the record. The queue keeps accepting descriptors while an operation is being
-processed, and ``s_cfg_ready`` is low only when it holds four.
+``bft_cfg`` owns the config queue, the namespace and extent tables, the GC
+tuning values and the epoch commit. It takes one operation at a time from a
+four-entry queue, validates it against the committed configuration, builds the
+change in the inactive bank of its tables and commits it by offering a config
+record to the journal. The bank select and the epoch flip in the cycle that
+record is accepted, so every command accepted from the next cycle on
+translates with the new configuration. The operation completes once the
+journal is durable past the record. The queue keeps accepting descriptors
+while an operation is being processed, and ``s_cfg_ready`` is low only when it
+holds four.
+
+A shrink or a delete commits at once and leaves the removed LBA range flagged
+as unmapping. The unmap sequencer hands that range to ``bft_trim`` piece by
+piece, and when the last piece is done the unit releases the range between
+two operations: it journals a release record, waits until that record is
+durable and only then returns the extents to the free bitmap. No commit waits
+for a command.
 
 The unit is split into these modules:
 
@@ -19,34 +27,63 @@ The unit is split into these modules:
    * - module
      - contents
    * - ``bft_cfg``
-     - queue, control, free-extent bitmap, completions
+     - queue, control, free-extent bitmap, release, snapshot loads, completions
    * - ``bft_cfg_tables``
      - namespace table, extent RAMs, translation pipeline
    * - ``bft_cfg_clean``
      - clean marks of the extents and the map page fills
    * - ``bft_cfg_snap``
      - the config snapshot port
+   * - ``bft_cfg_unmap``
+     - the unmap sequencer
 
 Tables
 ------
 
 The namespace table has 32 entries per bank, in flops: active, size in LBAs,
-base index into the packed extent table and extent count. The extent table
-holds 2,048 entries of 11 bits per bank. A translation needs the extents of
-its first and its last LBA in the same cycle, so each bank is kept as two
-identical copies in ``bft_ram_1r1w`` wrappers, one read for each end of the
-range. A third copy of each bank serves the snapshot port, so a snapshot read
-never takes a read port from a translation, which has no backpressure. That
+base index into the packed extent table, extent count, and the unmapping end.
+A namespace whose unmapping end is not zero is unmapping LBAs [size, end) of
+its own extent list, so its count still includes the extents of the removed
+range. The extent table holds 2,048 entries of 11 bits per bank. A translation
+needs the extents of its first and its last LBA in the same cycle, so each bank
+is kept as two identical copies in ``bft_ram_1r1w`` wrappers, one read for
+each end of the range. A third copy of each bank serves the control side, the
+unmap sequencer and the snapshot port, in that order of priority, so none of
+them takes a read port from a translation, which has no backpressure. That
 makes six RAMs of 2,048 x 11 bits, and the three copies of a bank are always
 written together.
 
-Namespaces are packed in creation order. A new namespace takes the entries from
-the used count upwards, which no namespace of either bank references yet, so
-its extent entries are written into both banks while translations continue.
-Only the namespace entry itself is written into the inactive bank alone. After
-a flip the inactive bank lacks the change, and the whole namespace table of the
-active bank is copied over it in one cycle, two cycles after the flip (see
-below). The next operation waits for that copy before it builds.
+Outside a compaction (below), extent entries are only ever written where no
+namespace of either bank points, so they are written into both banks at once
+and the two banks differ only in their namespace tables. The namespace entry of an operation is written into
+the inactive bank alone. After a flip the whole namespace table of the active
+bank is copied over the inactive one in one cycle, two cycles after the flip
+(see below), and the next operation waits for that copy before it builds.
+
+The extent table is packed from entry 0 up to the used count:
+
+* NS_CREATE writes its extents from the used count up.
+* A grow that needs new extents appends them in place when the namespace's
+  list ends at the used count. Otherwise the list is first copied to the used
+  count, one entry a cycle, the new extents follow it, and the old entries are
+  left as a hole.
+* A release shortens the list to the extents the namespace keeps (none after a
+  delete) and lowers the used count when the list ended there.
+
+A create or a grow that finds fewer entries above the used count than it
+needs packs the table again first. Every list but that of the operation's
+namespace is copied, in namespace order and one entry a cycle, from the active
+bank into the inactive bank from entry 0 up, and the namespace entries of the
+inactive bank get their new bases. The operation's own list follows, then its
+new extents. Every extent in use sits in exactly one list, so the packed
+table always has room for as many new extents as are free. The flip then
+makes the packed table active, and after the bank copy the unit copies the
+used entries back into the bank that is now inactive, so that both banks hold
+the same entries again before the operation completes. A compaction costs
+about 2,048 cycles before the commit and as many after it, and no translation
+waits for it. The unmap sequencer reads the base of its namespace afresh for
+every piece, because a compaction can move the list under it, while the
+position within the list never changes.
 
 Extents are taken from a 2,048-bit free-extent bitmap, lowest free first, so
 replaying the same config records over the same snapshot picks the same
@@ -54,8 +91,9 @@ extents. A pipelined find-first (``bft_ffs``, two cycles) locates the lowest
 64-bit group with a free extent, and the extents of that group are then taken
 one a cycle with a 64-bit priority encoder, each cycle writing one extent
 entry. Without fills, a namespace of n extents therefore takes about
-n + 3 * ceil(n / 64) cycles to build, at most about 2,150 cycles. Fills come on
-top of that (see `Clean map pages`_).
+n + 3 * ceil(n / 64) cycles to build, at most about 2,150 cycles, and a grow
+that moves its list adds one cycle per entry moved. Fills come on top of that
+(see `Clean map pages`_).
 
 Translation
 -----------
@@ -75,6 +113,10 @@ Translation
    * - ``xlat_ns``, ``xlat_lba_first``, ``xlat_lba_last``
      - in
      - namespace and the first and last LBA of the command
+   * - ``xlat_old_wait``
+     - in
+     - level: a command accepted before the last flip is held and not yet
+       translated, so the old bank must be kept
    * - ``xlat_rsp_valid``
      - out
      - the answer, exactly two cycles after the request
@@ -91,10 +133,18 @@ else OK. For example, namespace 5 created with 0x40000000 LBAs as the first
 namespace owns extents 0 to 1,023, and LBA 0x3F004 translates to GMI 0x3F004.
 
 A request for the bank that has just become inactive is answered from the old
-configuration if it arrives in one of the two cycles after the flip (the
-flip's record is accepted in cycle F, and such requests may arrive in F+1 and
-F+2). From F+3 on, only the active bank may be requested. ``bft_cmd_in`` meets
-this by translating each command at most two cycles after accepting it.
+configuration until the bank copy after the flip. The flip's record is
+accepted in cycle F, and the copy runs at the end of F+2, or at the end of the
+first later cycle in which ``xlat_old_wait`` is low. So old-bank requests may
+arrive in F+1 and F+2, and after that only while ``xlat_old_wait`` has stayed
+high since F+2. ``bft_cmd_in`` translates a command two cycles after
+accepting it unless its decode stage stalls, and a stalled command of the old
+bank needs ``xlat_old_wait`` high until it moves on. The next operation builds
+only after the copy, so a long wait delays the next commit but no
+translation. ``bft_cmd_in`` holds it high while a command accepted with the
+old bank sits in its decode stage or in its translation request. This is how commands carry their epoch: a WRITE accepted before a shrink of its
+namespace is checked against the old size and completes normally, even into
+the removed range, while one accepted after the flip fails with LBA_RANGE.
 
 Operations
 ----------
@@ -107,11 +157,32 @@ Operations
      - effect
      - completion info
    * - NS_CREATE
-     - I/O enabled (else BAD_STATE); namespace inactive and size above 0 (else
-       BAD_ARG); active sizes plus the new size at most ``reg_user_capacity``
-       and enough free extents (else NO_CAPACITY)
+     - I/O enabled (else BAD_STATE); namespace not being deleted (else BUSY);
+       namespace inactive and size above 0 (else BAD_ARG); active sizes plus
+       the new size at most ``reg_user_capacity`` and enough free extents
+       (else NO_CAPACITY)
      - takes ceil(size / 2^20) extents, has their needed map pages filled,
        commits
+     - new epoch
+   * - NS_RESIZE
+     - I/O enabled (else BAD_STATE); namespace not being deleted (else BUSY);
+       namespace active and size above 0 (else BAD_ARG); for a grow, active
+       sizes with the new size at most ``reg_user_capacity`` and enough free
+       extents (else NO_CAPACITY)
+     - a grow fills the pages of its old last extent up to the new size, takes
+       and fills new extents as a create does, and commits; a shrink commits at
+       once and flags [new size, old size) unmapping
+     - new epoch
+   * - NS_DELETE
+     - I/O enabled (else BAD_STATE); namespace not being deleted (else BUSY);
+       namespace active (else BAD_ARG)
+     - commits at once with the namespace inactive and [0, size) unmapping
+     - new epoch
+   * - GC_TUNE
+     - I/O enabled (else BAD_STATE); low below high, reserve below low and
+       policy 0 or 1 (else BAD_ARG)
+     - commits; ``gc_low``, ``gc_high``, ``gc_reserve`` and ``gc_policy``
+       change in the cycle after the flip
      - new epoch
    * - STREAM_MAP
      - I/O enabled (else BAD_STATE); stream below 16 and slot below 4 (else
@@ -124,22 +195,37 @@ Operations
      - start count
    * - REPLAY
      - I/O disabled (else BAD_STATE)
-     - ``rpl_req``, then waits for ``rpl_done``; OK sets ``cfg_io_enable``
+     - ``rpl_req``, then takes snapshot loads and replayed records until
+       ``rpl_done``; OK sets ``cfg_io_enable``
      - 0
-   * - NS_RESIZE, NS_DELETE, GC_TUNE, DIE_RETIRE
+   * - DIE_RETIRE
      - none
      - UNSUPPORTED
      - 0
-   * - any other code
+   * - any other code, including 9
      - none
      - BAD_OP
      - 0
+
+An NS_RESIZE or NS_DELETE of an active namespace whose earlier shrink is still
+unmapping waits at the head of the queue until that range is released, and is
+then checked and applied as usual. So several operations on one namespace
+apply in queue order, and the operations behind them wait too. A grow can
+therefore never reach into a range whose old entries are still being
+unmapped: when it commits, every entry of the removed range is UNMAPPED in the
+map cache and its unmap records are durable, and the pages of the extent above
+its clean mark are filled before the commit. A resize or a delete of a
+namespace that is being deleted does not wait, because the namespace is gone,
+and completes BUSY, as does a create of that namespace id.
 
 Every operation decoded after ``mapc_fatal`` completes with FATAL. A commit
 already waiting for its record to become durable also completes with FATAL,
 with the new epoch as information, because the journal can no longer make it
 durable. Operations that change the configuration and CHECKPOINT are refused
 before REPLAY has enabled I/O, because the journal is not running then.
+
+The GC tuning values reset to low 8, high 12, reserve 3 and greedy, which suit
+the small geometry of 128 superblocks.
 
 Commit
 ------
@@ -151,7 +237,8 @@ the handshake the unit samples ``jrnl_append_count``, which by then counts the
 record, and completes the operation once ``jrnl_durable_count - target`` is
 non-negative as a 32-bit signed number. The bank copy runs at the end of the
 second cycle after the handshake, and the next operation can build from then
-on.
+on. ``cfg_events`` pulses COMMIT (bit 0) in the cycle after every flip of a
+commit (not of a replayed record).
 
 .. list-table:: config record (``BFT_RT_CONFIG``)
    :header-rows: 1
@@ -163,18 +250,24 @@ on.
    * - 62:58
      - record type 6
    * - 57:54
-     - operation, low four bits
+     - operation, low four bits (9 for a release)
    * - 53:46
-     - the new epoch
+     - the new epoch (the current epoch for a release)
    * - 45:41
      - namespace
    * - 40:31
-     - sequence number, low ten bits
+     - sequence number, low ten bits (0 for a release)
    * - 30:0
-     - NS_CREATE: size in LBAs. STREAM_MAP: stream in 5:2, slot in 1:0
+     - NS_CREATE and NS_RESIZE: new size in LBAs. NS_DELETE: 0. GC_TUNE: low
+       in 7:0, high in 15:8, reserve in 23:16, policy in 24. STREAM_MAP:
+       stream in 5:2, slot in 1:0. Release: the size the namespace keeps (0
+       after a delete)
 
 The record carries no extent numbers, because replay repeats the
-lowest-free-first choice.
+lowest-free-first choice. An NS_RESIZE record with a size below the size the
+namespace has when the record is applied, and every NS_DELETE record, mark the
+removed range unmapping. The range is not written into the record because
+replay knows the old size from its own tables.
 
 CHECKPOINT completes when ``jrnl_durable_count`` reaches the start count
 reported on ``ckpt_start`` (a pulse, which may come in the cycle of the request
@@ -185,6 +278,129 @@ second CHECKPOINT waits before its request until the first one's root has been
 posted. A pending second completion goes to ``cfgc`` ahead of the current
 operation's completion.
 
+Unmap and release
+-----------------
+
+``bft_cfg_unmap`` watches the unmapping flags of the active bank. When it is
+idle and I/O is enabled, it takes the lowest flagged namespace, reads its
+size, base and end, and walks [size, end) one extent at a time: it reads the
+extent table entry of the current LBA, and offers one piece on ``nsq`` that
+runs to the end of that extent or of the range, whichever comes first. The
+first piece of a namespace carries ``nsq_fence``. It counts the pieces handed
+over against the ``nsdone`` pulses, and once every piece is done it asks the
+control side for a release.
+
+For example, a shrink of namespace 2 from 0x250000 to 0x100010 LBAs, whose
+list holds extents 10, 11 and 12, unmaps LBAs 0x100010 to 0x24FFFF in two
+pieces: GMI 0xB00010 for 0xFFFF0 units (the rest of extent 11) and GMI
+0xC00000 for 0x50000 units (extent 12). Extent 11 stays with the namespace,
+and extent 12 goes back to the free bitmap at the release.
+
+.. list-table:: unmap port (to ``bft_trim``)
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - meaning
+   * - ``nsq_valid``, ``nsq_ready``
+     - out, in
+     - one piece, held with its fields until ready
+   * - ``nsq_gmi``
+     - out
+     - first GMI of the piece
+   * - ``nsq_count``
+     - out
+     - units, 1 to 2^20 (21 bits); a piece never crosses an extent
+   * - ``nsq_fence``
+     - out
+     - set on the first piece of a namespace: ``bft_trim`` issues nothing of
+       it before every command accepted on s_cmd earlier has completed
+   * - ``nsdone_valid``
+     - in
+     - pulse, the oldest piece not yet done is unmapped and its decrements
+       and drops are handed over
+
+The release runs between operations, ahead of the queue. The unit offers a
+release record (operation 9), which does not flip the bank or the epoch,
+samples the append count in the next cycle and waits until the record is
+durable. Every unmap record of the range was appended before it, because
+``nsdone`` comes only after the journal took the last row of the range, so
+the whole range is durable too. Then it reads the extent entries past the
+ones the namespace keeps, one a cycle, and sets each extent's bit in the free
+bitmap. Finally it writes the namespace entry into both banks with the kept
+count and no unmapping end (all zero after a delete), lowers the used count
+if the list ended it, tells the sequencer, and pulses UNMAP_DONE (bit 1 of
+``cfg_events``). Until then the extents stay out of the free bitmap, so a
+reused extent is always clean after a power cut, and a namespace id being
+deleted cannot be created again.
+
+Replay repeats the release at the same point of the record sequence, so the
+free bitmap that a later create or grow finds is the same in both.
+
+Replay ports
+------------
+
+During REPLAY the replay engine in ``bft_jrnl`` rebuilds the tables through two
+ports, which the unit serves while the REPLAY operation waits for
+``rpl_done``. A ``rpl_done`` pulse that arrives while a load or a replayed
+record is still being applied is kept, and the REPLAY completes after it.
+REPLAY clears the free bitmap, the used count, the active sizes and every
+namespace entry when ``bft_jrnl`` accepts the request.
+
+.. list-table:: snapshot load and record replay (from ``bft_jrnl``)
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - meaning
+   * - ``cld_valid``, ``cld_ready``
+     - in, out
+     - one snapshot entry to load, held until ready
+   * - ``cld_addr``
+     - in
+     - 0 to 31 namespace entry, 32 + *i* extent entry *i* with the clean mark
+       of extent *i*, 2,080 + *n* unmapping end of namespace *n*, 2,112 GC
+       tuning, in the layout of the snapshot port below
+   * - ``cld_data``
+     - in
+     - the 64-bit entry
+   * - ``cld_epoch``
+     - in
+     - the epoch of the snapshot, which every load sets
+   * - ``cld_done``
+     - out
+     - pulse three cycles after the handshake, once the entry is in both banks
+   * - ``crep_valid``, ``crep_ready``
+     - in, out
+     - one CONFIG record of the journal walk, held until ready
+   * - ``crep_data``
+     - in
+     - the 64-bit record
+
+``cld_ready`` is low while the clean marks are being swept (2,048 cycles from
+the REPLAY request) and for two cycles after a replayed flip. A namespace entry
+load writes the entry into both banks, adds an active size to the total and
+raises the used count to the end of its list. An unmapping end load writes the
+end of namespace *n* into both banks and flags the namespace if the end is not
+zero. An extent entry load writes the entry into both banks and the mark into
+the mark RAM, and takes the extent out of the free bitmap when entry *i* lies
+inside the list of a loaded namespace. The namespace entries must therefore
+be loaded before the extent entries. Entries outside every list are loaded but
+own nothing.
+
+A replayed record is applied as its commit applied it: the same checks (the
+I/O check excepted), the same lowest-free-first extents, the same fills on
+``xfill`` and the same table writes. The bank flips, and the epoch takes the
+record's epoch, without a record or a completion. A shrink or a delete flags
+its range unmapping, and a release record (operation 9) frees the extents at
+once, since the record was durable. A STREAM_MAP record pulses ``smap_wr`` as
+its commit did. ``crep_ready`` is high only while the unit is idle, so the
+next record waits until the previous one is fully applied.
+
+After REPLAY completes and enables I/O, the sequencer finds every namespace
+still flagged unmapping, from the snapshot or from a replayed shrink or
+delete, and restarts its unmap from the start of the range.
+
 Clean map pages
 ---------------
 
@@ -194,19 +410,23 @@ entries of map space that may never be used, and it would not cover every
 case either: namespaces take whole 1 Mi-unit extents lowest free first, so a
 second namespace can land in an extent beyond the capacity that a format
 would have filled. Instead, each namespace has its own map pages filled when
-it is created.
+it is created or grows.
 
 For each extent we keep a clean mark, the number of its 4 KiB map pages
 (1,024 entries each), counted from page 0, that are known to hold UNMAPPED
 since the format. A mark runs from 0 to 1,024 and every mark is 0 after a
 format. Map page *p* of extent *e* holds the entries of GMIs
 ``e * 2^20 + p * 1024`` to ``+ 1023``, at DDR byte address
-``(L2P_BASE << 12) + 4 * GMI``.
+``(L2P_BASE << 12) + 4 * GMI``. Entries that a namespace wrote below its mark
+are unmapped again before the extent is released or the range regrows, so the
+mark stays true for every entry that no namespace covers.
 
 NS_CREATE needs, in each extent it takes, the pages that cover the
 namespace's LBAs there: 1,024 in every extent but the last, and
 ceil(remaining units / 1,024) in the last, where the remaining units are
-``size - (n - 1) * 2^20`` for n extents. Where the mark is lower than that, we
+``size - (n - 1) * 2^20`` for n extents. A grow needs the same of its new
+extents, and in its old last extent either all 1,024 pages (when new extents
+follow it) or the pages of the new size. Where the mark is lower than that, we
 ask ``bft_jrnl`` on ``xfill`` to fill pages [mark, needed) of the extent with
 UNMAPPED, and when ``xfill_done`` comes back we raise the mark to the needed
 count. The namespace entry is built and the config record offered only after
@@ -219,19 +439,19 @@ it.
 
 The fill is preparation time, in proportion to the new map space: one DDR
 beat per eight entries, so a whole extent is 131,072 beats, about 149,000
-cycles at full DDR speed beside a full-rate journal. It delays the create's
+cycles at full DDR speed beside a full-rate journal. It delays the operation's
 completion but no host command, and other config operations wait in the queue
 as they do behind any operation.
 
 The marks sit in a ``bft_ram_1r1w`` of 2,048 x 11 bits in ``bft_cfg_clean``.
-The extents a create takes go through a four-entry queue at one a cycle. The
-unit reads each extent's mark as it leaves the queue, compares it with the
+The extents an operation needs go through a four-entry queue at one a cycle.
+The unit reads each extent's mark as it leaves the queue, compares it with the
 needed count in the next cycle, and either passes on to the next extent or
-holds while one fill is outstanding. A create whose extents are all clean
+holds while one fill is outstanding. An operation whose extents are all clean
 therefore costs no more cycles than before. REPLAY clears the marks with a
-sweep of 2,048 cycles that starts when ``bft_jrnl`` accepts the request.
-Creates and mark reads wait for the sweep, and before the first sweep after
-reset every mark reads as 0.
+sweep of 2,048 cycles that starts when ``bft_jrnl`` accepts the request, and
+snapshot loads then write the restored marks. Mark reads wait for the sweep,
+and before the first sweep after reset every mark reads as 0.
 
 .. list-table:: fill port (to ``bft_jrnl``)
    :header-rows: 1
@@ -271,65 +491,88 @@ answered exactly once.
    * - ``csnap_addr``
      - ``csnap_data``
    * - 0 to 31, namespace *n*
-     - bit 63 active, 55:44 number of extents, 42:32 index of the first
-       extent table entry, 31:0 size in LBAs, other bits zero; all zero for an
-       inactive namespace
+     - bit 63 active, bit 62 unmapping, 55:44 number of extents (with those of
+       an unmapping range), 42:32 index of the first extent table entry, 31:0
+       size in LBAs, other bits zero; all zero for an unused namespace
    * - 32 + *i*, *i* below 2,048
      - 10:0 extent table entry *i*, 42:32 clean mark of extent *i*, other
        bits zero
-   * - 2,080 and above
+   * - 2,080 + *n*, namespace *n*
+     - 31:0 unmapping end of namespace *n* (0 when nothing is unmapping),
+       other bits zero
+   * - 2,112
+     - GC tuning: 7:0 low, 15:8 high, 23:16 reserve, 24 policy, other bits
+       zero
+   * - any other address
      - zero
 
-A namespace entry is answered from flops in the cycle after the request. An
-extent entry reads the snapshot copy of the extent RAM and the mark RAM
-together, once the mark RAM is free of the create's queue and of the sweep, so
-it is answered two cycles after that. Note that the mark in the answer for
-address 32 + *i* belongs to extent *i*, not to the extent that table entry *i*
-names, which lets the snapshot carry all 2,048 marks in the same walk. Entries
-past the packed namespaces are not cleared and read as whatever they last
-held.
+A namespace, unmapping end or GC tuning entry is answered from flops in the
+cycle after the request. An extent entry reads the snapshot copy of the extent
+RAM and the mark RAM together, once the extent read port is free of the
+control side and the sequencer and the mark RAM is free of the fill queue and
+of the sweep, so it is answered two cycles after that. Note that the mark in
+the answer for address 32 + *i* belongs to extent *i*, not to the extent that
+table entry *i* names, which lets the snapshot carry all 2,048 marks in the
+same walk. Entries outside every namespace's list are not cleared and read as
+whatever they last held.
 
 Reset
 -----
 
-Reset clears the queue, the tables' control state, the epoch (0), the bank (0),
-``cfg_io_enable``, the free-extent bitmap (all free) and the mark state, so
-marks read as 0 until the sweep of the next REPLAY. ``s_cfg_ready`` is low
+Reset clears the queue, the tables' control state and every namespace entry,
+the epoch (0), the bank (0), ``cfg_io_enable``, the GC tuning (to its reset
+values), the free-extent bitmap (all free), the sequencer and the mark state,
+so marks read as 0 until the sweep of the next REPLAY. ``s_cfg_ready`` is low
 while ``rst_n`` is low and in the first cycle after it, and a descriptor
-offered in that cycle is taken in the next. Translations are answered from the
-first cycle after reset, with NS_INACTIVE for every namespace. The extent RAMs
-are not cleared, because only entries of active namespaces are ever read for a
-translation.
+offered in that cycle is taken in the next. ``cld_ready`` and ``crep_ready``
+are low in reset. Translations are answered from the first cycle after reset,
+with NS_INACTIVE for every namespace. The extent RAMs are not cleared, because
+only entries of namespace lists are ever read. A reset in the middle of an
+unmap drops it, and the REPLAY after the reset restarts it from the journal.
 
 Verification
 ------------
 
 ``make unit-cfg`` runs ``dv/unit/cfg/tb_cfg.cpp`` with assertions on and from
-random initial state. Its model processes the operations in queue order, keeps
-every committed configuration, and checks every completion, every record, the
-epoch and bank in every cycle, the ``smap_wr`` pulse and a random translation
-in most cycles against the configuration of the requested bank (old-bank
-requests in the two cycles after each flip). A completion that needs
-durability must come after the durable count reached its target.
+random initial state. Its model processes every operation when the unit takes
+it from its queue (the testbench watches the queue pop, so that the model and
+the unit agree on which releases came before it), keeps every committed
+configuration with its packed table, and checks every completion, every
+record, the epoch, bank and GC tuning outputs in every cycle, the ``smap_wr``
+pulse and a random translation in most cycles against the configuration of
+the requested bank (old-bank requests in the two cycles after each flip). A
+completion that needs durability must come after the durable count reached
+its target.
+
+A model of ``bft_trim`` takes ``nsq`` pieces with random backpressure and
+answers them in order after a random latency. It checks that the first piece
+of each namespace carries the fence and matches the start of a range that the
+active configuration flags unmapping, that the later pieces follow that
+range's extents in order, that the release record names the namespace with
+its kept size, and that UNMAP_DONE comes only once that record is durable.
+The model applies the release there.
 
 A model of ``bft_jrnl``'s fill takes ``xfill`` requests with random
 backpressure and answers each after a random latency (up to 64 cycles, and
 sometimes thousands). It keeps its own clean marks, raised at each
 ``xfill_done`` and cleared at each REPLAY, and checks that every request
-belongs to an extent the create in progress took, starts at the model's mark
-and ends at the page count the model computes from the size, so no page is
-filled twice. At each config record of a create it checks that every extent of
-the new namespace is clean up to its needed count and that no fill is
-outstanding. A snapshot requester sends random addresses in every test and
-checks namespace entries against the active configuration (or the one before
-a flip in flight), extent entries of the packed namespaces, and every mark
-against the model (a mark raised in the last four cycles may still read as
-before).
+belongs to an extent the operation in progress needs, starts at the model's
+mark and ends at the page count the model computes from the size, so no page
+is filled twice. At each config record of a create or grow it checks that
+every extent needed is clean up to its count and that no fill is outstanding.
+A snapshot requester sends random addresses in every test and checks
+namespace entries, unmapping ends and GC tuning against the active
+configuration (or the one before a flip or a release in flight), extent
+entries of every namespace list, and every mark against the model (a mark
+raised in the last four cycles may still read as before).
 
 ``bft_cfg_check`` adds the fill handshake, one fill at a time, a done only for
-an outstanding fill, a create commit only with every fill done, and the
+an outstanding fill, a create or grow commit only with every fill done, the
 snapshot rules (request held until its answer, dropped after, one one-cycle
-answer per valid period).
+answer per valid period), flips only with a record outside replay, the free
+count equal to the bits set in the free bitmap, the ``nsq`` and ``cld``
+handshakes, one ``cld_done`` per load, a release only of a flagged namespace,
+and committed GC tuning that always satisfies its checks.
 
 .. list-table::
    :header-rows: 1
@@ -342,8 +585,9 @@ answer per valid period).
      - operations before REPLAY, a failed REPLAY, a second REPLAY
    * - create_capacity_small, create_capacity_default
      - 120 random operations (creates to exhaustion, zero sizes, active
-       namespaces, bad stream maps, unsupported and unknown codes) with the
-       journal counts starting near wrap-around, then translations with commits
+       namespaces, bad stream maps, random resizes, deletes, GC_TUNE and
+       DIE_RETIRE, unknown codes) with the journal counts starting near
+       wrap-around, then translations with commits
    * - extent_exhaust
      - sizes of 65 extents plus one unit until the extents run out
    * - stream_map
@@ -358,7 +602,9 @@ answer per valid period).
      - a commit waiting for durability and later operations after
        ``mapc_fatal``
    * - reset_mid_traffic
-     - six resets at random points of busy traffic
+     - six resets at random points of busy traffic with creates, resizes,
+       deletes and unmaps in flight, then REPLAY and NS_CREATE from the first
+       cycle after reset
    * - clean_marks
      - fourteen creates whose last extents need 1, 2, 5, 257, 1,023 or 1,024
        pages, with 10% fill readiness and fill latencies up to 4,600 cycles;
@@ -367,8 +613,46 @@ answer per valid period).
      - back-to-back snapshot requests from reset on (marks read 0 before the
        first REPLAY, requests wait for the sweep), while creates fill and
        commit and every cycle carries a translation
+   * - resize_random
+     - six namespaces, then 80 random shrinks, grows, deletes and creates,
+       every cycle translated on both banks around each commit, with
+       ``xlat_old_wait`` held for up to 40 cycles after half of the flips
+   * - grow_after_shrink
+     - a shrink inside an extent with the unmap held, a grow queued behind it
+       that must not commit before the release, and later grows whose fills
+       must add up to exactly the pages above the marks; a create of a
+       deleting namespace is BUSY
+   * - delete
+     - two deletes with the unmaps held, a create, a resize and a delete of a
+       deleting namespace (BUSY), a grow that moves its list, unknown
+       namespaces (BAD_ARG), then creates that reuse the released extents
+   * - errors
+     - NS_RESIZE, NS_DELETE and GC_TUNE before REPLAY, past the capacity,
+       zero size, unknown and existing namespaces, every GC_TUNE argument
+       error, code 9, DIE_RETIRE, a grow past the free extents
+   * - gc_tune
+     - 60 random GC_TUNE operations, half of them valid, with rare record
+       readiness
+   * - back_to_back
+     - 62 commits with every ready high, the queue always full and releases
+       racing the operations; COMMIT events counted
+   * - queue_backpressure
+     - twelve operations with the completion path blocked: ``s_cfg_ready``
+       goes low, and every operation completes once it opens
+   * - compaction
+     - holes left by a delete and a moved list, a create and a grow that pack
+       the table again while a shrink's unmap is in flight, every cycle
+       translated on both banks
+   * - replay_ports
+     - loads of a snapshot with an active, a deleting and a shrunk namespace,
+       GC tuning and marks, replayed create, grow, shrink, release, GC_TUNE
+       and STREAM_MAP records, then the restarted unmaps and new operations
+       on the rebuilt free bitmap
 
-At seed 11 (also run with seeds 1 to 4) all twelve tests pass.
-create_capacity_default makes 1,804 fills, clean_marks makes 26 fills of
-16,655 pages, and snapshot_port answers 9,433 requests beside 51,390 checked
-translations, with the longest wait 2,050 cycles (the sweep).
+At seed 11 all twenty-one tests pass, and also at seeds 1 to 4.
+create_capacity_default makes 1,925 fills, clean_marks makes 26 fills of
+16,655 pages, snapshot_port answers 27,751 requests beside 141,016 checked
+translations with the longest wait 2,047 cycles (the sweep),
+resize_random makes 64 commits, 354 unmap pieces, 33 releases and 822
+old-bank translations, and
+compaction packs the table twice beside 52,150 checked translations.

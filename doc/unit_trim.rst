@@ -4,9 +4,11 @@ Trim engine (bft_trim)
 ``bft_trim`` unmaps GMI ranges in the background. ``bft_cmd_in`` hands it a
 range on ``trq`` once ordering rule 2 allows (the architecture, Ordering), and
 gets ``trdone`` back when the range is unmapped and every count decrement it
-caused has been handed over. The engine cuts a range into segment UNMAP
-operations, issues them back to back, and turns the old values that the map
-cache returns into valid-count decrements and previous-value drops.
+caused has been handed over. ``bft_cfg`` hands it the removed ranges of a
+shrink or a delete on ``nsq``, one piece at a time, and gets ``nsdone`` back
+for each. The engine cuts a range into segment UNMAP operations, issues them
+back to back, and turns the old values that the map cache returns into
+valid-count decrements and previous-value drops.
 
 Interfaces
 ----------
@@ -23,10 +25,20 @@ Interfaces
    * - ``trdone``
      - pulse
      - id of a finished range
+   * - ``nsq``
+     - valid/ready
+     - a namespace piece: first GMI, count 1 to 2^20 (21 bits), fence
+   * - ``nsdone``
+     - pulse
+     - the namespace piece is finished
+   * - ``host_cmd``, ``host_cpl``
+     - watched
+     - the s_cmd and m_cpl handshakes of the block, with the command tag and
+       the completion record, for the fence
    * - ``trim_map``
      - map operation
      - UNMAP, ``gmi`` = segment base + first entry, ``value[5:0]`` = last
-       entry, ``ctx[2:0]`` = id
+       entry, ``ctx[3:0]`` = id (8 for a namespace piece)
    * - ``mres``
      - result stream
      - one result per row touched, taken when ``mres_valid`` is high with
@@ -46,17 +58,42 @@ reused before its ``trdone``. For example, a TRIM of 200 units from GMI 0x3C
 becomes five operations: entries 60 to 63 of segment 0, all of segments 1, 2
 and 3, and entries 0 to 3 of segment 4 (GMI 0x100, value 3).
 
+Namespace pieces and the fence
+------------------------------
+
+A namespace piece has its own segment generator and internal id 8, beside the
+eight ids of host ranges. ``nsq_ready`` is high only when no namespace piece
+is open, so the next piece is taken after the ``nsdone`` of the one before.
+When both generators have work they take turns, one segment each, so a
+namespace unmap of a whole extent (16,384 segments) neither holds host TRIMs
+back for long nor is starved by them.
+
+The removed range of a shrink or a delete can still be the target of commands
+accepted before the commit, and ordering rule 2 puts its unmap after every
+older command. ``bft_trim_fence`` keeps one bit per tag, set when s_cmd
+accepts a command with that tag and cleared when m_cpl carries its
+completion: a DONE record that is not DUP_TAG, or the READ_UNIT record flagged
+last. A DONE with DUP_TAG belongs to the refused copy and leaves the command
+in flight alone. When a piece with ``nsq_fence`` is taken, the set in flight
+(less a completion in the same cycle) is copied, completions clear the copy,
+and the piece issues no segment until the copy is empty, which an OR tree of
+two registered stages reports no earlier than four cycles after the copy. A
+command has had its last map operation accepted by the time it completes, so
+the fence is stronger than rule 2 asks, at the cost of 2,048 flops. Later
+pieces of the same namespace need no fence, because no newer command can
+reach the removed range.
+
 Issue and the row buffer
 ------------------------
 
-Operations of the range at the head of the queue are issued one a cycle into
-an output register. Each one first reserves a place in the 16-row buffer for
-every row result it will return, which is the number of 8-entry rows between
-its first and last entry (one to eight). An operation is issued only while the
-rows held plus the rows reserved leave room for its own, so every row result
-finds a place, ``trim_mres_ready`` is tied high outside reset, and the map-cache
-result stream never waits on this unit. Results of different operations may
-come back in any order.
+Operations are issued one a cycle into an output register. Each one first
+reserves a place in the 16-row buffer for every row result it will return,
+which is the number of 8-entry rows between its first and last entry (one to
+eight). An operation is issued only while the rows held plus the rows reserved
+leave room for its own, so every row result finds a place,
+``trim_mres_ready`` is tied high outside reset, and the map-cache result
+stream never waits on this unit. Results of different operations may come back
+in any order.
 
 A result is taken in every cycle in which ``mres_valid`` is high for client
 TRIM, because ``bft_mapc`` raises ``mres_valid`` only in the cycle that its
@@ -77,17 +114,18 @@ Each range keeps a count of operations in flight and a flag set when its last
 segment has been issued. The row that carries ``mres_last`` of the range's
 last outstanding operation is marked final when it enters the buffer. When
 that row leaves the buffer, the drain pauses until the output registers have
-handed over every entry, and ``trdone`` pulses in the next cycle. So
-``trdone`` comes at least two cycles after the last row result of the range,
-after the journal has taken that row, and after every decrement and drop of
-the range has been accepted.
+handed over every entry, and ``trdone`` (or ``nsdone`` for id 8) pulses in the
+next cycle. So the done pulse comes at least two cycles after the last row
+result of the range, after the journal has taken that row, and after every
+decrement and drop of the range has been accepted.
 
 Reset
 -----
 
-Reset empties the range queue and the row buffer and drops every reservation
-and pending ``trdone``. ``trq_ready`` is low while ``rst_n`` is low and in the
-first cycle after it.
+Reset empties the range queue, the namespace piece, the fence's tag set and
+the row buffer, and drops every reservation and pending done pulse.
+``trq_ready`` and ``nsq_ready`` are low while ``rst_n`` is low and in the first
+cycle after it.
 
 Verification
 ------------
@@ -96,11 +134,16 @@ Verification
 from random initial state. Its map model returns the rows of each operation
 in order but interleaves operations at random latency, mixes in results of
 other clients, and puts NAND values outside the row mask. It checks every
-operation against the segments of its range, every decrement and drop against
-the old values exactly once, and each ``trdone``: after every result of the
-range, after every decrement of the range was accepted, and not in the cycle
-of its last row. The bound checker keeps the rows held plus reserved within
-16 and ``trim_mres_ready`` high.
+operation against the segments of its range (found by the id in its context),
+every decrement and drop against the old values exactly once, and each
+``trdone`` and ``nsdone``: after every result of the range, after every
+decrement of the range was accepted, and not in the cycle of its last row. A
+host model accepts and completes commands with random tags, including DUP_TAG
+DONEs, READ_UNITs that are not the last and RELEASE records, and the
+testbench checks that a fenced piece issues nothing while a command accepted
+before it is still in flight. The bound checker keeps the rows held plus
+reserved within 16 and ``trim_mres_ready`` high, and checks that a fenced
+piece issues nothing while its fence holds.
 
 .. list-table::
    :header-rows: 1
@@ -117,5 +160,16 @@ of its last row. The bound checker keeps the rows held plus reserved within
      - one range of 65,536 units with both readies high, measures the drain
        rate (must be at least 0.9 a cycle)
    * - reset_mid_traffic
-     - five resets in the middle of traffic, then ranges offered from the first
-       cycle after reset
+     - five resets in the middle of traffic with namespace pieces and host
+       commands, then ranges and a fenced piece offered from the first cycle
+       after reset
+   * - ns_fence
+     - 40 namespace pieces of 1 to 2^20 units, two thirds fenced, beside host
+       ranges and a stream of about 300,000 host commands
+   * - ns_extent
+     - a whole extent as one fenced piece, a 65,536-unit host range and a
+       second piece, both generators busy
+
+At seed 11 all seven tests pass, and also at seeds 1 to 4. ns_fence finishes 40 pieces, 27 of which
+waited for older commands, and drain_rate delivers 1.000 decrements a cycle.
+With the fence forced open, ns_fence fails at its first fenced piece.

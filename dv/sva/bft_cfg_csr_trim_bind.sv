@@ -8,29 +8,45 @@ bind bft_cfg bft_cfg_check #(
     .s_cfg_ready   (s_cfg_ready),
     .cfgrec_valid  (cfgrec_valid),
     .cfgrec_ready  (cfgrec_ready),
+    .flip          (flip),
+    .replay_flip   (replay_flip),
+    .cld_apply     (state_reg == 6'd32),
     .cfg_epoch     (cfg_epoch),
     .cfg_bank      (cfg_bank),
     .cfg_io_enable (cfg_io_enable),
     .xlat_valid    (xlat_valid),
     .xlat_bank     (xlat_bank),
     .xlat_rsp_valid(xlat_rsp_valid),
-    .build_valid   (state_reg == 5'd8),
+    .xlat_old_wait (xlat_old_wait),
+    .build_valid   (build_valid),
     .sync_pending  (sync_pending_reg),
     .sync_valid    (sync_do),
     .free_count    (free_count_reg),
+    .free_map      (free_map_reg),
     .used_count    (used_reg),
-    .alloc_taken   (((state_reg >= 5'd4) && (state_reg <= 5'd8)) ? taken_reg : 12'd0),
     .xfill_valid   (xfill_valid),
     .xfill_ready   (xfill_ready),
     .xfill_extent  (xfill_extent),
     .xfill_first   (xfill_first),
     .xfill_end     (xfill_end),
     .xfill_done    (xfill_done),
-    .create_commit (cfgrec_valid && cfgrec_ready && is_create),
+    .create_commit (flip && ((kind_reg == 3'd1) || (kind_reg == 3'd2))),
     .clean_idle    (clean_idle),
     .csnap_valid   (csnap_valid),
     .csnap_addr    (csnap_addr),
-    .csnap_done    (csnap_done)
+    .csnap_done    (csnap_done),
+    .nsq_valid     (nsq_valid),
+    .nsq_ready     (nsq_ready),
+    .nsq_count     (nsq_count),
+    .nsq_fence     (nsq_fence),
+    .release_fire  (take_release),
+    .release_pending(unmap_pending[release_ns]),
+    .cld_valid     (cld_valid),
+    .cld_ready     (cld_ready),
+    .cld_done      (cld_done),
+    .gc_low        (gc_low),
+    .gc_high       (gc_high),
+    .gc_reserve    (gc_reserve)
 );
 
 bind bft_cfg bft_hs_check #(
@@ -84,7 +100,7 @@ bind bft_cfg bft_hs_check #(
 );
 
 bind bft_csr bft_csr_check #(
-    .IRQS(8)
+    .IRQS(10)
 ) u_csr_check (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -138,7 +154,11 @@ bind bft_trim bft_trim_check #(
     .buf_ready      (buf_ready),
     .trim_mres_ready(trim_mres_ready),
     .trdone_valid   (trdone_valid),
-    .done_wait      (done_wait_reg)
+    .nsdone_valid   (nsdone_valid),
+    .done_wait      (done_wait_reg),
+    .ns_wait        (ns_wait_reg),
+    .issue_ns       (issue_ns),
+    .fence_clear    (fence_clear)
 );
 
 bind bft_trim bft_hs_check #(
@@ -159,6 +179,16 @@ bind bft_trim bft_hs_check #(
     .valid  (trim_map_valid),
     .ready  (trim_map_ready),
     .payload({trim_map_gmi, trim_map_value, trim_map_ctx})
+);
+
+bind bft_trim bft_hs_check #(
+    .WIDTH(`BFT_GMI_W + 22)
+) u_nsq_hs (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (nsq_valid),
+    .ready  (nsq_ready),
+    .payload({nsq_gmi, nsq_count, nsq_fence})
 );
 
 bind bft_trim bft_hs_check #(

@@ -14,7 +14,11 @@ module bft_trim_check #(
     input wire             buf_ready,
     input wire             trim_mres_ready,
     input wire             trdone_valid,
-    input wire             done_wait
+    input wire             nsdone_valid,
+    input wire             done_wait,
+    input wire             ns_wait,
+    input wire             issue_ns,
+    input wire             fence_clear
 );
 
   a_reset_ready :
@@ -38,5 +42,17 @@ module bft_trim_check #(
   assert property (@(posedge clk) disable iff (!rst_n) trdone_valid |=> !trdone_valid);
   a_done_after_wait :
   assert property (@(posedge clk) disable iff (!rst_n) trdone_valid |-> $past(done_wait));
+  a_nsdone_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) nsdone_valid |=> !nsdone_valid);
+  a_nsdone_after_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) nsdone_valid |-> $past(done_wait));
+  a_one_done :
+  assert property (@(posedge clk) disable iff (!rst_n) !(trdone_valid && nsdone_valid));
+
+  // a namespace range issues nothing while its fence holds
+  a_fence_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_ns |-> !ns_wait);
+  a_fence_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) ns_wait && !fence_clear |=> ns_wait);
 
 endmodule

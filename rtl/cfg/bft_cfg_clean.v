@@ -11,8 +11,12 @@ module bft_cfg_clean (
     input wire clk,
     input wire rst_n,
 
-    // format
-    input wire sweep_start,
+    // format, and marks loaded from a config snapshot
+    input  wire                     sweep_start,
+    output wire                     sweeping,
+    input  wire                     load_valid,
+    input  wire [`BFT_EXTENT_W-1:0] load_extent,
+    input  wire [             10:0] load_mark,
 
     // extents taken by a create
     input  wire                     take_valid,
@@ -157,10 +161,12 @@ module bft_cfg_clean (
       .rd_en  (queue_pop || mark_rd_grant),
       .rd_addr(queue_pop ? queue_extent : mark_rd_extent),
       .rd_data(mark_rd_raw),
-      .wr_en  (sweep_reg || fill_over),
-      .wr_addr(sweep_reg ? sweep_index_reg : check_extent_reg),
-      .wr_data(sweep_reg ? 11'd0 : check_pages_reg)
+      .wr_en  (sweep_reg || fill_over || load_valid),
+      .wr_addr(sweep_reg ? sweep_index_reg : (fill_over ? check_extent_reg : load_extent)),
+      .wr_data(sweep_reg ? 11'd0 : (fill_over ? check_pages_reg : load_mark))
   );
+
+  assign sweeping = sweep_reg;
 
   assign mark_data    = mark_rd_raw;
   assign mark_rd_mark = marks_valid_reg ? mark_rd_raw : 11'd0;

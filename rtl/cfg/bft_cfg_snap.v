@@ -1,8 +1,9 @@
-// Config snapshot port. A request for a namespace entry is answered from the
-// flops of the active bank. A request for an extent table entry reads the
-// snapshot copy of the extent RAM together with the clean mark of the extent
-// with the same number, once the mark RAM is free. After each answer we wait
-// for valid to drop, so one valid period gets one answer.
+// Config snapshot port. A request for a namespace entry, an unmapping end or
+// the GC_TUNE values is answered from flops of the active bank. A request for
+// an extent table entry reads the snapshot copy of the extent RAM together
+// with the clean mark of the extent with the same number, once the extent read
+// port and the mark RAM are free. After each answer we wait for valid to drop,
+// so one valid period gets one answer.
 `include "bft_defs.vh"
 
 module bft_cfg_snap (
@@ -17,8 +18,11 @@ module bft_cfg_snap (
     // namespace entry of the active bank, combinational
     output wire [`BFT_NS_W-1:0] ns_index,
     input  wire [         63:0] ns_entry,
+    input  wire [         31:0] ns_end,
+    input  wire [         63:0] gc_entry,
 
     // extent table entry of the active bank, data the cycle after the read
+    input  wire                     ext_free,
     output wire                     ext_rd_en,
     output wire [`BFT_EXTENT_W-1:0] ext_rd_index,
     input  wire [`BFT_EXTENT_W-1:0] ext_rd_extent,
@@ -46,6 +50,17 @@ module bft_cfg_snap (
   wire [11:0] ext_offset = csnap_addr - 12'd32;
   wire is_ns = (csnap_addr[11:5] == 7'd0);
   wire is_ext = !is_ns && !ext_offset[11];
+  localparam [11:0] UNMAP_BASE = `BFT_CSNAP_UNMAP;
+  wire is_end = (csnap_addr[11:5] == UNMAP_BASE[11:5]);
+  wire is_gc = (csnap_addr == `BFT_CSNAP_GC);
+  reg [63:0] flop_answer;
+
+  always @(*) begin
+    if (is_ns) flop_answer = ns_entry;
+    else if (is_end) flop_answer = {32'd0, ns_end};
+    else if (is_gc) flop_answer = gc_entry;
+    else flop_answer = 64'd0;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -64,7 +79,7 @@ module bft_cfg_snap (
             end
           end
         end
-        S_READ:  if (mark_rd_ready) state_reg <= S_DATA;
+        S_READ:  if (ext_free && mark_rd_ready) state_reg <= S_DATA;
         S_DATA: begin
           done_reg  <= 1'b1;
           state_reg <= S_GAP;
@@ -78,15 +93,15 @@ module bft_cfg_snap (
   always @(posedge clk) begin
     if ((state_reg == S_IDLE) && csnap_valid) begin
       index_reg <= ext_offset[EXT_W-1:0];
-      data_reg  <= is_ns ? ns_entry : 64'd0;
+      data_reg  <= flop_answer;
     end
     if (state_reg == S_DATA) data_reg <= {21'd0, mark_rd_mark, 21'd0, ext_rd_extent};
   end
 
   assign ns_index       = csnap_addr[`BFT_NS_W-1:0];
-  assign ext_rd_en      = (state_reg == S_READ) && mark_rd_ready;
+  assign ext_rd_en      = (state_reg == S_READ) && ext_free && mark_rd_ready;
   assign ext_rd_index   = index_reg;
-  assign mark_rd_valid  = (state_reg == S_READ);
+  assign mark_rd_valid  = (state_reg == S_READ) && ext_free;
   assign mark_rd_extent = index_reg;
   assign csnap_done     = done_reg;
   assign csnap_data     = data_reg;

@@ -3,9 +3,11 @@
 // its bank from flops and the extents of its first and last LBA from two
 // copies of the extent RAM, and its answer leaves two cycles later from
 // registers. The control side writes extent entries, builds one namespace
-// entry in the inactive bank, and copies the active bank's namespace table
-// over the inactive one after a flip. A third copy of each bank's extent RAM
-// serves the snapshot port, so snapshot reads never meet a translation.
+// entry in one or both banks, and copies the active bank's namespace table
+// over the inactive one after a flip. Extent entries are always written to
+// both banks, so the banks differ only in their namespace tables. A third copy
+// of each bank's extent RAM serves the control side and the snapshot port, so
+// those reads never meet a translation.
 `include "bft_defs.vh"
 
 module bft_cfg_tables (
@@ -24,9 +26,36 @@ module bft_cfg_tables (
     output reg  [`BFT_GMI_W-1:0] xlat_rsp_gmi_last,
 
     // namespace query of the control side, combinational
-    input  wire                 query_bank,
-    input  wire [`BFT_NS_W-1:0] query_ns,
-    output wire                 query_active,
+    input  wire                     query_bank,
+    input  wire [    `BFT_NS_W-1:0] query_ns,
+    output wire                     query_active,
+    output wire                     query_unmap,
+    output wire [   `BFT_LBA_W-1:0] query_size,
+    output wire [`BFT_EXTENT_W-1:0] query_base,
+    output wire [  `BFT_EXTENT_W:0] query_count,
+    output wire [   `BFT_LBA_W-1:0] query_end,
+
+    // namespace query of the unmap sequencer, combinational
+    input  wire [      `BFT_NS_W-1:0] seq_ns,
+    output wire [     `BFT_LBA_W-1:0] seq_size,
+    output wire [  `BFT_EXTENT_W-1:0] seq_base,
+    output wire [     `BFT_LBA_W-1:0] seq_end,
+    output wire [`BFT_NAMESPACES-1:0] unmap_pending,
+    output wire [`BFT_NAMESPACES-1:0] active_all,
+
+    // namespace query of a compaction walk, combinational
+    input  wire [    `BFT_NS_W-1:0] pack_ns,
+    output wire                     pack_active,
+    output wire [   `BFT_LBA_W-1:0] pack_size,
+    output wire [`BFT_EXTENT_W-1:0] pack_base,
+    output wire [  `BFT_EXTENT_W:0] pack_count,
+
+    // is extent table entry ref_index inside the list of any namespace
+    input  wire [`BFT_EXTENT_W-1:0] ref_index,
+    output wire                     ref_hit,
+
+    // every namespace entry of both banks cleared (format)
+    input wire clear_all,
 
     // extent entry write, to the banks in the mask
     input wire                     ext_wr_valid,
@@ -34,14 +63,17 @@ module bft_cfg_tables (
     input wire [`BFT_EXTENT_W-1:0] ext_wr_index,
     input wire [`BFT_EXTENT_W-1:0] ext_wr_extent,
 
-    // namespace entry build in one bank
+    // namespace entry build in the banks of the mask; the unmapping end is
+    // written only with build_end_en
     input wire                     build_valid,
-    input wire                     build_bank,
+    input wire [              1:0] build_banks,
     input wire [    `BFT_NS_W-1:0] build_ns,
     input wire                     build_active,
     input wire [   `BFT_LBA_W-1:0] build_size,
     input wire [`BFT_EXTENT_W-1:0] build_base,
     input wire [  `BFT_EXTENT_W:0] build_count,
+    input wire                     build_end_en,
+    input wire [   `BFT_LBA_W-1:0] build_end,
 
     // copy of the namespace table from bank sync_from to the other bank
     input wire sync_valid,
@@ -51,6 +83,7 @@ module bft_cfg_tables (
     input  wire                     snap_bank,
     input  wire [    `BFT_NS_W-1:0] snap_ns,
     output wire [             63:0] snap_ns_entry,
+    output wire [   `BFT_LBA_W-1:0] snap_ns_end,
     input  wire                     snap_rd_en,
     input  wire [`BFT_EXTENT_W-1:0] snap_rd_index,
     output wire [`BFT_EXTENT_W-1:0] snap_rd_extent
@@ -67,14 +100,30 @@ module bft_cfg_tables (
   reg [EXT_W-1:0] ns_base_reg[0:ENTRIES-1];
   reg [EXT_W:0] ns_count_reg[0:ENTRIES-1];
 
+  // unmapping range [size, end) of a shrunk or deleted namespace, flagged
+  reg [ENTRIES-1:0] ns_unmap_reg;
+  reg [`BFT_LBA_W-1:0] ns_end_reg[0:ENTRIES-1];
+
   integer i;
+  integer bank_index;
   always @(posedge clk) begin
     if (!rst_n) begin
       ns_active_reg <= {ENTRIES{1'b0}};
+      ns_unmap_reg  <= {ENTRIES{1'b0}};
       for (i = 0; i < ENTRIES; i = i + 1) begin
         ns_size_reg[i]  <= {`BFT_LBA_W{1'b0}};
         ns_base_reg[i]  <= {EXT_W{1'b0}};
         ns_count_reg[i] <= {(EXT_W + 1) {1'b0}};
+        ns_end_reg[i]   <= {`BFT_LBA_W{1'b0}};
+      end
+    end else if (clear_all) begin
+      ns_active_reg <= {ENTRIES{1'b0}};
+      ns_unmap_reg  <= {ENTRIES{1'b0}};
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        ns_size_reg[i]  <= {`BFT_LBA_W{1'b0}};
+        ns_base_reg[i]  <= {EXT_W{1'b0}};
+        ns_count_reg[i] <= {(EXT_W + 1) {1'b0}};
+        ns_end_reg[i]   <= {`BFT_LBA_W{1'b0}};
       end
     end else if (sync_valid) begin
       for (i = 0; i < NS; i = i + 1) begin
@@ -86,22 +135,66 @@ module bft_cfg_tables (
         ns_size_reg[{!sync_from, i[`BFT_NS_W-1:0]}] <= ns_size_reg[{sync_from, i[`BFT_NS_W-1:0]}];
         ns_base_reg[{!sync_from, i[`BFT_NS_W-1:0]}] <= ns_base_reg[{sync_from, i[`BFT_NS_W-1:0]}];
         ns_count_reg[{!sync_from, i[`BFT_NS_W-1:0]}] <= ns_count_reg[{sync_from, i[`BFT_NS_W-1:0]}];
+        ns_unmap_reg[{!sync_from, i[`BFT_NS_W-1:0]}] <= ns_unmap_reg[{sync_from, i[`BFT_NS_W-1:0]}];
+        ns_end_reg[{!sync_from, i[`BFT_NS_W-1:0]}] <= ns_end_reg[{sync_from, i[`BFT_NS_W-1:0]}];
       end
     end else if (build_valid) begin
-      ns_active_reg[{build_bank, build_ns}] <= build_active;
-      ns_size_reg[{build_bank, build_ns}]   <= build_size;
-      ns_base_reg[{build_bank, build_ns}]   <= build_base;
-      ns_count_reg[{build_bank, build_ns}]  <= build_count;
+      for (bank_index = 0; bank_index < 2; bank_index = bank_index + 1) begin
+        if (build_banks[bank_index]) begin
+          ns_active_reg[{bank_index[0], build_ns}] <= build_active;
+          ns_size_reg[{bank_index[0], build_ns}]   <= build_size;
+          ns_base_reg[{bank_index[0], build_ns}]   <= build_base;
+          ns_count_reg[{bank_index[0], build_ns}]  <= build_count;
+          if (build_end_en) begin
+            ns_unmap_reg[{bank_index[0], build_ns}] <= (build_end != {`BFT_LBA_W{1'b0}});
+            ns_end_reg[{bank_index[0], build_ns}]   <= build_end;
+          end
+        end
+      end
     end
   end
 
-  assign query_active = ns_active_reg[{query_bank, query_ns}];
+  wire [`BFT_NS_W:0] query_sel = {query_bank, query_ns};
+  assign query_active = ns_active_reg[query_sel];
+  assign query_unmap  = ns_unmap_reg[query_sel];
+  assign query_size   = ns_size_reg[query_sel];
+  assign query_base   = ns_base_reg[query_sel];
+  assign query_count  = ns_count_reg[query_sel];
+  assign query_end    = ns_end_reg[query_sel];
+
+  // the sequencer reads the bank of the control query, which is the active one
+  wire [`BFT_NS_W:0] seq_sel = {query_bank, seq_ns};
+  assign seq_size = ns_size_reg[seq_sel];
+  assign seq_base = ns_base_reg[seq_sel];
+  assign seq_end  = ns_end_reg[seq_sel];
+  wire [`BFT_NS_W:0] pack_sel = {query_bank, pack_ns};
+  assign pack_active = ns_active_reg[pack_sel];
+  assign pack_size = ns_size_reg[pack_sel];
+  assign pack_base = ns_base_reg[pack_sel];
+  assign pack_count = ns_count_reg[pack_sel];
+
+  assign unmap_pending = query_bank ? ns_unmap_reg[ENTRIES-1:NS] : ns_unmap_reg[NS-1:0];
+  assign active_all = query_bank ? ns_active_reg[ENTRIES-1:NS] : ns_active_reg[NS-1:0];
+
+  // entry ownership, for the free map rebuilt by snapshot loads
+  reg [NS-1:0] ref_in;
+  reg [EXT_W:0] ref_offset;
+  integer r;
+  always @(*) begin
+    for (r = 0; r < NS; r = r + 1) begin
+      ref_offset = {1'b0, ref_index} - {1'b0, ns_base_reg[{query_bank, r[`BFT_NS_W-1:0]}]};
+      ref_in[r]  = (ref_offset < ns_count_reg[{query_bank, r[`BFT_NS_W-1:0]}]);
+    end
+  end
+  assign ref_hit = |ref_in;
 
   // snapshot entry {active, count, base, size}
   wire [`BFT_NS_W:0] snap_sel = {snap_bank, snap_ns};
+  assign snap_ns_end = ns_end_reg[snap_sel];
   assign snap_ns_entry = {
     ns_active_reg[snap_sel],
-    7'd0,
+    ns_unmap_reg[snap_sel],
+    6'd0,
     ns_count_reg[snap_sel],
     1'b0,
     ns_base_reg[snap_sel],

@@ -88,7 +88,9 @@ module bft_csr (
     input wire [  `BFT_SBT_EVT_W-1:0] sbt_events,
     input wire [`BFT_SCHED_EVT_W-1:0] sched_events,
     input wire [ `BFT_JRNL_EVT_W-1:0] jrnl_events,
-    input wire [ `BFT_TRIM_EVT_W-1:0] trim_events
+    input wire [ `BFT_TRIM_EVT_W-1:0] trim_events,
+    input wire [   `BFT_GC_EVT_W-1:0] gc_events,
+    input wire [  `BFT_CFG_EVT_W-1:0] cfg_events
 );
 
   // register offsets
@@ -136,8 +138,8 @@ module bft_csr (
 
   // counters sit at 0x100 + 8 * index
   localparam [3:0] A_CNT_PAGE = 4'h1;
-  localparam COUNTERS = 24;
-  localparam IRQS = 8;
+  localparam COUNTERS = 32;
+  localparam IRQS = 10;
 
   localparam [31:0] ID_VALUE = 32'h4246_544C;
   localparam [31:0] VERSION_VALUE = 32'h0001_0000;
@@ -295,6 +297,14 @@ module bft_csr (
   reg [COUNTERS-1:0] event_reg;
   reg [IRQS-1:0] pulse_irq_reg;
   wire [COUNTERS-1:0] event_next = {
+    cfg_events[`BFT_FEV_UNMAP_DONE],
+    cfg_events[`BFT_FEV_COMMIT],
+    gc_events[`BFT_GEV_ERASE],
+    gc_events[`BFT_GEV_PACE_STALL],
+    gc_events[`BFT_GEV_LOST],
+    gc_events[`BFT_GEV_CAS_FAIL],
+    gc_events[`BFT_GEV_RELOCATED],
+    gc_events[`BFT_GEV_VICTIM],
     jrnl_events[`BFT_JEV_RECORD],
     trim_events[`BFT_TEV_SEGMENT],
     sched_events[`BFT_SEV_SUSPEND],
@@ -321,8 +331,10 @@ module bft_csr (
     cmd_events[`BFT_CEV_READ]
   };
 
-  // bits 2 to 7 of the interrupt sources are pulses
+  // bits 2 to 9 of the interrupt sources are pulses
   wire [IRQS-1:0] pulse_irq_next = {
+    cfg_events[`BFT_FEV_UNMAP_DONE],
+    cfg_events[`BFT_FEV_COMMIT],
     jrnl_events[`BFT_JEV_REPLAY_DONE],
     jrnl_events[`BFT_JEV_CKPT_DONE],
     cmd_events[`BFT_CEV_ERROR],
@@ -353,7 +365,7 @@ module bft_csr (
   wire counter_clear = apb_write && (s_apb_paddr == A_CONTROL) && wdata[1];
   wire cnt_page = (s_apb_paddr[11:8] == A_CNT_PAGE);
   wire [4:0] cnt_index = s_apb_paddr[7:3];
-  wire cnt_hit = cnt_page && (cnt_index < COUNTERS[4:0]) && (s_apb_paddr[1:0] == 2'b00);
+  wire cnt_hit = cnt_page && ({1'b0, cnt_index} < COUNTERS[5:0]) && (s_apb_paddr[1:0] == 2'b00);
   wire cnt_lo_read = apb_read && cnt_hit && !s_apb_paddr[2];
 
   reg [63:0] counter_reg[0:COUNTERS-1];

@@ -1,8 +1,9 @@
 // Background unmap engine. Each queued range is cut into segment UNMAP
 // operations, which are issued back to back while the row buffer has room
 // reserved for every row result they will return, so the map-cache result
-// stream never waits on this unit. Row results are packed into the buffer and
-// drained one entry a cycle into count decrements (NAND values) and
+// stream never waits on this unit. Host TRIM ranges and namespace unmaps have
+// a segment generator each and take turns. Row results are packed into the
+// buffer and drained one entry a cycle into count decrements (NAND values) and
 // previous-value drops (BUFRES values). A range is reported done once the last
 // row of its last outstanding operation has drained and its decrements and
 // drops have been handed over.
@@ -20,6 +21,22 @@ module bft_trim (
     input  wire [              16:0] trq_count,
     output wire                      trdone_valid,
     output wire [`BFT_TRIM_ID_W-1:0] trdone_id,
+
+    // namespace unmaps from bft_cfg, one range at a time
+    input  wire                  nsq_valid,
+    output wire                  nsq_ready,
+    input  wire [`BFT_GMI_W-1:0] nsq_gmi,
+    input  wire [          20:0] nsq_count,
+    input  wire                  nsq_fence,
+    output wire                  nsdone_valid,
+
+    // host command acceptances and completions, for the namespace fence
+    input wire                  host_cmd_valid,
+    input wire                  host_cmd_ready,
+    input wire [`BFT_TAG_W-1:0] host_cmd_tag,
+    input wire                  host_cpl_valid,
+    input wire                  host_cpl_ready,
+    input wire [`BFT_CPL_W-1:0] host_cpl_data,
 
     // segment unmaps
     output wire                   trim_map_valid,
@@ -52,10 +69,15 @@ module bft_trim (
     output wire [`BFT_TRIM_EVT_W-1:0] trim_events
 );
 
-  localparam ID_W = `BFT_TRIM_ID_W;
-  localparam IDS = `BFT_TRIMS;
+  localparam HOST_ID_W = `BFT_TRIM_ID_W;
+  localparam HOST_IDS = `BFT_TRIMS;
+
+  // ids of host ranges, then one more for the namespace range
+  localparam ID_W = HOST_ID_W + 1;
+  localparam IDS = HOST_IDS + 1;
+  localparam [ID_W-1:0] NS_ID = HOST_IDS[ID_W-1:0];
   localparam ROWS = `BFT_ROW_ENTRIES;
-  localparam RANGE_W = ID_W + `BFT_GMI_W + 17;
+  localparam RANGE_W = HOST_ID_W + `BFT_GMI_W + 17;
   localparam ROW_DEPTH = 16;
   localparam ROW_CNT_W = 5;
   localparam OUT_W = 5;
@@ -79,7 +101,7 @@ module bft_trim (
 
   bft_fifo #(
       .WIDTH(RANGE_W),
-      .DEPTH(IDS)
+      .DEPTH(HOST_IDS)
   ) u_ranges (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -94,16 +116,30 @@ module bft_trim (
 
   assign trq_ready = range_ready && alive_reg && rst_n;
 
-  // segment generator
+  // segment generators
   reg                   seg_active_reg;
-  reg  [      ID_W-1:0] seg_id_reg;
+  reg  [ HOST_ID_W-1:0] seg_id_reg;
   reg  [`BFT_GMI_W-1:0] seg_gmi_reg;
   reg  [          16:0] seg_left_reg;
+  reg                   ns_active_reg;
+  reg                   ns_wait_reg;
+  reg  [`BFT_GMI_W-1:0] ns_gmi_reg;
+  reg  [          20:0] ns_left_reg;
+  reg                   turn_ns_reg;
 
-  wire [           5:0] seg_first = seg_gmi_reg[5:0];
+  wire                  fence_clear;
+  wire                  ns_take = nsq_valid && nsq_ready;
+  wire                  host_can = seg_active_reg;
+  wire                  ns_can = ns_active_reg && !ns_wait_reg;
+  wire                  use_ns = ns_can && (!host_can || turn_ns_reg);
+  wire [`BFT_GMI_W-1:0] cur_gmi = use_ns ? ns_gmi_reg : seg_gmi_reg;
+  wire [          20:0] cur_left = use_ns ? ns_left_reg : {4'd0, seg_left_reg};
+  wire [      ID_W-1:0] cur_id = use_ns ? NS_ID : {1'b0, seg_id_reg};
+
+  wire [           5:0] seg_first = cur_gmi[5:0];
   wire [           6:0] seg_room = 7'd64 - {1'b0, seg_first};
-  wire                  seg_final = (seg_left_reg <= {10'd0, seg_room});
-  wire [           5:0] seg_left_m1 = seg_left_reg[5:0] - 6'd1;
+  wire                  seg_final = (cur_left <= {14'd0, seg_room});
+  wire [           5:0] seg_left_m1 = cur_left[5:0] - 6'd1;
   wire [           5:0] seg_last = seg_final ? (seg_first + seg_left_m1) : 6'd63;
   wire [           3:0] seg_rows = {1'b0, seg_last[5:3]} - {1'b0, seg_first[5:3]} + 4'd1;
 
@@ -119,8 +155,14 @@ module bft_trim (
   reg  [      ID_W-1:0] map_id_reg;
 
   wire                  map_free = !map_valid_reg || trim_map_ready;
-  wire                  issue = seg_active_reg && map_free && credit_ok;
+  wire                  issue = (host_can || ns_can) && map_free && credit_ok;
+  wire                  issue_host = issue && !use_ns;
+  wire                  issue_ns = issue && use_ns;
   assign range_pop = !seg_active_reg && range_valid;
+  // the namespace id is reused only after the done of the range before
+  reg ns_open_reg;
+  reg nsdone_reg;
+  assign nsq_ready = !ns_open_reg && alive_reg && rst_n;
 
   // per-range bookkeeping
   reg [OUT_W-1:0] outstanding_reg[0:IDS-1];
@@ -135,20 +177,65 @@ module bft_trim (
   always @(posedge clk) begin
     if (!rst_n) begin
       seg_active_reg <= 1'b0;
-      seg_id_reg     <= {ID_W{1'b0}};
+      seg_id_reg     <= {HOST_ID_W{1'b0}};
       seg_gmi_reg    <= {`BFT_GMI_W{1'b0}};
       seg_left_reg   <= 17'd0;
     end else if (range_pop) begin
       seg_active_reg <= 1'b1;
-      seg_id_reg     <= range_data[RANGE_W-1-:ID_W];
+      seg_id_reg     <= range_data[RANGE_W-1-:HOST_ID_W];
       seg_gmi_reg    <= range_data[16+`BFT_GMI_W-:`BFT_GMI_W];
       seg_left_reg   <= range_data[16:0];
-    end else if (issue) begin
+    end else if (issue_host) begin
       seg_gmi_reg  <= {seg_gmi_reg[`BFT_GMI_W-1:6] + 1'b1, 6'd0};
       seg_left_reg <= seg_left_reg - {10'd0, seg_room};
       if (seg_final) seg_active_reg <= 1'b0;
     end
   end
+
+  always @(posedge clk) begin
+    if (!rst_n) ns_open_reg <= 1'b0;
+    else if (ns_take) ns_open_reg <= 1'b1;
+    else if (nsdone_reg) ns_open_reg <= 1'b0;
+  end
+
+  // the namespace range waits for its fence before its first segment
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ns_active_reg <= 1'b0;
+      ns_wait_reg   <= 1'b0;
+      ns_gmi_reg    <= {`BFT_GMI_W{1'b0}};
+      ns_left_reg   <= 21'd0;
+      turn_ns_reg   <= 1'b0;
+    end else begin
+      if (issue) turn_ns_reg <= !use_ns;
+      if (ns_take) begin
+        ns_active_reg <= 1'b1;
+        ns_wait_reg   <= nsq_fence;
+        ns_gmi_reg    <= nsq_gmi;
+        ns_left_reg   <= nsq_count;
+      end else begin
+        if (ns_wait_reg && fence_clear) ns_wait_reg <= 1'b0;
+        if (issue_ns) begin
+          ns_gmi_reg  <= {ns_gmi_reg[`BFT_GMI_W-1:6] + 1'b1, 6'd0};
+          ns_left_reg <= ns_left_reg - {14'd0, seg_room};
+          if (seg_final) ns_active_reg <= 1'b0;
+        end
+      end
+    end
+  end
+
+  bft_trim_fence u_fence (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cmd_valid(host_cmd_valid),
+      .cmd_ready(host_cmd_ready),
+      .cmd_tag  (host_cmd_tag),
+      .cpl_valid(host_cpl_valid),
+      .cpl_ready(host_cpl_ready),
+      .cpl_data (host_cpl_data),
+      .start    (ns_take && nsq_fence),
+      .clear    (fence_clear)
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -158,9 +245,9 @@ module bft_trim (
       map_id_reg    <= {ID_W{1'b0}};
     end else if (issue) begin
       map_valid_reg <= 1'b1;
-      map_gmi_reg   <= seg_gmi_reg;
+      map_gmi_reg   <= cur_gmi;
       map_last_reg  <= seg_last;
-      map_id_reg    <= seg_id_reg;
+      map_id_reg    <= cur_id;
     end else if (trim_map_ready) begin
       map_valid_reg <= 1'b0;
     end
@@ -173,14 +260,15 @@ module bft_trim (
       for (k = 0; k < IDS; k = k + 1) outstanding_reg[k] <= {OUT_W{1'b0}};
     end else begin
       for (k = 0; k < IDS; k = k + 1) begin
-        if (issue && (seg_id_reg == k[ID_W-1:0]) && !(take && mres_last && (take_id == k[ID_W-1:0])))
+        if (issue && (cur_id == k[ID_W-1:0]) && !(take && mres_last && (take_id == k[ID_W-1:0])))
           outstanding_reg[k] <= outstanding_reg[k] + 1'b1;
-        else if (!(issue && (seg_id_reg == k[ID_W-1:0])) && take && mres_last &&
+        else if (!(issue && (cur_id == k[ID_W-1:0])) && take && mres_last &&
                  (take_id == k[ID_W-1:0]))
           outstanding_reg[k] <= outstanding_reg[k] - 1'b1;
       end
-      if (range_pop) issued_all_reg[range_data[RANGE_W-1-:ID_W]] <= 1'b0;
-      else if (issue && seg_final) issued_all_reg[seg_id_reg] <= 1'b1;
+      if (range_pop) issued_all_reg[{1'b0, range_data[RANGE_W-1-:HOST_ID_W]}] <= 1'b0;
+      if (ns_take) issued_all_reg[NS_ID] <= 1'b0;
+      if (issue && seg_final) issued_all_reg[cur_id] <= 1'b1;
     end
   end
 
@@ -249,7 +337,7 @@ module bft_trim (
   reg                       done_wait_reg;
   reg     [       ID_W-1:0] done_id_reg;
   reg                       trdone_reg;
-  reg     [       ID_W-1:0] trdone_id_reg;
+  reg     [  HOST_ID_W-1:0] trdone_id_reg;
   reg                       tcnt_valid_reg;
   reg     [  `BFT_SB_W-1:0] tcnt_sb_reg;
   reg                       tdrop_valid_reg;
@@ -283,12 +371,14 @@ module bft_trim (
       done_wait_reg <= 1'b0;
       done_id_reg   <= {ID_W{1'b0}};
       trdone_reg    <= 1'b0;
-      trdone_id_reg <= {ID_W{1'b0}};
+      trdone_id_reg <= {HOST_ID_W{1'b0}};
+      nsdone_reg    <= 1'b0;
     end else begin
-      trdone_reg <= done_fire;
+      trdone_reg <= done_fire && (done_id_reg != NS_ID);
+      nsdone_reg <= done_fire && (done_id_reg == NS_ID);
       if (done_fire) begin
         done_wait_reg <= 1'b0;
-        trdone_id_reg <= done_id_reg;
+        trdone_id_reg <= done_id_reg[HOST_ID_W-1:0];
       end
       if (head_pop) begin
         done_mask_reg <= {ROWS{1'b0}};
@@ -330,6 +420,7 @@ module bft_trim (
   assign tdrop_slot   = tdrop_slot_reg;
   assign trdone_valid = trdone_reg;
   assign trdone_id    = trdone_id_reg;
+  assign nsdone_valid = nsdone_reg;
 
   // events
   reg segment_event_reg;

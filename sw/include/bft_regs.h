@@ -109,7 +109,7 @@
 #define BFT_REG_IRQ_RAW 0x088u
 #define BFT_REG_IRQ_STATUS_RESET 0x00000000u
 #define BFT_REG_IRQ_MASK_RESET 0x00000000u
-#define BFT_IRQ_ALL 0x000000FFu
+#define BFT_IRQ_ALL 0x000003FFu
 #define BFT_IRQ_CFGC (1u << 0)
 #define BFT_IRQ_FATAL (1u << 1)
 #define BFT_IRQ_DUP_TAG (1u << 2)
@@ -118,6 +118,8 @@
 #define BFT_IRQ_CMD_ERROR (1u << 5)
 #define BFT_IRQ_CKPT_DONE (1u << 6)
 #define BFT_IRQ_REPLAY_DONE (1u << 7)
+#define BFT_IRQ_CFG_COMMIT (1u << 8)
+#define BFT_IRQ_UNMAP_DONE (1u << 9)
 
 /* Event counters: 64 bits, LO at the offset and HI at offset + 4; reading LO latches HI */
 #define BFT_REG_CNT_BASE 0x100u
@@ -145,7 +147,15 @@
 #define BFT_CNT_SUSPENDS 0x1A8u
 #define BFT_CNT_TRIM_SEGMENTS 0x1B0u
 #define BFT_CNT_JRNL_RECORDS 0x1B8u
-#define BFT_CNT_COUNT 24u
+#define BFT_CNT_GC_VICTIMS 0x1C0u
+#define BFT_CNT_GC_RELOCATED 0x1C8u
+#define BFT_CNT_GC_CAS_FAILS 0x1D0u
+#define BFT_CNT_GC_LOST 0x1D8u
+#define BFT_CNT_PACE_STALLS 0x1E0u
+#define BFT_CNT_GC_ERASES 0x1E8u
+#define BFT_CNT_CFG_COMMITS 0x1F0u
+#define BFT_CNT_UNMAPS_DONE 0x1F8u
+#define BFT_CNT_COUNT 32u
 #define BFT_CNT_LO(offset) (offset)
 #define BFT_CNT_HI(offset) ((offset) + 4u)
 

@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "Vbft_cfg.h"
+#include "Vbft_cfg___024root.h"
 #include "verilated.h"
 
 namespace {
@@ -23,7 +24,8 @@ enum Op : uint8_t {
   OP_DIE_RETIRE = 5,
   OP_STREAM_MAP = 6,
   OP_CHECKPOINT = 7,
-  OP_REPLAY = 8
+  OP_REPLAY = 8,
+  OP_UNMAPPED = 9
 };
 enum CfgStatus : uint8_t {
   CS_OK = 0,
@@ -32,32 +34,52 @@ enum CfgStatus : uint8_t {
   CS_NO_CAPACITY = 3,
   CS_UNSUPPORTED = 4,
   CS_BAD_STATE = 5,
-  CS_FATAL = 6
+  CS_FATAL = 6,
+  CS_BUSY = 7
 };
 enum XlatStatus : uint8_t { XS_OK = 0, XS_NS_INACTIVE = 2, XS_LBA_RANGE = 3 };
 constexpr int kExtents = 2048;
 constexpr int kNamespaces = 32;
 constexpr int kRecConfig = 6;
 constexpr int kPagesPerExtent = 1024;
+constexpr uint32_t kSnapUnmap = 2080;
+constexpr uint32_t kSnapGc = 2112;
 
 struct Namespace {
   bool active = false;
   uint32_t size = 0;
-  int base = 0;  // first entry in the packed extent table
-  std::vector<int> extents;
+  uint32_t end = 0;  // unmapping range [size, end) when not zero
+  int base = 0;      // first entry in the packed extent table
+  std::vector<int> extents;  // live extents, then those of the unmapping range
+};
+
+struct Gc {
+  uint8_t low = 8;
+  uint8_t high = 12;
+  uint8_t reserve = 3;
+  uint8_t policy = 0;
 };
 
 struct Config {
   Namespace ns[kNamespaces];
-  std::vector<int> packed;  // extent table, namespaces in creation order
+  std::vector<int> table = std::vector<int>(kExtents, -1);  // packed extent table
+  int used = 0;
+  Gc gc;
 };
+
+uint32_t extents_of(uint32_t size) { return uint32_t((uint64_t(size) + 0xFFFFFu) >> 20); }
+
+// map pages of the last extent that a namespace of size units needs
+int last_pages(uint32_t size) {
+  uint32_t rem = size & 0xFFFFFu;
+  if (rem == 0) return kPagesPerExtent;
+  return int((rem + 1023) >> 10);
+}
 
 // map pages of extent j (of n) that a namespace of size units needs
 int pages_needed(uint32_t size, size_t j, size_t n) {
   if (j + 1 < n) return kPagesPerExtent;
-  uint32_t rem = size & 0xFFFFFu;
-  if (rem == 0) return kPagesPerExtent;
-  return int((rem + 1023) >> 10);
+  return last_pages(size);
 }
 
 struct Desc {
@@ -96,28 +118,211 @@ struct XlatCheck {
   uint32_t gmi_last;
 };
 
+// one piece of a namespace unmap: GMI and units
+struct Piece {
+  uint32_t gmi;
+  uint32_t count;
+};
+
+// the pieces that unmap the range [size, end) of a namespace, one per extent
+std::vector<Piece> unmap_pieces(const Namespace &n) {
+  std::vector<Piece> out;
+  uint64_t lba = n.size;
+  while (lba < n.end) {
+    uint64_t stop = std::min<uint64_t>(n.end, ((lba >> 20) + 1) << 20);
+    out.push_back({(uint32_t(n.extents[lba >> 20]) << 20) | uint32_t(lba & 0xFFFFF),
+                   uint32_t(stop - lba)});
+    lba = stop;
+  }
+  return out;
+}
+
+// the release of a finished unmap: extents past the live ones go free
+void release(Config &c, int ns, std::vector<bool> *free_ext, int *free_count) {
+  Namespace &n = c.ns[ns];
+  size_t live = n.active ? extents_of(n.size) : 0;
+  int count = int(n.extents.size());
+  for (size_t j = live; j < n.extents.size(); j++) {
+    if (free_ext) (*free_ext)[n.extents[j]] = true;
+    if (free_count) (*free_count)++;
+  }
+  if (n.base + count == c.used) c.used = n.base + int(live);
+  n.extents.resize(live);
+  n.end = 0;
+  if (!n.active) {
+    n.base = 0;
+    n.size = 0;
+  }
+}
+
+// packs every list but that of namespace skip from entry 0 in namespace order
+void compact(Config &c, int skip) {
+  std::vector<int> table(kExtents, -1);
+  int out = 0;
+  for (int n = 0; n < kNamespaces; n++) {
+    Namespace &x = c.ns[n];
+    if (n == skip || x.extents.empty()) continue;
+    x.base = out;
+    for (int e : x.extents) table[out++] = e;
+  }
+  c.table = table;
+  c.used = out;
+}
+
 // reference model: processes operations in queue order
 class Model {
  public:
   std::shared_ptr<Config> committed = std::make_shared<Config>();
-  bool free_ext[kExtents];
+  std::vector<bool> free_ext = std::vector<bool>(kExtents, true);
   int free_count = kExtents;
   uint64_t total = 0;
   bool io_enable = false;
   bool fatal = false;
   uint8_t epoch = 0;
   uint32_t capacity = 0x78000000u;
+  uint64_t compactions = 0;
 
   Model() { reset(); }
 
   void reset() {
     committed = std::make_shared<Config>();
-    for (bool &f : free_ext) f = true;
+    std::fill(free_ext.begin(), free_ext.end(), true);
     free_count = kExtents;
     total = 0;
     io_enable = false;
     fatal = false;
     epoch = 0;
+  }
+
+  int take_free() {
+    for (int e = 0; e < kExtents; e++) {
+      if (free_ext[e]) {
+        free_ext[e] = false;
+        free_count--;
+        return e;
+      }
+    }
+    return -1;
+  }
+
+  // the effect of a committing namespace or tuning operation; returns false
+  // with the status when it is refused
+  bool apply(const Desc &d, bool replay, uint8_t &status, Commit &m) {
+    const Namespace &old = committed->ns[d.ns & 31];
+    auto next = std::make_shared<Config>(*committed);
+    Namespace &n = next->ns[d.ns & 31];
+    status = CS_OK;
+    bool io = io_enable || replay;
+    uint32_t arg = 0;
+    switch (d.op) {
+      case OP_NS_CREATE: {
+        uint32_t need = extents_of(d.arg0);
+        if (!io) status = CS_BAD_STATE;
+        else if (old.end != 0 && !old.active) status = CS_BUSY;
+        else if (old.active || d.arg0 == 0) status = CS_BAD_ARG;
+        else if (total + d.arg0 > capacity || need > uint32_t(free_count))
+          status = CS_NO_CAPACITY;
+        if (status != CS_OK) return false;
+        if (next->used + int(need) > kExtents) {
+          compact(*next, d.ns & 31);
+          compactions++;
+        }
+        n = Namespace();
+        n.active = true;
+        n.size = d.arg0;
+        n.base = next->used;
+        for (uint32_t j = 0; j < need; j++) {
+          int e = take_free();
+          n.extents.push_back(e);
+          next->table[next->used++] = e;
+          m.pages.push_back({e, pages_needed(d.arg0, j, need)});
+        }
+        total += d.arg0;
+        arg = d.arg0 & 0x7FFFFFFFu;
+        break;
+      }
+      case OP_NS_RESIZE: {
+        if (!io) status = CS_BAD_STATE;
+        else if (old.end != 0) status = CS_BUSY;
+        else if (!old.active || d.arg0 == 0) status = CS_BAD_ARG;
+        if (status != CS_OK) return false;
+        if (d.arg0 < old.size) {
+          n.end = old.size;
+          n.size = d.arg0;
+          total -= old.size - d.arg0;
+        } else {
+          uint32_t want = extents_of(d.arg0);
+          uint32_t count = uint32_t(old.extents.size());
+          uint32_t add = want - count;
+          bool relocate = add > 0 && old.base + int(count) != next->used;
+          if (total - old.size + d.arg0 > capacity || add > uint32_t(free_count)) {
+            status = CS_NO_CAPACITY;
+            return false;
+          }
+          if (add > 0 && next->used + int(add) + (relocate ? int(count) : 0) > kExtents) {
+            // the table is packed again with this namespace's list at its end
+            compact(*next, d.ns & 31);
+            compactions++;
+            relocate = true;
+          }
+          m.pages.push_back({old.extents.back(), add > 0 ? kPagesPerExtent : last_pages(d.arg0)});
+          if (relocate) {
+            n.base = next->used;
+            for (uint32_t j = 0; j < count; j++) next->table[next->used++] = old.extents[j];
+          }
+          for (uint32_t j = 0; j < add; j++) {
+            int e = take_free();
+            n.extents.push_back(e);
+            next->table[n.base + int(count + j)] = e;
+            m.pages.push_back({e, pages_needed(d.arg0, count + j, want)});
+          }
+          if (add > 0) next->used = n.base + int(want);
+          n.size = d.arg0;
+          total = total - old.size + d.arg0;
+        }
+        arg = d.arg0 & 0x7FFFFFFFu;
+        break;
+      }
+      case OP_NS_DELETE: {
+        if (!io) status = CS_BAD_STATE;
+        else if (old.end != 0) status = CS_BUSY;
+        else if (!old.active) status = CS_BAD_ARG;
+        if (status != CS_OK) return false;
+        n.end = old.size;
+        n.size = 0;
+        n.active = false;
+        total -= old.size;
+        break;
+      }
+      case OP_GC_TUNE: {
+        uint8_t lo = uint8_t(d.arg0), hi = uint8_t(d.arg0 >> 8), rs = uint8_t(d.arg0 >> 16);
+        if (!io) status = CS_BAD_STATE;
+        else if (lo >= hi || rs >= lo || d.arg1 > 1) status = CS_BAD_ARG;
+        if (status != CS_OK) return false;
+        next->gc = {lo, hi, rs, uint8_t(d.arg1)};
+        arg = (d.arg0 & 0xFFFFFFu) | ((d.arg1 & 1u) << 24);
+        break;
+      }
+      case OP_STREAM_MAP: {
+        if (!io) status = CS_BAD_STATE;
+        else if (d.arg0 >= 16 || d.arg1 >= 4) status = CS_BAD_ARG;
+        if (status != CS_OK) return false;
+        m.smap = true;
+        m.stream = uint8_t(d.arg0);
+        m.slot = uint8_t(d.arg1);
+        arg = ((d.arg0 & 15u) << 2) | (d.arg1 & 3u);
+        break;
+      }
+      default:
+        status = CS_BAD_OP;
+        return false;
+    }
+    epoch++;
+    m.record = record(d, arg);
+    m.config = next;
+    m.seq = d.seq;
+    committed = next;
+    return true;
   }
 
   // returns the completion; pushes a commit when the operation commits
@@ -129,56 +334,19 @@ class Model {
       return c;
     }
     switch (d.op) {
-      case OP_NS_CREATE: {
-        if (!io_enable) {
-          c.status = CS_BAD_STATE;
-        } else if (committed->ns[d.ns].active || d.arg0 == 0) {
-          c.status = CS_BAD_ARG;
-        } else {
-          uint64_t need = (uint64_t(d.arg0) + (1u << 20) - 1) >> 20;
-          if (total + d.arg0 > capacity || need > uint64_t(free_count)) {
-            c.status = CS_NO_CAPACITY;
-          } else {
-            auto next = std::make_shared<Config>(*committed);
-            Namespace &n = next->ns[d.ns];
-            n.active = true;
-            n.size = d.arg0;
-            n.extents.clear();
-            n.base = int(next->packed.size());
-            for (int e = 0; e < kExtents && n.extents.size() < need; e++) {
-              if (free_ext[e]) {
-                free_ext[e] = false;
-                n.extents.push_back(e);
-                next->packed.push_back(e);
-              }
-            }
-            free_count -= int(need);
-            total += d.arg0;
-            epoch++;
-            Commit m{record(d, d.arg0 & 0x7FFFFFFFu), next, false, 0, 0, d.seq, {}};
-            for (size_t j = 0; j < n.extents.size(); j++)
-              m.pages.push_back({n.extents[j], pages_needed(d.arg0, j, n.extents.size())});
-            commits.push_back(m);
-            committed = next;
-            c.info = epoch;
-            c.needs_durable = true;
-          }
-        }
-        break;
-      }
+      case OP_NS_CREATE:
+      case OP_NS_RESIZE:
+      case OP_NS_DELETE:
+      case OP_GC_TUNE:
       case OP_STREAM_MAP: {
-        if (!io_enable) {
-          c.status = CS_BAD_STATE;
-        } else if (d.arg0 >= 16 || d.arg1 >= 4) {
-          c.status = CS_BAD_ARG;
-        } else {
-          epoch++;
-          uint32_t arg = ((d.arg0 & 15u) << 2) | (d.arg1 & 3u);
-          commits.push_back(
-              {record(d, arg), committed, true, uint8_t(d.arg0), uint8_t(d.arg1), d.seq, {}});
+        Commit m{0, nullptr, false, 0, 0, d.seq, {}};
+        uint8_t st;
+        if (apply(d, false, st, m)) {
+          commits.push_back(m);
           c.info = epoch;
           c.needs_durable = true;
         }
+        c.status = st;
         break;
       }
       case OP_CHECKPOINT:
@@ -197,9 +365,6 @@ class Model {
           if (replay_status == CS_OK) io_enable = true;
         }
         break;
-      case OP_NS_RESIZE:
-      case OP_NS_DELETE:
-      case OP_GC_TUNE:
       case OP_DIE_RETIRE:
         c.status = CS_UNSUPPORTED;
         break;
@@ -231,6 +396,14 @@ void translate(const Config &cfg, uint8_t ns, uint32_t first, uint32_t last, Xla
   }
 }
 
+// a snapshot load or a replayed record for the replay engine port
+struct Load {
+  bool crep;
+  uint32_t addr;
+  uint64_t data;
+  uint8_t epoch;
+};
+
 class Tb {
  public:
   explicit Tb(uint64_t seed) : rng(seed) {
@@ -255,6 +428,12 @@ class Tb {
   uint32_t fill_latency_max = 64;
   double p_fill_slow = 0.02;  // a fill that takes thousands of cycles
   double p_csnap = 0.3;
+  double p_old_wait = 0.0;  // the front end holds an old-bank command after a flip
+  double p_nsq_ready = 0.5;
+  uint32_t nsdone_latency_max = 200;
+  bool quiet_release = false;  // finish an unmap only while no operation is queued
+  bool hold_unmaps = false;   // answer no unmap piece
+  bool rpl_hold = false;      // the replay responder waits before its done
 
   std::string error;
   uint64_t cycle = 0;
@@ -266,6 +445,12 @@ class Tb {
   uint64_t fill_pages = 0;
   uint64_t csnap_answers = 0;
   uint64_t csnap_max_wait = 0;
+  uint64_t pieces = 0;
+  uint64_t piece_units = 0;
+  uint64_t releases = 0;
+  uint64_t loads = 0;
+  uint64_t commit_events = 0;
+  std::vector<uint8_t> statuses_seen = std::vector<uint8_t>(16, 0);
 
   bool ok() {
     if (error.empty() && Verilated::threadContextp()->errorCount() != errors_before)
@@ -296,6 +481,10 @@ class Tb {
     send(d);
   }
 
+  void gc_tune(uint8_t lo, uint8_t hi, uint8_t rs, uint32_t policy) {
+    op(OP_GC_TUNE, 0, uint32_t(lo) | (uint32_t(hi) << 8) | (uint32_t(rs) << 16), policy);
+  }
+
   // an operation already committed and waiting for durability completes FATAL too
   void raise_fatal() {
     dut->mapc_fatal = 1;
@@ -315,20 +504,26 @@ class Tb {
     for (int i = 0; i < cycles; i++) {
       tick_raw();
       if (dut->s_cfg_ready) fail("s_cfg_ready during reset");
+      if (dut->cld_ready || dut->crep_ready) fail("replay ports ready during reset");
     }
     dut->rst_n = 1;
     model.reset();
     model.capacity = dut->reg_user_capacity;
     to_send.clear();
+    accepted.clear();
     expected.clear();
     commits.clear();
+    replay_flips.clear();
     xlat_pipe.clear();
     seconds.clear();
+    loads_left.clear();
     cur = model.committed;
     prev = cur;
+    snap_alt = nullptr;
     bank = false;
     epoch = 0;
     flip_cycle = 0;
+    old_wait_until = 0;
     have_flip = false;
     sending = false;
     rpl_state = 0;
@@ -343,13 +538,29 @@ class Tb {
     fill_open = false;
     cs_valid = false;
     cs_gap = 0;
+    un_ns = -1;
+    un_dues.clear();
+    rel_expect = -1;
+    rel_wait = false;
+    release_hold = false;
+    load_valid = false;
+    load_open = false;
     clear_marks();
     set_counts(append);
   }
 
   bool idle() const {
-    return to_send.empty() && !sending && expected.empty() && commits.empty() &&
-           seconds.empty() && ckpt_state == 0 && !fill_open;
+    return to_send.empty() && !sending && accepted.empty() && expected.empty() && commits.empty() &&
+           seconds.empty() && ckpt_state == 0 && !fill_open && loads_left.empty() && !load_valid &&
+           !load_open && replay_flips.empty();
+  }
+
+  // idle and no namespace left unmapping
+  bool settled() const {
+    if (!idle() || un_ns >= 0 || rel_expect >= 0 || rel_wait) return false;
+    for (int n = 0; n < kNamespaces; n++)
+      if (cur->ns[n].end != 0) return false;
+    return true;
   }
 
   void run(uint64_t cycles) {
@@ -366,22 +577,92 @@ class Tb {
     return idle();
   }
 
+  bool loads_done() const {
+    return loads_left.empty() && !load_valid && !load_open && replay_flips.empty() && !fill_open;
+  }
+
+  void run_until_loaded(uint64_t limit) {
+    for (uint64_t i = 0; i < limit && ok() && !loads_done(); i++) step();
+    if (!loads_done() && ok()) fail("replay port work did not finish");
+  }
+
+  bool run_until_settled(uint64_t limit) {
+    for (uint64_t i = 0; i < limit && ok(); i++) {
+      if (settled()) return true;
+      step();
+    }
+    if (!settled() && ok()) fail("unmaps did not finish");
+    return settled();
+  }
+
+  // replay engine port: snapshot loads and replayed records, in order
+  void load(uint32_t addr, uint64_t data, uint8_t ep) { loads_left.push_back({false, addr, data, ep}); }
+  void replay_record(uint64_t rec) { loads_left.push_back({true, 0, rec, 0}); }
+
+  // the model side of a snapshot load of a whole configuration
+  void expect_snapshot(const Config &c, uint8_t ep) {
+    auto next = std::make_shared<Config>(c);
+    model.committed = next;
+    std::fill(model.free_ext.begin(), model.free_ext.end(), true);
+    model.free_count = kExtents;
+    model.total = 0;
+    for (int n = 0; n < kNamespaces; n++) {
+      for (int e : c.ns[n].extents) {
+        model.free_ext[e] = false;
+        model.free_count--;
+      }
+      if (c.ns[n].active) model.total += c.ns[n].size;
+    }
+    model.epoch = ep;
+    cur = next;
+    prev = next;
+    epoch = ep;
+  }
+
+  // the model side of a replayed record; returns the record
+  uint64_t expect_replay(const Desc &d, uint8_t ep) {
+    Commit m{0, nullptr, false, 0, 0, d.seq, {}};
+    uint8_t st;
+    if (d.op == OP_UNMAPPED) {
+      auto next = std::make_shared<Config>(*model.committed);
+      uint32_t kept = next->ns[d.ns].active ? next->ns[d.ns].size : 0;
+      release(*next, d.ns, &model.free_ext, &model.free_count);
+      model.committed = next;
+      pending_release_configs.push_back(next);
+      return (uint64_t(kRecConfig) << 58) | (uint64_t(OP_UNMAPPED) << 54) |
+             (uint64_t(model.epoch) << 46) | (uint64_t(d.ns & 31u) << 41) | kept;
+    }
+    if (!model.apply(d, true, st, m)) {
+      fail("replayed record refused by the model");
+      return 0;
+    }
+    model.epoch = ep;
+    m.record = (m.record & ~(0xFFull << 46)) | (uint64_t(ep) << 46);
+    replay_flips.push_back({m, ep});
+    return m.record;
+  }
+
   std::mt19937_64 rng;
   Model model;
   std::unique_ptr<Vbft_cfg> dut;
+  std::shared_ptr<Config> cur;
 
  private:
   int errors_before = 0;
   std::deque<Desc> to_send;
+  std::deque<Desc> accepted;  // in the queue, not yet taken by the unit
   std::deque<Completion> expected;
   std::deque<Commit> commits;
+  std::deque<std::pair<Commit, uint8_t>> replay_flips;
+  std::deque<std::shared_ptr<Config>> pending_release_configs;
   std::deque<XlatCheck> xlat_pipe;
   std::deque<std::pair<uint16_t, uint32_t>> seconds;  // seq, root info
-  std::shared_ptr<Config> cur;
   std::shared_ptr<Config> prev;
+  std::shared_ptr<Config> snap_alt;  // the configuration before a release in progress
   bool bank = false;
   uint8_t epoch = 0;
   uint64_t flip_cycle = 0;
+  uint64_t old_wait_until = 0;
   bool have_flip = false;
   bool sending = false;
   uint16_t next_seq = 1;
@@ -424,6 +705,22 @@ class Tb {
   int cs_gap = 0;
   uint64_t cs_since = 0;
 
+  // trim engine model for namespace unmaps
+  int un_ns = -1;
+  std::vector<Piece> un_pieces;
+  size_t un_index = 0;
+  std::deque<uint64_t> un_dues;
+  int rel_expect = -1;   // namespace whose release record is due
+  bool rel_wait = false; // its record went in, the release event is due
+  uint32_t rel_target = 0;
+  bool release_hold = false;
+
+  // replay engine port
+  std::deque<Load> loads_left;
+  bool load_valid = false;
+  bool load_open = false;
+  Load load_cur{};
+
   void clear_marks() {
     std::fill(mark.begin(), mark.end(), 0);
     std::fill(mark_before.begin(), mark_before.end(), 0);
@@ -449,6 +746,11 @@ class Tb {
     dut->xfill_done = 0;
     dut->csnap_valid = 0;
     dut->csnap_addr = 0;
+    dut->cld_valid = 0;
+    dut->crep_valid = 0;
+    dut->nsq_ready = 0;
+    dut->nsdone_valid = 0;
+    dut->xlat_old_wait = 0;
   }
 
   void tick_raw() {
@@ -466,10 +768,14 @@ class Tb {
     dut->s_cfg_data[3] = d.arg2;
   }
 
+  bool ops_quiet() const {
+    return to_send.empty() && !sending && accepted.empty() && expected.empty() && commits.empty();
+  }
+
   // one clock cycle: drive, sample, check, clock
   void step() {
     // config queue
-    if (!sending && !to_send.empty() && coin(p_cfg_valid)) {
+    if (!sending && !to_send.empty() && !release_hold && coin(p_cfg_valid)) {
       sending = true;
       put_desc(to_send.front());
     }
@@ -481,7 +787,8 @@ class Tb {
     dut->jrnl_append_count = append;
     dut->jrnl_durable_count = durable;
     dut->rpl_req_ready = coin(0.5);
-    dut->rpl_done_valid = (rpl_state == 2 && cycle >= rpl_due);
+    dut->rpl_done_valid = (rpl_state == 2 && cycle >= rpl_due && !rpl_hold && !load_valid &&
+                           !load_open && loads_left.empty());
     dut->rpl_done_status = replay_status;
     dut->ckpt_req_ready = coin(0.5);
     bool start_now = (ckpt_state == 2 && cycle >= ckpt_due);
@@ -494,13 +801,38 @@ class Tb {
     dut->xfill_ready = !fill_open && coin(p_fill_ready);
     dut->xfill_done = fill_done_now;
 
+    // trim model: pieces taken at random, done in order after a latency; the
+    // last piece of a namespace is finished only while no operation is queued
+    dut->nsq_ready = !hold_unmaps && coin(p_nsq_ready);
+    bool nsdone_now = false;
+    if (!un_dues.empty() && cycle >= un_dues.front()) {
+      bool last = (un_dues.size() == 1) && un_ns >= 0 && un_index == un_pieces.size();
+      nsdone_now = !last || !quiet_release || ops_quiet();
+    }
+    dut->nsdone_valid = nsdone_now;
+
+    // replay engine port
+    if (!load_valid && !load_open && !loads_left.empty()) {
+      load_cur = loads_left.front();
+      loads_left.pop_front();
+      load_valid = true;
+    }
+    dut->cld_valid = load_valid && !load_cur.crep;
+    dut->crep_valid = load_valid && load_cur.crep;
+    dut->cld_addr = load_cur.addr;
+    dut->cld_data = load_cur.data;
+    dut->cld_epoch = load_cur.epoch;
+    dut->crep_data = load_cur.data;
+
     // snapshot requester: valid held until done, low for 1 to 3 cycles after
     if (!cs_valid && cs_gap == 0 && coin(p_csnap)) {
       cs_valid = true;
       cs_since = cycle;
-      uint32_t k = range(0, 19);
+      uint32_t k = range(0, 23);
       if (k < 7) cs_addr = range(0, 31);
       else if (k < 19) cs_addr = 32 + range(0, kExtents - 1);
+      else if (k < 21) cs_addr = kSnapUnmap + range(0, 31);
+      else if (k < 22) cs_addr = kSnapGc;
       else cs_addr = range(32 + kExtents, 4095);
     }
     if (cs_gap > 0) cs_gap--;
@@ -509,7 +841,12 @@ class Tb {
 
     // translation request
     bool xv = coin(p_xlat);
-    bool in_window = have_flip && (cycle == flip_cycle + 1 || cycle == flip_cycle + 2);
+    // the old bank stays usable through F+2, or longer while the front end
+    // reports an old-bank command not yet translated
+    bool old_wait = have_flip && cycle > flip_cycle && cycle <= old_wait_until;
+    dut->xlat_old_wait = old_wait;
+    uint64_t window_end = std::max(flip_cycle + 2, old_wait_until + 1);
+    bool in_window = have_flip && cycle > flip_cycle && cycle <= window_end;
     bool xb = bank;
     if (in_window && coin(p_old_bank)) xb = !bank;
     const Config &view = (xb == bank) ? *cur : *prev;
@@ -539,6 +876,8 @@ class Tb {
 
     sample(xv, xb, ns, first, last, start_now, root_now, ckpt_fire);
     sample_clean(fill_done_now);
+    sample_unmap(nsdone_now);
+    sample_loads();
 
     dut->clk = 1;
     dut->eval();
@@ -566,13 +905,64 @@ class Tb {
     }
   }
 
+  // apply a release to every configuration the testbench holds
+  void apply_release(int n) {
+    auto rel = [&](std::shared_ptr<Config> &c) {
+      if (!c) return;
+      auto next = std::make_shared<Config>(*c);
+      release(*next, n, nullptr, nullptr);
+      c = next;
+    };
+    snap_alt = cur;
+    rel(cur);
+    rel(prev);
+    for (Commit &m : commits) rel(m.config);
+    auto next = std::make_shared<Config>(*model.committed);
+    release(*next, n, &model.free_ext, &model.free_count);
+    model.committed = next;
+  }
+
   void sample(bool xv, bool xb, uint8_t ns, uint32_t first, uint32_t last, bool start_now,
               bool root_now, bool ckpt_fire) {
-    // epoch and bank follow the model
-    if (dut->cfg_epoch != epoch) fail("cfg_epoch " + std::to_string(dut->cfg_epoch) +
+    // a flip by a replayed record shows only on the bank
+    if (bool(dut->cfg_bank) != bank && !replay_flips.empty()) {
+      auto &rf = replay_flips.front();
+      if (fill_open) fail("replayed commit with a fill outstanding");
+      for (const auto &pg : rf.first.pages) {
+        if (mark[pg.first] < pg.second) fail("replayed commit with an extent not clean");
+      }
+      prev = cur;
+      cur = rf.first.config;
+      bank = !bank;
+      epoch = rf.second;
+      flip_cycle = cycle - 1;
+      have_flip = true;
+      if (rf.first.smap) {
+        smap_expect = true;
+        smap_expect_cycle = cycle;
+        smap_stream = rf.first.stream;
+        smap_slot = rf.first.slot;
+      }
+      replay_flips.pop_front();
+      while (!pending_release_configs.empty()) pending_release_configs.pop_front();
+    }
+
+    // epoch and bank follow the model, except while snapshot loads run
+    bool loading = load_open || (load_valid && !load_cur.crep) ||
+                   (!loads_left.empty() && !loads_left.front().crep);
+    if (!loading && dut->cfg_epoch != epoch) fail("cfg_epoch " + std::to_string(dut->cfg_epoch) +
                                       " expected " + std::to_string(epoch));
     if (bool(dut->cfg_bank) != bank) fail("cfg_bank differs from the model");
     if (bool(dut->cfg_io_enable) != io_enable_model) fail("cfg_io_enable differs");
+
+    // committed GC tuning
+    const Gc &g = cur->gc;
+    if (!loading && (dut->gc_low != g.low || dut->gc_high != g.high ||
+                     dut->gc_reserve != g.reserve || dut->gc_policy != g.policy))
+      fail("GC tuning outputs differ from the committed values");
+
+    // events
+    if (dut->cfg_events & 1) commit_events++;
 
     // translations due this cycle
     bool due = !xlat_pipe.empty() && xlat_pipe.front().due == cycle;
@@ -602,14 +992,12 @@ class Tb {
       xlat_pipe.push_back(x);
     }
 
-    // descriptor handshake
+    // descriptor handshake; the model takes an operation when the unit takes
+    // it from its queue, after every release that went before
     if (sending && dut->s_cfg_ready) {
-      Desc d = to_send.front();
+      accepted.push_back(to_send.front());
       to_send.pop_front();
       sending = false;
-      uint8_t rs = replay_status;
-      Completion c = model.process(d, commits, rs);
-      expected.push_back(c);
     }
 
     // stream map pulse
@@ -628,17 +1016,30 @@ class Tb {
       durable_target_valid = true;
       target_pending = false;
     }
+    if (rel_target_pending) {
+      rel_target = append;
+      rel_target_pending = false;
+    }
 
-    // config record
+    // config record: a release record of the finished unmap, or the next commit
     if (dut->cfgrec_valid) {
-      if (commits.empty()) {
+      uint64_t rec = dut->cfgrec_data;
+      if (((rec >> 54) & 15) == OP_UNMAPPED) {
+        check_release_record(rec);
+        if (dut->cfgrec_ready && rel_expect >= 0) {
+          rel_expect = -1;
+          rel_wait = true;
+          append_next += 1;
+          rel_target_pending = true;
+        }
+      } else if (commits.empty()) {
         fail("unexpected config record");
       } else {
         const Commit &m = commits.front();
-        if (dut->cfgrec_data != m.record) {
+        if (rec != m.record) {
           char buf[96];
-          snprintf(buf, sizeof buf, "record %016llx expected %016llx",
-                   (unsigned long long)dut->cfgrec_data, (unsigned long long)m.record);
+          snprintf(buf, sizeof buf, "record %016llx expected %016llx", (unsigned long long)rec,
+                   (unsigned long long)m.record);
           fail(buf);
         }
         if (dut->cfgrec_ready) {
@@ -654,6 +1055,7 @@ class Tb {
           epoch++;
           flip_cycle = cycle;
           have_flip = true;
+          old_wait_until = coin(p_old_wait) ? cycle + range(1, 40) : 0;
           if (m.smap) {
             smap_expect = true;
             smap_expect_cycle = cycle + 1;
@@ -667,6 +1069,36 @@ class Tb {
         }
       }
     }
+
+    // the release is done once its record is durable
+    if (dut->cfg_events & 2) {
+      if (!rel_wait) {
+        fail("unmap done event without a release record");
+      } else if (int32_t(durable_prev - rel_target) < 0) {
+        fail("extents released before the release record was durable");
+      } else {
+        apply_release(rel_ns);
+        rel_wait = false;
+        release_hold = false;
+        releases++;
+      }
+    } else if (snap_alt && !rel_wait) {
+      snap_alt = nullptr;
+    }
+
+    // operations taken from the queue this cycle
+    bool pop = dut->rootp->bft_cfg__DOT__queue_pop;
+    if (pop) {
+      if (accepted.empty()) {
+        fail("queue pop with no descriptor");
+      } else {
+        Desc d = accepted.front();
+        accepted.pop_front();
+        Completion c = model.process(d, commits, replay_status);
+        expected.push_back(c);
+      }
+    }
+
     if (coin(p_append)) append_next += 1;
     durable_prev = durable;
     uint32_t durable_next = durable;
@@ -717,6 +1149,98 @@ class Tb {
     io_enable_model = io_enable_next;
   }
 
+  bool rel_target_pending = false;
+  int rel_ns = -1;
+
+  void check_release_record(uint64_t rec) {
+    if (rel_expect < 0) {
+      if (!rel_wait) fail("release record with no unmap finished");
+      return;
+    }
+    const Namespace &n = cur->ns[rel_expect];
+    uint64_t want = (uint64_t(kRecConfig) << 58) | (uint64_t(OP_UNMAPPED) << 54) |
+                    (uint64_t(epoch) << 46) | (uint64_t(rel_expect) << 41) |
+                    (n.active ? (n.size & 0x7FFFFFFFu) : 0);
+    if (rec != want) {
+      char buf[96];
+      snprintf(buf, sizeof buf, "release record %016llx expected %016llx",
+               (unsigned long long)rec, (unsigned long long)want);
+      fail(buf);
+    }
+    rel_ns = rel_expect;
+  }
+
+  // namespace unmap pieces against the removed ranges of the committed configuration
+  void sample_unmap(bool nsdone_now) {
+    if (nsdone_now) {
+      un_dues.pop_front();
+      if (un_dues.empty() && un_ns >= 0 && un_index == un_pieces.size()) {
+        rel_expect = un_ns;
+        release_hold = true;
+        un_ns = -1;
+      }
+    }
+    if (!(dut->nsq_valid && dut->nsq_ready)) return;
+    Piece p{uint32_t(dut->nsq_gmi), uint32_t(dut->nsq_count)};
+    bool fence = dut->nsq_fence;
+    pieces++;
+    piece_units += p.count;
+    char buf[160];
+    if (un_ns < 0) {
+      if (!fence) fail("first piece of a namespace unmap without the fence");
+      for (int n = 0; n < kNamespaces && un_ns < 0; n++) {
+        if (cur->ns[n].end == 0) continue;
+        std::vector<Piece> want = unmap_pieces(cur->ns[n]);
+        if (!want.empty() && want[0].gmi == p.gmi && want[0].count == p.count) {
+          un_ns = n;
+          un_pieces = want;
+          un_index = 0;
+        }
+      }
+      if (un_ns < 0) {
+        snprintf(buf, sizeof buf, "unmap piece gmi %08x count %u matches no removed range", p.gmi,
+                 p.count);
+        fail(buf);
+        return;
+      }
+    } else {
+      if (fence) fail("fence on a later piece of an unmap");
+      if (un_index >= un_pieces.size() || un_pieces[un_index].gmi != p.gmi ||
+          un_pieces[un_index].count != p.count) {
+        snprintf(buf, sizeof buf, "unmap piece gmi %08x count %u out of order", p.gmi, p.count);
+        fail(buf);
+        return;
+      }
+    }
+    un_index++;
+    uint64_t due = cycle + 1 + range(0, nsdone_latency_max);
+    if (!un_dues.empty()) due = std::max(due, un_dues.back() + 1);
+    un_dues.push_back(due);
+  }
+
+  // snapshot loads and replayed records, one at a time
+  void sample_loads() {
+    if (load_valid) {
+      bool fire = load_cur.crep ? dut->crep_ready : dut->cld_ready;
+      if (fire) {
+        load_valid = false;
+        load_open = !load_cur.crep;
+        loads++;
+        if (!load_cur.crep && load_cur.addr >= 32 && load_cur.addr < 32u + kExtents) {
+          int i = int(load_cur.addr - 32);
+          mark[i] = int((load_cur.data >> 32) & 0x7FF);
+          mark_before[i] = mark[i];
+        }
+      }
+    } else if (dut->cld_ready || dut->crep_ready) {
+      // ready without a request is allowed; nothing to check
+    }
+    if (dut->cld_done) {
+      if (!load_open) fail("cld_done without a load");
+      load_open = false;
+    }
+  }
+
   // fills and snapshot answers
   void sample_clean(bool fill_done_now) {
     if (fill_done_now) {
@@ -730,12 +1254,15 @@ class Tb {
       int f = dut->xfill_first;
       int n = dut->xfill_end;
       int want = -1;
-      if (!commits.empty()) {
-        for (const auto &pg : commits.front().pages)
+      const std::vector<std::pair<int, int>> *pages = nullptr;
+      if (!commits.empty()) pages = &commits.front().pages;
+      else if (!replay_flips.empty()) pages = &replay_flips.front().first.pages;
+      if (pages) {
+        for (const auto &pg : *pages)
           if (pg.first == e) want = pg.second;
       }
       if (want < 0) {
-        fail("fill of extent " + std::to_string(e) + ", which the create in progress did not take");
+        fail("fill of extent " + std::to_string(e) + ", which the operation in progress did not take");
       } else if (f != mark[e] || n != want || f >= n) {
         fail("fill of extent " + std::to_string(e) + " pages " + std::to_string(f) + " to " +
              std::to_string(n) + ", expected " + std::to_string(mark[e]) + " to " +
@@ -765,20 +1292,52 @@ class Tb {
     }
   }
 
+ public:
   static uint64_t ns_entry(const Config &c, int n) {
     const Namespace &x = c.ns[n];
-    if (!x.active) return 0;
-    return (1ull << 63) | (uint64_t(x.extents.size()) << 44) | (uint64_t(x.base) << 32) | x.size;
+    if (!x.active && x.end == 0) return 0;
+    return (uint64_t(x.active) << 63) | (uint64_t(x.end != 0) << 62) |
+           (uint64_t(x.extents.size()) << 44) | (uint64_t(x.base) << 32) | x.size;
+  }
+
+ private:
+  bool entry_owned(const Config &c, uint32_t i, int &ext) const {
+    for (int n = 0; n < kNamespaces; n++) {
+      const Namespace &x = c.ns[n];
+      if (int(i) >= x.base && int(i) < x.base + int(x.extents.size())) {
+        ext = x.extents[i - uint32_t(x.base)];
+        return true;
+      }
+    }
+    return false;
   }
 
   void check_csnap(uint32_t addr, uint64_t v) {
     char buf[160];
+    std::vector<const Config *> views = {cur.get(), prev.get()};
+    if (snap_alt) views.push_back(snap_alt.get());
     if (addr < 32) {
-      if (v != ns_entry(*cur, int(addr)) && v != ns_entry(*prev, int(addr))) {
-        snprintf(buf, sizeof buf, "config snapshot of namespace %u is %016llx, expected %016llx",
-                 addr, (unsigned long long)v, (unsigned long long)ns_entry(*cur, int(addr)));
-        fail(buf);
+      for (const Config *c : views)
+        if (v == ns_entry(*c, int(addr))) return;
+      snprintf(buf, sizeof buf, "config snapshot of namespace %u is %016llx, expected %016llx",
+               addr, (unsigned long long)v, (unsigned long long)ns_entry(*cur, int(addr)));
+      fail(buf);
+      return;
+    }
+    if (addr >= kSnapUnmap && addr < kSnapUnmap + 32) {
+      for (const Config *c : views)
+        if (v == c->ns[addr - kSnapUnmap].end) return;
+      fail("config snapshot of an unmapping end differs");
+      return;
+    }
+    if (addr == kSnapGc) {
+      for (const Config *c : views) {
+        const Gc &g = c->gc;
+        if (v == (uint64_t(g.low) | (uint64_t(g.high) << 8) | (uint64_t(g.reserve) << 16) |
+                  (uint64_t(g.policy) << 24)))
+          return;
       }
+      fail("config snapshot of the GC tuning differs");
       return;
     }
     if (addr >= 32u + kExtents) {
@@ -789,9 +1348,19 @@ class Tb {
     if ((v & ~0x000007FF000007FFull) != 0) fail("config snapshot extent answer has stray bits");
     uint32_t ext = uint32_t(v & 0x7FF);
     int m = int((v >> 32) & 0x7FF);
-    if (i < cur->packed.size() && ext != uint32_t(cur->packed[i])) {
-      snprintf(buf, sizeof buf, "config snapshot extent entry %u is %u, expected %d", i, ext,
-               cur->packed[i]);
+    int want = -1;
+    bool owned = false;
+    bool match = false;
+    for (const Config *c : views) {
+      int e;
+      if (entry_owned(*c, i, e)) {
+        owned = true;
+        want = e;
+        if (uint32_t(e) == ext) match = true;
+      }
+    }
+    if (owned && !match) {
+      snprintf(buf, sizeof buf, "config snapshot extent entry %u is %u, expected %d", i, ext, want);
       fail(buf);
     }
     // a mark raised in the last few cycles may still read as before
@@ -842,6 +1411,7 @@ class Tb {
       fail(buf);
       return;
     }
+    statuses_seen[status & 15]++;
     if (e.needs_durable && status == CS_OK) {
       if (!durable_target_valid) {
         fail("completion before its durable target was known");
@@ -1033,6 +1603,11 @@ void test_reset_mid_traffic(uint64_t seed) {
     tb.p_cfg_valid = 1.0;
     start(tb);
     for (int i = 0; i < 20; i++) tb.op(OP_NS_CREATE, uint8_t(i), random_size(tb));
+    for (int i = 0; i < 6; i++) {
+      tb.op(OP_NS_RESIZE, uint8_t(i), random_size(tb));
+      tb.op(OP_NS_DELETE, uint8_t(i + 6), 0);
+    }
+    tb.quiet_release = false;
     tb.op(OP_CHECKPOINT, 0, 0);
     tb.run(200 + tb.rng() % 3000);
   }
@@ -1098,6 +1673,325 @@ void test_snapshot_port(uint64_t seed) {
   report("snapshot_port", tb, extra);
 }
 
+
+// resizes both ways with translations on both banks around every commit
+void test_resize_random(uint64_t seed) {
+  Tb tb(seed);
+  start(tb);
+  tb.set_capacity(0x7FFFFFFFu);
+  tb.p_xlat = 1.0;
+  tb.p_old_bank = 1.0;
+  tb.p_old_wait = 0.5;
+  for (int i = 0; i < 6; i++) tb.op(OP_NS_CREATE, uint8_t(i), random_size(tb) & 0x0FFFFFFFu);
+  tb.run_until_idle(400000);
+  for (int i = 0; i < 80 && tb.ok(); i++) {
+    uint8_t ns = uint8_t(tb.rng() % 8);
+    uint32_t k = tb.rng() % 10;
+    uint32_t size = tb.cur->ns[ns].size;
+    if (k < 4 && size > 1) tb.op(OP_NS_RESIZE, ns, 1 + tb.rng() % (size - 1));
+    else if (k < 7) tb.op(OP_NS_RESIZE, ns, size + tb.rng() % (3u << 20));
+    else if (k < 8) tb.op(OP_NS_DELETE, ns, 0);
+    else tb.op(OP_NS_CREATE, ns, random_size(tb) & 0x0FFFFFFFu);
+    if (tb.rng() % 3 == 0) tb.run_until_settled(800000);
+    else tb.run(tb.rng() % 300);
+  }
+  tb.run_until_settled(2000000);
+  char extra[200];
+  snprintf(extra, sizeof extra,
+           "%llu commits, %llu translations (%llu old bank), %llu pieces of %llu units, "
+           "%llu releases, %llu fills",
+           (unsigned long long)tb.commits_seen, (unsigned long long)tb.xlat_checked,
+           (unsigned long long)tb.old_bank_checked, (unsigned long long)tb.pieces,
+           (unsigned long long)tb.piece_units, (unsigned long long)tb.releases,
+           (unsigned long long)tb.fills);
+  report("resize_random", tb, extra);
+}
+
+// a shrink inside one extent, then a grow over the unmapped tail: the grow
+// waits at the head of the queue for the release, and then fills only the
+// pages above the mark
+void test_grow_after_shrink(uint64_t seed) {
+  Tb tb(seed);
+  start(tb);
+  tb.set_capacity(0x7FFFFFFFu);
+  tb.p_xlat = 1.0;
+  tb.op(OP_NS_CREATE, 4, 0x140000);  // extent 0 whole, extent 1 to page 255
+  tb.run_until_idle(400000);
+  tb.hold_unmaps = true;
+  tb.op(OP_NS_RESIZE, 4, 0x100800);  // keeps two pages of extent 1
+  tb.op(OP_NS_RESIZE, 4, 0x180000);  // waits for the release of the tail
+  tb.op(OP_NS_CREATE, 4, 100);       // after the grow: the namespace is active
+  tb.run(20000);
+  uint64_t held = tb.commits_seen;
+  tb.hold_unmaps = false;
+  tb.run_until_settled(400000);
+  if (tb.ok() && held != 2) tb.fail("the grow committed before the release of the shrink");
+  uint64_t fills_before = tb.fill_pages;
+  tb.op(OP_NS_RESIZE, 4, 0x180000 - 1);
+  tb.op(OP_NS_RESIZE, 4, 0x100001);  // shrink again inside extent 1
+  tb.op(OP_NS_RESIZE, 4, 0x200000);  // extent 1 whole
+  tb.op(OP_NS_RESIZE, 4, 0x300000);  // a third extent appended in place
+  tb.op(OP_NS_DELETE, 4, 0);
+  tb.op(OP_NS_CREATE, 4, 1);         // BUSY while the delete unmaps
+  tb.run_until_settled(800000);
+  if (tb.ok() && tb.fill_pages - fills_before != (1024 - 512) + 1024)
+    tb.fail("grows filled " + std::to_string(tb.fill_pages - fills_before) + " pages");
+  char extra[160];
+  snprintf(extra, sizeof extra, "%llu pieces of %llu units, %llu releases, busy %u, bad_arg %u",
+           (unsigned long long)tb.pieces, (unsigned long long)tb.piece_units,
+           (unsigned long long)tb.releases, unsigned(tb.statuses_seen[CS_BUSY]),
+           unsigned(tb.statuses_seen[CS_BAD_ARG]));
+  if (tb.ok() && (tb.statuses_seen[CS_BUSY] != 1 || tb.statuses_seen[CS_BAD_ARG] != 1))
+    tb.fail(std::string("statuses: ") + extra);
+  report("grow_after_shrink", tb, extra);
+}
+
+// deletes with translations every cycle, a create of the deleting id refused,
+// the extents reused lowest first once released, grows that relocate
+void test_delete(uint64_t seed) {
+  Tb tb(seed);
+  start(tb);
+  tb.set_capacity(0x7FFFFFFFu);
+  tb.p_xlat = 1.0;
+  tb.p_old_bank = 1.0;
+  for (int i = 0; i < 5; i++) tb.op(OP_NS_CREATE, uint8_t(i), (uint32_t(i + 1) << 20) + 77);
+  tb.run_until_idle(400000);
+  tb.hold_unmaps = true;
+  tb.op(OP_NS_DELETE, 1, 0);
+  tb.op(OP_NS_DELETE, 3, 0);
+  tb.op(OP_NS_CREATE, 1, 5000);       // BUSY, still unmapping
+  tb.op(OP_NS_RESIZE, 3, 0x300000);   // BUSY, being deleted
+  tb.op(OP_NS_DELETE, 3, 0);          // BUSY
+  tb.op(OP_NS_RESIZE, 0, 0x500000);   // grows by moving to the table top
+  tb.op(OP_NS_RESIZE, 9, 0x500000);   // BAD_ARG, unknown namespace
+  tb.op(OP_NS_DELETE, 9, 0);          // BAD_ARG
+  tb.run_until_idle(400000);
+  tb.hold_unmaps = false;
+  tb.run_until_settled(2000000);
+  tb.op(OP_NS_CREATE, 1, 0x250000);   // takes the released extents again
+  tb.op(OP_NS_CREATE, 3, 0x50000);
+  tb.op(OP_NS_RESIZE, 2, 0x700000);
+  tb.run_until_settled(2000000);
+  char extra[160];
+  snprintf(extra, sizeof extra, "%llu pieces of %llu units, %llu releases, %llu translations",
+           (unsigned long long)tb.pieces, (unsigned long long)tb.piece_units,
+           (unsigned long long)tb.releases, (unsigned long long)tb.xlat_checked);
+  report("delete", tb, extra);
+}
+
+// every error status of the new operations
+void test_errors(uint64_t seed) {
+  Tb tb(seed);
+  tb.reset(3);
+  tb.op(OP_NS_RESIZE, 1, 100);
+  tb.op(OP_NS_DELETE, 1, 0);
+  tb.gc_tune(8, 12, 3, 0);
+  tb.run_until_idle(2000);
+  start(tb);
+  tb.set_capacity(0x300000);
+  tb.op(OP_NS_CREATE, 2, 0x100000);
+  tb.op(OP_NS_RESIZE, 2, 0x300001);   // past the user capacity
+  tb.op(OP_NS_RESIZE, 2, 0);          // zero size
+  tb.op(OP_NS_RESIZE, 7, 10);         // unknown namespace
+  tb.op(OP_NS_DELETE, 7, 0);          // unknown namespace
+  tb.op(OP_NS_CREATE, 2, 10);         // existing namespace
+  tb.op(OP_NS_RESIZE, 2, 0x100000);   // same size commits
+  tb.gc_tune(12, 8, 3, 0);            // low above high
+  tb.gc_tune(8, 8, 3, 0);             // low equal to high
+  tb.gc_tune(8, 12, 8, 0);            // reserve not below low
+  tb.gc_tune(8, 12, 3, 2);            // bad policy
+  tb.gc_tune(48, 96, 4, 1);
+  tb.gc_tune(2, 3, 1, 0);
+  tb.op(OP_UNMAPPED, 2, 0);           // internal code, not accepted
+  tb.op(OP_DIE_RETIRE, 0, 37);
+  tb.run_until_idle(200000);
+  tb.set_capacity(0x7FFFFFFFu);
+  for (int i = 0; i < 31 && tb.ok(); i++) tb.op(OP_NS_CREATE, uint8_t(i + 3 > 31 ? 0 : i + 3), 65u << 20);
+  tb.run_until_idle(2000000);
+  tb.op(OP_NS_RESIZE, 2, 0x7FF00000);  // past the free extents
+  tb.run_until_settled(400000);
+  char extra[200];
+  snprintf(extra, sizeof extra, "OK %u BAD_OP %u BAD_ARG %u NO_CAPACITY %u UNSUPPORTED %u "
+           "BAD_STATE %u BUSY %u",
+           unsigned(tb.statuses_seen[0]), unsigned(tb.statuses_seen[1]),
+           unsigned(tb.statuses_seen[2]), unsigned(tb.statuses_seen[3]),
+           unsigned(tb.statuses_seen[4]), unsigned(tb.statuses_seen[5]),
+           unsigned(tb.statuses_seen[7]));
+  report("errors", tb, extra);
+}
+
+// GC_TUNE commits with its record and changes the outputs at the flip
+void test_gc_tune(uint64_t seed) {
+  Tb tb(seed);
+  start(tb);
+  tb.p_rec_ready = 0.1;
+  for (int i = 0; i < 60 && tb.ok(); i++) {
+    uint8_t lo = uint8_t(tb.rng() % 256), hi = uint8_t(tb.rng() % 256), rs = uint8_t(tb.rng() % 256);
+    if (tb.rng() % 2) {
+      hi = uint8_t(2 + tb.rng() % 254);
+      lo = uint8_t(1 + tb.rng() % (hi - 1));
+      rs = uint8_t(tb.rng() % lo);
+    }
+    tb.gc_tune(lo, hi, rs, tb.rng() % 3);
+    if (tb.rng() % 4 == 0) tb.op(OP_STREAM_MAP, 0, tb.rng() % 16, tb.rng() % 4);
+  }
+  tb.run_until_idle(400000);
+  report("gc_tune", tb, std::to_string(tb.commits_seen) + " commits");
+}
+
+// back-to-back commits of every kind with the queue kept full
+void test_back_to_back(uint64_t seed) {
+  Tb tb(seed);
+  start(tb);
+  tb.set_capacity(0x7FFFFFFFu);
+  tb.p_cfg_valid = 1.0;
+  tb.p_rec_ready = 1.0;
+  tb.p_cfgc_ready = 1.0;
+  tb.p_durable = 1.0;
+  tb.p_xlat = 1.0;
+  tb.p_old_bank = 1.0;
+  tb.quiet_release = false;
+  tb.op(OP_NS_CREATE, 0, 0x30000);
+  tb.op(OP_NS_CREATE, 1, 0x30000);
+  for (int i = 0; i < 60; i++) {
+    uint32_t k = i % 4;
+    if (k == 0) tb.op(OP_STREAM_MAP, 0, i % 16, i % 4);
+    else if (k == 1) tb.gc_tune(uint8_t(10 + i), uint8_t(20 + i), 2, i & 1);
+    else if (k == 2) tb.op(OP_NS_RESIZE, 0, 0x30000 + uint32_t(i) * 64);
+    else tb.op(OP_STREAM_MAP, 0, (i * 7) % 16, (i * 3) % 4);
+  }
+  tb.run_until_settled(400000);
+  report("back_to_back", tb, std::to_string(tb.commits_seen) + " commits, " +
+                                 std::to_string(tb.commit_events) + " commit events");
+  if (tb.ok() && tb.commit_events != tb.commits_seen) tb.fail("commit events differ");
+}
+
+// a full queue holds s_cfg_ready low, and every held operation completes
+void test_queue_backpressure(uint64_t seed) {
+  Tb tb(seed);
+  start(tb);
+  tb.p_cfg_valid = 1.0;
+  tb.p_cfgc_ready = 0.0;
+  for (int i = 0; i < 12; i++) tb.op(OP_STREAM_MAP, 0, i % 16, i % 4);
+  tb.run(3000);
+  bool low = !tb.dut->s_cfg_ready;
+  tb.p_cfgc_ready = 0.5;
+  tb.run_until_idle(200000);
+  if (tb.ok() && !low) tb.fail("s_cfg_ready high with the queue full");
+  report("queue_backpressure", tb, std::to_string(tb.completions) + " completions");
+}
+
+// snapshot loads and replayed records during REPLAY, then the unmaps restart
+void test_replay_ports(uint64_t seed) {
+  Tb tb(seed);
+  tb.reset(3);
+  tb.set_capacity(0x7FFFFFFFu);
+  tb.p_xlat = 0.0;
+  tb.rpl_hold = true;
+  tb.op(OP_REPLAY, 0, 0);
+  tb.run(20);
+
+  // a snapshot: namespace 0 active over entries 0 and 1, namespace 2 deleting
+  // over entries 2 to 4, namespace 5 shrunk with one extent unmapping
+  Config snap;
+  auto put = [&](int n, bool active, uint32_t size, uint32_t end, int base,
+                 std::vector<int> ext) {
+    Namespace &x = snap.ns[n];
+    x.active = active;
+    x.size = size;
+    x.end = end;
+    x.base = base;
+    x.extents = ext;
+    for (size_t j = 0; j < ext.size(); j++) snap.table[base + int(j)] = ext[j];
+    snap.used = std::max(snap.used, base + int(ext.size()));
+  };
+  put(0, true, 0x180000, 0, 0, {7, 3});
+  put(2, false, 0, 0x250000, 2, {10, 11, 12});
+  put(5, true, 0x100010, 0x200000, 5, {20, 21});
+  snap.gc = {20, 40, 5, 1};
+  uint8_t ep = 77;
+  for (int n = 0; n < kNamespaces; n++) tb.load(uint32_t(n), Tb::ns_entry(snap, n), ep);
+  for (int n = 0; n < kNamespaces; n++) tb.load(kSnapUnmap + uint32_t(n), snap.ns[n].end, ep);
+  for (int i = 0; i < 16; i++) {
+    uint64_t mark = uint64_t((i * 97) % 1025);
+    tb.load(32 + uint32_t(i), (mark << 32) | uint64_t(snap.table[i] < 0 ? 2047 - i : snap.table[i]),
+            ep);
+  }
+  tb.load(kSnapGc, 20u | (40u << 8) | (5u << 16) | (1u << 24), ep);
+  tb.p_csnap = 0.0;
+  tb.run_until_loaded(10000);  // the loads wait for the mark sweep
+  tb.expect_snapshot(snap, ep);
+  tb.p_csnap = 0.3;
+
+  // replayed records: a create, a grow, a shrink, the release of namespace 2,
+  // a GC_TUNE and a stream map
+  Desc d1{OP_NS_CREATE, 0x101, 9, 0x100100, 0, 0};
+  tb.replay_record(tb.expect_replay(d1, 78));
+  Desc d2{OP_NS_RESIZE, 0x102, 0, 0x280000, 0, 0};
+  tb.replay_record(tb.expect_replay(d2, 79));
+  Desc d3{OP_NS_RESIZE, 0x103, 9, 0x80, 0, 0};
+  tb.replay_record(tb.expect_replay(d3, 80));
+  Desc d4{OP_UNMAPPED, 0, 2, 0, 0, 0};
+  tb.replay_record(tb.expect_replay(d4, 80));
+  Desc d5{OP_GC_TUNE, 0x105, 0, 30u | (50u << 8) | (6u << 16), 0, 0};
+  tb.replay_record(tb.expect_replay(d5, 81));
+  Desc d6{OP_STREAM_MAP, 0x106, 0, 3, 2, 0};
+  tb.replay_record(tb.expect_replay(d6, 82));
+  tb.run_until_loaded(400000);
+  tb.rpl_hold = false;
+  tb.run_until_idle(20000);
+  tb.p_xlat = 1.0;
+
+  // namespaces 5 and 9 restart their unmaps; then new operations see the
+  // rebuilt free map
+  tb.run_until_settled(400000);
+  tb.op(OP_NS_CREATE, 2, 0x200000);
+  tb.op(OP_NS_RESIZE, 0, 0x300000);
+  tb.run_until_settled(400000);
+  char extra[160];
+  snprintf(extra, sizeof extra, "%llu loads, %llu pieces, %llu releases, %llu translations",
+           (unsigned long long)tb.loads, (unsigned long long)tb.pieces,
+           (unsigned long long)tb.releases, (unsigned long long)tb.xlat_checked);
+  report("replay_ports", tb, extra);
+}
+
+// holes left by deletes and moved lists make room only after the table is
+// packed again; translations on both banks and an unmap in flight across it
+void test_compaction(uint64_t seed) {
+  Tb tb(seed);
+  start(tb);
+  tb.set_capacity(0x7FFFFFFFu);
+  tb.p_xlat = 1.0;
+  tb.p_old_bank = 1.0;
+  tb.p_old_wait = 0.5;
+  tb.fill_latency_max = 4;
+  tb.p_fill_slow = 0.0;
+  tb.op(OP_NS_CREATE, 0, 1000u << 20);
+  tb.op(OP_NS_CREATE, 1, 1000u << 20);
+  tb.op(OP_NS_DELETE, 0, 0);
+  tb.run_until_settled(8000000);
+  tb.p_nsq_ready = 0.02;
+  tb.nsdone_latency_max = 20;
+  tb.op(OP_NS_RESIZE, 1, (500u << 20) + 5);  // its unmap runs across the next commits
+  tb.op(OP_NS_CREATE, 2, 100u << 20);        // packs the table again
+  tb.op(OP_NS_CREATE, 3, 10u << 20);
+  tb.op(OP_NS_RESIZE, 2, 600u << 20);        // moves its list to the top
+  tb.run_until_settled(8000000);
+  tb.p_nsq_ready = 0.5;
+  tb.op(OP_NS_RESIZE, 1, 1200u << 20);       // packs the table again
+  tb.op(OP_NS_DELETE, 3, 0);
+  tb.op(OP_NS_CREATE, 4, 5000);
+  tb.run_until_settled(8000000);
+  char extra[200];
+  snprintf(extra, sizeof extra,
+           "%llu compactions, %llu commits, %llu translations (%llu old bank), %llu pieces, "
+           "%llu releases",
+           (unsigned long long)tb.model.compactions, (unsigned long long)tb.commits_seen,
+           (unsigned long long)tb.xlat_checked, (unsigned long long)tb.old_bank_checked,
+           (unsigned long long)tb.pieces, (unsigned long long)tb.releases);
+  if (tb.ok() && tb.model.compactions != 2) tb.fail(std::string("expected 2 compactions: ") + extra);
+  report("compaction", tb, extra);
+}
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1121,6 +2015,15 @@ int main(int argc, char **argv) {
   test_reset_mid_traffic(seed + 10);
   test_clean_marks(seed + 11);
   test_snapshot_port(seed + 12);
+  test_resize_random(seed + 13);
+  test_grow_after_shrink(seed + 14);
+  test_delete(seed + 15);
+  test_errors(seed + 16);
+  test_gc_tune(seed + 17);
+  test_back_to_back(seed + 18);
+  test_queue_backpressure(seed + 19);
+  test_replay_ports(seed + 20);
+  test_compaction(seed + 21);
 
   int failed = 0;
   for (const Result &r : results) failed += r.pass ? 0 : 1;

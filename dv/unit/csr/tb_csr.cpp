@@ -76,10 +76,12 @@ const uint32_t kCounters[BFT_CNT_COUNT] = {
     BFT_CNT_ERASES,        BFT_CNT_MAP_HITS,     BFT_CNT_MAP_MISSES,    BFT_CNT_ERRORS,
     BFT_CNT_DUP_TAGS,      BFT_CNT_PROGRAM_FAILS, BFT_CNT_ERASE_FAILS,  BFT_CNT_FLIPS_OK,
     BFT_CNT_FLIPS_DEAD,    BFT_CNT_PAD_UNITS,    BFT_CNT_JRNL_UNITS,    BFT_CNT_TRIMS_DONE,
-    BFT_CNT_MAP_WRITEBACKS, BFT_CNT_SUSPENDS,    BFT_CNT_TRIM_SEGMENTS, BFT_CNT_JRNL_RECORDS};
+    BFT_CNT_MAP_WRITEBACKS, BFT_CNT_SUSPENDS,    BFT_CNT_TRIM_SEGMENTS, BFT_CNT_JRNL_RECORDS,
+    BFT_CNT_GC_VICTIMS,    BFT_CNT_GC_RELOCATED, BFT_CNT_GC_CAS_FAILS,  BFT_CNT_GC_LOST,
+    BFT_CNT_PACE_STALLS,   BFT_CNT_GC_ERASES,    BFT_CNT_CFG_COMMITS,   BFT_CNT_UNMAPS_DONE};
 
 // event source of each counter: port and bit, from the register map and the shared codes
-enum Port { P_CMD, P_MAPC, P_WBUF, P_ALLOC, P_SBT, P_SCHED, P_JRNL, P_TRIM, P_PORTS };
+enum Port { P_CMD, P_MAPC, P_WBUF, P_ALLOC, P_SBT, P_SCHED, P_JRNL, P_TRIM, P_GC, P_CFG, P_PORTS };
 struct Source {
   Port port;
   int bit;
@@ -88,8 +90,10 @@ const Source kSources[BFT_CNT_COUNT] = {
     {P_CMD, 0},   {P_CMD, 1},   {P_CMD, 2},   {P_CMD, 3},   {P_CMD, 4},   {P_CMD, 5},
     {P_SCHED, 0}, {P_SCHED, 1}, {P_SCHED, 2}, {P_MAPC, 0},  {P_MAPC, 1},  {P_CMD, 6},
     {P_CMD, 7},   {P_ALLOC, 0}, {P_SBT, 0},   {P_WBUF, 0},  {P_WBUF, 1},  {P_ALLOC, 1},
-    {P_JRNL, 0},  {P_TRIM, 1},  {P_MAPC, 2},  {P_SCHED, 3}, {P_TRIM, 0},  {P_JRNL, 1}};
-const int kPortWidth[P_PORTS] = {8, 4, 2, 4, 4, 4, 4, 2};
+    {P_JRNL, 0},  {P_TRIM, 1},  {P_MAPC, 2},  {P_SCHED, 3}, {P_TRIM, 0},  {P_JRNL, 1},
+    {P_GC, 0},    {P_GC, 1},    {P_GC, 2},    {P_GC, 3},    {P_GC, 4},    {P_GC, 5},
+    {P_CFG, 0},   {P_CFG, 1}};
+const int kPortWidth[P_PORTS] = {8, 4, 2, 4, 4, 4, 4, 2, 6, 2};
 
 class Tb {
  public:
@@ -163,6 +167,8 @@ class Tb {
     dut->sched_events = 0;
     dut->jrnl_events = 0;
     dut->trim_events = 0;
+    dut->gc_events = 0;
+    dut->cfg_events = 0;
   }
 
   void reset(int cycles) {
@@ -298,6 +304,8 @@ class Tb {
     dut->sched_events = vec[P_SCHED];
     dut->jrnl_events = vec[P_JRNL];
     dut->trim_events = vec[P_TRIM];
+    dut->gc_events = vec[P_GC];
+    dut->cfg_events = vec[P_CFG];
     pending_fired = fired;
     uint32_t pulses = 0;
     if (vec[P_CMD] & (1u << 7)) pulses |= BFT_IRQ_DUP_TAG;
@@ -306,6 +314,8 @@ class Tb {
     if (vec[P_CMD] & (1u << 6)) pulses |= BFT_IRQ_CMD_ERROR;
     if (vec[P_JRNL] & (1u << 2)) pulses |= BFT_IRQ_CKPT_DONE;
     if (vec[P_JRNL] & (1u << 3)) pulses |= BFT_IRQ_REPLAY_DONE;
+    if (vec[P_CFG] & 1u) pulses |= BFT_IRQ_CFG_COMMIT;
+    if (vec[P_CFG] & 2u) pulses |= BFT_IRQ_UNMAP_DONE;
     pulse_irq_seen |= pulses;
 
     // superblock table responder
@@ -599,7 +609,8 @@ void test_interrupts(uint64_t seed) {
     uint32_t irq;
   } pulses[] = {{P_CMD, 7, BFT_IRQ_DUP_TAG},      {P_ALLOC, 0, BFT_IRQ_PROGRAM_FAIL},
                 {P_SBT, 0, BFT_IRQ_ERASE_FAIL},   {P_CMD, 6, BFT_IRQ_CMD_ERROR},
-                {P_JRNL, 2, BFT_IRQ_CKPT_DONE},   {P_JRNL, 3, BFT_IRQ_REPLAY_DONE}};
+                {P_JRNL, 2, BFT_IRQ_CKPT_DONE},   {P_JRNL, 3, BFT_IRQ_REPLAY_DONE},
+                {P_CFG, 0, BFT_IRQ_CFG_COMMIT},   {P_CFG, 1, BFT_IRQ_UNMAP_DONE}};
   for (const PulseSrc &p : pulses) {
     tb.wr(BFT_REG_IRQ_MASK, 0);
     tb.port_value[p.port] = 1u << p.bit;

@@ -5,6 +5,7 @@
 #include <map>
 #include <memory>
 #include <random>
+#include <set>
 #include <string>
 #include <unordered_map>
 #include <vector>
@@ -18,6 +19,7 @@ constexpr uint32_t kUnmapped = 0xFFFFFFFFu;
 constexpr uint32_t kLost = 0xFFFFFFFEu;
 constexpr int kClientTrim = 2;
 constexpr int kOpUnmap = 3;
+constexpr int kNsId = 8;
 
 bool is_special(uint32_t v) { return ((v >> 2) & 0xFFF) == 0xFFF; }
 bool is_bufres(uint32_t v) { return is_special(v) && (v >> 24) == 0; }
@@ -40,6 +42,10 @@ struct Range {
   uint64_t last_row_cycle = 0;
   int items_open = 0;
   bool done = false;
+  bool ns = false;              // a namespace unmap on nsq
+  bool fence = false;
+  bool sent = false;
+  std::set<uint32_t> wait_tags;  // older commands its first segment waits for
 };
 
 struct Item {
@@ -94,6 +100,9 @@ class Tb {
   int max_latency = 60;
   double p_nand = 0.5;
   double p_bufres = 0.25;
+  double p_nsq = 0.5;
+  double p_cmd = 0.0;  // host command acceptances seen by the fence
+  double p_cpl = 0.0;  // host completions
 
   // statistics
   uint64_t items_expected = 0;
@@ -103,6 +112,9 @@ class Tb {
   uint64_t ranges_done = 0;
   uint64_t seg_events = 0;
   uint64_t done_events = 0;
+  uint64_t ns_done = 0;
+  uint64_t fenced = 0;       // namespace ranges that had to wait for a command
+  uint64_t host_cmds = 0;
 
   std::vector<Range> ranges;
   std::deque<int> to_send;  // range indices not yet offered
@@ -123,6 +135,11 @@ class Tb {
     dut->mres_valid = 0;
     dut->tcnt_ready = 0;
     dut->tdrop_ready = 0;
+    dut->nsq_valid = 0;
+    dut->host_cmd_valid = 0;
+    dut->host_cmd_ready = 0;
+    dut->host_cpl_valid = 0;
+    dut->host_cpl_ready = 0;
   }
 
   void reset(int cycles) {
@@ -132,6 +149,7 @@ class Tb {
       dut->clk = 0;
       dut->eval();
       if (dut->trq_ready) fail("trq_ready during reset");
+      if (dut->nsq_ready) fail("nsq_ready during reset");
       dut->clk = 1;
       dut->eval();
       cycle++;
@@ -143,8 +161,24 @@ class Tb {
     items.clear();
     id_busy.assign(8, false);
     offering = false;
-    op_order.clear();
+    ns_offering = false;
+    ns_to_send.clear();
     map.clear();
+    inflight.clear();
+  }
+
+  // queue a namespace unmap range, with the fence on request
+  void add_ns_range(uint32_t gmi, uint32_t count, bool fence) {
+    Range r;
+    r.id = kNsId;
+    r.gmi = gmi & 0x7FFFFFFFu;
+    if (uint64_t(r.gmi) + count > 0x80000000ull) r.gmi = 0x80000000u - count;
+    r.count = count;
+    r.segments = split(r.gmi, count);
+    r.ns = true;
+    r.fence = fence;
+    ranges.push_back(r);
+    ns_to_send.push_back(int(ranges.size()) - 1);
   }
 
   // queue a range with a free id; false if every id is in use
@@ -189,7 +223,7 @@ class Tb {
 
   bool run_until_done(uint64_t limit) {
     for (uint64_t i = 0; i < limit && ok(); i++) {
-      if (all_done() && to_send.empty()) return true;
+      if (all_done() && to_send.empty() && ns_to_send.empty()) return true;
       step();
     }
     if (ok() && !all_done()) fail("ranges not finished");
@@ -202,7 +236,7 @@ class Tb {
     if (!items.empty()) fail(std::to_string(items.size()) + " decrements never delivered");
     if (seg_events != ops_seen) fail("segment events " + std::to_string(seg_events) +
                                      " for " + std::to_string(ops_seen) + " operations");
-    if (done_events != ranges_done) fail("done events differ from done pulses");
+    if (done_events != ranges_done - ns_done) fail("done events differ from done pulses");
   }
 
  private:
@@ -210,8 +244,10 @@ class Tb {
   std::vector<bool> id_busy = std::vector<bool>(8, false);
   std::deque<PendingOp> pending;
   std::deque<Item> items;      // delivered expected, in emission order
-  std::deque<int> op_order;    // range of each operation, in expected issue order
   bool offering = false;
+  bool ns_offering = false;
+  std::deque<int> ns_to_send;
+  std::set<uint32_t> inflight;  // host tags accepted and not completed
   std::unordered_map<uint32_t, uint32_t> map;
 
   bool coin(double p) { return std::uniform_real_distribution<double>(0, 1)(rng) < p; }
@@ -247,6 +283,62 @@ class Tb {
       dut->trq_count = r.count;
     }
 
+    if (!ns_offering && !ns_to_send.empty() && coin(p_nsq)) ns_offering = true;
+    dut->nsq_valid = ns_offering;
+    if (ns_offering) {
+      const Range &r = ranges[ns_to_send.front()];
+      dut->nsq_gmi = r.gmi;
+      dut->nsq_count = r.count;
+      dut->nsq_fence = r.fence;
+    }
+
+    // host commands and completions as the block ports show them
+    dut->host_cmd_valid = 0;
+    dut->host_cpl_valid = 0;
+    bool cmd_fire = false;
+    uint32_t cmd_tag = 0;
+    bool cpl_clear = false;
+    uint32_t cpl_tag = 0;
+    if (coin(p_cmd) && inflight.size() < 900) {
+      do {
+        cmd_tag = uint32_t(rng() & 1023);
+      } while (inflight.count(cmd_tag));
+      dut->host_cmd_valid = 1;
+      dut->host_cmd_tag = cmd_tag;
+      dut->host_cmd_ready = coin(0.7);
+      cmd_fire = dut->host_cmd_ready;
+    } else {
+      dut->host_cmd_valid = coin(0.1);
+      dut->host_cmd_ready = 0;
+      dut->host_cmd_tag = uint32_t(rng() & 1023);
+    }
+    if (!inflight.empty() && coin(p_cpl)) {
+      auto it = inflight.begin();
+      std::advance(it, long(rng() % inflight.size()));
+      cpl_tag = *it;
+      uint32_t kind = uint32_t(rng() % 10);
+      uint64_t rec;
+      if (kind < 5) {
+        rec = (1ull << 60);  // DONE OK
+        cpl_clear = true;
+      } else if (kind < 7) {
+        rec = (2ull << 60) | (1ull << 55);  // last READ_UNIT
+        cpl_clear = true;
+      } else if (kind < 8) {
+        rec = (2ull << 60);  // a READ_UNIT that is not the last
+      } else if (kind < 9) {
+        rec = (1ull << 60) | (5ull << 56);  // DUP_TAG of a refused copy
+      } else {
+        rec = (3ull << 60);  // RELEASE, no tag
+        cpl_tag = uint32_t(rng() & 1023);
+      }
+      rec |= uint64_t(cpl_tag) << 40;
+      dut->host_cpl_valid = 1;
+      dut->host_cpl_data = rec;
+      dut->host_cpl_ready = coin(0.8);
+      if (!dut->host_cpl_ready) cpl_clear = false;
+    }
+
     dut->trim_map_ready = coin(p_map_ready);
     dut->tcnt_ready = coin(p_tcnt_ready);
     dut->tdrop_ready = coin(p_tdrop_ready);
@@ -275,12 +367,34 @@ class Tb {
     dut->eval();
     if (dut->mres_valid && !dut->trim_mres_ready) fail("trim_mres_ready low with a result");
 
-    // range handshake
+    // range handshakes; a fenced namespace range waits for the commands in
+    // flight before this cycle, less one completed in it
     if (offering && dut->trq_ready) {
       int ri = to_send.front();
       to_send.pop_front();
       offering = false;
-      for (size_t s = 0; s < ranges[size_t(ri)].segments.size(); s++) op_order.push_back(ri);
+      ranges[size_t(ri)].sent = true;
+    }
+    if (ns_offering && dut->nsq_ready) {
+      int ri = ns_to_send.front();
+      ns_to_send.pop_front();
+      ns_offering = false;
+      Range &r = ranges[size_t(ri)];
+      r.sent = true;
+      if (r.fence) {
+        r.wait_tags = inflight;
+        if (cpl_clear) r.wait_tags.erase(cpl_tag);
+        if (!r.wait_tags.empty()) fenced++;
+      }
+    }
+    if (cpl_clear) {
+      inflight.erase(cpl_tag);
+      for (Range &r : ranges)
+        if (r.ns && !r.done) r.wait_tags.erase(cpl_tag);
+    }
+    if (cmd_fire) {
+      inflight.insert(cmd_tag);
+      host_cmds++;
     }
 
     // operation handshake
@@ -297,20 +411,29 @@ class Tb {
     if (dut->trim_events & 2) done_events++;
     if (bool(dut->trim_events & 2) != bool(dut->trdone_valid)) fail("done event without trdone");
     if (dut->trdone_valid) range_done(int(dut->trdone_id));
+    if (dut->nsdone_valid) range_done(kNsId);
 
     dut->clk = 1;
     dut->eval();
     cycle++;
   }
 
+  // the operation belongs to the oldest sent range of its id with segments left
   void accept_op() {
-    if (op_order.empty()) {
-      fail("operation with no range outstanding");
+    int id = int(dut->trim_map_ctx & 15);
+    int ri = -1;
+    for (size_t i = 0; i < ranges.size() && ri < 0; i++) {
+      const Range &c = ranges[i];
+      if (c.id == id && c.sent && !c.done && c.issued < c.segments.size()) ri = int(i);
+    }
+    if (ri < 0) {
+      fail("operation of id " + std::to_string(id) + " with no range outstanding");
       return;
     }
-    int ri = op_order.front();
-    op_order.pop_front();
     Range &r = ranges[size_t(ri)];
+    if (r.issued == 0 && !r.wait_tags.empty())
+      fail("namespace unmap issued before " + std::to_string(r.wait_tags.size()) +
+           " older commands completed");
     const Segment &s = r.segments[r.issued];
     ops_seen++;
     if (dut->trim_map_op != kOpUnmap || dut->trim_map_gmi != s.gmi ||
@@ -399,6 +522,7 @@ class Tb {
     for (size_t i = 0; i < ranges.size(); i++) {
       Range &r = ranges[i];
       if (r.id != id || r.done || r.issued == 0) continue;
+      if (r.ns) ns_done++;
       if (r.issued != r.segments.size() || r.results_done != r.segments.size()) {
         fail("trdone " + std::to_string(id) + " before every result");
       } else if (r.items_open != 0) {
@@ -408,7 +532,7 @@ class Tb {
         fail("trdone in the cycle of the last row");
       }
       r.done = true;
-      id_busy[size_t(id)] = false;
+      if (id < 8) id_busy[size_t(id)] = false;
       ranges_done++;
       return;
     }
@@ -508,18 +632,67 @@ void test_reset_mid_traffic(uint64_t seed) {
   Tb tb(seed);
   for (int round = 0; round < 5 && tb.ok(); round++) {
     tb.reset(1 + tb.rng() % 3);
+    tb.p_cmd = 0.3;
+    tb.p_cpl = 0.2;
     for (int i = 0; i < 6; i++) tb.add_range(uint32_t(tb.rng()), random_count(tb));
+    tb.add_ns_range(uint32_t(tb.rng()), random_count(tb), true);
     tb.run(50 + tb.rng() % 2000);
   }
   tb.reset(2);
   tb.p_trq = 1.0;
+  tb.p_nsq = 1.0;
   tb.add_range(0x40, 200);
   tb.add_range(0x5000, 3);
+  tb.add_ns_range(0x9000, 70, true);
   tb.run_until_done(100000);
   tb.finish();
   report("reset_mid_traffic", tb, stats(tb));
 }
 
+
+// namespace unmaps beside host ranges, each behind a fence over host commands
+void test_ns_fence(uint64_t seed) {
+  Tb tb(seed);
+  tb.p_cmd = 0.3;
+  tb.p_cpl = 0.25;
+  tb.reset(3);
+  tb.run(500);
+  for (int i = 0; i < 40 && tb.ok(); i++) {
+    uint32_t k = tb.rng() % 4;
+    uint32_t count = (k == 0) ? 1u + tb.rng() % 300
+                   : (k == 1) ? 1u + tb.rng() % 20000
+                   : (k == 2) ? 64u * (1u + tb.rng() % 64)
+                              : 1u + tb.rng() % (1u << 20);
+    if (k == 3 && tb.rng() % 4) count = 1u + tb.rng() % 70000;
+    tb.add_ns_range(uint32_t(tb.rng()), count, tb.rng() % 3 != 0);
+    for (int h = 0; h < 3; h++) {
+      if (tb.any_id_free()) tb.add_range(uint32_t(tb.rng()), random_count(tb));
+    }
+    tb.run(tb.rng() % 400);
+  }
+  tb.run_until_done(20000000);
+  tb.finish();
+  report("ns_fence", tb,
+         stats(tb) + ", " + std::to_string(tb.ns_done) + " namespace ranges, " +
+             std::to_string(tb.fenced) + " waited on commands, " +
+             std::to_string(tb.host_cmds) + " host commands");
+}
+
+// the largest namespace piece, one whole extent, with both generators busy
+void test_ns_extent(uint64_t seed) {
+  Tb tb(seed);
+  tb.p_tcnt_ready = 1.0;
+  tb.p_tdrop_ready = 1.0;
+  tb.p_nand = 0.1;
+  tb.p_bufres = 0.05;
+  tb.reset(2);
+  tb.add_ns_range(0x300000, 1u << 20, true);
+  tb.add_range(0x7000000, 65536);
+  tb.add_ns_range(0x400010, 7, false);
+  tb.run_until_done(8000000);
+  tb.finish();
+  report("ns_extent", tb, stats(tb) + ", " + std::to_string(tb.ns_done) + " namespace ranges");
+}
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -535,6 +708,8 @@ int main(int argc, char **argv) {
   test_random(seed + 3, "random_slow_consumers", 80, 0.1);
   test_drain_rate(seed + 4);
   test_reset_mid_traffic(seed + 5);
+  test_ns_fence(seed + 6);
+  test_ns_extent(seed + 7);
   int failed = 0;
   for (const Result &r : results) failed += r.pass ? 0 : 1;
   printf("trim: %zu tests, %d failed\n", results.size(), failed);
