@@ -10,8 +10,7 @@ NAND.
 
 A checkpoint round writes map pages, directory units, index units and the
 two snapshots to the map/journal stream, and a root page to a root candidate.
-Replay from a root is not built yet, so the decoder rules below are what the
-testbench decoder implements.
+REPLAY reads them back with the rules below.
 
 Journal unit
 ------------
@@ -30,7 +29,8 @@ records of 8 bytes.
      - 0x4A524E4C (bytes ``4C 4E 52 4A``)
    * - 4 to 7
      - sequence
-     - 0 for the first unit after a format, then one more per unit, wrapping
+     - 0 for the first unit after a format or a REPLAY, then one more per
+       unit, wrapping
    * - 8 to 9
      - count
      - number of records, 1 to 510
@@ -50,12 +50,20 @@ record number of a unit is the previous unit's first record number plus its
 count, so a decoder can check that no unit is missing. Records appear in the
 order the journal appended them.
 
-A replay walk reads the stream positions from its start in order. It skips an
-unreadable position, a position whose first four bytes are not the magic (map
-pages, directory units, padding) and a journal unit whose sequence is not the
-next one expected (a copy left behind when a failed program was reissued). It
-stops at the first erased position. Within an accepted unit it applies records
-0 to count - 1.
+A replay walk reads the map/journal stream in stripe order from the unit that
+holds the root's CKPT_START: unit 0 to 3 of each plane, planes in order, dies
+in order, then the next page. Planes at or above ``GEOM_PLANES`` and dies at
+or above ``GEOM_DIES`` are not read, and bad blocks are read like any other
+(they read erased or unreadable). After the last page of a superblock the
+walk goes on at page 0 of the superblock named by the latest NEXT_MAP_SB
+record it applied, or by the CKPT_START record it started from. A unit is
+erased when its first 32 bytes are all ones. The walk skips an unreadable
+unit, a unit without the magic (map pages, directory units, padding) and a
+journal unit whose sequence is not the next one expected (a copy left behind
+when a failed program was reissued). It ends after a full stripe of
+consecutive erased units (``4 * GEOM_PLANES * GEOM_DIES``), or at the end of
+a superblock with no successor. Within an accepted unit it applies records 0
+to count - 1.
 
 Records
 -------
@@ -105,14 +113,25 @@ the type.
      - CONFIG
      - 57:54 operation, 53:46 new epoch, 45:41 namespace, 40:31 low 10 bits of
        the operation's sequence number, 30:0 argument (the size for NS_CREATE
-       and NS_RESIZE, otherwise {arg0[3:0], arg1[1:0]})
+       and NS_RESIZE, 0 for NS_DELETE, {policy, reserve, high, low} in 24:0
+       for GC_TUNE, otherwise {arg0[3:0], arg1[1:0]}). An NS_RESIZE to a
+       smaller size and an NS_DELETE leave [new size, old size) unmapping.
+       Operation 9 releases the unmapping range of the namespace: it carries
+       the current epoch (no flip), sequence 0 and the size kept (0 after a
+       delete), and is appended only once the unmap records of the range
+       were appended
    * - 7
      - NEXT_MAP_SB
-     - 9:0 superblock that the map/journal stream opens next, 57:10 zero
+     - 9:0 superblock that the map/journal stream opens next, 57:10 zero.
+       ``bft_alloc`` takes that superblock as soon as the stream has opened
+       the one before it, and appends SB_OPEN and then NEXT_MAP_SB for it.
+       The NEXT_MAP_SB record closes its journal unit, so the unit lies in
+       the superblock that the stream leaves
    * - 8
      - CKPT_START
-     - 41:10 checkpoint round number, counted from 0 after reset, 9:0 and
-       57:42 zero
+     - 41:10 checkpoint round number, counted from 0 after reset, 42 set
+       when 9:0 holds the superblock of the latest NEXT_MAP_SB record
+       appended before it, 57:43 zero (and 9:0 zero when 42 is clear)
 
 For example, a CAS that flips GMI 0x0123_4567 to PUA 0x8400_1A06 is journaled
 as ``0x8123_4567_8400_1A06``, stored as bytes ``06 1A 00 84 67 45 23 81``. A
@@ -165,7 +184,7 @@ Each entry is read from ``bft_sbt`` during the round:
    * - 19:0
      - valid count
    * - 23:20
-     - state
+     - state (``bft_sbt`` codes, MAPJ 7 for a closed map/journal superblock)
    * - 24
      - unclean
    * - 47:32
@@ -180,7 +199,10 @@ Config snapshot
 
 The config snapshot is two 4 KiB units of the active bank of ``bft_cfg``.
 Unit 0 holds the 32 namespace entries as 64-bit words, namespace *n* at byte
-``8 n``, and zero from byte 256 on. Unit 1 holds the 2,048 extent table
+``8 n``, the unmapping end of namespace *n* as a 64-bit word at byte
+``256 + 8 n`` (``bft_cfg`` snapshot address 2,080 + *n*; 31:0 the end, 0 when
+nothing is unmapping), the GC tuning at byte 512 (address 2,112; 7:0 low,
+15:8 high, 23:16 reserve, 24 policy), and zero from byte 520 on. Unit 1 holds the 2,048 extent table
 entries as 16-bit words, entry *i* at byte ``2 i``, with the 11-bit extent
 index in bits 10:0. Bits 15:11 of word *i* hold the clean mark of extent *i*
 (the extent with that number, not the one that entry *i* names) in steps of
@@ -201,6 +223,9 @@ are clean.
      - index of the namespace's first extent table entry
    * - 55:44
      - number of extents, up to 2,048
+   * - 62
+     - unmapping: LBAs [size, unmapping end) are still to be unmapped, and
+       the count includes their extents
    * - 63
      - active
    * - others
@@ -227,7 +252,8 @@ are undefined and must be ignored.
      - root sequence: 1 for the first root after a format, then one more per
        root
    * - 12 to 15
-     - stream position of the journal unit that holds the round's CKPT_START
+     - PUA of the journal unit that holds the round's CKPT_START (its latest
+       copy, when the unit was reissued)
    * - 16 to 19
      - sequence number of that journal unit
    * - 20 to 23
@@ -235,7 +261,7 @@ are undefined and must be ignored.
    * - 24 to 27
      - checkpoint round number, as in the CKPT_START record
    * - 28 to 31
-     - extents covered: ``ceil(USER_CAPACITY / 2^20)``
+     - extents covered (below the table)
    * - 32 to 35, 36 to 39
      - PUA of index unit 0 and 1
    * - 40 to 43, 44 to 47
@@ -248,21 +274,26 @@ are undefined and must be ignored.
      - CRC-32 (IEEE 802.3, reflected, initial and final value 0xFFFF_FFFF) of
        bytes 0 to 59
 
-A unit is a valid root when its magic, version and CRC are right. Replay reads
-every candidate block up to its first erased page, takes the valid root with
-the highest root sequence (compared as wrapping 32-bit numbers), reads both
-index units, the directory units they name for extents below the covered
-count and the map pages those name, and sets every entry that no page covers
-to UNMAPPED. The DDR map region is never filled as a whole, so the rebuild
-writes, in each extent, every page below the larger of the restored clean
-mark and the pages that the snapshot's namespaces cover there, and starts the
-extent's clean mark from that count. Rounding a mark down only makes a later
-create fill a few pages again. Replay then walks the journal from the
-position in bytes 12 to 15,
-expecting the sequence in bytes 16 to 19, and applies every map set and trim
-record whose record number (the unit's first record number plus its index)
-is at least the one in bytes 20 to 23. Every PUA that a root names lies in the
-durable prefix of the map/journal stream when the root is programmed.
+A unit is a valid root when its magic, version and CRC are right. REPLAY
+reads every candidate block: it finds the first erased page by bisection
+(an unreadable page counts as programmed) and reads down from the page below
+it to the first valid root, which is the newest root of that block. It takes
+the valid root with the highest root sequence (compared as wrapping 32-bit
+numbers). It then reads both index units, the directory units they name for
+extents below the covered count and the map pages those name, and writes
+every other page of those extents with UNMAPPED. An extent without a
+directory unit is written whole with UNMAPPED when an active namespace of
+the config snapshot uses it, and left alone otherwise. The clean mark of an
+extent that was written starts at the full extent, and that of any other
+extent at 0, because the map region does not survive the cut. It walks the journal from the unit in bytes 12 to 15, expecting the
+sequence in bytes 16 to 19, and applies every record whose record number
+(the unit's first record number plus its index) is at least the one in bytes
+20 to 23. Every PUA that a root names lies in the durable prefix of the
+map/journal stream when the root is programmed.
+
+The covered extents are ``ceil(USER_CAPACITY / 2^20) + 32``, at most 2,048.
+Every namespace can end in a partial extent and ``bft_cfg`` takes the lowest
+free extent, so no extent in use lies above that count.
 
 Checkpoint area in DDR
 ----------------------
@@ -294,4 +325,7 @@ The area takes 2,176 pages (8.5 MiB). The index and directory pages are the
 staging copies that the round hands over, so they change only after their
 last handed-over copy is durable. A format fills pages 126 to
 ``127 + extents`` with UNMAPPED, and nothing of the map region (map pages are
-filled when a namespace that needs them is created).
+filled when a namespace that needs them is created). REPLAY reads the index
+and directory units of the root back into pages 126 on, the snapshots into
+pages 64 to 67 and the root candidates' pages into page 68, and uses pages
+0 to 63 as a ring for the journal units it walks.

@@ -8,8 +8,9 @@ until its stream position is durable, and ``jrnl_durable_count`` counts the
 records of the durable units, which is what FLUSH and config commits wait on.
 Checkpoint rounds copy the map pages dirtied since the previous round onto the
 same stream, with a directory, snapshots and a root on one of four root
-candidates. REPLAY formats and then writes a first root, and the rebuild from
-a root is not built yet (see `What is not built`_).
+candidates. REPLAY rebuilds the map, the superblock table and the
+configuration from the newest root and the journal behind it, or formats when
+no valid root exists, and in both cases writes a root before it completes.
 
 The unit is split into these modules:
 
@@ -23,8 +24,18 @@ The unit is split into these modules:
    * - bft_jrnl_units
      - ring bookkeeping, hand-off on jal, positions, durable count, urgency
    * - bft_jrnl_replay
-     - REPLAY format path: SBT format, index and directory fill, INVAL_ALL,
-       journal reset
+     - REPLAY control: root search, format or rebuild, write-back, journal
+       restart and the closing round
+   * - bft_jrnl_rpl_roots
+     - root search over the four candidates
+   * - bft_jrnl_rpl_load
+     - index, directory and map page load, UNMAPPED fills of the rest
+   * - bft_jrnl_rpl_snap
+     - SBT and config snapshot load, superblock records, superblock sweep
+   * - bft_jrnl_rpl_walk
+     - journal walk in stripe order and record application
+   * - bft_jrnl_rpl_scan
+     - valid-count rebuild over the map region
    * - bft_jrnl_fill
      - UNMAPPED fill of a run of DDR pages, for the format and for
        ``bft_cfg``'s map page fills
@@ -165,8 +176,10 @@ FLUSH and commit durability
 ---------------------------
 
 ``jforce_host`` is a pulse from ``bft_cmd_in``, sent after it sampled
-``jrnl_append_count``. A config record and a round-start record force their own
-unit. A force is held until the collector can act on it, and then:
+``jrnl_append_count``. A config record, a round-start record and a
+NEXT_MAP_SB record force their own unit. The last one is forced so that
+``bft_alloc`` places its unit while the stream is still in the superblock
+that the record leaves. A force is held until the collector can act on it, and then:
 
 * a record taken in the same cycle carries it, so the unit closes after that
   record;
@@ -195,13 +208,16 @@ pulses ``ckpt_start_valid`` and ``ckpt_root_valid``.
 
 A round runs these steps:
 
-#. Append CKPT_START (forced out, like a config record) and note its ring
-   slot, its unit sequence and its append count. ``ckpt_start_valid`` pulses
+#. Append CKPT_START (forced out, like a config record), with the superblock
+   of the latest NEXT_MAP_SB record, and note its ring slot, its unit
+   sequence, its append count and the PUA of its unit. ``ckpt_start_valid`` pulses
    with that count, which bft_cfg uses for the first completion.
 #. Start the snapshot reads and prepare the root target (an erase if the
    target block is full or in an unknown state, see `Roots`_).
 #. Wait until every mark queued before CKPT_START is in the bitmap, then scan
-   the bitmap over the covered extents, ``ceil(USER_CAPACITY / 2^20)`` rows.
+   the bitmap over the covered extents, ``ceil(USER_CAPACITY / 2^20) + 32``
+   rows at most 2,048 (:doc:`formats`, Root page). Each namespace can end in
+   a partial extent, so the next one may lie above the capacity's count.
 #. For each dirty group, take a free staging group of 16 DDR pages and send
    256 COPY operations on ``jrnl_map_*`` (op COPY, gmi = segment base,
    value = DDR unit address of the page in staging). ``bft_mapc`` writes each
@@ -294,34 +310,125 @@ REPLAY
 
 ``rpl_req_ready`` is high only while the journal is idle: no record in the
 open unit, no write outstanding, an empty ring, no checkpoint in progress and
-no config record waiting. REPLAY always formats, because root reading and the
-rebuild from a root are not built:
+no config record waiting. REPLAY runs these steps, each a module of its own,
+one at a time, so the NAND reads on jop and the DDR reads have one owner at a
+time:
 
-#. pulse ``fmt_start`` to ``bft_sbt`` and start the bitmap clear,
-#. have the fill engine write UNMAPPED (all ones) over the index and
-   directory pages of the checkpoint area (``CKPT_BASE + 126`` on,
-   ``ceil(USER_CAPACITY / 2^20) + 2`` pages),
-#. wait for the fill's done, ``fmt_done`` and the bitmap clear,
-#. send INVAL_ALL on ``jrnl_map_*`` and wait for its result (client JRNL),
-#. reset the journal sequence to 0 and the ring to slot 0 and start the first
-   round,
-#. pulse ``rpl_done_valid`` when that round's root program has its status,
-   with the round's status (OK, or FATAL when no candidate took the root).
+#. Root search. Each present candidate block is bisected for its first erased
+   page, with single-unit NAND reads of plane 0, unit 0 into the root staging
+   unit and a two-beat DDR read of each (an unreadable page counts as
+   programmed, an all-ones page as erased). The block is then read down from
+   the page below until a valid root turns up. The newest valid root over the
+   candidates wins, and the first erased page of every candidate is kept for
+   the root logic. With no valid root, REPLAY formats (below).
+#. ``fmt_start`` to ``bft_sbt`` and the bitmap clear start, as for a format.
+#. Snapshot load: the four snapshot units into pages 64 to 67. The SBT entries
+   go into a 1,024-entry shadow table (state, unclean, erase count). The
+   namespace entries of the config snapshot and then its extent table are
+   read once to find the extents that active namespaces use (entries
+   [base, base + count) of each active namespace), one entry a cycle.
+#. Checkpoint load: both index units into their live pages, then per covered
+   extent the index word, the directory unit into its live page, and the map
+   pages that it names straight into the map region. Runs of never
+   checkpointed pages are filled with UNMAPPED through the fill engine. An
+   extent without a directory unit gets an UNMAPPED directory page, and its
+   1,024 map pages only when a namespace uses it. At most 256 map page reads
+   are outstanding, and an extent's directory is read only once the reads
+   before it are back.
+#. Config load: the config snapshot goes to ``bft_cfg`` on ``cld``, one entry
+   at a time and waiting for each ``cld_done``: namespaces 0 to 31, unmapping
+   ends 2,080 to 2,111, the GC tuning 2,112 and extents 32 to 2,079. An
+   extent that the load wrote is loaded with a clean mark of 1,024, any other
+   with 0, because the map region does not survive the cut.
+#. INVAL_ALL, then the journal walk (:doc:`formats`, Journal unit). Up to 64
+   positions are read ahead into checkpoint pages 0 to 63 and judged in
+   order. An accepted unit's record beats come in bursts of up to eight into
+   a 16-beat buffer, and one record is applied a cycle: map sets as
+   RAW_WRITE and trims as UNMAP on ``jrnl_map_*`` (both mark their group
+   dirty), CONFIG records on ``crep``, SB_OPEN, SB_CLOSE and SB_ERASE into
+   the shadow table. After a CONFIG record the walk waits until ``bft_cfg``
+   raises ``crep_ready`` again, so a create's map page fill is done before a
+   later record touches the map. The walk reads ahead only within the
+   current superblock and crosses to the next once every position of it was
+   judged.
+#. CLEAN_ALL, then INVAL_ALL: the map region holds the whole map and the
+   cache is empty, so later fills of the region meet no stale segment.
+#. Count rebuild: the map region of every extent that holds a NAND entry (a
+   directory unit, or a map set of the walk) is read in bursts of eight
+   beats, and the entries that point into one superblock are added up in
+   runs. A beat whose NAND entries all extend the run takes one cycle. The
+   runs are summed per superblock into a 1,024-entry count table, which is
+   cleared while the snapshots load.
+#. Sweep: every superblock goes to ``bft_sbt`` on ``sld`` with a zero count,
+   followed on ``rcnt`` by its rebuilt count when that is not zero. OPEN
+   becomes CLOSED with ``sld_sum_ok`` low (GC relocates it by a map scan).
+   A FREE superblock that the rebuilt map points into becomes CLOSED as
+   well, because its SB_OPEN record was lost to the cut and GC must not find
+   it in the pool with data on it. Any other FREE superblock is marked
+   unclean, so ``bft_alloc``'s take erases it first. Without an SBT snapshot
+   the table keeps its format and only superblocks with a count are loaded
+   (as CLOSED). This is why the counts are rebuilt ahead of the sweep, and a
+   superblock's ``rcnt`` always follows its ``sld``.
+#. Journal restart at sequence 0 and ring slot 0, and a checkpoint round that
+   writes the groups the walk dirtied, both snapshots and a root. The root
+   logic takes the newest root and the erased pages from the search, so the
+   round writes to a candidate that does not hold the newest root.
+#. ``rpl_done_valid`` when that root has its status.
 
-The format writes nothing to the DDR map region. ``bft_cfg`` keeps a clean
-mark per extent and has the pages of each new namespace filled before it
-commits the namespace (see `Map page fills`_).
+Nothing reaches NAND before the closing round, and its root is the only
+write that changes what a later REPLAY finds. A cut at any point before it
+therefore replays again from the same root, and a cut during the round
+finds either the old root or the new one. The root of the closing round is
+the root that the architecture asks REPLAY to write before it completes and
+before GC starts. It keeps the old checkpoint wherever the walk changed
+nothing and names the start of the new journal, and it is a full checkpoint
+of its own, so it does not need the old journal span and no chain of spans
+builds up over repeated cuts.
 
-While REPLAY formats, results pass with ready high and make no records, and
-the side sources are held. The first round then runs with the journal open,
-but ``rpl_req_ready`` and ``ckpt_req_ready`` stay low until REPLAY completes.
-The format writes nothing to NAND, and a reset before the first root is
-programmed simply leads to another format. The append and durable counts keep
-counting across a format.
+A format takes steps 1 and 2, then fills the index and directory pages
+(``CKPT_BASE + 126`` on, covered extents + 2 pages) with UNMAPPED, waits for
+the fill, ``fmt_done`` and the bitmap clear, sends INVAL_ALL and goes to the
+restart. Its round erases every good candidate before it writes root
+sequence 1. The format writes nothing to the DDR map region. ``bft_cfg``
+keeps a clean mark per extent and has the pages of each new namespace filled
+before it commits the namespace (see `Map page fills`_).
+
+``rpl_done_info`` carries the outcome for the config completion: bits 31:28
+are 0 formatted, 1 recovered and 2 failed, bits 27:24 the reason of a failure
+(2 a DDR read error, 3 an unreadable checkpoint or snapshot unit, 4 no
+candidate took the closing root), and bits 23:0 the low bits of the root
+sequence that REPLAY started from. A failure completes with status FATAL and
+no root written, so the old root still stands. ``bft_cfg`` sets IO_ENABLE only
+on status OK.
+
+While REPLAY runs, results pass with ready high and make no records, and the
+side sources are held. The closing round runs with the journal open, but
+``rpl_req_ready`` and ``ckpt_req_ready`` stay low until REPLAY completes. The
+append and durable counts keep counting across a REPLAY.
 
 A CHECKPOINT before the first REPLAY after reset appends its CKPT_START and,
 once that is durable, reports ``{BAD_STATE, 28'd0}``, because the bitmap and
 the candidate states are unknown.
+
+Replay time
+^^^^^^^^^^^
+
+On the small geometry the unit testbench measured 5.30 million cycles for a
+REPLAY with 34 covered extents (a capacity of two extents), about 880 map
+pages, 125 journal units and two extents with entries (``make unit-jrnl``,
+test replay_rebuild_cut_s181, NAND reads of 40 to 440 cycles). The
+testbench's config snapshot has random namespaces that use most of the 34
+extents, so most of that time is the UNMAPPED fill of their map pages at
+about one beat a cycle (131,072 beats an extent). The count rebuild reads
+only the two extents with entries, 0.26 million beats.
+
+On the default geometry with a full capacity (about 1,800 extents in use),
+we estimate the load at 240 million cycles if no page was ever checkpointed
+(fill at one beat a cycle) or 59 million if every page was (1.9 million
+page reads, bounded by tR of 2,000 cycles over 64 dies), the count rebuild
+at 240 million beats, and the walk of a journal bounded by ``CKPT_LENGTH`` at
+well under a million, so about 0.3 to 0.5 billion cycles, 0.5 to 0.9 s at
+575 MHz, plus the closing round. This estimate was not run.
 
 Map page fills
 --------------
@@ -366,20 +473,17 @@ responses follow address order, which two 32-entry owner queues record.
 What is not built
 -----------------
 
-* REPLAY from a root: reading the candidates, loading the snapshots, the
-  directory and the map pages, the journal walk, the valid-count scan and the
-  root that a rebuild must write before it completes. There are no DDR reads
-  (``m_ddr_ar_valid`` is tied low).
 * Reclaiming the oldest map superblock by rewriting its live pages in the
   next round. A round writes only dirty groups.
-* The config snapshot carries the active bank and the clean marks. Ranges in
-  the unmapping state and the bad-block maps are not in the snapshots,
-  because the snapshot ports do not carry them.
-* The root's covered extents and the bitmap scan run to
-  ``ceil(USER_CAPACITY / 2^20)``, but namespaces with a partial last extent
-  can take extents above that count.
-* A DDR write error on the journal's port is not reported, because the unit
-  has no fatal output.
+* The SBT snapshot carries no bad-block maps and no summary flags, so REPLAY
+  loads every closed superblock with ``sld_sum_ok`` low and BAD_BLOCK records
+  of the walk change nothing. Factory bad blocks come from the APB load.
+* ``cld_epoch`` is 0, because neither the snapshot nor the root holds the
+  epoch.
+* A NEXT_MAP_SB record whose unit failed to program is copied by the
+  recovery round, and the copy lands in the superblock that the record
+  leaves only while that superblock still has room after the round (see
+  :doc:`unit_alloc`, "Map/journal successor").
 
 Ports
 -----
@@ -454,11 +558,33 @@ Ports
    * - jop_*, jst_*
      - 
      - 
-     - root programs and erases, and their status
+     - root programs and erases, REPLAY's single-unit reads (op id bit 12 set,
+       bits 5:0 the walk's staging slot), and their status
    * - rpl_req, rpl_done
      - 
      - 
      - REPLAY request and completion
+   * - rpl_done_info
+     - out
+     - 32
+     - REPLAY outcome, reason and root sequence (see `REPLAY`_)
+   * - cld_*
+     - 
+     - 
+     - config snapshot entries to ``bft_cfg``: valid/ready, then
+       ``cld_done``
+   * - crep_*
+     - 
+     - 
+     - CONFIG records of the walk to ``bft_cfg``, valid/ready
+   * - sld_*, rcnt_*
+     - out
+     - 
+     - superblock loads and rebuilt valid counts to ``bft_sbt``, valid/ready
+   * - jrnl_fatal
+     - out
+     - 1
+     - set by an error on a DDR write response or read beat, until reset
    * - ckpt_req, ckpt_start, ckpt_root
      - 
      - 
@@ -470,8 +596,9 @@ Ports
    * - m_ddr_*
      - 
      - 
-     - DDR client port, writes only (journal ring, index and directory fill,
-       map page fills, checkpoint staging, directory and index)
+     - DDR client port: writes (journal ring, index and directory fill, map
+       page fills, checkpoint staging, directory and index) and REPLAY's
+       reads, whose beats are always taken
    * - jrnl_events
      - out
      - 4
@@ -536,8 +663,10 @@ Assertions
 * a root program only once the durable count has passed the round's capture
   mark (rule 7);
 * a root candidate erase only while no root was written since the format or
-  another good candidate holds the newest root, and root operations only on
-  block 0 of plane 0 on dies 0 to 3;
+  another good candidate holds the newest root, and root programs and erases
+  only on block 0 of plane 0 on dies 0 to 3;
+* REPLAY reads carry op id bit 12 and read one unit, and ``jrnl_fatal``
+  stays set until reset;
 * a COPY never writes a staging page whose handed-over unit has not yet
   retired;
 * fill requests held until taken, a non-empty range inside one extent, one
@@ -584,8 +713,26 @@ The DDR model takes writes as ``bft_ddr_arb`` does: an address only while its
 first beat is offered and no other burst is open, and beats only for the open
 burst.
 
+For REPLAY the stream model places its positions in stripe order over
+superblocks 1, 2 and so on, as ``bft_alloc`` does on a geometry without bad
+blocks, names the next superblock with a NEXT_MAP_SB record at the first
+position of each superblock, as ``bft_alloc`` does when it takes the
+successor right after an open, and forces that record's unit out. Every
+program keeps its units on a NAND model that survives a cut (a failed
+program reads UNCORRECTABLE, an unfinished one reads erased), and the next
+life's stream starts in a fresh superblock. Single-unit reads on jop return
+a root candidate page, a stream unit or an erased unit into DDR. The map
+cache model writes RAW_WRITE and UNMAP through to the map region and answers
+CLEAN_ALL, and during REPLAY a COPY takes the map region. Models of
+``bft_cfg`` and ``bft_sbt`` take ``cld`` (with ``cld_done`` three cycles
+later), ``crep``, ``sld`` and ``rcnt`` with random readies. The expected
+rebuild is computed from the NAND model before the cut by the rules of
+:doc:`formats`: the newest root, its checkpoint, the walk in stripe order,
+the snapshot entries and the counts of the rebuilt map.
+
 The DDR model accepts writes to the map region only while a fill is
-outstanding and only inside its pages, and never during REPLAY. At
+outstanding and only inside its pages, and during REPLAY only in the
+rebuild tests. At
 ``xfill_done`` it checks that every beat of the requested pages was written
 exactly once with all ones and that no burst of the fill is still waiting
 for its response.
@@ -626,7 +773,8 @@ Run it with ``make unit-jrnl``. It builds with ``--assert``,
        cycle after reset; readies and valids low during reset
    * - checkpoint_start
      - CHECKPOINT before REPLAY reports BAD_STATE; after REPLAY three
-       CHECKPOINTs report OK with root sequences 2 to 4
+       CHECKPOINTs report OK with root sequences 2 to 4 (a result every 20
+       cycles, because random GMIs dirty the 33 covered extents)
    * - ckpt_round_s91, s92
      - three rounds over random hot groups of two extents under traffic with
        BUFRES entries, then recovery
@@ -641,7 +789,26 @@ Run it with ``make unit-jrnl``. It builds with ``--assert``,
      - a root program failure on die 1 moves roots to die 2, an erase failure
        on die 0 moves them to die 3, then recovery
    * - ckpt_reset
-     - three resets in mid-round, each followed by REPLAY, then a round and
+     - two cuts in mid-round, each followed by a REPLAY that rebuilds from the
+       newest root (checked as in replay_rebuild), then a round and recovery
+   * - ckpt_above_capacity
+     - a capacity of 1.25 extents with hot groups in extent 2: two rounds
+       checkpoint them, then recovery
+   * - ddr_error
+     - an error on one DDR write response sets ``jrnl_fatal``, which stays
+       until reset and is low after it; the journal drains
+   * - replay_roots
+     - root search over candidates with an unreadable page above a valid
+       root, a failed program, a bad CRC and 40 roots in one block: the
+       newest root wins in at most 38 reads; a DDR read error fails REPLAY
+       with FATAL; no valid root formats
+   * - replay_rebuild_cut_s181, replay_rebuild_fail_s182
+     - rounds under traffic with FLUSHes (s182 with 5% program failures and
+       reissues), a cut at a random point, REPLAY (s181 cut twice in
+       mid-REPLAY first). The map region must equal the map that the
+       testbench rebuilds from NAND by the rules of :doc:`formats`; ``sld``,
+       ``cld``, ``crep`` and ``rcnt`` must carry the snapshots, the walked
+       records and the counts of that map; then traffic, a round and
        recovery
    * - xfill
      - sixteen fills (one page, a whole extent, extent 2,047, page 1,023 and

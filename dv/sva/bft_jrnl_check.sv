@@ -33,6 +33,9 @@ module bft_jrnl_check #(
     input wire                       jop_ready,
     input wire [                3:0] jop_kind,
     input wire [     `BFT_PUA_W-1:0] jop_pua,
+    input wire [    `BFT_OPID_W-1:0] jop_opid,
+    input wire [    `BFT_PLANES-1:0] jop_pmask,
+    input wire                       jrnl_fatal,
     input wire                       jst_valid,
     input wire                       jst_ready,
     input wire                       col_aw_valid,
@@ -350,7 +353,17 @@ module bft_jrnl_check #(
       !newest_valid || (cand_good[newest] && newest != erase_die));
   a_root_place :
   assert property (@(posedge clk) disable iff (!rst_n)
-      jop_valid |-> jop_pua[31:28] == 4'd0 && jop_pua[25:14] == 12'd0 && jop_pua[1:0] == 2'd0);
+      jop_valid && jop_kind != `BFT_NK_READ |->
+      jop_pua[31:28] == 4'd0 && jop_pua[25:14] == 12'd0 && jop_pua[1:0] == 2'd0);
+
+  // a DDR error stays reported until reset
+  a_fatal_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n) jrnl_fatal |=> jrnl_fatal);
+
+  // REPLAY reads are marked in the op id and read one unit
+  a_read_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jop_valid && jop_kind == `BFT_NK_READ |-> jop_opid[12] && jop_pmask == 4'b0001);
 
   // a staging page is copied into only when no unit handed over from it is
   // still waiting to be durable

@@ -95,6 +95,7 @@ module bft_jrnl (
     output wire        rpl_req_ready,
     output wire        rpl_done_valid,
     output wire [ 3:0] rpl_done_status,
+    output wire [31:0] rpl_done_info,
     input  wire        ckpt_req_valid,
     output wire        ckpt_req_ready,
     output wire        ckpt_start_valid,
@@ -128,6 +129,31 @@ module bft_jrnl (
     input  wire                       m_ddr_b_valid,
     output wire                       m_ddr_b_ready,
     input  wire                       m_ddr_b_err,
+    output reg                        jrnl_fatal,
+
+    // REPLAY loads: config snapshot and records to bft_cfg, superblocks and
+    // rebuilt counts to bft_sbt
+    output wire                     cld_valid,
+    input  wire                     cld_ready,
+    output wire [             11:0] cld_addr,
+    output wire [             63:0] cld_data,
+    output wire [              7:0] cld_epoch,
+    input  wire                     cld_done,
+    output wire                     crep_valid,
+    input  wire                     crep_ready,
+    output wire [   `BFT_REC_W-1:0] crep_data,
+    output wire                     sld_valid,
+    input  wire                     sld_ready,
+    output wire [    `BFT_SB_W-1:0] sld_sb,
+    output wire [              3:0] sld_state,
+    output wire [`BFT_ECOUNT_W-1:0] sld_ecount,
+    output wire                     sld_unclean,
+    output wire                     sld_sum_ok,
+    output wire [   `BFT_PUA_W-1:0] sld_sum_pua,
+    output wire                     rcnt_valid,
+    input  wire                     rcnt_ready,
+    output wire [    `BFT_SB_W-1:0] rcnt_sb,
+    output wire [`BFT_VCOUNT_W-1:0] rcnt_add,
 
     output wire [`BFT_JRNL_EVT_W-1:0] jrnl_events,
 
@@ -151,6 +177,24 @@ module bft_jrnl (
 );
 
   localparam RING_W = 6;
+
+  // -------------------------------------------------------------------------
+  // Extents covered by the directory and the checkpoint scan. Every namespace
+  // can end in a partial extent and bft_cfg takes the lowest free extent, so
+  // no extent at or above ceil(USER_CAPACITY / 2^20) + 32 is ever in use.
+  // -------------------------------------------------------------------------
+  localparam [12:0] PARTIAL_EXTENTS = 13'd32;
+  localparam [12:0] ALL_EXTENTS = 13'd2048;
+
+  wire [31:0] capacity_up = {1'b0, reg_user_capacity} + 32'h000F_FFFF;
+  wire [12:0] covered_sum = {1'b0, capacity_up[31:20]} + PARTIAL_EXTENTS;
+  reg  [11:0] covered_extents;
+
+  always @(posedge clk) begin
+    if (!rst_n) covered_extents <= 12'd0;
+    else if (covered_sum > ALL_EXTENTS) covered_extents <= ALL_EXTENTS[11:0];
+    else covered_extents <= covered_sum[11:0];
+  end
 
   // -------------------------------------------------------------------------
   // Interconnect
@@ -242,6 +286,120 @@ module bft_jrnl (
   wire                       col_w_last;
   wire                       col_b_valid;
   wire                       col_b_ready;
+
+  wire                       ck_jop_valid;
+  wire                       ck_jop_ready;
+  wire [                3:0] ck_jop_kind;
+  wire [     `BFT_PUA_W-1:0] ck_jop_pua;
+  wire [    `BFT_PLANES-1:0] ck_jop_pmask;
+  wire [  `BFT_HANDLE_W-1:0] ck_jop_ref;
+  wire [    `BFT_OPID_W-1:0] ck_jop_opid;
+  wire                       ck_jop_urgent;
+  wire                       ck_jst_valid;
+  wire                       ck_jst_ready;
+
+  localparam [27:0] ROOT_STAGE_OFF = 28'd68;
+  wire                       search_start;
+  wire                       search_done;
+  wire                       search_found;
+  wire                       search_error;
+  wire [                1:0] search_die;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [               11:0] search_page;
+  wire [              511:0] search_root;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [               47:0] search_next;
+  wire                       searching;
+  reg  [             2047:0] extent_used_reg;
+  reg  [             2047:0] extent_content_reg;
+  wire [               10:0] probe_extent;
+  wire                       loading;
+  wire                       walking;
+  wire                       load_start;
+  wire                       load_done;
+  wire                       load_failed;
+  wire                       walk_start;
+  wire                       walk_done;
+  reg                        read_error_reg;
+  wire                       rebuild_round;
+  wire                       rpl_st_valid;
+  wire                       load_op_valid;
+  wire                       load_op_ready;
+  wire [     `BFT_PUA_W-1:0] load_op_pua;
+  wire [  `BFT_HANDLE_W-1:0] load_op_ref;
+  wire                       load_op_dir;
+  wire [               10:0] load_op_extent;
+  wire                       walk_op_valid;
+  wire                       walk_op_ready;
+  wire [     `BFT_PUA_W-1:0] walk_op_pua;
+  wire [  `BFT_HANDLE_W-1:0] walk_op_ref;
+  wire [                5:0] walk_op_tag;
+  wire                       srch_ar_valid;
+  wire                       srch_ar_ready;
+  wire [`BFT_DDR_ADDR_W-1:0] srch_ar_addr;
+  wire [ `BFT_DDR_LEN_W-1:0] srch_ar_len;
+  wire                       load_ar_valid;
+  wire                       load_ar_ready;
+  wire [`BFT_DDR_ADDR_W-1:0] load_ar_addr;
+  wire [ `BFT_DDR_LEN_W-1:0] load_ar_len;
+  wire                       walk_ar_valid;
+  wire                       walk_ar_ready;
+  wire [`BFT_DDR_ADDR_W-1:0] walk_ar_addr;
+  wire [ `BFT_DDR_LEN_W-1:0] walk_ar_len;
+  wire                       walk_map_valid;
+  wire                       walk_map_ready;
+  wire [     `BFT_MOP_W-1:0] walk_map_op;
+  wire [     `BFT_GMI_W-1:0] walk_map_gmi;
+  wire [     `BFT_PUA_W-1:0] walk_map_value;
+  wire                       walk_mark_valid;
+  wire [               16:0] walk_mark_group;
+  wire                       walk_sbrec_ready;
+  wire                       snapping;
+  wire                       scanning;
+  wire                       snap_start;
+  wire                       cld_start;
+  wire                       cld_over;
+  wire                       used_valid;
+  wire [               10:0] used_extent;
+  wire                       snap_done;
+  wire                       snap_failed;
+  wire                       sweep_start;
+  wire                       sweep_done;
+  wire                       scan_start;
+  wire                       scan_done;
+  wire                       scan_cnt_valid;
+  wire                       scan_cnt_ready;
+  wire [      `BFT_SB_W-1:0] scan_cnt_sb;
+  wire [  `BFT_VCOUNT_W-1:0] scan_cnt_add;
+  wire                       snap_op_valid;
+  wire                       snap_op_ready;
+  wire [     `BFT_PUA_W-1:0] snap_op_pua;
+  wire [  `BFT_HANDLE_W-1:0] snap_op_ref;
+  wire                       snap_ar_valid;
+  wire                       snap_ar_ready;
+  wire [`BFT_DDR_ADDR_W-1:0] snap_ar_addr;
+  wire [ `BFT_DDR_LEN_W-1:0] snap_ar_len;
+  wire                       scan_ar_valid;
+  wire                       scan_ar_ready;
+  wire [`BFT_DDR_ADDR_W-1:0] scan_ar_addr;
+  wire [ `BFT_DDR_LEN_W-1:0] scan_ar_len;
+  wire                       walk_sbrec_valid;
+  wire [     `BFT_REC_W-1:0] walk_sbrec_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [               31:0] walk_units;
+  wire [               31:0] walk_records;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                       fmt_fill_valid;
+  wire                       fmt_fill_ready;
+  wire [               27:0] fmt_fill_page;
+  wire [               11:0] fmt_fill_count;
+  wire                       load_fill_valid;
+  wire                       load_fill_ready;
+  wire [               27:0] load_fill_page;
+  wire [               11:0] load_fill_count;
+  wire                       srch_op_valid;
+  wire                       srch_op_ready;
+  wire [     `BFT_PUA_W-1:0] srch_op_pua;
 
   wire                       rpl_fill_valid;
   wire                       rpl_fill_ready;
@@ -360,18 +518,45 @@ module bft_jrnl (
       .clk              (clk),
       .rst_n            (rst_n),
       .reg_ckpt_base    (reg_ckpt_base),
-      .reg_user_capacity(reg_user_capacity),
+      .covered_extents  (covered_extents),
       .rpl_req_valid    (rpl_req_valid),
       .rpl_req_ready    (rpl_req_ready),
       .rpl_done_valid   (rpl_done_valid),
       .rpl_done_status  (rpl_done_status),
+      .rpl_done_info    (rpl_done_info),
       .journal_idle     (collect_idle && ring_idle && !ckpt_busy && !cfgrec_valid),
       .busy             (replay_busy),
       .active           (replay_active),
       .jreset           (jreset),
+      .searching        (searching),
+      .loading          (loading),
+      .walking          (walking),
+      .search_start     (search_start),
+      .search_done      (search_done),
+      .search_found     (search_found),
+      .search_error     (search_error),
+      .search_seq       (search_root[87:64]),
+      .load_start       (load_start),
+      .load_done        (load_done),
+      .load_failed      (load_failed),
+      .walk_start       (walk_start),
+      .walk_done        (walk_done),
+      .snapping         (snapping),
+      .scanning         (scanning),
+      .snap_start       (snap_start),
+      .cld_start        (cld_start),
+      .cld_over         (cld_over),
+      .snap_done        (snap_done),
+      .snap_failed      (snap_failed),
+      .sweep_start      (sweep_start),
+      .sweep_done       (sweep_done),
+      .scan_start       (scan_start),
+      .scan_done        (scan_done),
+      .read_error       (read_error_reg),
       .fmt_begin        (fmt_begin),
       .clear_done       (clear_done),
       .fmt_round        (fmt_round),
+      .rebuild_round    (rebuild_round),
       .first_root_valid (first_root_valid),
       .first_root_status(first_root_status),
       .fmt_start        (fmt_start),
@@ -383,15 +568,295 @@ module bft_jrnl (
       .map_value        (rpl_map_value),
       .map_expect       (rpl_map_expect),
       .map_ctx          (rpl_map_ctx),
+      .walk_map_valid   (walk_map_valid),
+      .walk_map_ready   (walk_map_ready),
+      .walk_map_op      (walk_map_op),
+      .walk_map_gmi     (walk_map_gmi),
+      .walk_map_value   (walk_map_value),
       .mres_valid       (mres_valid),
       .mres_client      (mres_client),
       .mres_op          (mres_op),
-      .fill_valid       (rpl_fill_valid),
-      .fill_ready       (rpl_fill_ready),
-      .fill_page        (rpl_fill_page),
-      .fill_count       (rpl_fill_count),
+      .fill_valid       (fmt_fill_valid),
+      .fill_ready       (fmt_fill_ready),
+      .fill_page        (fmt_fill_page),
+      .fill_count       (fmt_fill_count),
       .fill_done        (rpl_fill_done)
   );
+
+  bft_jrnl_rpl_roots u_rpl_roots (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .reg_geom_dies (reg_geom_dies),
+      .reg_geom_pages(reg_geom_pages),
+      .stage_page    (reg_ckpt_base + ROOT_STAGE_OFF),
+      .start         (search_start),
+      .done          (search_done),
+      .found         (search_found),
+      .found_die     (search_die),
+      .found_page    (search_page),
+      .found_root    (search_root),
+      .cand_next     (search_next),
+      .read_error    (search_error),
+      .op_valid      (srch_op_valid),
+      .op_ready      (srch_op_ready),
+      .op_pua        (srch_op_pua),
+      .st_valid      (rpl_st_valid && searching),
+      .st_status     (jst_status),
+      .ar_valid      (srch_ar_valid),
+      .ar_ready      (srch_ar_ready),
+      .ar_addr       (srch_ar_addr),
+      .ar_len        (srch_ar_len),
+      .r_valid       (m_ddr_r_valid && searching),
+      .r_data        (m_ddr_r_data),
+      .r_last        (m_ddr_r_last),
+      .r_err         (m_ddr_r_err)
+  );
+
+  bft_jrnl_rpl_load u_rpl_load (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .reg_ckpt_base(reg_ckpt_base),
+      .reg_l2p_base (reg_l2p_base),
+      .start        (load_start),
+      .extents      (search_root[235:224]),
+      .index_pua0   (search_root[287:256]),
+      .index_pua1   (search_root[319:288]),
+      .done         (load_done),
+      .failed       (load_failed),
+      .op_valid     (load_op_valid),
+      .op_ready     (load_op_ready),
+      .op_pua       (load_op_pua),
+      .op_ref       (load_op_ref),
+      .op_dir       (load_op_dir),
+      .op_extent    (load_op_extent),
+      .st_valid     (rpl_st_valid && loading),
+      .st_status    (jst_status),
+      .ar_valid     (load_ar_valid),
+      .ar_ready     (load_ar_ready),
+      .ar_addr      (load_ar_addr),
+      .ar_len       (load_ar_len),
+      .r_valid      (m_ddr_r_valid && loading),
+      .r_data       (m_ddr_r_data),
+      .fill_valid   (load_fill_valid),
+      .fill_ready   (load_fill_ready),
+      .fill_page    (load_fill_page),
+      .fill_count   (load_fill_count),
+      .fill_done    (rpl_fill_done),
+      .probe_used   (extent_used_reg[load_op_extent])
+  );
+
+  bft_jrnl_rpl_walk u_rpl_walk (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .reg_geom_dies  (reg_geom_dies),
+      .reg_geom_planes(reg_geom_planes),
+      .reg_geom_pages (reg_geom_pages),
+      .reg_ckpt_base  (reg_ckpt_base),
+      .start          (walk_start),
+      .start_pua      (search_root[127:96]),
+      .start_seq      (search_root[159:128]),
+      .start_record   (search_root[191:160]),
+      .done           (walk_done),
+      .units_applied  (walk_units),
+      .records_applied(walk_records),
+      .op_valid       (walk_op_valid),
+      .op_ready       (walk_op_ready),
+      .op_pua         (walk_op_pua),
+      .op_ref         (walk_op_ref),
+      .op_tag         (walk_op_tag),
+      .st_valid       (rpl_st_valid && walking),
+      .st_tag         (jst_opid[5:0]),
+      .st_status      (jst_status),
+      .ar_valid       (walk_ar_valid),
+      .ar_ready       (walk_ar_ready),
+      .ar_addr        (walk_ar_addr),
+      .ar_len         (walk_ar_len),
+      .r_valid        (m_ddr_r_valid && walking),
+      .r_data         (m_ddr_r_data),
+      .map_valid      (walk_map_valid),
+      .map_ready      (walk_map_ready),
+      .map_op         (walk_map_op),
+      .map_gmi        (walk_map_gmi),
+      .map_value      (walk_map_value),
+      .mark_valid     (walk_mark_valid),
+      .mark_group     (walk_mark_group),
+      .mark_room      (mark_room),
+      .crep_valid     (crep_valid),
+      .crep_ready     (crep_ready),
+      .crep_data      (crep_data),
+      .sbrec_valid    (walk_sbrec_valid),
+      .sbrec_ready    (walk_sbrec_ready),
+      .sbrec_data     (walk_sbrec_data)
+  );
+
+  bft_jrnl_rpl_snap u_rpl_snap (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_ckpt_base(reg_ckpt_base),
+      .load_start(snap_start),
+      .sbt_pua0(search_root[351:320]),
+      .sbt_pua1(search_root[383:352]),
+      .cfg_pua0(search_root[415:384]),
+      .cfg_pua1(search_root[447:416]),
+      .load_done(snap_done),
+      .failed(snap_failed),
+      .cld_start(cld_start),
+      .cld_over(cld_over),
+      .used_valid(used_valid),
+      .used_extent(used_extent),
+      .mark_full     (extent_used_reg[cld_addr[10:0] - 11'd32] ||
+                      extent_content_reg[cld_addr[10:0] - 11'd32]),
+      .sweep_start(sweep_start),
+      .sweep_done(sweep_done),
+      .op_valid(snap_op_valid),
+      .op_ready(snap_op_ready),
+      .op_pua(snap_op_pua),
+      .op_ref(snap_op_ref),
+      .st_valid(rpl_st_valid && snapping),
+      .st_status(jst_status),
+      .ar_valid(snap_ar_valid),
+      .ar_ready(snap_ar_ready),
+      .ar_addr(snap_ar_addr),
+      .ar_len(snap_ar_len),
+      .r_valid(m_ddr_r_valid && snapping),
+      .r_data(m_ddr_r_data),
+      .sbrec_valid(walk_sbrec_valid),
+      .sbrec_ready(walk_sbrec_ready),
+      .sbrec_data(walk_sbrec_data),
+      .cld_valid(cld_valid),
+      .cld_ready(cld_ready),
+      .cld_addr(cld_addr),
+      .cld_data(cld_data),
+      .cld_epoch(cld_epoch),
+      .cld_done(cld_done),
+      .sld_valid(sld_valid),
+      .sld_ready(sld_ready),
+      .sld_sb(sld_sb),
+      .sld_state(sld_state),
+      .sld_ecount(sld_ecount),
+      .sld_unclean(sld_unclean),
+      .sld_sum_ok(sld_sum_ok),
+      .sld_sum_pua(sld_sum_pua),
+      .cnt_valid(scan_cnt_valid),
+      .cnt_ready(scan_cnt_ready),
+      .cnt_sb(scan_cnt_sb),
+      .cnt_add(scan_cnt_add),
+      .rcnt_valid(rcnt_valid),
+      .rcnt_ready(rcnt_ready),
+      .rcnt_sb(rcnt_sb),
+      .rcnt_add(rcnt_add)
+  );
+
+  // Extents that a namespace of the config snapshot uses: the load fills them
+  // even without a directory unit.
+  always @(posedge clk) begin
+    if (!rst_n || search_start) extent_used_reg <= 2048'd0;
+    else if (used_valid) extent_used_reg[used_extent] <= 1'b1;
+  end
+
+  // Extents with NAND entries after the walk: a directory unit, or a map set.
+  // The count rebuild reads only these.
+  always @(posedge clk) begin
+    if (!rst_n || search_start) begin
+      extent_content_reg <= 2048'd0;
+    end else begin
+      if (loading && load_op_valid && load_op_ready && load_op_dir)
+        extent_content_reg[load_op_extent] <= 1'b1;
+      if (walk_map_valid && walk_map_ready && walk_map_op == `BFT_MOP_RAW_WRITE)
+        extent_content_reg[walk_map_gmi[30:20]] <= 1'b1;
+    end
+  end
+
+  bft_jrnl_rpl_scan u_rpl_scan (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .reg_l2p_base (reg_l2p_base),
+      .start        (scan_start),
+      .extents      (search_root[235:224]),
+      .probe_extent (probe_extent),
+      .probe_content(extent_content_reg[probe_extent]),
+      .done         (scan_done),
+      .ar_valid     (scan_ar_valid),
+      .ar_ready     (scan_ar_ready),
+      .ar_addr      (scan_ar_addr),
+      .ar_len       (scan_ar_len),
+      .r_valid      (m_ddr_r_valid && scanning),
+      .r_data       (m_ddr_r_data),
+      .rcnt_valid   (scan_cnt_valid),
+      .rcnt_ready   (scan_cnt_ready),
+      .rcnt_sb      (scan_cnt_sb),
+      .rcnt_add     (scan_cnt_add)
+  );
+
+  // the superblock that the map/journal stream opens next, as last recorded
+  reg       next_map_valid_reg;
+  reg [9:0] next_map_sb_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      next_map_valid_reg <= 1'b0;
+      next_map_sb_reg    <= 10'd0;
+    end else if (arec_valid && arec_ready && !arec_data[63] &&
+                 (arec_data[62:58] == `BFT_RT_NEXT_MAP_SB)) begin
+      next_map_valid_reg <= 1'b1;
+      next_map_sb_reg    <= arec_data[9:0];
+    end
+  end
+
+  // DDR read errors during REPLAY fail it
+  always @(posedge clk) begin
+    if (!rst_n) read_error_reg <= 1'b0;
+    else if (rpl_req_valid && rpl_req_ready) read_error_reg <= 1'b0;
+    else if (m_ddr_r_valid && m_ddr_r_err) read_error_reg <= 1'b1;
+  end
+
+  // -------------------------------------------------------------------------
+  // jop: REPLAY's reads while it runs, the rounds otherwise. Op id bit 12
+  // marks a replay read, so its status never reaches the root logic.
+  // -------------------------------------------------------------------------
+  wire rpl_reads = searching || loading || snapping || walking;
+  wire [`BFT_PUA_W-1:0] rpl_op_pua = searching ? srch_op_pua : loading ? load_op_pua :
+                                     snapping ? snap_op_pua : walk_op_pua;
+  wire [`BFT_HANDLE_W-1:0] rpl_op_ref = searching ? {4'd0, reg_ckpt_base + ROOT_STAGE_OFF} :
+                                        loading ? load_op_ref : snapping ? snap_op_ref : walk_op_ref;
+  wire rpl_op_valid = (searching && srch_op_valid) || (loading && load_op_valid) ||
+                      (snapping && snap_op_valid) || (walking && walk_op_valid);
+
+  assign jop_valid = rpl_reads ? rpl_op_valid : ck_jop_valid;
+  assign jop_kind = rpl_reads ? `BFT_NK_READ : ck_jop_kind;
+  assign jop_pua = rpl_reads ? rpl_op_pua : ck_jop_pua;
+  assign jop_pmask = rpl_reads ? 4'b0001 : ck_jop_pmask;
+  assign jop_ref = rpl_reads ? rpl_op_ref : ck_jop_ref;
+  assign jop_opid      = rpl_reads ? {`BFT_OIC_JRNL, 1'b1, 6'd0, walking ? walk_op_tag : 6'd0} : ck_jop_opid;
+  assign jop_urgent = !rpl_reads && ck_jop_urgent;
+  assign srch_op_ready = searching && jop_ready;
+  assign load_op_ready = loading && jop_ready;
+  assign walk_op_ready = walking && jop_ready;
+  assign snap_op_ready = snapping && jop_ready;
+  assign ck_jop_ready = !rpl_reads && jop_ready;
+  assign rpl_st_valid = jst_valid && jst_opid[12];
+  assign ck_jst_valid = jst_valid && !jst_opid[12];
+  assign jst_ready = ck_jst_ready;
+
+  // DDR reads: one REPLAY phase at a time
+  assign m_ddr_ar_valid = (searching && srch_ar_valid) || (loading && load_ar_valid) ||
+                          (snapping && snap_ar_valid) || (walking && walk_ar_valid) ||
+                          (scanning && scan_ar_valid);
+  assign m_ddr_ar_addr  = searching ? srch_ar_addr : loading ? load_ar_addr :
+                          snapping ? snap_ar_addr : walking ? walk_ar_addr : scan_ar_addr;
+  assign m_ddr_ar_len   = searching ? srch_ar_len : loading ? load_ar_len :
+                          snapping ? snap_ar_len : walking ? walk_ar_len : scan_ar_len;
+  assign snap_ar_ready = snapping && m_ddr_ar_ready;
+  assign scan_ar_ready = scanning && m_ddr_ar_ready;
+  assign srch_ar_ready = searching && m_ddr_ar_ready;
+  assign load_ar_ready = loading && m_ddr_ar_ready;
+  assign walk_ar_ready = walking && m_ddr_ar_ready;
+
+  // fills: the format's or the load's
+  assign rpl_fill_valid = fmt_fill_valid || load_fill_valid;
+  assign rpl_fill_page = load_fill_valid ? load_fill_page : fmt_fill_page;
+  assign rpl_fill_count = load_fill_valid ? load_fill_count : fmt_fill_count;
+  assign fmt_fill_ready = rpl_fill_ready && !load_fill_valid;
+  assign load_fill_ready = rpl_fill_ready;
 
   bft_jrnl_ckpt u_ckpt (
       .clk              (clk),
@@ -400,11 +865,17 @@ module bft_jrnl (
       .reg_geom_pages   (reg_geom_pages),
       .reg_ckpt_base    (reg_ckpt_base),
       .reg_ckpt_length  (reg_ckpt_length),
-      .reg_user_capacity(reg_user_capacity),
+      .covered_extents  (covered_extents),
       .rpl_active       (replay_active),
       .fmt_begin        (fmt_begin),
       .clear_done       (clear_done),
       .fmt_round        (fmt_round),
+      .resume           (rebuild_round),
+      .next_map_valid   (next_map_valid_reg),
+      .next_map_sb      (next_map_sb_reg),
+      .resume_die       (search_die),
+      .resume_seq       (search_root[91:64]),
+      .resume_next      (search_next),
       .first_root_valid (first_root_valid),
       .first_root_status(first_root_status),
       .ckpt_req_valid   (ckpt_req_valid),
@@ -420,8 +891,8 @@ module bft_jrnl (
       .durable_count    (jrnl_durable_count),
       .open_slot        (open_slot),
       .open_seq         (open_seq),
-      .mark_valid       (mark_valid),
-      .mark_group       (mres_gmi[30:14]),
+      .mark_valid       (walking ? walk_mark_valid : mark_valid),
+      .mark_group       (walking ? walk_mark_group : mres_gmi[30:14]),
       .mark_room        (mark_room),
       .force_out        (force_ckpt),
       .busy             (ckpt_busy),
@@ -446,16 +917,16 @@ module bft_jrnl (
       .jpos_pos         (jpos_pos),
       .jpos_pua         (jpos_pua),
       .mj_durable_pos   (mj_durable_pos),
-      .jop_valid        (jop_valid),
-      .jop_ready        (jop_ready),
-      .jop_kind         (jop_kind),
-      .jop_pua          (jop_pua),
-      .jop_pmask        (jop_pmask),
-      .jop_ref          (jop_ref),
-      .jop_opid         (jop_opid),
-      .jop_urgent       (jop_urgent),
-      .jst_valid        (jst_valid),
-      .jst_ready        (jst_ready),
+      .jop_valid        (ck_jop_valid),
+      .jop_ready        (ck_jop_ready),
+      .jop_kind         (ck_jop_kind),
+      .jop_pua          (ck_jop_pua),
+      .jop_pmask        (ck_jop_pmask),
+      .jop_ref          (ck_jop_ref),
+      .jop_opid         (ck_jop_opid),
+      .jop_urgent       (ck_jop_urgent),
+      .jst_valid        (ck_jst_valid),
+      .jst_ready        (ck_jst_ready),
       .jst_opid         (jst_opid),
       .jst_status       (jst_status),
       .ssnap_valid      (ssnap_valid),
@@ -721,11 +1192,8 @@ module bft_jrnl (
   assign ck_b_valid    = m_ddr_b_valid && (b_head_owner == OWN_CK);
   assign fill_b_valid  = m_ddr_b_valid && (b_head_owner == OWN_FILL);
 
-  // reads are for the rebuild from a root, which is not built
-  assign m_ddr_ar_valid = 1'b0;
-  assign m_ddr_ar_addr  = {`BFT_DDR_ADDR_W{1'b0}};
-  assign m_ddr_ar_len   = {`BFT_DDR_LEN_W{1'b0}};
-  assign m_ddr_r_ready  = rst_n;
+  // the root search takes every read beat as it comes
+  assign m_ddr_r_ready = rst_n;
 
   // -------------------------------------------------------------------------
   // Events
@@ -746,10 +1214,16 @@ module bft_jrnl (
 
   assign jrnl_events = events_reg;
 
+  // DDR errors are fatal, as they are for the map cache
+  always @(posedge clk) begin
+    if (!rst_n) jrnl_fatal <= 1'b0;
+    else if (m_ddr_b_valid && m_ddr_b_ready && m_ddr_b_err) jrnl_fatal <= 1'b1;
+    else if (m_ddr_r_valid && m_ddr_r_ready && m_ddr_r_err) jrnl_fatal <= 1'b1;
+  end
+
   // Inputs not used until the rebuild from a root is built.
-  wire unused_inputs = &{1'b0, reg_geom_planes, mres_old, mres_ctx, mres_row, mres_row_mask,
-                        m_ddr_ar_ready, m_ddr_r_valid, m_ddr_r_data, m_ddr_r_last, m_ddr_r_err,
-                        m_ddr_b_err, take_cfg, take_any, in_use, tail_slot, issue_slot,
+  wire unused_inputs = &{1'b0, capacity_up[19:0], reg_geom_planes, mres_old, mres_ctx, mres_row, mres_row_mask,
+                        take_cfg, take_any, in_use, tail_slot, issue_slot,
                         issued_in_use};
 
   // forced journal units and the tail of a checkpoint round both need their

@@ -16,15 +16,21 @@ module bft_jrnl_ckpt (
     input wire [11:0] reg_geom_pages,
     input wire [27:0] reg_ckpt_base,
     input wire [23:0] reg_ckpt_length,
-    input wire [30:0] reg_user_capacity,
+    input wire [11:0] covered_extents,
 
     // REPLAY
-    input  wire       rpl_active,
-    input  wire       fmt_begin,
-    output wire       clear_done,
-    input  wire       fmt_round,
-    output reg        first_root_valid,
-    output reg  [3:0] first_root_status,
+    input  wire        rpl_active,
+    input  wire        fmt_begin,
+    output wire        clear_done,
+    input  wire        fmt_round,
+    input  wire        resume,
+    input  wire        next_map_valid,
+    input  wire [ 9:0] next_map_sb,
+    input  wire [ 1:0] resume_die,
+    input  wire [27:0] resume_seq,
+    input  wire [47:0] resume_next,
+    output reg         first_root_valid,
+    output reg  [ 3:0] first_root_status,
 
     // CHECKPOINT
     input  wire        ckpt_req_valid,
@@ -132,11 +138,12 @@ module bft_jrnl_ckpt (
   reg [31:0] round_reg;
   reg        requested_reg;
   reg        fmt_round_reg;
+  reg        rebuilt_reg;
   reg        fmt_pending_reg;
   reg        formatted_reg;
   reg [ 5:0] start_slot_reg;
   reg [31:0] start_seq_reg;
-  reg [31:0] start_pos_reg;
+  reg [31:0] start_pua_reg;
   reg        start_snoop_reg;
   reg [31:0] mark_fence_reg;
   reg [31:0] capture_reg;
@@ -369,11 +376,15 @@ module bft_jrnl_ckpt (
       .reg_geom_dies (reg_geom_dies),
       .reg_geom_pages(reg_geom_pages),
       .root_base     (root_base_reg),
-      .format        (fmt_round),
+      .format        (fmt_round && !resume),
+      .resume        (resume),
+      .resume_die    (resume_die),
+      .resume_seq    (resume_seq),
+      .resume_next   (resume_next),
       .prep          (snap_start),
       .write         (root_write),
       .go            (captured_reg && !rule7_gap[31]),
-      .journal_pos   (start_pos_reg),
+      .journal_pua   (start_pua_reg),
       .journal_seq   (start_seq_reg),
       .start_record  (ckpt_start_count - 32'd1),
       .round         (round_reg - 32'd1),
@@ -384,7 +395,7 @@ module bft_jrnl_ckpt (
       .sbt_pua1      (snap_pua1),
       .cfg_pua0      (snap_pua2),
       .cfg_pua1      (snap_pua3),
-      .flags         ({31'd0, fmt_round_reg}),
+      .flags         ({31'd0, fmt_round_reg && !rebuilt_reg}),
       .done          (root_done),
       .done_status   (root_status),
       .done_seq      (root_seq),
@@ -482,8 +493,6 @@ module bft_jrnl_ckpt (
   wire [31:0] start_gap = durable_count - ckpt_start_count;
   wire start_durable = !start_gap[31];
   wire [31:0] since_root = append_count - last_root_reg;
-  // extents covered: capacity rounded up to whole extents
-  wire [31:0] capacity_up = {1'b0, reg_user_capacity} + 32'h000F_FFFF;
   wire [15:0] snap_gap = ack_count_reg - snap_fence_reg;
   /* verilator lint_on UNUSEDSIGNAL */
   wire snaps_in = (snap_step_reg == 2'd3);
@@ -496,7 +505,9 @@ module bft_jrnl_ckpt (
 
   assign ckpt_req_ready = rst_n && (state_reg == ST_IDLE) && !rpl_active && !fmt_pending_reg;
   assign ckrec_valid = (state_reg == ST_RECORD);
-  assign ckrec_data = {1'b0, `BFT_RT_CKPT_START, 16'd0, round_reg, `BFT_SB_W'd0};
+  // the round-start record carries the superblock most recently named by
+  // NEXT_MAP_SB, so a walk from it can leave the superblock it starts in
+  assign ckrec_data = {1'b0, `BFT_RT_CKPT_START, 15'd0, next_map_valid, round_reg, next_map_sb};
   assign busy = (state_reg != ST_IDLE) || !root_idle || fmt_pending_reg;
 
   // The round waits for its staged units to become durable at the end of the
@@ -517,11 +528,12 @@ module bft_jrnl_ckpt (
       round_reg         <= 32'd0;
       requested_reg     <= 1'b0;
       fmt_round_reg     <= 1'b0;
+      rebuilt_reg       <= 1'b0;
       fmt_pending_reg   <= 1'b0;
       formatted_reg     <= 1'b0;
       start_slot_reg    <= 6'd0;
       start_seq_reg     <= 32'd0;
-      start_pos_reg     <= 32'd0;
+      start_pua_reg     <= 32'd0;
       start_snoop_reg   <= 1'b0;
       mark_fence_reg    <= 32'd0;
       capture_reg       <= 32'd0;
@@ -550,11 +562,12 @@ module bft_jrnl_ckpt (
       if (fmt_round) begin
         fmt_pending_reg <= 1'b1;
         formatted_reg   <= 1'b1;
+        rebuilt_reg     <= resume;
       end
 
-      // the round-start unit's position, until that unit is durable
+      // the round-start unit's PUA, until that unit is durable
       if (start_snoop_reg && jpos_valid && (jpos_id == {2'b00, start_slot_reg}))
-        start_pos_reg <= jpos_pos;
+        start_pua_reg <= jpos_pua;
       if ((state_reg != ST_RECORD) && (state_reg != ST_COUNT) && start_durable)
         start_snoop_reg <= 1'b0;
 
@@ -604,7 +617,7 @@ module bft_jrnl_ckpt (
           ckpt_start_count <= append_count;
           round_reg        <= round_reg + 32'd1;
           mark_fence_reg   <= mark_count;
-          extents_reg      <= capacity_up[31:20];
+          extents_reg      <= covered_extents;
           captured_reg     <= 1'b0;
           snap_step_reg    <= 2'd0;
           state_reg        <= formatted_reg ? ST_BARRIER : ST_NOFMT;

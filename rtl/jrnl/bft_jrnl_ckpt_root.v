@@ -15,13 +15,17 @@ module bft_jrnl_ckpt_root (
     input wire [11:0] reg_geom_pages,
     input wire [27:0] root_base,
 
-    input wire format,
-    input wire prep,
-    input wire write,
-    input wire go,
+    input wire        format,
+    input wire        resume,
+    input wire [ 1:0] resume_die,
+    input wire [27:0] resume_seq,
+    input wire [47:0] resume_next,
+    input wire        prep,
+    input wire        write,
+    input wire        go,
 
     // header fields
-    input wire [31:0] journal_pos,
+    input wire [31:0] journal_pua,
     input wire [31:0] journal_seq,
     input wire [31:0] start_record,
     input wire [31:0] round,
@@ -154,7 +158,7 @@ module bft_jrnl_ckpt_root (
       4'd0: header_word = ROOT_MAGIC;
       4'd1: header_word = ROOT_VERSION;
       4'd2: header_word = {4'd0, seq_reg + 28'd1};
-      4'd3: header_word = journal_pos;
+      4'd3: header_word = journal_pua;
       4'd4: header_word = journal_seq;
       4'd5: header_word = start_record;
       4'd6: header_word = round;
@@ -174,7 +178,7 @@ module bft_jrnl_ckpt_root (
     round,
     start_record,
     journal_seq,
-    journal_pos,
+    journal_pua,
     4'd0,
     seq_reg + 28'd1,
     ROOT_VERSION,
@@ -263,6 +267,18 @@ module bft_jrnl_ckpt_root (
       newest_valid_reg <= 1'b0;
       newest_reg       <= 2'd0;
       seq_reg          <= 28'd0;
+    end else if (resume) begin
+      // after a rebuild: the root search found the newest root and the first
+      // erased page of every candidate
+      for (d = 0; d < 4; d = d + 1) begin
+        good_reg[d]  <= (reg_geom_dies > d[6:0]);
+        clean_reg[d] <= (reg_geom_dies > d[6:0]);
+        page_reg[d]  <= resume_next[12*d+:12];
+      end
+      want_reg         <= 4'd0;
+      newest_valid_reg <= 1'b1;
+      newest_reg       <= resume_die;
+      seq_reg          <= resume_seq;
     end else begin
       if (issue_erase) erasing_reg[erase_die] <= 1'b1;
       want_reg <= (want_reg & erase_allowed & ~erase_issued) | want_add;

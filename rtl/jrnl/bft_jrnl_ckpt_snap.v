@@ -4,8 +4,10 @@
 // and extent tables from bft_cfg, one request at a time, pack the answers
 // into 256-bit beats and write them to the four snapshot staging pages. Each
 // request holds valid until its done pulse, and valid drops for at least one
-// cycle before the next request. An extent table word also carries the clean
-// mark of the extent with the same number, in steps of 64 pages.
+// cycle before the next request. Config unit 0 holds the namespace entries,
+// their unmapping ends and the GC tuning, unit 1 the extent table, and an
+// extent table word also carries the clean mark of the extent with the same
+// number, in steps of 64 pages.
 `include "bft_defs.vh"
 
 module bft_jrnl_ckpt_snap (
@@ -39,6 +41,8 @@ module bft_jrnl_ckpt_snap (
   localparam [2:0] PH_ZERO = 3'd3;
   localparam [2:0] PH_EXT = 3'd4;
   localparam [2:0] PH_DONE = 3'd5;
+  localparam [2:0] PH_UNMAP = 3'd6;
+  localparam [2:0] PH_GC = 3'd7;
 
   localparam [1:0] S_ASK = 2'd0;
   localparam [1:0] S_WAIT = 2'd1;
@@ -57,12 +61,15 @@ module bft_jrnl_ckpt_snap (
   wire [63:0] data_in = ssnap_done ? ssnap_data : csnap_data;
 
   // last entry of a beat and of a phase
-  wire beat_full = (phase_reg == PH_EXT) ? (index_reg[3:0] == 4'hF) : (index_reg[1:0] == 2'd3);
+  wire beat_full = (phase_reg == PH_EXT) ? (index_reg[3:0] == 4'hF) :
+                   (phase_reg == PH_GC) || (index_reg[1:0] == 2'd3);
   reg phase_end;
   always @(*) begin
     case (phase_reg)
-      PH_SBT:  phase_end = (index_reg == 11'd1023);
-      PH_NS:   phase_end = (index_reg == 11'd31);
+      PH_SBT: phase_end = (index_reg == 11'd1023);
+      PH_NS: phase_end = (index_reg == 11'd31);
+      PH_UNMAP: phase_end = (index_reg == 11'd31);
+      PH_GC: phase_end = 1'b1;
       PH_ZERO: phase_end = (beat_index_reg == 7'd127);
       default: phase_end = (index_reg == 11'd2047);
     endcase
@@ -107,6 +114,14 @@ module bft_jrnl_ckpt_snap (
             csnap_valid <= 1'b1;
             csnap_addr  <= {7'd0, index_reg[4:0]};
             step_reg    <= S_WAIT;
+          end else if (phase_reg == PH_UNMAP) begin
+            csnap_valid <= 1'b1;
+            csnap_addr  <= 12'd2080 + {7'd0, index_reg[4:0]};
+            step_reg    <= S_WAIT;
+          end else if (phase_reg == PH_GC) begin
+            csnap_valid <= 1'b1;
+            csnap_addr  <= 12'd2112;
+            step_reg    <= S_WAIT;
           end else if (phase_reg == PH_EXT) begin
             csnap_valid <= 1'b1;
             csnap_addr  <= {1'b0, index_reg} + 12'd32;
@@ -122,9 +137,12 @@ module bft_jrnl_ckpt_snap (
             if (beat_full) begin
               step_reg <= S_WRITE;
               beat_index_reg <= (phase_reg == PH_EXT) ? index_reg[10:4] :
-                                (phase_reg == PH_NS) ? {4'd0, index_reg[4:2]} : index_reg[8:2];
+                                (phase_reg == PH_NS) ? {4'd0, index_reg[4:2]} :
+                                (phase_reg == PH_UNMAP) ? {4'd1, index_reg[4:2]} :
+                                (phase_reg == PH_GC) ? 7'd16 : index_reg[8:2];
               unit_reg       <= (phase_reg == PH_EXT) ? 2'd3 :
-                                (phase_reg == PH_NS) ? 2'd2 : {1'b0, index_reg[9]};
+                                ((phase_reg == PH_NS) || (phase_reg == PH_UNMAP) ||
+                                 (phase_reg == PH_GC)) ? 2'd2 : {1'b0, index_reg[9]};
             end else begin
               step_reg  <= S_GAP;
               index_reg <= index_reg + 11'd1;
@@ -139,13 +157,15 @@ module bft_jrnl_ckpt_snap (
             if (phase_end) begin
               index_reg <= 11'd0;
               case (phase_reg)
-                PH_SBT:  phase_reg <= PH_NS;
-                PH_NS: begin
+                PH_SBT:   phase_reg <= PH_NS;
+                PH_NS:    phase_reg <= PH_UNMAP;
+                PH_UNMAP: phase_reg <= PH_GC;
+                PH_GC: begin
                   phase_reg      <= PH_ZERO;
-                  beat_index_reg <= 7'd8;
+                  beat_index_reg <= 7'd17;
                 end
-                PH_ZERO: phase_reg <= PH_EXT;
-                default: phase_reg <= PH_DONE;
+                PH_ZERO:  phase_reg <= PH_EXT;
+                default:  phase_reg <= PH_DONE;
               endcase
             end else if (phase_reg == PH_ZERO) begin
               beat_index_reg <= beat_index_reg + 7'd1;

@@ -145,8 +145,12 @@ module bft_jrnl_collect #(
   // Forces close the open unit after the record taken in the same cycle, or
   // inject a close of their own, or, with the open unit empty, make the last
   // closed unit urgent.
+  // A NEXT_MAP_SB record closes its unit too, so that the unit is handed
+  // over while the stream is still in the superblock that the record leaves.
   wire force_now = force_pending_reg || force_host || force_ckpt;
-  wire record_force = take_cfg || take_ck || force_now;
+  wire take_next_map = take_a && !arec_data[`BFT_REC_MAPSET] &&
+                       (arec_data[`BFT_REC_TYPE] == `BFT_RT_NEXT_MAP_SB);
+  wire record_force = take_cfg || take_ck || take_next_map || force_now;
   wire [9:0] fill_after = fill_reg + 10'd1;
   wire close_on_take = take_any && ((fill_after == RECS[9:0]) || record_force);
   wire inject = !take_any && force_now && !close_busy_reg && !discard && (fill_reg != 10'd0) &&

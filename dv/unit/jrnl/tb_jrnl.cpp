@@ -30,14 +30,14 @@ constexpr uint16_t kFlagForced = 0x0001;
 
 // Map-cache codes
 constexpr int kClHost = 0, kClWbuf = 1, kClTrim = 2, kClJrnl = 3, kClGc = 4, kClCsr = 5;
-constexpr int kOpLookup = 0, kOpUpdate = 1, kOpCas = 2, kOpUnmap = 3, kOpCleanAll = 7,
+constexpr int kOpLookup = 0, kOpUpdate = 1, kOpCas = 2, kOpUnmap = 3, kOpRawWrite = 6, kOpCleanAll = 7,
               kOpInvalAll = 8, kOpGcLookup = 9, kOpGcCas = 10, kOpCopy = 5;
-constexpr int kNkProgram = 2, kNkErase = 3;
-constexpr int kNstOk = 0, kNstProgramFail = 1, kNstEraseFail = 2;
+constexpr int kNkRead = 1, kNkProgram = 2, kNkErase = 3;
+constexpr int kNstOk = 0, kNstProgramFail = 1, kNstEraseFail = 2, kNstUncorrectable = 3;
 
 // Record types
 constexpr int kRtTrim = 1, kRtSbOpen = 2, kRtSbClose = 3, kRtSbErase = 4, kRtBadBlock = 5,
-              kRtConfig = 6, kRtCkptStart = 8;
+              kRtConfig = 6, kRtNextMapSb = 7, kRtCkptStart = 8;
 
 constexpr uint64_t kJrnlBase = 0x00123;  // 4 KiB pages
 constexpr uint64_t kL2pBase = 0x40000;    // 4 KiB pages
@@ -50,16 +50,19 @@ constexpr uint64_t kSnapOff = 64, kRootOff = 68, kIndexOff = 126, kDirOff = 128;
 constexpr uint32_t kRootMagic = 0x52544642u;
 constexpr uint32_t kUnmapped = 0xFFFFFFFFu;
 
-// Position p of the modeled stream sits at a made-up PUA that never has page 4,095.
-uint32_t PuaOf(uint64_t pos) {
-  return 0x80000000u | (static_cast<uint32_t>(pos / 4000) << 14) |
-         (static_cast<uint32_t>(pos % 4000) << 2);
+uint64_t seeded_below(uint64_t seed, uint64_t n) {
+  uint64_t x = seed * 0x9E3779B97F4A7C15ull + 0x1234567ull;
+  x ^= x >> 29;
+  x *= 0xBF58476D1CE4E5B9ull;
+  x ^= x >> 32;
+  return x % n;
 }
-int64_t PosOf(uint32_t pua) {
-  if ((pua & 0x80000003u) != 0x80000000u) return -1;
-  uint32_t page = (pua >> 2) & 0xfff;
-  if (page >= 4000) return -1;
-  return static_cast<int64_t>(((pua & 0x7fffffffu) >> 14)) * 4000 + page;
+
+// Extents that the directory covers: every namespace may end in a partial
+// extent, so 32 more than the capacity needs, at most 2,048.
+uint32_t CoveredExtents(uint32_t capacity) {
+  uint32_t n = static_cast<uint32_t>((static_cast<uint64_t>(capacity) + 0xfffff) >> 20) + 32;
+  return n > 2048 ? 2048 : n;
 }
 
 uint32_t Crc32(const uint8_t* d, size_t n) {
@@ -156,12 +159,59 @@ class Bench {
   uint64_t jal_urgent_seen() const { return jal_urgent_count_; }
   bool generate = true;
   bool side_records = true;
+  bool next_sb_records = true;
+  bool next_sb_force_ = false;
+  int force_after_ = 0;
+  bool allow_replay_map = false;
+  uint64_t replay_map_beats_ = 0;
+  uint64_t replay_raw_writes_ = 0;
+  uint64_t replay_unmaps_ = 0;
+
+  // -------------------------------------------------------------------------
+  // Stream positions in stripe order. Position p of this life is unit
+  // pos_base_ + p of the stream, which fills superblocks 1, 2, ... page by
+  // page, die by die, plane by plane and unit by unit, as bft_alloc places
+  // them on a geometry without bad blocks.
+  // -------------------------------------------------------------------------
+  uint64_t StripeUnits() const {
+    return static_cast<uint64_t>(dut_->reg_geom_dies) * 16u * dut_->reg_geom_pages;
+  }
+  uint32_t PuaOf(uint64_t pos) const {
+    uint64_t g = pos_base_ + pos;
+    uint64_t per_page = static_cast<uint64_t>(dut_->reg_geom_dies) * 16u;
+    uint32_t sb = static_cast<uint32_t>(1 + g / StripeUnits());
+    uint64_t r = g % StripeUnits();
+    uint32_t page = static_cast<uint32_t>(r / per_page);
+    uint32_t die = static_cast<uint32_t>((r % per_page) / 16);
+    uint32_t plane = static_cast<uint32_t>((r % 16) / 4);
+    uint32_t unit = static_cast<uint32_t>(r % 4);
+    return (die << 26) | (plane << 24) | (sb << 14) | (page << 2) | unit;
+  }
+  int64_t GlobalOf(uint32_t pua) const {
+    uint32_t die = pua >> 26, plane = (pua >> 24) & 3, sb = (pua >> 14) & 1023,
+             page = (pua >> 2) & 0xfff, unit = pua & 3;
+    if (sb == 0 || die >= dut_->reg_geom_dies || page >= dut_->reg_geom_pages) return -1;
+    return static_cast<int64_t>((sb - 1) * StripeUnits() +
+                                page * static_cast<uint64_t>(dut_->reg_geom_dies) * 16u + die * 16u +
+                                plane * 4u + unit);
+  }
+  int64_t PosOf(uint32_t pua) const {
+    int64_t g = GlobalOf(pua);
+    if (g < 0 || static_cast<uint64_t>(g) < pos_base_) return -1;
+    return g - static_cast<int64_t>(pos_base_);
+  }
 
   // -------------------------------------------------------------------------
   // Reset, with the block idle and the models cleared
   // -------------------------------------------------------------------------
   void Reset(int cycles) {
     dut_->rst_n = 0;
+    // a cut: what was programmed stays on NAND, the next life's stream starts
+    // in a fresh superblock
+    if (!stream_.empty()) {
+      uint64_t used = pos_base_ + stream_.size();
+      pos_base_ = (used / StripeUnits() + 2) * StripeUnits();
+    }
     ClearModels();
     for (int i = 0; i < cycles; ++i) {
       Step();
@@ -214,6 +264,16 @@ class Bench {
     xf_req_ = false;
     xf_open_ = false;
     b_map_.clear();
+    b_err_armed_ = false;
+    b_err_cycle_ = -1;
+    ar_q_.clear();
+    clean_due_.clear();
+    cld_due_.clear();
+    clds_.clear();
+    slds_.clear();
+    rcnt_.clear();
+    creps_.clear();
+    rcnt_msgs_ = 0;
     ClearCheckpointModels();
   }
 
@@ -323,10 +383,17 @@ class Bench {
 
   void RequestReplay(uint32_t capacity) {
     capacity_ = capacity;
+    covered_extents_ = CoveredExtents(capacity);
     dut_->reg_user_capacity = capacity;
     rpl_req_ = true;
   }
   bool replay_done() const { return replay_done_; }
+  uint32_t rpl_info() const { return rpl_info_; }
+
+  // the next DDR write response carries an error
+  void ArmDdrError() { b_err_armed_ = true; }
+  bool ddr_error_seen() const { return b_err_cycle_ >= 0; }
+  bool fatal() const { return dut_->jrnl_fatal; }
 
   // A map page fill as bft_cfg asks for it: held until taken, one at a time
   void RequestFill(uint32_t extent, uint32_t first, uint32_t end) {
@@ -350,6 +417,7 @@ class Bench {
   // -------------------------------------------------------------------------
   void Cycle() {
     if (dut_->rst_n) Generate();
+    if (force_after_ && --force_after_ == 0) Force();
     DriveInputs();
     dut_->clk = 0;
     dut_->eval();
@@ -374,6 +442,8 @@ class Bench {
                   static_cast<unsigned long long>(durable_pos_), pend_.size());
     Sample();
     Step();
+    if (dut_->rst_n && dut_->jrnl_fatal != (b_err_cycle_ >= 0))
+      Fail(dut_->jrnl_fatal ? "jrnl_fatal without a DDR error" : "no jrnl_fatal after a DDR error");
     if (dut_->rst_n) AfterEdge();
   }
 
@@ -604,6 +674,27 @@ class Bench {
     dut_->m_ddr_w_ready = run && !aw_q_.empty() && Chance(k_.p_w_ready);
     dut_->jrnl_map_ready = run && Chance(k_.p_map_ready);
     dut_->m_ddr_b_valid = run && !b_due_.empty() && b_due_.front() <= cycle_;
+    dut_->m_ddr_b_err = dut_->m_ddr_b_valid && b_err_armed_;
+    dut_->crep_ready = run && Chance(0.7);
+    dut_->cld_ready = run && Chance(0.7);
+    dut_->cld_done = run && !cld_due_.empty() && cld_due_.front() == cycle_;
+    dut_->sld_ready = run && Chance(0.7);
+    dut_->rcnt_ready = run && Chance(0.7);
+
+    // DDR reads: bursts in order, beats after a random delay
+    dut_->m_ddr_ar_ready = run && Chance(0.7);
+    bool beat = run && !ar_q_.empty() && ar_q_.front().due <= cycle_ && Chance(0.8);
+    dut_->m_ddr_r_valid = beat;
+    dut_->m_ddr_r_last = 0;
+    dut_->m_ddr_r_err = 0;
+    if (beat) {
+      const ReadBurst& rb = ar_q_.front();
+      uint64_t addr = rb.addr + 32ull * rb.beat;
+      auto it = mem_.find(addr >> 5);
+      for (int i = 0; i < 8; ++i) dut_->m_ddr_r_data[i] = it == mem_.end() ? 0 : it->second[i];
+      dut_->m_ddr_r_last = rb.beat == rb.len;
+      dut_->m_ddr_r_err = r_err_armed_;
+    }
 
     // positions, one a cycle
     dut_->jpos_valid = run && !jpos_q_.empty();
@@ -648,6 +739,10 @@ class Bench {
       if (r.client == kClJrnl && r.op == kOpInvalAll) ++inval_results_;
     }
     if (dut_->arec_valid && dut_->arec_ready) {
+      if (next_sb_force_ && ((arec_q_.front() >> 58) & 31) == kRtNextMapSb && (arec_q_.front() >> 63) == 0) {
+        next_sb_force_ = false;
+        force_after_ = 2;
+      }
       exp_.push_back(arec_q_.front());
       arec_q_.pop_front();
       ++taken;
@@ -706,7 +801,10 @@ class Bench {
         bool map_area = page >= kL2pBase && page < kCkptBase;
         bool dir_area = page >= kCkptBase + kIndexOff && page < kCkptBase + kCkptPages;
         if (in_replay_ && (map_area || dir_area)) replay_writes_.push_back(addr);
-        if (map_area) {
+        if (map_area && in_replay_ && allow_replay_map) {
+          // a rebuild fills map pages that no checkpoint holds
+          ++replay_map_beats_;
+        } else if (map_area) {
           // the map region is written only by a fill, inside its pages
           if (in_replay_) Fail("the format wrote the map region");
           if (!xf_open_) {
@@ -730,7 +828,49 @@ class Bench {
         }
       }
     }
+    if (dut_->cld_done) cld_due_.pop_front();
+    if (dut_->cld_valid && dut_->cld_ready) {
+      if (!in_replay_) Fail("cld outside REPLAY");
+      if (!cld_due_.empty()) Fail("cld before the previous one was done");
+      clds_.push_back({dut_->cld_addr, dut_->cld_data});
+      cld_due_.push_back(cycle_ + 3);
+    }
+    if (dut_->sld_valid && dut_->sld_ready) {
+      if (!in_replay_) Fail("sld outside REPLAY");
+      if (rcnt_.count(dut_->sld_sb)) Fail("sld after the superblock's count");
+      uint32_t e = dut_->sld_state | (dut_->sld_unclean << 4) | (dut_->sld_sum_ok << 5) |
+                   (static_cast<uint32_t>(dut_->sld_ecount) << 8);
+      if (!slds_.emplace(dut_->sld_sb, e).second) Fail("superblock loaded twice");
+    }
+    if (dut_->rcnt_valid && dut_->rcnt_ready) {
+      if (!in_replay_) Fail("rcnt outside REPLAY");
+      if (dut_->rcnt_add == 0) Fail("rcnt of zero");
+      if (!slds_.count(dut_->rcnt_sb)) Fail("rcnt ahead of the superblock's sld");
+      rcnt_[dut_->rcnt_sb] += dut_->rcnt_add;
+      ++rcnt_msgs_;
+    }
+    if (dut_->crep_valid && dut_->crep_ready) {
+      if (!in_replay_) Fail("crep outside REPLAY");
+      creps_.push_back(dut_->crep_data);
+    }
+    if (dut_->m_ddr_ar_valid && dut_->m_ddr_ar_ready) {
+      if (dut_->m_ddr_ar_addr & 31) Fail("unaligned DDR read");
+      ar_q_.push_back({dut_->m_ddr_ar_addr, static_cast<int>(dut_->m_ddr_ar_len), 0,
+                       cycle_ + 4 + rng_() % 30});
+    }
+    if (dut_->m_ddr_r_valid) {
+      if (!dut_->m_ddr_r_ready) Fail("read beat not taken");
+      if (dut_->m_ddr_r_err) {
+        r_err_armed_ = false;
+        b_err_cycle_ = static_cast<int64_t>(cycle_);
+      }
+      if (++ar_q_.front().beat > ar_q_.front().len) ar_q_.pop_front();
+    }
     if (dut_->m_ddr_b_valid) {
+      if (dut_->m_ddr_b_err) {
+        b_err_armed_ = false;
+        b_err_cycle_ = static_cast<int64_t>(cycle_);
+      }
       b_due_.pop_front();
       b_map_.pop_front();
     }
@@ -740,6 +880,27 @@ class Bench {
     if (dut_->jrnl_map_valid && dut_->jrnl_map_ready) {
       if (dut_->jrnl_map_op == kOpCopy) {
         AcceptCopy(dut_->jrnl_map_gmi, dut_->jrnl_map_value);
+      } else if (dut_->jrnl_map_op == kOpRawWrite || dut_->jrnl_map_op == kOpUnmap) {
+        // the map cache model writes through to the map region
+        if (!in_replay_) Fail("RAW_WRITE or UNMAP outside REPLAY");
+        uint32_t gmi = dut_->jrnl_map_gmi;
+        uint32_t lo = gmi, hi = gmi;
+        uint32_t v = dut_->jrnl_map_value;
+        if (dut_->jrnl_map_op == kOpUnmap) {
+          hi = (gmi & ~63u) | (v & 63);
+          v = kUnmapped;
+          ++replay_unmaps_;
+        } else {
+          ++replay_raw_writes_;
+        }
+        for (uint32_t e = lo; e <= hi; ++e) {
+          uint64_t a = (kL2pBase << 12) + 4ull * e;
+          auto& beat = mem_[a >> 5];
+          beat[(a >> 2) & 7] = v;
+        }
+      } else if (dut_->jrnl_map_op == kOpCleanAll) {
+        if (!in_replay_) Fail("CLEAN_ALL outside REPLAY");
+        clean_due_.push_back(cycle_ + 5 + rng_() % 40);
       } else if (dut_->jrnl_map_op != kOpInvalAll) {
         Fail("unexpected map operation");
       } else {
@@ -771,6 +932,13 @@ class Bench {
     if (got == static_cast<uint32_t>(want + 1)) {
       uint64_t rec = (static_cast<uint64_t>(kRtCkptStart) << 58) |
                      (static_cast<uint64_t>(rounds_seen_ & 0xffffffffu) << 10);
+      // it repeats the superblock most recently named by NEXT_MAP_SB
+      for (size_t i = exp_.size(); i-- > 0;) {
+        if ((exp_[i] >> 63) == 0 && ((exp_[i] >> 58) & 31) == kRtNextMapSb) {
+          rec |= (1ull << 42) | (exp_[i] & 1023);
+          break;
+        }
+      }
       exp_fixed_[exp_.size()] = true;
       exp_.push_back(rec);
       ++rounds_seen_;
@@ -814,6 +982,14 @@ class Bench {
       replay_done_ = true;
       in_replay_ = false;
       rpl_status_ = dut_->rpl_done_status;
+      rpl_info_ = dut_->rpl_done_info;
+    }
+    while (!clean_due_.empty() && clean_due_.front() <= cycle_) {
+      Result r{};
+      r.client = kClJrnl;
+      r.op = kOpCleanAll;
+      results_.push_back(r);
+      clean_due_.pop_front();
     }
     while (!map_due_.empty() && map_due_.front() <= cycle_) {
       Result r{};
@@ -904,6 +1080,7 @@ class Bench {
         p.slot = u.first;
         p.data = ReadUnit(u.first);
         uint32_t pos = static_cast<uint32_t>(stream_.size());
+        NameNextSuperblock(pos);
         stream_.push_back(std::move(p));
         slot_pos_[u.first] = pos;
         jpos_q_.push_back({static_cast<uint32_t>(u.first), pos});
@@ -913,6 +1090,11 @@ class Bench {
         p.state = 0;
         p.kind = pend_.empty() ? 1 : 2;
         p.slot = -1;
+        if (p.kind == 2) {
+          p.data.assign(kUnitBytes, 0);
+          for (auto& byte : p.data) byte = static_cast<uint8_t>(rng_());
+        }
+        NameNextSuperblock(stream_.size());
         g.pos.push_back(static_cast<uint32_t>(stream_.size()));
         stream_.push_back(std::move(p));
       }
@@ -936,9 +1118,27 @@ class Bench {
     return out;
   }
 
+  // The stream names the superblock that follows while it is still in the
+  // current one, as the NEXT_MAP_SB record does.
+  void NameNextSuperblock(uint64_t pos) {
+    uint64_t g = pos_base_ + pos;
+    if (g % StripeUnits() != 0 || !next_sb_records) return;
+    uint64_t next_sb = 2 + g / StripeUnits();
+    arec_q_.push_back((static_cast<uint64_t>(kRtNextMapSb) << 58) | next_sb);
+    // its unit is forced out, so it lands in this superblock
+    next_sb_force_ = true;
+  }
+
   void Complete(size_t gi) {
     Group& g = groups_[gi];
     bool fail = Chance(k_.p_fail);
+    for (uint32_t p : g.pos) {
+      const Position& pp = stream_[p];
+      NandUnit& n = nand_[pos_base_ + p];
+      n.ok = !fail;
+      n.data = pp.data;
+      if (n.data.empty()) n.data.assign(kUnitBytes, 0);
+    }
     if (!fail) {
       for (uint32_t p : g.pos) {
         Position& pp = stream_[p];
@@ -1111,7 +1311,32 @@ class Bench {
   bool rpl_req_ = false;
   bool replay_done_ = false;
   bool in_replay_ = false;
+  bool b_err_armed_ = false;
+  int64_t b_err_cycle_ = -1;
+  struct ReadBurst {
+    uint64_t addr;
+    int len;
+    int beat;
+    uint64_t due;
+  };
+  std::deque<ReadBurst> ar_q_;
+  uint32_t rpl_info_ = 0;
   uint32_t capacity_ = 0;
+  uint32_t covered_extents_ = 0;
+  uint64_t pos_base_ = 0;
+  std::deque<uint64_t> clean_due_;
+  std::vector<uint64_t> creps_;
+  std::deque<uint64_t> cld_due_;
+  std::vector<std::pair<uint32_t, uint64_t>> clds_;
+  std::map<uint32_t, uint32_t> slds_;
+  std::map<uint32_t, uint64_t> rcnt_;
+  uint64_t rcnt_msgs_ = 0;
+  // NAND of the map/journal stream by global unit: data, or unreadable
+  struct NandUnit {
+    bool ok;
+    std::vector<uint8_t> data;
+  };
+  std::map<uint64_t, NandUnit> nand_;
   std::vector<uint64_t> replay_writes_;
   std::deque<uint64_t> map_due_;
   uint64_t fmt_due_ = 0;
@@ -1242,7 +1467,7 @@ void TestThroughput(uint64_t seed) {
 bool CheckFormat(Bench& b, uint32_t capacity) {
   // the format fills the index and directory pages of the checkpoint area
   // and nothing of the map region
-  uint64_t extents = (static_cast<uint64_t>(capacity) + 0xfffff) >> 20;
+  uint64_t extents = CoveredExtents(capacity);
   uint64_t dlo = (kCkptBase + kIndexOff) << 12;
   uint64_t dhi = dlo + (extents + 2) * 4096;
   const auto& w = b.replay_writes();
@@ -1330,8 +1555,10 @@ void TestResetMid(uint64_t seed) {
 }
 
 void TestCheckpointStart(uint64_t seed) {
+  // Random results spread their GMIs over all 2,048 extents, and the 33
+  // covered ones collect about one dirty group per 500 cycles at this rate.
   Knobs k;
-  k.p_result = 0.3;
+  k.p_result = 0.05;
   Bench b("checkpoint_start", seed, k, g_argc, g_argv);
   b.Reset(4);
   // before any REPLAY there is no checkpoint state, so the round stops after its start
@@ -1370,10 +1597,10 @@ void TestCheckpointStart(uint64_t seed) {
 // ---------------------------------------------------------------------------
 // Checkpoint rounds against the map, snapshot and NAND models
 // ---------------------------------------------------------------------------
-bool FormatWithModel(Bench& b, uint32_t extents, int hot) {
+bool FormatWithModel(Bench& b, uint32_t extents, int hot, uint32_t capacity = 0) {
   int roots = b.roots_done();
   b.EnableMapModel(extents, hot);
-  b.RequestReplay(extents << 20);
+  b.RequestReplay(capacity ? capacity : extents << 20);
   uint64_t limit = b.cycle() + 3000000;
   while (!b.replay_done() && !b.failed() && b.cycle() < limit) b.Cycle();
   if (!b.replay_done()) b.Fail("REPLAY never completed");
@@ -1427,6 +1654,199 @@ void TestCkptRound(const std::string& name, uint64_t seed) {
   FinishRecover(name, b,
                 "copies=" + std::to_string(b.copies()) + " bufres=" +
                     std::to_string(b.bufres_copied()) + rounds);
+}
+
+// A namespace that ends in a partial extent pushes the next one past
+// ceil(USER_CAPACITY / 2^20): groups of extent 2 with a capacity of 1.25
+// extents must still be checkpointed.
+void TestCkptAboveCapacity(uint64_t seed) {
+  Knobs k;
+  k.p_result = 0.3;
+  k.p_map_ready = 0.7;
+  Bench b("ckpt_above_capacity", seed, k, g_argc, g_argv);
+  b.Reset(4);
+  std::string rounds;
+  if (FormatWithModel(b, 3, 40, (1u << 20) + (1u << 18))) {
+    for (int r = 0; r < 2 && !b.failed(); ++r) {
+      for (int i = 0; i < 20000; ++i) b.Cycle();
+      uint64_t cycles = 0;
+      RunRound(b, 3000000, &cycles);
+      rounds += " round" + std::to_string(r) + "=" + std::to_string(cycles);
+    }
+    for (int i = 0; i < 10000; ++i) b.Cycle();
+  }
+  FinishRecover("ckpt_above_capacity", b, "copies=" + std::to_string(b.copies()) + rounds);
+}
+
+// A DDR write error on the journal port sets jrnl_fatal until reset, and the
+// journal keeps its records.
+void TestDdrError(uint64_t seed) {
+  Knobs k;
+  k.p_result = 0.4;
+  Bench b("ddr_error", seed, k, g_argc, g_argv);
+  b.Reset(4);
+  for (int i = 0; i < 20000 && !b.failed(); ++i) b.Cycle();
+  if (b.fatal()) b.Fail("jrnl_fatal before any error");
+  b.ArmDdrError();
+  for (int i = 0; i < 20000 && !b.failed(); ++i) b.Cycle();
+  if (!b.failed() && !b.ddr_error_seen()) b.Fail("no write response carried the error");
+  if (!b.failed() && !b.fatal()) b.Fail("jrnl_fatal low after the error");
+  b.Reset(3);
+  for (int i = 0; i < 5000 && !b.failed(); ++i) b.Cycle();
+  if (!b.failed() && b.fatal()) b.Fail("jrnl_fatal survived reset");
+  b.Drain(400000);
+  Finish("ddr_error", b, Stats(b));
+}
+
+// Root search: the newest valid root over four candidates, with an unreadable
+// page above a valid root, a root with a bad CRC, a page that failed its
+// program and a candidate on an absent die. A DDR read error fails REPLAY.
+bool RunReplay(Bench& b, uint32_t capacity, uint64_t limit) {
+  b.RequestReplay(capacity);
+  uint64_t end = b.cycle() + limit;
+  while (!b.replay_done() && !b.failed() && b.cycle() < end) b.Cycle();
+  if (!b.replay_done()) b.Fail("REPLAY never completed");
+  return !b.failed();
+}
+
+void TestReplayRoots(uint64_t seed) {
+  Knobs k;
+  Bench b("replay_roots", seed, k, g_argc, g_argv);
+  b.generate = false;
+  b.side_records = false;
+  b.SetGeomPages(64);
+  b.Reset(4);
+  b.allow_replay_map = true;
+  b.ClearCandidates();
+  // die 0: roots 7 and 11, then a page that reads UNCORRECTABLE
+  b.AddCandidatePage(0, Bench::RootPage(7, true), true);
+  b.AddCandidatePage(0, Bench::RootPage(11, true), true);
+  b.AddCandidatePage(0, Bench::RootPage(12, true), false);
+  // die 1: roots 5 and 9 on pages 0 and 1
+  b.AddCandidatePage(1, Bench::RootPage(5, true), true);
+  b.AddCandidatePage(1, Bench::RootPage(9, true), true);
+  // die 2: a failed program, then a root with a bad CRC
+  b.AddCandidatePage(2, Bench::RootPage(20, true), false);
+  b.AddCandidatePage(2, Bench::RootPage(21, false), true);
+  // die 3: forty roots, the newest the highest
+  for (uint32_t i = 0; i < 40; ++i) b.AddCandidatePage(3, Bench::RootPage(i == 39 ? 10 : i % 9, true), true);
+  std::string info;
+  if (RunReplay(b, 1u << 20, 2000000)) {
+    uint32_t want = (0x10u << 24) | 11u;
+    if (b.rpl_info() != want) {
+      char buf[96];
+      std::snprintf(buf, sizeof buf, "completion info %08x, expected %08x", b.rpl_info(), want);
+      b.Fail(buf);
+    }
+    if (b.rpl_status() != 0) b.Fail("REPLAY status " + std::to_string(b.rpl_status()));
+    info = "reads=" + std::to_string(b.root_reads());
+    // bisection: at most log2(64) + 1 reads to find the end of each block
+    if (b.root_reads() > 4 * 8 + 6) b.Fail("root search took " + std::to_string(b.root_reads()) + " reads");
+  }
+
+  // absent dies are never read, and a DDR read error fails REPLAY
+  if (!b.failed()) {
+    b.Reset(3);
+    b.SetGeomDies(2);
+    b.ClearCandidates();
+    b.AddCandidatePage(1, Bench::RootPage(3, true), true);
+    b.ArmDdrReadError();
+    if (RunReplay(b, 1u << 20, 2000000)) {
+      if (b.rpl_status() != 6) b.Fail("REPLAY after a DDR read error: status " + std::to_string(b.rpl_status()));
+      if ((b.rpl_info() >> 24) != 0x22) b.Fail("REPLAY after a DDR read error: info " + std::to_string(b.rpl_info()));
+      if (!b.fatal()) b.Fail("no jrnl_fatal after a DDR read error");
+    }
+  }
+
+  // no valid root at all formats
+  if (!b.failed()) {
+    b.Reset(3);
+    b.SetGeomDies(8);
+    b.ClearCandidates();
+    b.AddCandidatePage(0, Bench::RootPage(4, false), true);
+    if (RunReplay(b, 1u << 20, 4000000)) {
+      if (b.rpl_status() != 0 || b.rpl_info() != 0) b.Fail("REPLAY with no valid root: info " + std::to_string(b.rpl_info()));
+      if (b.fmt_starts() != 1) b.Fail("no format after REPLAY found no root");
+    }
+  }
+  Finish("replay_roots", b, info + " cycles=" + std::to_string(b.cycle()));
+}
+
+// Rebuild after a cut: rounds under traffic with FLUSHes (and program
+// failures when asked), a cut at a random point, REPLAY, the map region
+// against the map rebuilt from NAND by the formats' rules, then traffic, a
+// round and the usual recovery check on top of the rebuilt map.
+void TestReplayRebuild(const std::string& name, uint64_t seed, double p_fail, int cuts_in_replay) {
+  Knobs k;
+  k.p_result = 0.3;
+  k.p_arec = 0.001;
+  k.p_srec = 0.001;
+  k.p_cfg = 0.0002;
+  k.p_map_ready = 0.7;
+  k.p_force = 0.0002;
+  k.p_fail = p_fail;
+  Bench b(name, seed, k, g_argc, g_argv);
+  b.Reset(4);
+  std::string info;
+  std::vector<uint32_t> image;
+  uint32_t root_seq = 0;
+  uint64_t walked = 0, replay_cycles = 0;
+  if (FormatWithModel(b, 2, 20)) {
+    for (int r = 0; r < 2 && !b.failed(); ++r) {
+      for (int i = 0; i < 20000; ++i) b.Cycle();
+      RunRound(b, 3000000, nullptr);
+      b.PickHotGroups(10 + 10 * r);
+    }
+    uint64_t run = 20000 + seeded_below(seed, 30000);
+    for (uint64_t i = 0; i < run && !b.failed(); ++i) b.Cycle();
+  }
+  if (!b.failed() && b.ExpectedAfterCut(&image, &root_seq, &walked)) {
+    // no host traffic before REPLAY completes
+    b.Reset(3);
+    b.generate = false;
+    b.side_records = false;
+    b.allow_replay_map = true;
+    // cuts in mid-REPLAY: nothing was written, so the next REPLAY starts over
+    for (int c = 0; c < cuts_in_replay && !b.failed(); ++c) {
+      b.RequestReplay(2u << 20);
+      uint64_t at = 2000 + seeded_below(seed + c, 200000);
+      for (uint64_t i = 0; i < at && !b.failed() && !b.replay_done(); ++i) b.Cycle();
+      if (b.replay_done()) break;
+      b.Reset(3);
+      b.allow_replay_map = true;
+    }
+    uint64_t c0 = b.cycle();
+    if (RunReplay(b, 2u << 20, 40000000)) {
+      replay_cycles = b.cycle() - c0;
+      uint32_t want = (0x10u << 24) | (root_seq & 0xffffff);
+      if (b.rpl_status() != 0) b.Fail("REPLAY status " + std::to_string(b.rpl_status()));
+      if (!b.failed() && b.rpl_info() != want) {
+        char buf[96];
+        std::snprintf(buf, sizeof buf, "completion info %08x, expected %08x", b.rpl_info(), want);
+        b.Fail(buf);
+      }
+      if (std::getenv("JRNL_RPL_DEBUG"))
+        std::printf("rebuild: raw_writes=%llu unmaps=%llu map_beats=%llu unit_reads=%d walked=%llu\n",
+                    static_cast<unsigned long long>(b.replay_raw_writes_), static_cast<unsigned long long>(b.replay_unmaps_),
+                    static_cast<unsigned long long>(b.replay_map_beats_), b.unit_reads(),
+                    static_cast<unsigned long long>(walked));
+      if (!b.failed()) b.CheckMapRegion(image, CoveredExtents(2u << 20));
+      if (!b.failed()) b.CheckLoads(image);
+    }
+    b.allow_replay_map = false;
+    b.generate = true;
+    b.side_records = true;
+    if (!b.failed()) {
+      b.RestartMapModel(image);
+      for (int i = 0; i < 20000; ++i) b.Cycle();
+      RunRound(b, 3000000, nullptr);
+      for (int i = 0; i < 5000; ++i) b.Cycle();
+    }
+  }
+  info = "root_seq=" + std::to_string(root_seq) + " units_walked=" + std::to_string(walked) +
+         " replay_cycles=" + std::to_string(replay_cycles) + " unit_reads=" +
+         std::to_string(b.unit_reads()) + " rcnt=" + std::to_string(b.rcnt_msgs());
+  FinishRecover(name, b, info);
 }
 
 void TestCkptStream(uint64_t seed) {
@@ -1558,6 +1978,30 @@ void TestCkptSingleRoot(uint64_t seed) {
              " fatal_round=" + std::to_string(fatal_round));
 }
 
+// A cut in mid-round, then REPLAY, twice: each REPLAY rebuilds from the
+// newest root, which the cut round did not replace.
+bool CutAndRebuild(Bench& b, uint32_t capacity) {
+  std::vector<uint32_t> image;
+  uint32_t root_seq = 0;
+  uint64_t walked = 0;
+  if (!b.ExpectedAfterCut(&image, &root_seq, &walked)) return false;
+  b.Reset(3);
+  b.generate = false;
+  b.side_records = false;
+  b.allow_replay_map = true;
+  if (RunReplay(b, capacity, 40000000)) {
+    if (b.rpl_status() != 0 || b.rpl_info() != ((0x10u << 24) | (root_seq & 0xffffff)))
+      b.Fail("REPLAY after a cut: info " + std::to_string(b.rpl_info()) + ", root " + std::to_string(root_seq));
+    if (!b.failed()) b.CheckMapRegion(image, CoveredExtents(capacity));
+    if (!b.failed()) b.CheckLoads(image);
+    b.RestartMapModel(image);
+  }
+  b.allow_replay_map = false;
+  b.generate = true;
+  b.side_records = true;
+  return !b.failed();
+}
+
 void TestCkptReset(uint64_t seed) {
   Knobs k;
   k.p_result = 0.3;
@@ -1565,19 +2009,20 @@ void TestCkptReset(uint64_t seed) {
   Bench b("ckpt_reset", seed, k, g_argc, g_argv);
   b.Reset(4);
   std::mt19937_64 rng(seed);
-  for (int cut = 0; cut < 3 && !b.failed(); ++cut) {
-    if (!FormatWithModel(b, 1, 12)) break;
-    for (int i = 0; i < 5000; ++i) b.Cycle();
-    b.RequestCheckpoint();
-    uint64_t at = 500 + rng() % (cut == 0 ? 2000 : 30000);
-    for (uint64_t i = 0; i < at && !b.failed(); ++i) b.Cycle();
-    b.Reset(2 + cut);
+  if (FormatWithModel(b, 1, 12)) {
+    for (int cut = 0; cut < 2 && !b.failed(); ++cut) {
+      for (int i = 0; i < 5000; ++i) b.Cycle();
+      b.RequestCheckpoint();
+      uint64_t at = 500 + rng() % (cut == 0 ? 2000 : 30000);
+      for (uint64_t i = 0; i < at && !b.failed(); ++i) b.Cycle();
+      CutAndRebuild(b, 1u << 20);
+    }
   }
-  if (!b.failed() && FormatWithModel(b, 1, 12)) {
+  if (!b.failed()) {
     for (int i = 0; i < 5000; ++i) b.Cycle();
     RunRound(b, 3000000, nullptr);
   }
-  FinishRecover("ckpt_reset", b, "cuts=3");
+  FinishRecover("ckpt_reset", b, "cuts=2");
 }
 
 // Map page fills under journal traffic and a checkpoint round, then recovery
@@ -1743,6 +2188,13 @@ int main(int argc, char** argv) {
     TestCkptRound("ckpt_round_s92", 92);
   }
   if (want("ckpt_stream")) TestCkptStream(101);
+  if (want("ckpt_above_capacity")) TestCkptAboveCapacity(103);
+  if (want("ddr_error")) TestDdrError(161);
+  if (want("replay_roots")) TestReplayRoots(171);
+  if (want("replay_rebuild")) {
+    TestReplayRebuild("replay_rebuild_cut_s181", 181, 0.0, 2);
+    TestReplayRebuild("replay_rebuild_fail_s182", 182, 0.05, 0);
+  }
   if (want("ckpt_alternation")) TestCkptAlternation(111);
   if (want("ckpt_root_fail")) TestCkptRootFail(121);
   if (want("ckpt_single_root")) TestCkptSingleRoot(125);
