@@ -176,6 +176,19 @@
 `define BFT_CFGS_UNSUPPORTED 4'd4
 `define BFT_CFGS_BAD_STATE 4'd5
 `define BFT_CFGS_FATAL 4'd6
+`define BFT_CFGS_BUSY 4'd7
+
+// Config record of a finished namespace unmap; never accepted on s_cfg
+`define BFT_CFGOP_UNMAPPED 8'd9
+
+// Config snapshot and load addresses past the extent table
+`define BFT_CSNAP_UNMAP 12'd2080
+`define BFT_CSNAP_GC 12'd2112
+
+// GC_TUNE reset values, in superblocks
+`define BFT_GC_LOW_RESET 8'd8
+`define BFT_GC_HIGH_RESET 8'd12
+`define BFT_GC_RESERVE_RESET 8'd3
 
 // ---------------------------------------------------------------------------
 // NAND command beats (m_nand) and status (s_nstat)
@@ -332,13 +345,37 @@
 `define BFT_BEV_ERASE_DONE 2
 `define BFT_BEV_BAD_MARK 3
 
+// Superblock-table count operations (wcnt_op) and take classes (take_class)
+`define BFT_WCO_W 3
+`define BFT_WCO_INC 3'd0
+`define BFT_WCO_DEC 3'd1
+`define BFT_WCO_FLIP 3'd2
+`define BFT_WCO_LAND 3'd3
+`define BFT_WCO_MISS 3'd4
+`define BFT_TKC_W 2
+`define BFT_TKC_HOST 2'd0
+`define BFT_TKC_GC 2'd1
+`define BFT_TKC_MJ 2'd2
+
 `define BFT_TRIM_EVT_W 2
 `define BFT_TEV_SEGMENT 0
 `define BFT_TEV_DONE 1
 
+`define BFT_CFG_EVT_W 2
+`define BFT_FEV_COMMIT 0
+`define BFT_FEV_UNMAP_DONE 1
+
 `define BFT_WBUF_EVT_W 2
 `define BFT_WEV_FLIP_OK 0
 `define BFT_WEV_FLIP_DEAD 1
+
+`define BFT_GC_EVT_W 6
+`define BFT_GEV_VICTIM 0
+`define BFT_GEV_RELOCATED 1
+`define BFT_GEV_CAS_FAIL 2
+`define BFT_GEV_LOST 3
+`define BFT_GEV_PACE_STALL 4
+`define BFT_GEV_ERASE 5
 
 // Program group class at bft_sched
 `define BFT_PCLS_W 2

@@ -119,6 +119,7 @@ module bft_top (
   wire                        cfg_io_enable;
   wire                        xlat_valid;
   wire                        xlat_bank;
+  wire                        xlat_old_wait;
   wire [       `BFT_NS_W-1:0] xlat_ns;
   wire [      `BFT_LBA_W-1:0] xlat_lba_first;
   wire [      `BFT_LBA_W-1:0] xlat_lba_last;
@@ -139,6 +140,27 @@ module bft_top (
   wire                        rpl_req_ready;
   wire                        rpl_done_valid;
   wire [                 3:0] rpl_done_status;
+  // REPLAY outcome, for the config completion once bft_cfg takes it
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                31:0] rpl_done_info;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // config snapshot loads and replayed config records
+  wire                        cld_valid;
+  wire                        cld_ready;
+  wire [                11:0] cld_addr;
+  wire [                63:0] cld_data;
+  wire [                 7:0] cld_epoch;
+  wire                        cld_done;
+  wire                        crep_valid;
+  wire                        crep_ready;
+  wire [      `BFT_REC_W-1:0] crep_data;
+  wire                        nsq_valid;
+  wire                        nsq_ready;
+  wire [      `BFT_GMI_W-1:0] nsq_gmi;
+  wire [                20:0] nsq_count;
+  wire                        nsq_fence;
+  wire                        nsdone_valid;
+  wire [  `BFT_CFG_EVT_W-1:0] cfg_events;
   wire                        ckpt_req_valid;
   wire                        ckpt_req_ready;
   wire                        ckpt_start_valid;
@@ -186,6 +208,10 @@ module bft_top (
   wire [`BFT_ROW_ENTRIES-1:0] mres_row_mask;
   wire                        mres_last;
   wire                        mapc_fatal;
+  wire                        jrnl_fatal;
+  wire                        alloc_fatal;
+  // DDR errors of the map cache, the allocator and the journal are all fatal
+  wire                        ddr_fatal = mapc_fatal || jrnl_fatal || alloc_fatal;
   wire [ `BFT_MAPC_EVT_W-1:0] mapc_events;
   wire                        pv_rd_valid;
   wire [     `BFT_SLOT_W-1:0] pv_rd_slot;
@@ -226,7 +252,8 @@ module bft_top (
   wire                        wcnt_valid;
   wire                        wcnt_ready;
   wire [       `BFT_SB_W-1:0] wcnt_sb;
-  wire                        wcnt_dec;
+  wire [      `BFT_WCO_W-1:0] wcnt_op;
+  wire [                15:0] wcnt_flips;
   wire [ `BFT_WBUF_EVT_W-1:0] wbuf_events;
 
   // -------------------------------------------------------------------------
@@ -252,10 +279,14 @@ module bft_top (
   wire                        take_valid;
   wire                        take_ready;
   wire                        take_cold;
+  wire [      `BFT_TKC_W-1:0] take_class;
   wire                        got_valid;
   wire [       `BFT_SB_W-1:0] got_sb;
   wire                        close_valid;
   wire [       `BFT_SB_W-1:0] close_sb;
+  wire                        close_sum_ok;
+  wire                        close_mj;
+  wire [      `BFT_PUA_W-1:0] close_sum_pua;
   wire                        badrd_valid;
   wire [       `BFT_SB_W-1:0] badrd_sb;
   wire [   `BFT_BADMAP_W-1:0] badrd_map;
@@ -285,6 +316,21 @@ module bft_top (
   wire                        srec_valid;
   wire                        srec_ready;
   wire [      `BFT_REC_W-1:0] srec_data;
+  wire                        gprio_valid;
+  wire [       `BFT_SB_W-1:0] gprio_sb;
+  wire                        gbad_done;
+  wire                        sld_valid;
+  wire                        sld_ready;
+  wire                        rcnt_ready;
+  wire [       `BFT_SB_W-1:0] sld_sb;
+  wire [                 3:0] sld_state;
+  wire [   `BFT_ECOUNT_W-1:0] sld_ecount;
+  wire                        sld_unclean;
+  wire                        sld_sum_ok;
+  wire [      `BFT_PUA_W-1:0] sld_sum_pua;
+  wire                        rcnt_valid;
+  wire [       `BFT_SB_W-1:0] rcnt_sb;
+  wire [   `BFT_VCOUNT_W-1:0] rcnt_add;
   wire                        fmt_done;
   wire [         `BFT_SB_W:0] sbt_free_count;
   wire [  `BFT_SBT_EVT_W-1:0] sbt_events;
@@ -388,88 +434,160 @@ module bft_top (
   wire                        xfill_done;
 
   // -------------------------------------------------------------------------
-  // Garbage collector ports, idle until that unit is built
+  // Garbage collector
   // -------------------------------------------------------------------------
+  wire [                 7:0] gc_low;
+  wire [                 7:0] gc_high;
+  wire [                 7:0] gc_reserve;
+  wire                        gc_policy;
+  wire                        vic_req_valid;
+  wire                        vic_req_ready;
+  wire                        vic_req_policy;
+  wire                        vic_req_prio;
+  wire                        vic_rsp_valid;
+  wire                        vic_rsp_none;
+  wire [       `BFT_SB_W-1:0] vic_rsp_sb;
+  wire [   `BFT_VCOUNT_W-1:0] vic_rsp_count;
+  wire                        vic_rsp_cold;
+  wire                        vic_rsp_sum_ok;
+  wire [      `BFT_PUA_W-1:0] vic_rsp_sum_pua;
+  wire                        vzero_valid;
+  wire [       `BFT_SB_W-1:0] vzero_sb;
+  wire                        gce_valid;
+  wire                        gce_ready;
+  wire [       `BFT_SB_W-1:0] gce_sb;
+  wire                        gbad_valid;
+  wire [       `BFT_SB_W-1:0] gbad_sb;
+  wire [   `BFT_BADMAP_W-1:0] gbad_map;
+  wire                        gcnt_valid;
+  wire                        gcnt_ready;
+  wire [       `BFT_SB_W-1:0] gcnt_sb;
+  wire [         `BFT_SB_W:0] floor_host;
+  wire [         `BFT_SB_W:0] floor_gc;
+  wire                        gslot_valid;
+  wire                        gslot_ready;
+  wire [     `BFT_SLOT_W-1:0] gslot_id;
+  wire                        gsinit_valid;
+  wire                        gsinit_ready;
+  wire [     `BFT_SLOT_W-1:0] gsinit_slot;
+  wire [      `BFT_GMI_W-1:0] gsinit_gmi;
+  wire [   `BFT_HANDLE_W-1:0] gsinit_handle;
+  wire [      `BFT_PUA_W-1:0] gsinit_expect;
+  wire                        gsinit_cold;
+  wire                        gc_map_valid;
   wire                        gc_map_ready;
+  wire [      `BFT_MOP_W-1:0] gc_map_op;
+  wire [      `BFT_GMI_W-1:0] gc_map_gmi;
+  wire [      `BFT_PUA_W-1:0] gc_map_value;
+  wire [      `BFT_PUA_W-1:0] gc_map_expect;
+  wire [     `BFT_MCTX_W-1:0] gc_map_ctx;
+  wire                        gc_mres_ready;
+  wire                        gcr_valid;
   wire                        gcr_ready;
+  wire [      `BFT_PUA_W-1:0] gcr_pua;
+  wire [     `BFT_OPID_W-1:0] gcr_opid;
+  wire [   `BFT_HANDLE_W-1:0] gcr_ref;
+  wire                        gcr_kind;
+  wire                        gst_ready;
+  wire                        rfence_req;
+  wire                        rfence_done;
+  wire                        pace_allow;
+  wire                        pace_stop;
+  wire [   `BFT_GC_EVT_W-1:0] gc_events;
+  wire                        gc_ddr_ar_valid;
   wire                        gc_ddr_ar_ready;
+  wire [ `BFT_DDR_ADDR_W-1:0] gc_ddr_ar_addr;
+  wire [  `BFT_DDR_LEN_W-1:0] gc_ddr_ar_len;
   wire                        gc_ddr_r_valid;
+  wire                        gc_ddr_r_ready;
   wire [ `BFT_DDR_DATA_W-1:0] gc_ddr_r_data;
   wire                        gc_ddr_r_last;
   wire                        gc_ddr_r_err;
+  wire                        gc_ddr_aw_valid;
   wire                        gc_ddr_aw_ready;
+  wire [ `BFT_DDR_ADDR_W-1:0] gc_ddr_aw_addr;
+  wire [  `BFT_DDR_LEN_W-1:0] gc_ddr_aw_len;
+  wire                        gc_ddr_w_valid;
   wire                        gc_ddr_w_ready;
+  wire [ `BFT_DDR_DATA_W-1:0] gc_ddr_w_data;
+  wire [ `BFT_DDR_STRB_W-1:0] gc_ddr_w_strb;
+  wire                        gc_ddr_w_last;
   wire                        gc_ddr_b_valid;
+  wire                        gc_ddr_b_ready;
   wire                        gc_ddr_b_err;
+
+  // a host unit spends one pacing credit when it takes its write-buffer slot
+  wire                        pace_spend = wslot_valid && wslot_ready;
+
 
   // -------------------------------------------------------------------------
   // DDR clients of bft_ddr_arb
   // -------------------------------------------------------------------------
-  wire                        mapc_ddr_ar_valid;
-  wire                        mapc_ddr_ar_ready;
-  wire [ `BFT_DDR_ADDR_W-1:0] mapc_ddr_ar_addr;
-  wire [  `BFT_DDR_LEN_W-1:0] mapc_ddr_ar_len;
-  wire                        mapc_ddr_r_valid;
-  wire                        mapc_ddr_r_ready;
-  wire [ `BFT_DDR_DATA_W-1:0] mapc_ddr_r_data;
-  wire                        mapc_ddr_r_last;
-  wire                        mapc_ddr_r_err;
-  wire                        mapc_ddr_aw_valid;
-  wire                        mapc_ddr_aw_ready;
-  wire [ `BFT_DDR_ADDR_W-1:0] mapc_ddr_aw_addr;
-  wire [  `BFT_DDR_LEN_W-1:0] mapc_ddr_aw_len;
-  wire                        mapc_ddr_w_valid;
-  wire                        mapc_ddr_w_ready;
-  wire [ `BFT_DDR_DATA_W-1:0] mapc_ddr_w_data;
-  wire [ `BFT_DDR_STRB_W-1:0] mapc_ddr_w_strb;
-  wire                        mapc_ddr_w_last;
-  wire                        mapc_ddr_b_valid;
-  wire                        mapc_ddr_b_ready;
-  wire                        mapc_ddr_b_err;
+  wire                       mapc_ddr_ar_valid;
+  wire                       mapc_ddr_ar_ready;
+  wire [`BFT_DDR_ADDR_W-1:0] mapc_ddr_ar_addr;
+  wire [ `BFT_DDR_LEN_W-1:0] mapc_ddr_ar_len;
+  wire                       mapc_ddr_r_valid;
+  wire                       mapc_ddr_r_ready;
+  wire [`BFT_DDR_DATA_W-1:0] mapc_ddr_r_data;
+  wire                       mapc_ddr_r_last;
+  wire                       mapc_ddr_r_err;
+  wire                       mapc_ddr_aw_valid;
+  wire                       mapc_ddr_aw_ready;
+  wire [`BFT_DDR_ADDR_W-1:0] mapc_ddr_aw_addr;
+  wire [ `BFT_DDR_LEN_W-1:0] mapc_ddr_aw_len;
+  wire                       mapc_ddr_w_valid;
+  wire                       mapc_ddr_w_ready;
+  wire [`BFT_DDR_DATA_W-1:0] mapc_ddr_w_data;
+  wire [`BFT_DDR_STRB_W-1:0] mapc_ddr_w_strb;
+  wire                       mapc_ddr_w_last;
+  wire                       mapc_ddr_b_valid;
+  wire                       mapc_ddr_b_ready;
+  wire                       mapc_ddr_b_err;
 
-  wire                        alloc_ddr_ar_valid;
-  wire                        alloc_ddr_ar_ready;
-  wire [ `BFT_DDR_ADDR_W-1:0] alloc_ddr_ar_addr;
-  wire [  `BFT_DDR_LEN_W-1:0] alloc_ddr_ar_len;
-  wire                        alloc_ddr_r_valid;
-  wire                        alloc_ddr_r_ready;
-  wire [ `BFT_DDR_DATA_W-1:0] alloc_ddr_r_data;
-  wire                        alloc_ddr_r_last;
-  wire                        alloc_ddr_r_err;
-  wire                        alloc_ddr_aw_valid;
-  wire                        alloc_ddr_aw_ready;
-  wire [ `BFT_DDR_ADDR_W-1:0] alloc_ddr_aw_addr;
-  wire [  `BFT_DDR_LEN_W-1:0] alloc_ddr_aw_len;
-  wire                        alloc_ddr_w_valid;
-  wire                        alloc_ddr_w_ready;
-  wire [ `BFT_DDR_DATA_W-1:0] alloc_ddr_w_data;
-  wire [ `BFT_DDR_STRB_W-1:0] alloc_ddr_w_strb;
-  wire                        alloc_ddr_w_last;
-  wire                        alloc_ddr_b_valid;
-  wire                        alloc_ddr_b_ready;
-  wire                        alloc_ddr_b_err;
+  wire                       alloc_ddr_ar_valid;
+  wire                       alloc_ddr_ar_ready;
+  wire [`BFT_DDR_ADDR_W-1:0] alloc_ddr_ar_addr;
+  wire [ `BFT_DDR_LEN_W-1:0] alloc_ddr_ar_len;
+  wire                       alloc_ddr_r_valid;
+  wire                       alloc_ddr_r_ready;
+  wire [`BFT_DDR_DATA_W-1:0] alloc_ddr_r_data;
+  wire                       alloc_ddr_r_last;
+  wire                       alloc_ddr_r_err;
+  wire                       alloc_ddr_aw_valid;
+  wire                       alloc_ddr_aw_ready;
+  wire [`BFT_DDR_ADDR_W-1:0] alloc_ddr_aw_addr;
+  wire [ `BFT_DDR_LEN_W-1:0] alloc_ddr_aw_len;
+  wire                       alloc_ddr_w_valid;
+  wire                       alloc_ddr_w_ready;
+  wire [`BFT_DDR_DATA_W-1:0] alloc_ddr_w_data;
+  wire [`BFT_DDR_STRB_W-1:0] alloc_ddr_w_strb;
+  wire                       alloc_ddr_w_last;
+  wire                       alloc_ddr_b_valid;
+  wire                       alloc_ddr_b_ready;
+  wire                       alloc_ddr_b_err;
 
-  wire                        jrnl_ddr_ar_valid;
-  wire                        jrnl_ddr_ar_ready;
-  wire [ `BFT_DDR_ADDR_W-1:0] jrnl_ddr_ar_addr;
-  wire [  `BFT_DDR_LEN_W-1:0] jrnl_ddr_ar_len;
-  wire                        jrnl_ddr_r_valid;
-  wire                        jrnl_ddr_r_ready;
-  wire [ `BFT_DDR_DATA_W-1:0] jrnl_ddr_r_data;
-  wire                        jrnl_ddr_r_last;
-  wire                        jrnl_ddr_r_err;
-  wire                        jrnl_ddr_aw_valid;
-  wire                        jrnl_ddr_aw_ready;
-  wire [ `BFT_DDR_ADDR_W-1:0] jrnl_ddr_aw_addr;
-  wire [  `BFT_DDR_LEN_W-1:0] jrnl_ddr_aw_len;
-  wire                        jrnl_ddr_w_valid;
-  wire                        jrnl_ddr_w_ready;
-  wire [ `BFT_DDR_DATA_W-1:0] jrnl_ddr_w_data;
-  wire [ `BFT_DDR_STRB_W-1:0] jrnl_ddr_w_strb;
-  wire                        jrnl_ddr_w_last;
-  wire                        jrnl_ddr_b_valid;
-  wire                        jrnl_ddr_b_ready;
-  wire                        jrnl_ddr_b_err;
+  wire                       jrnl_ddr_ar_valid;
+  wire                       jrnl_ddr_ar_ready;
+  wire [`BFT_DDR_ADDR_W-1:0] jrnl_ddr_ar_addr;
+  wire [ `BFT_DDR_LEN_W-1:0] jrnl_ddr_ar_len;
+  wire                       jrnl_ddr_r_valid;
+  wire                       jrnl_ddr_r_ready;
+  wire [`BFT_DDR_DATA_W-1:0] jrnl_ddr_r_data;
+  wire                       jrnl_ddr_r_last;
+  wire                       jrnl_ddr_r_err;
+  wire                       jrnl_ddr_aw_valid;
+  wire                       jrnl_ddr_aw_ready;
+  wire [`BFT_DDR_ADDR_W-1:0] jrnl_ddr_aw_addr;
+  wire [ `BFT_DDR_LEN_W-1:0] jrnl_ddr_aw_len;
+  wire                       jrnl_ddr_w_valid;
+  wire                       jrnl_ddr_w_ready;
+  wire [`BFT_DDR_DATA_W-1:0] jrnl_ddr_w_data;
+  wire [`BFT_DDR_STRB_W-1:0] jrnl_ddr_w_strb;
+  wire                       jrnl_ddr_w_last;
+  wire                       jrnl_ddr_b_valid;
+  wire                       jrnl_ddr_b_ready;
+  wire                       jrnl_ddr_b_err;
 
   // =========================================================================
   // Instances
@@ -535,7 +653,7 @@ module bft_top (
       .jrnl_append_count  (jrnl_append_count),
       .jrnl_durable_count (jrnl_durable_count),
       .mj_durable_pos     (mj_durable_pos),
-      .mapc_fatal         (mapc_fatal),
+      .mapc_fatal         (ddr_fatal),
       .cmd_events         (cmd_events),
       .mapc_events        (mapc_events),
       .wbuf_events        (wbuf_events),
@@ -543,7 +661,9 @@ module bft_top (
       .sbt_events         (sbt_events),
       .sched_events       (sched_events),
       .jrnl_events        (jrnl_events),
-      .trim_events        (trim_events)
+      .trim_events        (trim_events),
+      .gc_events          (gc_events),
+      .cfg_events         (cfg_events)
   );
 
   bft_cfg u_cfg (
@@ -561,6 +681,7 @@ module bft_top (
       .xlat_ns           (xlat_ns),
       .xlat_lba_first    (xlat_lba_first),
       .xlat_lba_last     (xlat_lba_last),
+      .xlat_old_wait     (xlat_old_wait),
       .xlat_rsp_valid    (xlat_rsp_valid),
       .xlat_rsp_status   (xlat_rsp_status),
       .xlat_rsp_gmi_first(xlat_rsp_gmi_first),
@@ -576,6 +697,10 @@ module bft_top (
       .smap_wr_valid     (smap_wr_valid),
       .smap_wr_stream    (smap_wr_stream),
       .smap_wr_slot      (smap_wr_slot),
+      .gc_low            (gc_low),
+      .gc_high           (gc_high),
+      .gc_reserve        (gc_reserve),
+      .gc_policy         (gc_policy),
       .rpl_req_valid     (rpl_req_valid),
       .rpl_req_ready     (rpl_req_ready),
       .rpl_done_valid    (rpl_done_valid),
@@ -586,17 +711,33 @@ module bft_top (
       .ckpt_start_count  (ckpt_start_count),
       .ckpt_root_valid   (ckpt_root_valid),
       .ckpt_root_info    (ckpt_root_info),
-      .mapc_fatal        (mapc_fatal),
+      .mapc_fatal        (ddr_fatal),
       .xfill_valid       (xfill_valid),
       .xfill_ready       (xfill_ready),
       .xfill_extent      (xfill_extent),
       .xfill_first       (xfill_first),
       .xfill_end         (xfill_end),
       .xfill_done        (xfill_done),
+      .cld_valid         (cld_valid),
+      .cld_ready         (cld_ready),
+      .cld_addr          (cld_addr),
+      .cld_data          (cld_data),
+      .cld_epoch         (cld_epoch),
+      .cld_done          (cld_done),
+      .crep_valid        (crep_valid),
+      .crep_ready        (crep_ready),
+      .crep_data         (crep_data),
+      .nsq_valid         (nsq_valid),
+      .nsq_ready         (nsq_ready),
+      .nsq_gmi           (nsq_gmi),
+      .nsq_count         (nsq_count),
+      .nsq_fence         (nsq_fence),
+      .nsdone_valid      (nsdone_valid),
       .csnap_valid       (csnap_valid),
       .csnap_addr        (csnap_addr),
       .csnap_done        (csnap_done),
-      .csnap_data        (csnap_data)
+      .csnap_data        (csnap_data),
+      .cfg_events        (cfg_events)
   );
 
   bft_cmd_in u_cmd_in (
@@ -611,9 +752,10 @@ module bft_top (
       .cfg_epoch         (cfg_epoch),
       .cfg_bank          (cfg_bank),
       .cfg_io_enable     (cfg_io_enable),
-      .mapc_fatal        (mapc_fatal),
+      .mapc_fatal        (ddr_fatal),
       .xlat_valid        (xlat_valid),
       .xlat_bank         (xlat_bank),
+      .xlat_old_wait     (xlat_old_wait),
       .xlat_ns           (xlat_ns),
       .xlat_lba_first    (xlat_lba_first),
       .xlat_lba_last     (xlat_lba_last),
@@ -650,7 +792,7 @@ module bft_top (
       .whrd_slot         (whrd_slot),
       .whrd_handle       (whrd_handle),
       .wbuf_gen_busy     (wbuf_gen_busy),
-      .pace_allow        (1'b1),
+      .pace_allow        (pace_allow),
       .hrd_valid         (hrd_valid),
       .hrd_ready         (hrd_ready),
       .hrd_pua           (hrd_pua),
@@ -672,6 +814,8 @@ module bft_top (
       .jforce_host       (jforce_host),
       .jrnl_append_count (jrnl_append_count),
       .jrnl_durable_count(jrnl_durable_count),
+      .rfence_req        (rfence_req),
+      .rfence_done       (rfence_done),
       .cmd_events        (cmd_events)
   );
 
@@ -707,13 +851,13 @@ module bft_top (
       .jrnl_map_value (jrnl_map_value),
       .jrnl_map_expect(jrnl_map_expect),
       .jrnl_map_ctx   (jrnl_map_ctx),
-      .gc_map_valid   (1'b0),
+      .gc_map_valid   (gc_map_valid),
       .gc_map_ready   (gc_map_ready),
-      .gc_map_op      ({`BFT_MOP_W{1'b0}}),
-      .gc_map_gmi     ({`BFT_GMI_W{1'b0}}),
-      .gc_map_value   ({`BFT_PUA_W{1'b0}}),
-      .gc_map_expect  ({`BFT_PUA_W{1'b0}}),
-      .gc_map_ctx     ({`BFT_MCTX_W{1'b0}}),
+      .gc_map_op      (gc_map_op),
+      .gc_map_gmi     (gc_map_gmi),
+      .gc_map_value   (gc_map_value),
+      .gc_map_expect  (gc_map_expect),
+      .gc_map_ctx     (gc_map_ctx),
       .csr_map_valid  (csr_map_valid),
       .csr_map_ready  (csr_map_ready),
       .csr_map_op     (csr_map_op),
@@ -736,7 +880,7 @@ module bft_top (
       .wbuf_mres_ready(wbuf_mres_ready),
       .trim_mres_ready(trim_mres_ready),
       .jrnl_mres_ready(jrnl_mres_ready),
-      .gc_mres_ready  (1'b1),
+      .gc_mres_ready  (gc_mres_ready),
       .csr_mres_ready (csr_mres_ready),
       .pv_rd_valid    (pv_rd_valid),
       .pv_rd_slot     (pv_rd_slot),
@@ -778,6 +922,16 @@ module bft_top (
       .wsinit_handle  (wsinit_handle),
       .wsinit_gen     (wsinit_gen),
       .wsinit_stream  (wsinit_stream),
+      .gslot_valid    (gslot_valid),
+      .gslot_ready    (gslot_ready),
+      .gslot_id       (gslot_id),
+      .gsinit_valid   (gsinit_valid),
+      .gsinit_ready   (gsinit_ready),
+      .gsinit_slot    (gsinit_slot),
+      .gsinit_gmi     (gsinit_gmi),
+      .gsinit_handle  (gsinit_handle),
+      .gsinit_expect  (gsinit_expect),
+      .gsinit_cold    (gsinit_cold),
       .whrd_valid     (whrd_valid),
       .whrd_slot      (whrd_slot),
       .whrd_handle    (whrd_handle),
@@ -813,7 +967,8 @@ module bft_top (
       .wcnt_valid     (wcnt_valid),
       .wcnt_ready     (wcnt_ready),
       .wcnt_sb        (wcnt_sb),
-      .wcnt_dec       (wcnt_dec),
+      .wcnt_op        (wcnt_op),
+      .wcnt_flips     (wcnt_flips),
       .tdrop_valid    (tdrop_valid),
       .tdrop_ready    (tdrop_ready),
       .tdrop_slot     (tdrop_slot),
@@ -843,11 +998,12 @@ module bft_top (
       .flip_ready       (flip_ready),
       .flip_slot        (flip_slot),
       .flip_pua         (flip_pua),
+      .wcnt_flips       (wcnt_flips),
       .smap_wr_valid    (smap_wr_valid),
       .smap_wr_stream   (smap_wr_stream),
       .smap_wr_slot     (smap_wr_slot),
       .flush_pad        (flush_pad),
-      .pace_stop        (1'b0),
+      .pace_stop        (pace_stop),
       .jal_valid        (jal_valid),
       .jal_ready        (jal_ready),
       .jal_ref          (jal_ref),
@@ -881,10 +1037,16 @@ module bft_top (
       .take_valid       (take_valid),
       .take_ready       (take_ready),
       .take_cold        (take_cold),
+      .take_class       (take_class),
       .got_valid        (got_valid),
       .got_sb           (got_sb),
       .close_valid      (close_valid),
       .close_sb         (close_sb),
+      .close_sum_ok     (close_sum_ok),
+      .close_mj         (close_mj),
+      .close_sum_pua    (close_sum_pua),
+      .gprio_valid      (gprio_valid),
+      .gprio_sb         (gprio_sb),
       .badrd_valid      (badrd_valid),
       .badrd_sb         (badrd_sb),
       .badrd_map        (badrd_map),
@@ -916,6 +1078,7 @@ module bft_top (
       .m_ddr_b_valid    (alloc_ddr_b_valid),
       .m_ddr_b_ready    (alloc_ddr_b_ready),
       .m_ddr_b_err      (alloc_ddr_b_err),
+      .alloc_fatal      (alloc_fatal),
       .alloc_events     (alloc_events)
   );
 
@@ -925,20 +1088,27 @@ module bft_top (
       .reg_geom_dies  (reg_geom_dies),
       .reg_geom_planes(reg_geom_planes),
       .reg_geom_blocks(reg_geom_blocks),
+      .reg_geom_pages (reg_geom_pages),
       .wcnt_valid     (wcnt_valid),
       .wcnt_ready     (wcnt_ready),
       .wcnt_sb        (wcnt_sb),
-      .wcnt_dec       (wcnt_dec),
+      .wcnt_op        (wcnt_op),
       .tcnt_valid     (tcnt_valid),
       .tcnt_ready     (tcnt_ready),
       .tcnt_sb        (tcnt_sb),
       .take_valid     (take_valid),
       .take_ready     (take_ready),
       .take_cold      (take_cold),
+      .take_class     (take_class),
+      .floor_host     (floor_host),
+      .floor_gc       (floor_gc),
       .got_valid      (got_valid),
       .got_sb         (got_sb),
       .close_valid    (close_valid),
       .close_sb       (close_sb),
+      .close_sum_ok   (close_sum_ok),
+      .close_mj       (close_mj),
+      .close_sum_pua  (close_sum_pua),
       .badrd_valid    (badrd_valid),
       .badrd_sb       (badrd_sb),
       .badrd_map      (badrd_map),
@@ -965,6 +1135,43 @@ module bft_top (
       .srec_valid     (srec_valid),
       .srec_ready     (srec_ready),
       .srec_data      (srec_data),
+      .vic_req_valid  (vic_req_valid),
+      .vic_req_ready  (vic_req_ready),
+      .vic_req_policy (vic_req_policy),
+      .vic_req_prio   (vic_req_prio),
+      .vic_rsp_valid  (vic_rsp_valid),
+      .vic_rsp_none   (vic_rsp_none),
+      .vic_rsp_sb     (vic_rsp_sb),
+      .vic_rsp_count  (vic_rsp_count),
+      .vic_rsp_cold   (vic_rsp_cold),
+      .vic_rsp_sum_ok (vic_rsp_sum_ok),
+      .vic_rsp_sum_pua(vic_rsp_sum_pua),
+      .vzero_valid    (vzero_valid),
+      .vzero_sb       (vzero_sb),
+      .gce_valid      (gce_valid),
+      .gce_ready      (gce_ready),
+      .gce_sb         (gce_sb),
+      .gbad_valid     (gbad_valid),
+      .gbad_sb        (gbad_sb),
+      .gbad_done      (gbad_done),
+      .gbad_map       (gbad_map),
+      .gcnt_valid     (gcnt_valid),
+      .gcnt_ready     (gcnt_ready),
+      .gcnt_sb        (gcnt_sb),
+      .gprio_valid    (gprio_valid),
+      .gprio_sb       (gprio_sb),
+      .sld_valid      (sld_valid),
+      .sld_ready      (sld_ready),
+      .sld_sb         (sld_sb),
+      .sld_state      (sld_state),
+      .sld_ecount     (sld_ecount),
+      .sld_unclean    (sld_unclean),
+      .sld_sum_ok     (sld_sum_ok),
+      .sld_sum_pua    (sld_sum_pua),
+      .rcnt_valid     (rcnt_valid),
+      .rcnt_ready     (rcnt_ready),
+      .rcnt_sb        (rcnt_sb),
+      .rcnt_add       (rcnt_add),
       .fmt_start      (fmt_start),
       .fmt_done       (fmt_done),
       .dbg_sbt_valid  (dbg_sbt_valid),
@@ -1043,14 +1250,14 @@ module bft_top (
       .jst_ready          (jst_ready),
       .jst_opid           (jst_opid),
       .jst_status         (jst_status),
-      .gcr_valid          (1'b0),
+      .gcr_valid          (gcr_valid),
       .gcr_ready          (gcr_ready),
-      .gcr_pua            ({`BFT_PUA_W{1'b0}}),
-      .gcr_opid           ({`BFT_OPID_W{1'b0}}),
-      .gcr_ref            ({`BFT_HANDLE_W{1'b0}}),
-      .gcr_kind           (`BFT_REF_HANDLE),
+      .gcr_pua            (gcr_pua),
+      .gcr_opid           (gcr_opid),
+      .gcr_ref            (gcr_ref),
+      .gcr_kind           (gcr_kind),
       .gst_valid          (gst_valid),
-      .gst_ready          (1'b1),
+      .gst_ready          (gst_ready),
       .gst_opid           (gst_opid),
       .gst_status         (gst_status),
       .m_nand_valid       (m_nand_valid),
@@ -1131,6 +1338,7 @@ module bft_top (
       .rpl_req_ready     (rpl_req_ready),
       .rpl_done_valid    (rpl_done_valid),
       .rpl_done_status   (rpl_done_status),
+      .rpl_done_info     (rpl_done_info),
       .ckpt_req_valid    (ckpt_req_valid),
       .ckpt_req_ready    (ckpt_req_ready),
       .ckpt_start_valid  (ckpt_start_valid),
@@ -1139,6 +1347,18 @@ module bft_top (
       .ckpt_root_info    (ckpt_root_info),
       .fmt_start         (fmt_start),
       .fmt_done          (fmt_done),
+      .sld_valid         (sld_valid),
+      .sld_ready         (sld_ready),
+      .sld_sb            (sld_sb),
+      .sld_state         (sld_state),
+      .sld_ecount        (sld_ecount),
+      .sld_unclean       (sld_unclean),
+      .sld_sum_ok        (sld_sum_ok),
+      .sld_sum_pua       (sld_sum_pua),
+      .rcnt_valid        (rcnt_valid),
+      .rcnt_ready        (rcnt_ready),
+      .rcnt_sb           (rcnt_sb),
+      .rcnt_add          (rcnt_add),
       .m_ddr_ar_valid    (jrnl_ddr_ar_valid),
       .m_ddr_ar_ready    (jrnl_ddr_ar_ready),
       .m_ddr_ar_addr     (jrnl_ddr_ar_addr),
@@ -1160,6 +1380,16 @@ module bft_top (
       .m_ddr_b_valid     (jrnl_ddr_b_valid),
       .m_ddr_b_ready     (jrnl_ddr_b_ready),
       .m_ddr_b_err       (jrnl_ddr_b_err),
+      .jrnl_fatal        (jrnl_fatal),
+      .cld_valid         (cld_valid),
+      .cld_ready         (cld_ready),
+      .cld_addr          (cld_addr),
+      .cld_data          (cld_data),
+      .cld_epoch         (cld_epoch),
+      .cld_done          (cld_done),
+      .crep_valid        (crep_valid),
+      .crep_ready        (crep_ready),
+      .crep_data         (crep_data),
       .jrnl_events       (jrnl_events),
       .ssnap_valid       (ssnap_valid),
       .ssnap_sb          (ssnap_sb),
@@ -1187,6 +1417,18 @@ module bft_top (
       .trq_count      (trq_count),
       .trdone_valid   (trdone_valid),
       .trdone_id      (trdone_id),
+      .nsq_valid      (nsq_valid),
+      .nsq_ready      (nsq_ready),
+      .nsq_gmi        (nsq_gmi),
+      .nsq_count      (nsq_count),
+      .nsq_fence      (nsq_fence),
+      .nsdone_valid   (nsdone_valid),
+      .host_cmd_valid (s_cmd_valid),
+      .host_cmd_ready (s_cmd_ready),
+      .host_cmd_tag   (s_cmd_data[`BFT_CMD_TAG]),
+      .host_cpl_valid (m_cpl_valid),
+      .host_cpl_ready (m_cpl_ready),
+      .host_cpl_data  (m_cpl_data),
       .trim_map_valid (trim_map_valid),
       .trim_map_ready (trim_map_ready),
       .trim_map_op    (trim_map_op),
@@ -1210,6 +1452,114 @@ module bft_top (
       .tdrop_ready    (tdrop_ready),
       .tdrop_slot     (tdrop_slot),
       .trim_events    (trim_events)
+  );
+
+  bft_gc u_gc (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .reg_geom_dies     (reg_geom_dies),
+      .reg_geom_planes   (reg_geom_planes),
+      .reg_geom_pages    (reg_geom_pages),
+      .reg_l2p_base      (reg_l2p_base),
+      .reg_p2l_base      (reg_p2l_base),
+      .reg_gc_buf_base   (reg_gc_buf_base),
+      .reg_gc_buf_count  (reg_gc_buf_count),
+      .reg_user_capacity (reg_user_capacity),
+      .cfg_io_enable     (cfg_io_enable),
+      .gc_low            (gc_low),
+      .gc_high           (gc_high),
+      .gc_reserve        (gc_reserve),
+      .gc_policy         (gc_policy),
+      .sbt_free_count    (sbt_free_count),
+      .vic_req_valid     (vic_req_valid),
+      .vic_req_ready     (vic_req_ready),
+      .vic_req_policy    (vic_req_policy),
+      .vic_req_prio      (vic_req_prio),
+      .vic_rsp_valid     (vic_rsp_valid),
+      .vic_rsp_none      (vic_rsp_none),
+      .vic_rsp_sb        (vic_rsp_sb),
+      .vic_rsp_count     (vic_rsp_count),
+      .vic_rsp_cold      (vic_rsp_cold),
+      .vic_rsp_sum_ok    (vic_rsp_sum_ok),
+      .vic_rsp_sum_pua   (vic_rsp_sum_pua),
+      .vzero_valid       (vzero_valid),
+      .vzero_sb          (vzero_sb),
+      .gce_valid         (gce_valid),
+      .gce_ready         (gce_ready),
+      .gce_sb            (gce_sb),
+      .gbad_valid        (gbad_valid),
+      .gbad_sb           (gbad_sb),
+      .gbad_done         (gbad_done),
+      .gbad_map          (gbad_map),
+      .gcnt_valid        (gcnt_valid),
+      .gcnt_ready        (gcnt_ready),
+      .gcnt_sb           (gcnt_sb),
+      .floor_host        (floor_host),
+      .floor_gc          (floor_gc),
+      .gslot_valid       (gslot_valid),
+      .gslot_ready       (gslot_ready),
+      .gslot_id          (gslot_id),
+      .gsinit_valid      (gsinit_valid),
+      .gsinit_ready      (gsinit_ready),
+      .gsinit_slot       (gsinit_slot),
+      .gsinit_gmi        (gsinit_gmi),
+      .gsinit_handle     (gsinit_handle),
+      .gsinit_expect     (gsinit_expect),
+      .gsinit_cold       (gsinit_cold),
+      .gc_map_valid      (gc_map_valid),
+      .gc_map_ready      (gc_map_ready),
+      .gc_map_op         (gc_map_op),
+      .gc_map_gmi        (gc_map_gmi),
+      .gc_map_value      (gc_map_value),
+      .gc_map_expect     (gc_map_expect),
+      .gc_map_ctx        (gc_map_ctx),
+      .mres_valid        (mres_valid),
+      .mres_client       (mres_client),
+      .mres_op           (mres_op),
+      .mres_gmi          (mres_gmi),
+      .mres_old          (mres_old),
+      .mres_ok           (mres_ok),
+      .mres_ctx          (mres_ctx),
+      .gc_mres_ready     (gc_mres_ready),
+      .gcr_valid         (gcr_valid),
+      .gcr_ready         (gcr_ready),
+      .gcr_pua           (gcr_pua),
+      .gcr_opid          (gcr_opid),
+      .gcr_ref           (gcr_ref),
+      .gcr_kind          (gcr_kind),
+      .gst_valid         (gst_valid),
+      .gst_ready         (gst_ready),
+      .gst_opid          (gst_opid),
+      .gst_status        (gst_status),
+      .m_ddr_ar_valid    (gc_ddr_ar_valid),
+      .m_ddr_ar_ready    (gc_ddr_ar_ready),
+      .m_ddr_ar_addr     (gc_ddr_ar_addr),
+      .m_ddr_ar_len      (gc_ddr_ar_len),
+      .m_ddr_r_valid     (gc_ddr_r_valid),
+      .m_ddr_r_ready     (gc_ddr_r_ready),
+      .m_ddr_r_data      (gc_ddr_r_data),
+      .m_ddr_r_last      (gc_ddr_r_last),
+      .m_ddr_r_err       (gc_ddr_r_err),
+      .m_ddr_aw_valid    (gc_ddr_aw_valid),
+      .m_ddr_aw_ready    (gc_ddr_aw_ready),
+      .m_ddr_aw_addr     (gc_ddr_aw_addr),
+      .m_ddr_aw_len      (gc_ddr_aw_len),
+      .m_ddr_w_valid     (gc_ddr_w_valid),
+      .m_ddr_w_ready     (gc_ddr_w_ready),
+      .m_ddr_w_data      (gc_ddr_w_data),
+      .m_ddr_w_strb      (gc_ddr_w_strb),
+      .m_ddr_w_last      (gc_ddr_w_last),
+      .m_ddr_b_valid     (gc_ddr_b_valid),
+      .m_ddr_b_ready     (gc_ddr_b_ready),
+      .m_ddr_b_err       (gc_ddr_b_err),
+      .rfence_req        (rfence_req),
+      .rfence_done       (rfence_done),
+      .jrnl_append_count (jrnl_append_count),
+      .jrnl_durable_count(jrnl_durable_count),
+      .pace_allow        (pace_allow),
+      .pace_spend        (pace_spend),
+      .pace_stop         (pace_stop),
+      .gc_events         (gc_events)
   );
 
   bft_ddr_arb u_ddr_arb (
@@ -1278,26 +1628,26 @@ module bft_top (
       .s2_b_valid   (jrnl_ddr_b_valid),
       .s2_b_ready   (jrnl_ddr_b_ready),
       .s2_b_err     (jrnl_ddr_b_err),
-      .s3_ar_valid  (1'b0),
+      .s3_ar_valid  (gc_ddr_ar_valid),
       .s3_ar_ready  (gc_ddr_ar_ready),
-      .s3_ar_addr   ({`BFT_DDR_ADDR_W{1'b0}}),
-      .s3_ar_len    ({`BFT_DDR_LEN_W{1'b0}}),
+      .s3_ar_addr   (gc_ddr_ar_addr),
+      .s3_ar_len    (gc_ddr_ar_len),
       .s3_r_valid   (gc_ddr_r_valid),
-      .s3_r_ready   (1'b1),
+      .s3_r_ready   (gc_ddr_r_ready),
       .s3_r_data    (gc_ddr_r_data),
       .s3_r_last    (gc_ddr_r_last),
       .s3_r_err     (gc_ddr_r_err),
-      .s3_aw_valid  (1'b0),
+      .s3_aw_valid  (gc_ddr_aw_valid),
       .s3_aw_ready  (gc_ddr_aw_ready),
-      .s3_aw_addr   ({`BFT_DDR_ADDR_W{1'b0}}),
-      .s3_aw_len    ({`BFT_DDR_LEN_W{1'b0}}),
-      .s3_w_valid   (1'b0),
+      .s3_aw_addr   (gc_ddr_aw_addr),
+      .s3_aw_len    (gc_ddr_aw_len),
+      .s3_w_valid   (gc_ddr_w_valid),
       .s3_w_ready   (gc_ddr_w_ready),
-      .s3_w_data    ({`BFT_DDR_DATA_W{1'b0}}),
-      .s3_w_strb    ({`BFT_DDR_STRB_W{1'b0}}),
-      .s3_w_last    (1'b0),
+      .s3_w_data    (gc_ddr_w_data),
+      .s3_w_strb    (gc_ddr_w_strb),
+      .s3_w_last    (gc_ddr_w_last),
       .s3_b_valid   (gc_ddr_b_valid),
-      .s3_b_ready   (1'b1),
+      .s3_b_ready   (gc_ddr_b_ready),
       .s3_b_err     (gc_ddr_b_err),
       .m_axi_awid   (m_axi_awid),
       .m_axi_awaddr (m_axi_awaddr),

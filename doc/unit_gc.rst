@@ -1,0 +1,292 @@
+Garbage collector (bft_gc)
+==========================
+
+``bft_gc`` keeps the free pool of ``bft_sbt`` above the GC_TUNE low watermark.
+It takes victims from the victim index, finds the units of each victim that
+the map still holds, has each one read into a GC buffer and placed on a GC
+stream through a write-buffer slot, and asks for the erase once the victim is
+empty and ordering rule 6 holds. It also paces host writes and sets the pool
+floors that keep GC and the map/journal stream moving when the pool runs dry.
+
+The unit is split into five modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - role
+   * - ``bft_gc``
+     - two victim contexts, victim requests, resource arbitration, erase gate,
+       events
+   * - ``bft_gc_walk``
+     - walks the summary units of a victim in placement order and issues their
+       reads into the victim's staging half
+   * - ``bft_gc_scan``
+     - streams the staging half (or the map region) over the DDR client port,
+       filters the words and issues GC_LOOKUPs
+   * - ``bft_gc_reloc``
+     - live check, GC buffer handles, relocation reads, slot placement, LOST
+       entries, flip results
+   * - ``bft_gc_pace``
+     - watermarks with hysteresis, host credits, pool floors
+
+Victims
+-------
+
+GC runs while the free count is below the low watermark and stops once it is
+above high, and only once I/O is enabled (``cfg_io_enable``). Before REPLAY
+completes the valid counts are still being rebuilt, and a superblock would
+look empty. While it runs and a context is idle, it sends ``vic_req`` with the
+committed policy and ``vic_req_prio`` set, so superblocks queued for priority
+GC come first. ``vic_rsp_none`` backs requests off for 1,024 cycles.
+
+There are two victim contexts, one per half of the GC staging area, so one
+victim can read its summary while the other is being scanned or waits for its
+last relocations. Each context keeps its superblock, the cold flag, and three
+counts: summary reads in flight, lookups in flight and relocations not yet
+resolved. The walker, the scan engine, the read fence and the erase port each
+serve one context at a time, context 0 first.
+
+A victim goes through these steps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - leaves when
+   * - bad-map read (``gbad``, a held request answered by ``gbad_done``)
+     - done pulse
+   * - summary walk
+     - every summary unit has been issued
+   * - summary wait
+     - every summary read has its status
+   * - CLEAN_ALL (map scan only)
+     - its result comes back
+   * - scan
+     - every word has been examined, or ``vzero`` came
+   * - drain
+     - ``vzero`` came, no lookup is in flight and every relocation resolved
+   * - fence and journal
+     - ``rfence_done``, then ``jrnl_durable_count`` reaches the append count
+       taken at the fence request
+   * - erase
+     - ``gce`` is taken
+
+A victim whose count is zero at selection goes straight to the drain step. A
+``vzero`` during the scan stops it early, since a victim with no valid units
+has nothing left to find.
+
+Summary walk
+------------
+
+Summary unit k holds the P2L words of page k and sits k positions after
+summary unit 0 (``vic_rsp_sum_pua``) in placement order: page by page, every
+good die in die order, every good plane, units 0 to 3. Blocks marked in the
+victim's bad map and dies and planes past the geometry are skipped, exactly as
+``bft_alloc`` stripes. The walker issues one read per summary unit with
+``gcr_kind`` = DDR and reference = staging unit address + k, where the
+staging half h starts at unit address ``P2L_BASE`` + 0x10000 + h x 0x1000.
+Its op id is {GC_READ, 1, h, k[10:0]}, and at most 32 summary reads of a
+victim are in flight.
+
+For example, with 8 dies, 4 planes, plane 1 of die 2 bad and summary unit 0 at
+die 7, plane 3, page 15, unit 2, summary unit 1 is unit 3 of the same plane
+and summary unit 2 is die 0, plane 0, page 16, unit 0.
+
+An uncorrectable summary read turns the victim into a map-scan victim once
+every summary read is back.
+
+Scan
+----
+
+The scan engine asks for 16-beat bursts on the s3 client port only while its
+64-beat buffer has room for the whole burst, so read beats are always taken
+and a stalled map cache can never hold the shared AXI read channel. It
+examines one 32-bit word a cycle.
+
+In a summary scan word n of the staging half is the P2L word of position
+n = {page, die, plane, unit}. A word is looked up unless bit 31 is set (pad
+0xFFFFFFFF, map/journal 0xFFFFFFFE and any other marker), the position lies
+outside the geometry, or the GMI lies past the map region, which ends at the
+user capacity rounded up to whole extents. In a map scan word n is the map
+entry of GMI n, read from ``L2P_BASE`` after a CLEAN_ALL, and it is looked up
+when it is a NAND address in the victim inside the geometry.
+
+Each lookup is a GC_LOOKUP with context {0, h, position}. A lookup is issued
+only while the lookups in flight plus the units waiting for a handle leave
+room in the 32-entry live queue, so ``gc_mres_ready`` is tied high outside
+reset and the result stream never waits on GC.
+
+Relocation
+----------
+
+A lookup result whose old value equals the position's own PUA is live and
+enters the live queue. The head of the queue takes a GC buffer handle
+(``GC_BUF_BASE`` + i, i below ``GC_BUF_COUNT`` and at most 256) and is read
+with op id {GC_READ, 0, i}. Every read status is taken at once into a
+256-entry status queue, because a status held back at ``gst`` would block
+every later status of its channel in ``bft_sched``. The slot is taken only
+once the read is back OK, because ``gslot`` has no return path. The unit then
+takes a slot on ``gslot`` and in a later cycle sends ``gsinit`` (slot, GMI,
+handle, expected PUA = the victim address, cold = the victim's
+``vic_rsp_cold``), and the victim and handle of the slot go into a
+4,096-entry slot table. Each of these stages takes one unit a cycle.
+
+When the slot's flip CAS comes back on the result stream (client WBUF,
+context bit 23), the slot table gives the handle, which returns to the free
+list, and the victim's relocation count drops by one, whether the CAS landed
+or failed because the host replaced the entry meanwhile.
+
+An uncorrectable read sends a GC_CAS of the entry to LOST, expecting the
+victim address, with the handle in the context. Its result frees the handle
+and resolves the unit. If the CAS succeeded the victim's count drops through
+``gcnt`` and GC_LOST counts it.
+
+Erase gate
+----------
+
+Ordering rule 6 is kept like this. The victim is closed and no slot flips
+into it (``bft_sbt`` only lets a superblock with no pending flips into the
+victim index). ``vzero`` says the count is zero, and the relocation count says
+that no GC slot still expects a PUA in the victim. GC then takes
+``jrnl_append_count``, pulses ``rfence_req`` and waits for ``rfence_done``, so
+every host read translated to the victim has reached its die queue, waits
+until ``jrnl_durable_count`` reaches the taken count, and sends ``gce``.
+
+Pacing
+------
+
+The watermarks are kept above the floors: the reserve is at least 2, low at
+least reserve + 2 and high at least low + 1. The band of at least one
+superblock between the reserve and low lets the host run on credits before it
+has to stop.
+
+.. list-table::
+   :header-rows: 1
+
+   * - free count
+     - host
+   * - at or above low
+     - no pacing
+   * - above reserve, below low
+     - while a victim is in flight a host unit needs one credit, and each
+       relocated unit earns credits by the free fraction of its victim. With no
+       victim in flight the host runs, since nothing could earn credits
+   * - at or below reserve
+     - stopped, and ``pace_stop`` asks ``bft_alloc`` to pad partial groups
+       for 256 cycles after the host stops
+
+The earn rate is set when a victim is chosen. Its valid fraction f, in
+sixteenths of the nominal superblock capacity, is found by four
+compare-and-subtract steps, and a constant table gives (16 - f - 1/2) / (f +
+1/2) host units per relocated unit, in sixteenths, at most 255. A victim at
+one quarter valid earns about 2.6 host units per relocated unit. Credits
+reset to zero above low. ``pace_spend`` is the ``wslot`` transfer.
+
+The floors given to ``bft_sbt`` are 1 for GC contexts and the reserve less
+one, but at least 2, for host contexts. The map/journal stream can therefore
+always take the last free superblock and one GC stream the one before it, and
+host units admitted just before the host stops still find a superblock.
+``pace_stop`` is a window rather than a level for the whole stop, because
+while the host is stopped GC is the only writer, and padding every partial
+GC group would use more space than GC frees.
+
+Interfaces
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - bundle
+     - kind
+     - use
+   * - ``vic_req``, ``vic_rsp``
+     - valid/ready, pulse
+     - victim choice
+   * - ``vzero``
+     - pulse
+     - a victim's count reached zero
+   * - ``gbad``
+     - held request, done pulse
+     - bad map of the victim, taken in the done cycle
+   * - ``gcnt``
+     - valid/ready
+     - one valid-count decrement for a LOST entry
+   * - ``gce``
+     - valid/ready
+     - erase the emptied victim
+   * - ``floor_host``, ``floor_gc``
+     - level
+     - pool floors
+   * - ``gslot``, ``gsinit``
+     - valid/ready
+     - write-buffer slot and its fill
+   * - ``gc_map``
+     - map operation
+     - GC_LOOKUP, GC_CAS to LOST, CLEAN_ALL
+   * - ``gcr``, ``gst``
+     - valid/ready
+     - summary and relocation reads and their status
+   * - s3 DDR client
+     - reads only
+     - staging and map region
+   * - ``rfence``
+     - pulse, pulse
+     - host read fence
+   * - ``pace_allow``, ``pace_spend``, ``pace_stop``
+     - level, pulse, level
+     - host pacing
+   * - ``gc_events``
+     - pulses
+     - VICTIM, RELOCATED, CAS_FAIL, LOST, PACE_STALL, ERASE
+
+Checks
+------
+
+``dv/sva/bft_gc_check.sv`` asserts the erase gate (empty, no lookup or
+relocation in flight, journal durable), distinct victims, counts that never
+go below zero, the bad-map request holding until its done pulse, the live
+queue bound, the beat buffer room, and the handshakes of every output.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+     - make target
+   * - block WA, randwrite, 2 fills, seed 11, greedy and cost-benefit
+     - not measured: the runs stop on a NAND model check (a PROGRAM sent to
+       a busy die) at cycle 729,507, before the pool runs low
+     - ``make measure-wa``
+   * - pool_exhausted
+     - fails: host writes stall for 300,000 cycles (see Limits)
+     - ``make test-top``
+
+In the pool_exhausted run at tR 2,000 GC chose victims and relocated their
+units with every bound checker on, but the first victim took longer to empty
+than the test's no-progress limit. A run of the same test at tR 500, outside
+the test list, erased 12 victims before the host path blocked (see Limits).
+
+Limits
+------
+
+A GC read moves one unit, so relocation on the small geometry is bounded by
+8 dies / tR. At the default tR of 2,000 cycles a victim with 1,000 valid units
+takes about 250,000 cycles to empty.
+
+A host unit that waits for a superblock at the host floor sits at the head of
+the shared ``wa`` path, and the GC units behind it cannot reach ``bft_alloc``.
+GC then cannot free the superblock the host unit waits for. Where the
+reserve is 3 or more, pacing stops the host one superblock above its floor,
+which makes this rare but does not rule it out. A separate ``wa`` path for GC
+units, or pacing against the room left in the open host superblocks, would
+remove it.
+
+A DDR read error on the scan is not reported. The words of that beat are
+looked up as they came, a wrong word fails the lookup compare, and a missed
+live unit leaves the victim in its drain step. A victim whose summary was
+placed before a later program failure marked another block of it bad is
+walked with the final bad map.

@@ -1,0 +1,27 @@
+// Epoch commit checker of the config unit
+bind bft_cfg bft_formal_cfg_check u_formal_cfg_check (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .s_cfg_valid    (s_cfg_valid),
+    .s_cfg_ready    (s_cfg_ready),
+    .s_cfg_data     (s_cfg_data),
+    .cfg_epoch      (cfg_epoch),
+    .cfg_bank       (cfg_bank),
+    .xlat_valid     (xlat_valid),
+    .xlat_bank      (xlat_bank),
+    .xlat_ns        (xlat_ns),
+    .xlat_lba_first (xlat_lba_first),
+    .xlat_lba_last  (xlat_lba_last),
+    .xlat_rsp_valid (xlat_rsp_valid),
+    .xlat_rsp_status(xlat_rsp_status),
+    .cfgrec_valid   (cfgrec_valid),
+    .cfgrec_ready   (cfgrec_ready),
+    .cfgrec_data    (cfgrec_data),
+    .state          (state_reg),
+    .release_path   (release_path_reg),
+    .replay_flip    (replay_flip),
+    .post_op        (post_op),
+    .sync_pending   (sync_pending_reg),
+    .build_valid    (build_valid),
+    .build_banks    (build_banks)
+);

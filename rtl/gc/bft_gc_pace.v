@@ -1,0 +1,242 @@
+// Host write pacing and pool floors. Above the low watermark the host runs free. Between the
+// reserve and low each relocated unit earns host credits by the free fraction of its victim,
+// taken from a constant table in sixteenths, so no divide is needed. At the reserve the host
+// stops and bft_alloc is asked to pad its partial groups.
+`include "bft_defs.vh"
+
+module bft_gc_pace (
+    input  wire               clk,
+    input  wire               rst_n,
+    input  wire [        6:0] reg_geom_dies,
+    input  wire [        2:0] reg_geom_planes,
+    input  wire [       11:0] reg_geom_pages,
+    input  wire [        7:0] gc_low,
+    input  wire [        7:0] gc_high,
+    input  wire [        7:0] gc_reserve,
+    input  wire [`BFT_SB_W:0] sbt_free_count,
+    // victim selection, for the earn rate
+    input  wire               vic_valid,
+    input  wire               vic_slot,
+    input  wire [       23:0] vic_count,
+    // relocated units and host spending
+    input  wire               placed_valid,
+    input  wire               placed_victim,
+    // no victim in flight, so nothing can earn credits
+    input  wire               gc_idle,
+    input  wire               pace_spend,
+    output wire               pace_allow,
+    output wire               pace_stop,
+    output wire [`BFT_SB_W:0] floor_host,
+    output wire [`BFT_SB_W:0] floor_gc,
+    output wire               gc_run,
+    output reg                ev_stall
+);
+
+  // The map/journal stream may take the last free superblock and GC streams all but that
+  // one. Host streams stop one superblock below the reserve, and never below two, so units
+  // admitted just before the host stops still find a superblock and one GC stream can always
+  // open.
+  localparam FLOOR_GC = 1;
+  localparam FLOOR_HOST_MIN = 2;
+  localparam CREDIT_W = 16;
+  localparam UNIT_CREDIT = 16;
+  localparam [8:0] STOP_WINDOW = 9'd256;
+
+  // -------------------------------------------------------------------------
+  // Watermarks, kept above the floors. Low stays at least two above the reserve, so
+  // there is always a band of one superblock in which the host runs on credits
+  // instead of stopping.
+  // -------------------------------------------------------------------------
+  reg [7:0] reserve_reg;
+  reg [8:0] low_reg;
+  reg [9:0] high_reg;
+  reg [7:0] floor_host_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reserve_reg    <= 8'd3;
+      low_reg        <= 9'd8;
+      high_reg       <= 10'd12;
+      floor_host_reg <= 8'd2;
+    end else begin
+      reserve_reg <= (gc_reserve > FLOOR_HOST_MIN) ? gc_reserve : FLOOR_HOST_MIN;
+      floor_host_reg <= (reserve_reg > FLOOR_HOST_MIN) ? reserve_reg - 1'b1 : FLOOR_HOST_MIN;
+      low_reg <= ({1'b0, gc_low} > {1'b0, reserve_reg} + 1'b1) ? {1'b0, gc_low} : {1'b0, reserve_reg} + 9'd2;
+      high_reg <= ({2'd0, gc_high} > {1'b0, low_reg}) ? {2'd0, gc_high} : {1'b0, low_reg} + 1'b1;
+    end
+  end
+
+  reg above_low_reg;
+  reg above_reserve_reg;
+  reg run_reg;
+
+  wire [11:0] free_count = {1'b0, sbt_free_count};
+  wire [11:0] low_count = {3'd0, low_reg};
+  wire [11:0] high_count = {2'd0, high_reg};
+  wire [11:0] reserve_count = {4'd0, reserve_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      above_low_reg     <= 1'b0;
+      above_reserve_reg <= 1'b0;
+      run_reg           <= 1'b0;
+    end else begin
+      above_low_reg     <= free_count >= low_count;
+      above_reserve_reg <= free_count > reserve_count;
+      if (free_count < low_count) run_reg <= 1'b1;
+      else if (free_count > high_count) run_reg <= 1'b0;
+    end
+  end
+
+  // Padding is asked for during a window after the host stops, long enough for units that
+  // were admitted before the stop to reach bft_alloc. A level for the whole stop would also
+  // pad every GC group while GC is the only writer, and GC would then use more space than
+  // it frees.
+  reg       stopped_reg;
+  reg [8:0] stop_window_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stopped_reg     <= 1'b0;
+      stop_window_reg <= 9'd0;
+    end else begin
+      stopped_reg <= !above_reserve_reg;
+      if (!above_reserve_reg && !stopped_reg) stop_window_reg <= STOP_WINDOW;
+      else if (stop_window_reg != 9'd0) stop_window_reg <= stop_window_reg - 1'b1;
+    end
+  end
+
+  assign gc_run     = run_reg;
+  assign pace_stop  = stop_window_reg != 9'd0;
+  assign floor_gc   = FLOOR_GC;
+  assign floor_host = {3'd0, floor_host_reg};
+
+  // -------------------------------------------------------------------------
+  // Nominal superblock capacity, recomputed by shift and add every 16 cycles
+  // -------------------------------------------------------------------------
+  reg [3:0] mul_step_reg;
+  reg [8:0] die_planes_reg;
+  reg [21:0] mul_acc_reg;
+  reg [23:0] capacity_reg;
+
+  wire [ 8:0] die_planes = (reg_geom_planes[0] ? {2'd0, reg_geom_dies} : 9'd0) +
+      (reg_geom_planes[1] ? {1'b0, reg_geom_dies, 1'b0} : 9'd0) +
+      (reg_geom_planes[2] ? {reg_geom_dies, 2'b00} : 9'd0);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mul_step_reg <= 4'd0;
+      capacity_reg <= 24'd0;
+    end else begin
+      mul_step_reg <= mul_step_reg + 1'b1;
+      if (mul_step_reg == 4'd15) capacity_reg <= {mul_acc_reg[21:0], 2'b00};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mul_step_reg == 4'd15) begin
+      die_planes_reg <= die_planes;
+      mul_acc_reg    <= 22'd0;
+    end else if (mul_step_reg < 4'd12) begin
+      if (reg_geom_pages[4'd11-mul_step_reg])
+        mul_acc_reg <= {mul_acc_reg[20:0], 1'b0} + {13'd0, die_planes_reg};
+      else mul_acc_reg <= {mul_acc_reg[20:0], 1'b0};
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Valid fraction of a new victim in sixteenths, by successive approximation
+  // -------------------------------------------------------------------------
+  reg         frac_busy_reg;
+  reg  [ 2:0] frac_bit_reg;
+  reg         frac_slot_reg;
+  reg  [27:0] frac_target_reg;
+  reg  [27:0] frac_acc_reg;
+  reg  [ 3:0] frac_reg;
+  reg  [ 7:0] rate_reg                                                                    [0:1];
+
+  wire [27:0] frac_trial = frac_acc_reg + ({4'd0, capacity_reg} << frac_bit_reg[1:0]);
+  wire        frac_take = frac_trial <= frac_target_reg;
+  wire [ 3:0] frac_next = frac_take ? (frac_reg | (4'd1 << frac_bit_reg[1:0])) : frac_reg;
+
+  // host units per relocated unit, (16 - f - 1/2) / (f + 1/2), in sixteenths
+  function [7:0] earn_rate;
+    input [3:0] frac;
+    begin
+      case (frac)
+        4'd0:    earn_rate = 8'd255;
+        4'd1:    earn_rate = 8'd155;
+        4'd2:    earn_rate = 8'd86;
+        4'd3:    earn_rate = 8'd57;
+        4'd4:    earn_rate = 8'd41;
+        4'd5:    earn_rate = 8'd31;
+        4'd6:    earn_rate = 8'd23;
+        4'd7:    earn_rate = 8'd18;
+        4'd8:    earn_rate = 8'd14;
+        4'd9:    earn_rate = 8'd11;
+        4'd10:   earn_rate = 8'd8;
+        4'd11:   earn_rate = 8'd6;
+        4'd12:   earn_rate = 8'd4;
+        4'd13:   earn_rate = 8'd3;
+        4'd14:   earn_rate = 8'd2;
+        default: earn_rate = 8'd1;
+      endcase
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      frac_busy_reg <= 1'b0;
+      rate_reg[0]   <= 8'd16;
+      rate_reg[1]   <= 8'd16;
+    end else if (vic_valid) begin
+      frac_busy_reg <= 1'b1;
+    end else if (frac_busy_reg) begin
+      if (frac_bit_reg == 3'd0) begin
+        frac_busy_reg           <= 1'b0;
+        rate_reg[frac_slot_reg] <= earn_rate(frac_next);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (vic_valid) begin
+      frac_slot_reg   <= vic_slot;
+      frac_target_reg <= {vic_count, 4'd0};
+      frac_acc_reg    <= 28'd0;
+      frac_reg        <= 4'd0;
+      frac_bit_reg    <= 3'd3;
+    end else if (frac_busy_reg) begin
+      frac_reg     <= frac_next;
+      frac_bit_reg <= frac_bit_reg - 1'b1;
+      if (frac_take) frac_acc_reg <= frac_trial;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Credits
+  // -------------------------------------------------------------------------
+  reg [CREDIT_W-1:0] credit_reg;
+  wire [CREDIT_W-1:0] earn = placed_valid ? {8'd0, rate_reg[placed_victim]} : {CREDIT_W{1'b0}};
+  wire [CREDIT_W:0] credit_sum = {1'b0, credit_reg} + {1'b0, earn};
+  wire [CREDIT_W-1:0] credit_sat = credit_sum[CREDIT_W] ? {CREDIT_W{1'b1}} : credit_sum[CREDIT_W-1:0];
+  wire credit_ok = credit_reg >= UNIT_CREDIT;
+
+  // Inside the band the host waits for credits only while a victim is in flight. With no
+  // victim to collect there is nothing to earn credits from, and holding the host back would
+  // stop it for good.
+  assign pace_allow = rst_n && (above_low_reg || (above_reserve_reg && (credit_ok || gc_idle)));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      credit_reg <= {CREDIT_W{1'b0}};
+      ev_stall   <= 1'b0;
+    end else begin
+      if (above_low_reg) credit_reg <= {CREDIT_W{1'b0}};
+      else if (pace_spend) credit_reg <= credit_sat - UNIT_CREDIT;
+      else credit_reg <= credit_sat;
+      ev_stall <= !pace_allow;
+    end
+  end
+
+endmodule
