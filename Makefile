@@ -15,7 +15,7 @@ UNIT_MKS     := $(wildcard dv/unit/*/unit.mk)
 UNITS        := $(patsubst dv/unit/%/unit.mk,%,$(UNIT_MKS))
 
 .PHONY: all lint lint-verilator lint-slang elab test test-units model sim test-top measure \
-        synth pnr mutants clean help
+        synth pnr mutants formal clean help
 
 all: lint elab test
 
@@ -53,9 +53,12 @@ include $(UNIT_MKS)
 -include dv/sim/sim.mk
 include dv/model/model.mk
 include dv/mutants/mutants.mk
+include dv/formal/formal.mk
 
+# Synthesis on ASAP7: SYNTH_TOP=bft_top or any unit top
+SYNTH_TOP    ?= bft_top
 synth:
-	bash syn/run_synth.sh
+	DESIGN_NAME=$(SYNTH_TOP) BUILD=$(BUILD) bash syn/run_synth.sh
 
 pnr:
 	bash syn/run_pnr.sh

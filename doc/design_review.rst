@@ -24,7 +24,7 @@ yet. Rows DR-16 to DR-21 come from a second review of the plan.
      - critical
      - Partial groups are padded and issued on FLUSH, when pacing stops host
        writes, and after a register timeout.
-     - top/group_timeout, wbuf_alloc/pad_flush, pad_timeout and pad_pace_stop; the full case needs GC (no test yet)
+     - top/group_timeout, wbuf_alloc/pad_flush, pad_timeout and pad_pace_stop; the full case: top/pool_exhausted and top/dr01_pacing_stop
    * - DR-02
      - A checkpoint page copied from DDR holds BUFRES(s). After a cut, replay
        loads a slot number, the flushed value is lost and its superblock can
@@ -32,7 +32,7 @@ yet. Rows DR-16 to DR-21 come from a second review of the plan.
      - critical
      - Each map page is copied to DDR staging with every BUFRES(s) replaced
        by the slot's previous value (ordering rule 8).
-     - jrnl/ckpt_round (COPY replaces BUFRES, checked by an independent decoder); the power-cut test needs the replay rebuild (no test yet)
+     - jrnl/ckpt_round (COPY replaces BUFRES, checked by an independent decoder), jrnl/ckpt_reset; top/dr02_ckpt_copy
    * - DR-03
      - Mixed traffic keeps every die busy with reads, so programs and the
        forced journal program never run. Slots fill, writes stall and commits
@@ -40,14 +40,14 @@ yet. Rows DR-16 to DR-21 come from a second review of the plan.
      - major
      - Bounded suspend time, a passed-over program or erase goes next after a
        limit, urgent journal groups.
-     - sched/starvation, sched/suspend_resume, top/suspend, top/mixed70
+     - sched/starvation, sched/suspend_resume, top/suspend, top/mixed70, top/commit_busy; make measure-reconfig
    * - DR-04
      - Sequential commands in one granule wait for the whole map-cache latency
        of their predecessor, about 12 cycles each against a budget of 4.
      - major
      - The tracker releases a successor once the map cache has accepted the
        predecessor's last operation.
-     - cmd_in same-granule streams at QD 64; make measure (sequential READs in one granule)
+     - cmd_in same-granule streams at QD 64; make measure-read (sequential READs in one granule)
    * - DR-05
      - A relocation slot expects A in victim V. The host overwrites, V empties,
        is erased and reused, A is written again, and the stale relocation CAS
@@ -55,7 +55,7 @@ yet. Rows DR-16 to DR-21 come from a second review of the plan.
      - major
      - A superblock is erased only when no live GC slot expects a PUA in it
        (ordering rule 6).
-     - no test yet (GC and the erase gate are not built)
+     - top/dr05_held_relocation
    * - DR-06
      - A journal unit's program fails while a later unit succeeds. Replay
        stops at the hole and loses flushed records.
@@ -63,14 +63,14 @@ yet. Rows DR-16 to DR-21 come from a second review of the plan.
      - The failed unit and every later issued journal unit are issued again in
        order. The walk skips unreadable, foreign and out-of-sequence positions
        and the durable prefix counts every position of the stream.
-     - wbuf_alloc/mj_durable, wbuf_alloc/mj_storm, jrnl/program_fail, top/journal_program_fail
+     - wbuf_alloc/mj_durable, wbuf_alloc/mj_storm, jrnl/program_fail, top/journal_program_fail, jrnl/replay_rebuild_fail_s182, top/dr06_journal_fail_cut
    * - DR-07
      - Under full traffic the config record's journal unit waits behind many
        reads and a suspended erase, about 62,000 cycles.
      - critical
      - Urgent journal groups go ahead of reads, suspend erases and can be
        suspended only a bounded number of times.
-     - sched/urgent, top/cfg_urgent
+     - sched/urgent, top/cfg_urgent, top/commit_busy; make measure-reconfig
    * - DR-08
      - With one-port macros and no write mask, a row read-modify-write loses
        the update of the operation before it, and an 8-unit WRITE costs 16
@@ -78,7 +78,9 @@ yet. Rows DR-16 to DR-21 come from a second review of the plan.
      - critical
      - Whole-row reads and writes, a merging row buffer with whole-row
        forwarding, banking, and fills and write-backs counted in the budget.
-     - mapc/same_row, mapc/random_mix, the map-cache pipeline model
+     - mapc/same_row, mapc/random_mix, mapc/cex_row_forward,
+       mapc/cex_bank_write_read, mapc/cex_evict_inflight, the map-cache
+       pipeline model
    * - DR-09
      - A checkpoint round on the default geometry writes hundreds of thousands
        of units, and priority for map pages starves host programs for
@@ -94,20 +96,20 @@ yet. Rows DR-16 to DR-21 come from a second review of the plan.
      - major
      - The spare and the map/journal reserve count inside the GC reserve,
        streams open lazily, and the held superblocks are listed.
-     - no test yet (WA needs GC)
+     - make measure-wa-greedy and measure-wa-cb
    * - DR-11
      - GC lookups and relocation CASes walk cold map space. Allocating them
        needs 25 to 32 MSHRs and over one AXI read beat a cycle.
      - major
      - GC accesses that miss do not allocate and cost one beat each.
-     - mapc/gc_race; the throughput run with GC active needs GC (no test yet)
+     - mapc/gc_race, mapc/gc_hot; make measure-gc-throughput
    * - DR-12
      - An epoch e+1 write flips and is flushed before the NS_RESIZE config
        record, which waited for an older write. A cut restores the old size
        with a live entry in a free extent.
      - critical
      - The config record is appended in the cycle the bank flips.
-     - jrnl/config_force, cfg unit tests of the flip timing; the power-cut test needs the replay rebuild (no test yet)
+     - jrnl/config_force, jrnl/replay_rebuild (walked CONFIG records go whole on crep), cfg unit tests of the flip timing; top/dr12_resize_cut, top/epoch_record_order
    * - DR-13
      - A superblock opened just before a cut has programmed pages but its open
        record was lost, so replay frees it and its next programs hit written
@@ -115,21 +117,23 @@ yet. Rows DR-16 to DR-21 come from a second review of the plan.
      - major
      - Replay marks free superblocks unclean, and an unclean superblock is
        erased before it opens.
-     - sbt/pool (unclean superblocks erased before hand-out); the power-cut test needs the replay rebuild (no test yet)
+     - sbt/pool (unclean superblocks erased before hand-out), jrnl/replay_rebuild (free superblocks loaded unclean); top/dr13_open_cut
    * - DR-14
      - A root block fails, roots move to the other block, which fills and is
        erased. A cut then leaves no valid root and replay formats the drive.
      - critical
      - Four root candidates, a root block erased only while another good
        candidate holds the newest root, failed candidates replaced.
-     - jrnl/ckpt_root_fail, jrnl/ckpt_alternation
+     - jrnl/ckpt_root_fail, jrnl/ckpt_alternation, jrnl/replay_roots, top/dr14_root_fail
    * - DR-15
      - A commit waits for every older-epoch write of the namespace, which
        pacing can hold for over 56,000 cycles.
      - major
      - Commits wait for no command. The removed range goes to the trim engine,
        which ordering rule 2 places after older commands.
-     - no test yet (NS_RESIZE and NS_DELETE are not built)
+     - cfg/resize_random, cfg/back_to_back and cfg/delete (commits with
+       no command dependency), trim/ns_fence (the unmap ordered after older
+       commands); top/commit_busy, top/shrink_inflight, make measure-reconfig
    * - DR-16
      - After a first cut, REPLAY closes the old map/journal superblock and the
        journal continues in a new one. A FLUSH completes there, and a second
@@ -140,7 +144,7 @@ yet. Rows DR-16 to DR-21 come from a second review of the plan.
      - REPLAY writes a root that keeps the old checkpoint and journal span and
        names the start of the new journal before it completes and before GC
        starts, and a format writes a first root.
-     - jrnl/ckpt_reset and the jrnl format tests (first root after a format); the root after a rebuild is not built (no test yet)
+     - jrnl/ckpt_reset and the jrnl format tests (first root after a format), jrnl/replay_rebuild (root of the closing round); top/dr16_second_cut, top/replay_cut
    * - DR-17
      - With free superblocks at reserve + 1, two streams admit 256-unit WRITEs
        but only one can open a superblock. The other's slots hold BUFRES
@@ -150,7 +154,7 @@ yet. Rows DR-16 to DR-21 come from a second review of the plan.
      - Pacing grants host units only against PUAs already reserved in the
        stream's open or newly taken superblock, and each host stream keeps
        room for reprogramming after PROGRAM_FAIL.
-     - no test yet (GC and pacing not built)
+     - top/dr17_reserve_streams
    * - DR-18
      - A superblock with a PROGRAM_FAIL closes while its last host group is
        still queued. GC skips the BUFRES entries, the count reaches zero, the
@@ -160,7 +164,7 @@ yet. Rows DR-16 to DR-21 come from a second review of the plan.
      - A superblock is a GC candidate only when it is closed and no live slot
        has its destination PUA in it, and ordering rule 6 adds the same
        condition.
-     - no test yet (GC not built)
+     - top/dr18_fail_queued
    * - DR-19
      - DIE_RETIRE moves the next journal position from die 5 to die 6. After
        a cut, REPLAY still walks the old die population, finds die 5's
@@ -169,7 +173,7 @@ yet. Rows DR-16 to DR-21 come from a second review of the plan.
      - The replay walk ends only after a full stripe of erased positions.
        Until then it skips erased positions and accepts only the next expected
        sequence number.
-     - no test yet (replay rebuild not built)
+     - jrnl/replay_rebuild (walk over holes, reissued copies and superblock ends, stop after a stripe of erased units); the DIE_RETIRE case is not run
    * - DR-20
      - DIE_RETIRE drains host data through the P2L, but checkpointed map
        pages and roots on the die are not referenced by the L2P and stay
@@ -187,4 +191,6 @@ yet. Rows DR-16 to DR-21 come from a second review of the plan.
      - The removed LBA range, including a partial extent, is recorded as
        unmapping in the config record and the config snapshot until its
        unmap records are durable, and REPLAY restarts its unmap.
-     - no test yet (NS_RESIZE not built)
+     - cfg/grow_after_shrink (a grow waits for the release and fills only
+       above the mark), cfg/replay_ports (an unmapping range loaded from the
+       snapshot or replayed restarts its unmap); top/dr21_shrink_grow

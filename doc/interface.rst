@@ -238,6 +238,14 @@ open, and a fifth FLUSH waits in acceptance.
    * - config commit and commands of the changed namespace
      - commands keep the epoch and translation of their acceptance; order free
        between commands of different epochs that do not overlap
+   * - a WRITE accepted before a shrink or delete, to the removed range
+     - the WRITE completes normally; the background unmap runs after it
+       completes, so the range reads ZERO if it is regrown
+   * - a command accepted after a shrink or delete, to the removed range
+     - DONE with LBA_RANGE (shrink) or NS_INACTIVE (delete)
+   * - a grow and commands of the same namespace
+     - commands accepted after the commit may use the new range, which reads
+       ZERO until written
 
 Config operations
 -----------------
@@ -274,16 +282,16 @@ Config operations
    * - 2
      - NS_RESIZE
      - ns, arg0 = new size
-     - no, completes UNSUPPORTED
+     - yes
    * - 3
      - NS_DELETE
      - ns
-     - no, completes UNSUPPORTED
+     - yes
    * - 4
      - GC_TUNE
-     - arg0 = low, high, reserve in bytes 0 to 2; arg1 = policy (0 greedy, 1
-       cost-benefit)
-     - no, completes UNSUPPORTED
+     - arg0 = low, high, reserve in bytes 0 to 2, in superblocks; arg1 =
+       policy (0 greedy, 1 cost-benefit)
+     - yes
    * - 5
      - DIE_RETIRE
      - arg0 = die
@@ -305,15 +313,58 @@ Every operation ends with a 64-bit completion in the config completion FIFO,
 read over APB, and raises the config interrupt: bits 15:0 sequence, 23:16
 operation, 27:24 status, 28 set on the second completion of a CHECKPOINT,
 63:32 information (the new epoch, or the root information). Statuses are 0 OK,
-1 BAD_OP, 2 BAD_ARG, 3 NO_CAPACITY, 4 UNSUPPORTED, 5 BAD_STATE, 6 FATAL.
+1 BAD_OP, 2 BAD_ARG, 3 NO_CAPACITY, 4 UNSUPPORTED, 5 BAD_STATE, 6 FATAL,
+7 BUSY. Code 9 and codes above 8 complete BAD_OP, and DIE_RETIRE completes
+UNSUPPORTED.
 
 An operation that changes the configuration commits at an epoch boundary.
 Commands accepted in the cycle after the commit see the new configuration, and
 commands accepted before keep the translation they took. The commit waits for
 no command. Its completion is posted when the journal record of the change is
-durable. NS_CREATE fails with NO_CAPACITY when the active sizes plus the new
-size exceed the user capacity register, and with BAD_ARG when the namespace is
-already active or the size is zero.
+durable. Before REPLAY has completed, NS_CREATE, NS_RESIZE, NS_DELETE, GC_TUNE,
+STREAM_MAP and CHECKPOINT complete BAD_STATE. A failed operation changes
+nothing.
+
+.. list-table:: namespace and tuning errors
+   :header-rows: 1
+
+   * - case
+     - status
+   * - NS_CREATE of an active namespace, or with size 0
+     - BAD_ARG
+   * - NS_RESIZE or NS_DELETE of a namespace that is not active (unknown
+       namespace), NS_RESIZE to size 0
+     - BAD_ARG
+   * - NS_CREATE, NS_RESIZE or NS_DELETE of a namespace that is being
+       deleted (its unmap not yet released)
+     - BUSY
+   * - NS_CREATE or a grow that would take the active sizes past the user
+       capacity register, or needs more extents than are free
+     - NO_CAPACITY
+   * - GC_TUNE with low not below high, reserve not below low, or policy
+       above 1
+     - BAD_ARG
+
+NS_RESIZE to a larger size (a grow, or the same size) has the map pages of the
+new range filled with UNMAPPED before it commits, so the new range reads
+ZERO. NS_RESIZE to a smaller size (a shrink) and NS_DELETE commit at once. The
+removed LBAs are unmapped in the background, after every command accepted
+before the commit has completed, and their extents become free only when that
+unmap is durable. The UNMAP_DONE interrupt and counter mark the end of each
+such background unmap. An NS_RESIZE or NS_DELETE of a namespace whose earlier
+shrink is still being unmapped waits in the queue until that unmap is done and
+then applies, so operations on one namespace apply in queue order, and the
+operations queued behind it wait too. A full queue holds ``s_cfg_ready`` low.
+
+GC_TUNE sets the free-superblock levels at which GC starts (low) and stops
+(high), the reserve below which host writes stop, and the victim policy. The
+values take effect at its commit. After reset they are low 8, high 12,
+reserve 3 and greedy, which suit the small geometry of 128 superblocks.
+
+A power cut during a commit recovers either the old or the new configuration,
+depending on whether the config record is in the durable journal. A removed
+range whose unmap was not durable at the cut is unmapped again after REPLAY,
+and its extents stay out of use until then.
 
 REPLAY with no valid root formats the drive: every superblock but 0 becomes
 free and is erased before first use, no namespace is active, the factory bad
@@ -390,7 +441,10 @@ ERASE erases the block on every plane of its mask and has no data beat.
 SUSPEND and RESUME carry only the die and have no data beat and no status. The
 block sends at most one READ, PROGRAM or ERASE to a die until its status
 returns, except that after a SUSPEND it may send READs to the die, followed by
-a RESUME. A SUSPEND that finds nothing running and a RESUME that finds nothing
+a RESUME. While an ERASE is suspended, the block may also send the PROGRAMs of
+an urgent map/journal group to the die (always to another block than the one
+being erased). Each of these operations runs alone and returns its status
+before the next one or the RESUME is sent. A SUSPEND that finds nothing running and a RESUME that finds nothing
 suspended are ignored by the channel controller.
 
 Pages of a block are programmed in ascending order. The channel controller

@@ -386,6 +386,15 @@ bundles below join it to the other units.
      - alloc to sbt
      - pulse
      - queue superblock ``gprio_sb`` for priority GC (program failure)
+   * - gbad
+     - gc to sbt
+     - held request, done pulse
+     - bad map of superblock ``gbad_sb`` (bit die * 4 + plane), valid in the
+       cycle of ``gbad_done``, for the summary walk
+   * - gcnt
+     - gc to sbt
+     - valid/ready
+     - one valid-count decrement of ``gcnt_sb``, for an entry set to LOST
    * - gslot
      - wbuf to gc
      - valid/ready
@@ -395,8 +404,9 @@ bundles below join it to the other units.
      - gc to wbuf
      - valid/ready
      - relocated unit ready to place: slot, GMI, GC buffer handle, expected
-       PUA (the victim address), cold. ``bft_wbuf`` records it and sends the
-       slot to ``bft_alloc`` on ``wa`` with ``wa_gc`` set
+       PUA (the victim address), cold, in a later cycle than the ``gslot``
+       transfer of that slot. ``bft_wbuf`` records it and sends the slot to
+       ``bft_alloc`` on ``wa`` with ``wa_gc`` set
    * - gc_map
      - gc to mapc
      - map op
@@ -409,7 +419,8 @@ bundles below join it to the other units.
      - valid/ready
      - one unit READ: PUA, op id {GC_READ, index}, reference and
        ``gcr_kind`` (buffer handle for a relocation, DDR unit address for a
-       summary unit), and its status
+       summary unit), and its status. ``gst_ready`` is high outside reset,
+       since a held status would block its channel's later statuses
    * - s3 DDR client
      - gc to ddr_arb
      - DDR client port
@@ -437,6 +448,11 @@ bundles below join it to the other units.
      - level
      - committed GC_TUNE values ``gc_low``, ``gc_high``, ``gc_reserve``,
        ``gc_policy``; they change at an epoch commit
+   * - io enable
+     - cfg to gc
+     - level
+     - ``cfg_io_enable``; GC asks for no victim before REPLAY completes,
+       because the valid counts are rebuilt until then
 
 ``wcnt`` from ``bft_wbuf`` carries ``wcnt_op`` (3 bits) in place of
 ``wcnt_dec``: 0 INC and 1 DEC of the valid count, 2 FLIP (a flip CAS for a
@@ -460,7 +476,8 @@ places those units, from the P2L area (DDR references), in the last good
 positions of the superblock, unit 0 first, after every P2L write of the
 superblock has its response. ``close`` carries ``close_sum_ok`` and
 ``close_sum_pua``, the PUA of summary unit 0, and ``bft_sbt`` keeps them per
-superblock. Summary unit k is found by walking the superblock's positions in
+superblock. ``close_mj`` marks the close of a map/journal superblock, which
+``bft_sbt`` keeps out of the victim index. Summary unit k is found by walking the superblock's positions in
 placement order from summary unit 0, skipping blocks that the bad map marks.
 A program failure in a summary group closes the superblock with
 ``close_sum_ok`` low. Each context has two P2L areas and uses them in turn, and

@@ -8,122 +8,126 @@
 namespace bft {
 
 bool Env::audit(const std::string& label) {
-  uint64_t before = g_check.count();
   std::string where = "audit " + label;
   audits++;
   drain();
 
-  // Write back every dirty segment so the DDR copy of the L2P is whole
-  fw.clean_all();
+  // Background work (GC, the unmap of a removed range) may still move entries after the host is idle.
+  // An attempt counts only if no NAND operation ran while it read the table; count mismatches alone are
+  // retried a few times in case an unmap is still running.
+  // Removed ranges are unmapped in the background; wait until every one is released
+  if (fw.unmaps_known && fw.unmaps_expected) {
+    uint64_t t0 = cycle;
+    while (fw.counter(BFT_CNT_UNMAPS_DONE) < fw.unmaps_expected) {
+      if (cycle - t0 > 600000) {
+        g_check.fail(where, strf("UNMAPS_DONE stays below the %llu shrinks and deletes completed",
+                                 (unsigned long long)fw.unmaps_expected));
+        break;
+      }
+      run(2000);
+    }
+  }
+  std::vector<std::string> msgs;
+  size_t mapped = 0;
+  for (unsigned attempt = 0;; attempt++) {
+    uint64_t ops0 = nand.stats.program_ops + nand.stats.erase_ops + nand.stats.read_ops;
+    // Write back every dirty segment so the DDR copy of the L2P is whole
+    fw.clean_all();
+    msgs.clear();
+    bool data_fault = false;
+    auto complain = [&](const std::string& m) { msgs.push_back(m); };
+    auto fault = [&](const std::string& m) {
+      data_fault = true;
+      msgs.push_back(m);
+    };
+    std::vector<uint64_t> refs(geom.blocks, 0);
+    std::unordered_map<uint32_t, uint32_t> seen;  // PUA -> GMI
+    std::set<std::pair<unsigned, uint32_t>> found;
+    uint64_t base = uint64_t(fw.l2p_base) << 12;
+    learn_extents(fault);
 
-  std::vector<uint64_t> refs(geom.blocks, 0);
-  std::unordered_map<uint32_t, uint32_t> seen;  // PUA -> GMI
-  std::set<std::pair<unsigned, uint32_t>> found;
-  uint64_t base = uint64_t(fw.l2p_base) << 12;
-  unsigned messages = 0;
-  auto complain = [&](const std::string& m) {
-    if (messages++ < 20) g_check.fail(where, m);
-  };
-
-  // Learn where each namespace extent sits from the entries that point at their own data. Map space
-  // outside the namespaces is never filled, so only matching entries count there.
-  unsigned extents = 0;
-  for (unsigned n = 0; n < 32; n++)
-    if (ref.ns_active(n)) extents += unsigned((ref.ns_size(n) + (1u << kExtentShift) - 1) >> kExtentShift);
-  for (uint32_t x = 0; x < extents + 2; x++)
-    for (uint32_t off = 0; off < (1u << kExtentShift); off++) {
-      uint32_t gmi = (x << kExtentShift) | off;
-      uint32_t v = ddr.read32(base + 4ull * gmi);
-      if (v == kMapUnmapped || map_is_special(v)) continue;
-      Pua q = Pua::decode(v);
-      if (q.die >= geom.dies || q.plane >= geom.planes || q.block >= geom.blocks || q.page >= geom.pages) continue;
-      Data d = nand.unit(q);
-      const TokenInfo* ti = d.kind == Data::kToken ? ref.token_info(d.token) : nullptr;
-      if (!ti || (ti->lba & 0xFFFFF) != off || !ref.ns_active(ti->ns)) continue;
-      auto key = std::make_pair(ti->ns, ti->lba >> kExtentShift);
-      auto em = extent_map.find(key);
-      if (em == extent_map.end()) {
-        for (auto& kv : extent_map)
-          if (kv.second == x)
-            complain(strf("GMI extent %u holds data of ns %u extent %u and ns %u extent %u", x, kv.first.first,
-                          kv.first.second, key.first, key.second));
-        extent_map[key] = x;
-      } else if (em->second != x) {
-        complain(strf("ns %u extent %u found at GMI extents %u and %u", key.first, key.second, em->second, x));
+    // Every entry of every namespace, strictly
+    for (unsigned n = 0; n < 32; n++) {
+      if (!ref.ns_active(n)) continue;
+      uint64_t size = ref.ns_size(n);
+      for (uint32_t lx = 0; (uint64_t(lx) << kExtentShift) < size; lx++) {
+        auto em = extent_map.find({n, lx});
+        if (em == extent_map.end()) continue;
+        uint32_t count = uint32_t(std::min<uint64_t>(1u << kExtentShift, size - (uint64_t(lx) << kExtentShift)));
+        for (uint32_t off = 0; off < count; off++) {
+          uint32_t gmi = (em->second << kExtentShift) | off;
+          uint32_t lba = (lx << kExtentShift) | off;
+          uint32_t v = ddr.read32(base + 4ull * gmi);
+          uint64_t latest = ref.latest(n, lba);
+          std::string want = latest ? strf("token %016llx", (unsigned long long)latest) : std::string("ZERO");
+          if (v == kMapUnmapped) {
+            if (latest) fault(strf("ns %u lba 0x%x (GMI 0x%x) is UNMAPPED, latest is %s", n, lba, gmi, want.c_str()));
+            continue;
+          }
+          if (map_is_bufres(v)) {
+            fault(strf("GMI 0x%x holds BUFRES(%u) with no command in flight", gmi, ((v >> 12) & 0xFFC) | (v & 3)));
+            continue;
+          }
+          if (v == kMapLost || map_is_special(v)) {
+            fault(strf("GMI 0x%x holds special value 0x%08x", gmi, v));
+            continue;
+          }
+          Pua p = Pua::decode(v);
+          if (p.die >= geom.dies || p.plane >= geom.planes || p.block >= geom.blocks || p.page >= geom.pages ||
+              p.block == 0) {
+            fault(strf("ns %u lba 0x%x (GMI 0x%x) maps to 0x%08x (%s), outside the data area", n, lba, gmi, v,
+                       p.str().c_str()));
+            continue;
+          }
+          auto dup = seen.find(v);
+          if (dup != seen.end()) {
+            fault(strf("unit %s is referenced by GMI 0x%x and GMI 0x%x", p.str().c_str(), dup->second, gmi));
+            continue;
+          }
+          seen[v] = gmi;
+          refs[p.block]++;
+          Data d = nand.unit(p);
+          const TokenInfo* ti = d.kind == Data::kToken ? ref.token_info(d.token) : nullptr;
+          if (!ti || ti->ns != n || ti->lba != lba) {
+            fault(strf("ns %u lba 0x%x (GMI 0x%x) maps to %s, which holds %s", n, lba, gmi, p.str().c_str(),
+                       ti ? strf("ns %u lba 0x%x", ti->ns, ti->lba).c_str() : d.str().c_str()));
+            continue;
+          }
+          if (latest != d.token)
+            fault(strf("ns %u lba 0x%x maps to %s holding token %016llx, latest is %s", n, lba, p.str().c_str(),
+                       (unsigned long long)d.token, want.c_str()));
+          found.insert({n, lba});
+        }
       }
     }
 
-  // Every entry of every namespace, strictly
-  for (unsigned n = 0; n < 32; n++) {
-    if (!ref.ns_active(n)) continue;
-    uint64_t size = ref.ns_size(n);
-    for (uint32_t lx = 0; (uint64_t(lx) << kExtentShift) < size; lx++) {
-      auto em = extent_map.find({n, lx});
-      if (em == extent_map.end()) continue;
-      uint32_t count = uint32_t(std::min<uint64_t>(1u << kExtentShift, size - (uint64_t(lx) << kExtentShift)));
-      for (uint32_t off = 0; off < count; off++) {
-        uint32_t gmi = (em->second << kExtentShift) | off;
-        uint32_t lba = (lx << kExtentShift) | off;
-        uint32_t v = ddr.read32(base + 4ull * gmi);
-        uint64_t latest = ref.latest(n, lba);
-        std::string want = latest ? strf("token %016llx", (unsigned long long)latest) : std::string("ZERO");
-        if (v == kMapUnmapped) {
-          if (latest) complain(strf("ns %u lba 0x%x (GMI 0x%x) is UNMAPPED, latest is %s", n, lba, gmi, want.c_str()));
-          continue;
-        }
-        if (map_is_bufres(v)) {
-          complain(strf("GMI 0x%x holds BUFRES(%u) with no command in flight", gmi, ((v >> 12) & 0xFFC) | (v & 3)));
-          continue;
-        }
-        if (v == kMapLost || map_is_special(v)) {
-          complain(strf("GMI 0x%x holds special value 0x%08x", gmi, v));
-          continue;
-        }
-        Pua p = Pua::decode(v);
-        if (p.die >= geom.dies || p.plane >= geom.planes || p.block >= geom.blocks || p.page >= geom.pages ||
-            p.block == 0) {
-          complain(strf("ns %u lba 0x%x (GMI 0x%x) maps to 0x%08x (%s), outside the data area", n, lba, gmi, v,
-                        p.str().c_str()));
-          continue;
-        }
-        auto dup = seen.find(v);
-        if (dup != seen.end()) {
-          complain(strf("unit %s is referenced by GMI 0x%x and GMI 0x%x", p.str().c_str(), dup->second, gmi));
-          continue;
-        }
-        seen[v] = gmi;
-        refs[p.block]++;
-        Data d = nand.unit(p);
-        const TokenInfo* ti = d.kind == Data::kToken ? ref.token_info(d.token) : nullptr;
-        if (!ti || ti->ns != n || ti->lba != lba) {
-          complain(strf("ns %u lba 0x%x (GMI 0x%x) maps to %s, which holds %s", n, lba, gmi, p.str().c_str(),
-                        ti ? strf("ns %u lba 0x%x", ti->ns, ti->lba).c_str() : d.str().c_str()));
-          continue;
-        }
-        if (latest != d.token)
-          complain(strf("ns %u lba 0x%x maps to %s holding token %016llx, latest is %s", n, lba, p.str().c_str(),
-                        (unsigned long long)d.token, want.c_str()));
-        found.insert({n, lba});
-      }
+    // Every LBA with data must be reachable
+    ref.for_each_lba([&](unsigned ns, uint32_t lba, uint64_t token) {
+      if (token && !found.count({ns, lba}))
+        fault(strf("ns %u lba 0x%x holds token %016llx but no map entry points to it", ns, lba,
+                   (unsigned long long)token));
+    });
+
+    // Valid counts against the references
+    for (unsigned sb = 0; sb < geom.blocks; sb++) {
+      Firmware::SbEntry e = fw.sb_entry(sb);
+      if (e.valid != refs[sb])
+        complain(strf("superblock %u valid count %u, map references %llu", sb, e.valid, (unsigned long long)refs[sb]));
     }
+    mapped = seen.size();
+    uint64_t ops1 = nand.stats.program_ops + nand.stats.erase_ops + nand.stats.read_ops;
+    bool moved = ops1 != ops0;
+    if (msgs.empty() && !moved) break;
+    if (attempt >= 5 || (!moved && (data_fault || attempt >= 3))) break;
+    g_check.note(strf("%s: %s, audit repeated", where.c_str(),
+                      moved ? "NAND operations ran during the audit" : "valid counts differ while work may be pending"));
+    run(moved ? 20000 : 40000);
   }
-
-  // Every LBA with data must be reachable
-  ref.for_each_lba([&](unsigned ns, uint32_t lba, uint64_t token) {
-    if (token && !found.count({ns, lba}))
-      complain(strf("ns %u lba 0x%x holds token %016llx but no map entry points to it", ns, lba,
-                    (unsigned long long)token));
-  });
-
-  // Valid counts against the references
-  for (unsigned sb = 0; sb < geom.blocks; sb++) {
-    Firmware::SbEntry e = fw.sb_entry(sb);
-    if (e.valid != refs[sb])
-      complain(strf("superblock %u valid count %u, map references %llu", sb, e.valid, (unsigned long long)refs[sb]));
-  }
-
-  bool ok = g_check.count() == before;
-  g_check.note(strf("audit %s: %zu mapped units, %llu live LBAs, %s", label.c_str(), seen.size(),
+  unsigned shown = 0;
+  for (auto& m : msgs)
+    if (shown++ < 20) g_check.fail(where, m);
+  bool ok = msgs.empty();
+  g_check.note(strf("audit %s: %zu mapped units, %llu live LBAs, %s", label.c_str(), mapped,
                     (unsigned long long)ref.live_lbas(), ok ? "clean" : "FAILED"));
   return ok;
 }

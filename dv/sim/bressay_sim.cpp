@@ -6,6 +6,7 @@
 #include "Vbft_top.h"
 #include "bft_regs.h"
 #include "verilated.h"
+#include "reconfig.h"
 #include "workload.h"
 
 using namespace bft;
@@ -13,6 +14,8 @@ using namespace bft;
 namespace bft {
 extern std::string g_target;
 uint64_t model_units_after(Env& e, const std::string& name, uint64_t units, GcModel& gc, uint64_t warm);
+GcModelConfig wa_model_config(Env& e, uint64_t ns_units);
+void run_wa(Env& e, const Options& o, uint64_t units);
 }
 
 namespace {
@@ -27,8 +30,11 @@ void usage() {
       "  --qd N                   commands in flight\n"
       "  --seed N\n"
       "  --report LIST            wa, latency, throughput, counters (comma list)\n"
-      "  --reconfig-every N       config commit every N cycles (not available yet)\n"
-      "  --powercuts N            power cuts with recovery (not available yet)\n"
+      "  --reconfig-every N       a random config operation every N cycles under mixed 70/30 traffic\n"
+      "  --powercuts N            N power cuts at random points, each followed by REPLAY and the recovery check\n"
+      "  --cut-every N            mean cycles between power cuts (60,000)\n"
+      "  --cycles N               length of a --reconfig-every run without power cuts (400,000)\n"
+      "  --gc-policy greedy|cb    GC policy of a --report wa run and of its model\n"
       "  --test NAME              run a directed test (see --list)\n"
       "  --list                   list the directed tests\n"
       "  --max-cycles N           cycle watchdog\n"
@@ -83,6 +89,16 @@ int main(int argc, char** argv) {
     else if (a == "--report") o.report = split(val());
     else if (a == "--reconfig-every") o.reconfig_every = num(val());
     else if (a == "--powercuts") o.powercuts = num(val());
+    else if (a == "--cut-every") o.cut_every = num(val());
+    else if (a == "--cycles") o.run_cycles = num(val());
+    else if (a == "--gc-policy") {
+      std::string p = val();
+      if (p != "greedy" && p != "cb") {
+        fprintf(stderr, "bressay_sim: --gc-policy is greedy or cb\n");
+        return 2;
+      }
+      o.gc_policy = p == "cb";
+    }
     else if (a == "--test") o.test = val();
     else if (a == "--list") o.list = true;
     else if (a == "--max-cycles") o.max_cycles = num(val());
@@ -131,18 +147,6 @@ int main(int argc, char** argv) {
     fprintf(stderr, "bressay_sim: --geom must be small or default\n");
     return 2;
   }
-  if (o.reconfig_every) {
-    fprintf(stderr,
-            "bressay_sim: --reconfig-every is refused: the block commits only NS_CREATE and STREAM_MAP, and the "
-            "reconfiguration run needs NS_RESIZE, NS_DELETE, GC_TUNE and DIE_RETIRE commits under traffic\n");
-    return 3;
-  }
-  if (o.powercuts) {
-    fprintf(stderr,
-            "bressay_sim: --powercuts is refused: REPLAY only formats, so nothing written before a cut can be "
-            "recovered yet\n");
-    return 3;
-  }
   bool ns_given = false, cap_given = false;
   for (int i = 1; i < argc; i++) {
     ns_given |= !strcmp(argv[i], "--ns-units");
@@ -156,6 +160,13 @@ int main(int argc, char** argv) {
     o.user_capacity = o.ns_units = (raw * 768 / 990) & ~uint64_t(1023);
   } else if (o.geom == "default" && !cap_given) {
     o.user_capacity = 0x100000;
+  } else if ((o.reconfig_every || o.powercuts) && !cap_given) {
+    // Room for namespaces of their own extent each, all below the extents a root covers
+    o.user_capacity = 0x800000;
+  }
+  if ((o.reconfig_every || o.powercuts) && o.test.empty() && o.workload != "mixed70") {
+    fprintf(stderr, "bressay_sim: --reconfig-every and --powercuts run the mixed70 workload\n");
+    return 2;
   }
   if (o.backpressure > 90) o.backpressure = 90;
 
@@ -193,20 +204,29 @@ int main(int argc, char** argv) {
       // The GC model alone, on the workload the block would see
       name = "model/" + o.workload;
       e.ref.ns_create(1, o.ns_units);
-      GcModelConfig mc;
-      mc.geom = e.geom;
-      mc.bad = e.nand.factory_bad_list();
-      mc.reserve = 4;
-      mc.ns_units = o.ns_units;
-      mc.seed = o.seed;
-      GcModel model(mc);
+      GcModel model(wa_model_config(e, o.ns_units));
       uint64_t units = o.fills > 0 ? uint64_t(o.fills * double(o.ns_units)) : (o.ops ? o.ops : 2000);
       model_units_after(e, o.workload, units, model, o.ns_units);
       printf("REPORT wa model %.4f over %llu host units, %.4f after the first fill (%llu relocated), %u data "
-             "superblocks, namespace %llu units, reserve %u, greedy (%s)\n",
+             "superblocks, namespace %llu units, reserve %u, %s (%s)\n",
              model.wa(), (unsigned long long)model.host_units(), model.wa_since_mark(),
-             (unsigned long long)model.relocated(), model.usable_sbs(), (unsigned long long)o.ns_units, mc.reserve,
-             g_target.c_str());
+             (unsigned long long)model.relocated(), model.usable_sbs(), (unsigned long long)o.ns_units, 4u,
+             o.gc_policy ? "cost-benefit" : "greedy", g_target.c_str());
+    } else if (o.reconfig_every || o.powercuts) {
+      boot(e);
+      ReconfigPlan p;
+      p.reconfig_every = o.reconfig_every;
+      p.powercuts = o.powercuts;
+      p.cut_every = o.cut_every;
+      if (o.run_cycles) p.cycles = o.run_cycles;
+      p.qd = o.qd > 32 ? o.qd : 64;
+      if (o.flush_every) p.flush_every = o.flush_every;
+      ReconfigRun run(p);
+      run.run(e);
+      if (o.audit) e.audit("end of run");
+      run.report(e, g_target);
+      print_reports(e, o.report, g_target);
+      for (auto& f : commit_faults(e, 50000)) g_check.fail("reconfig", f);
     } else {
       boot(e);
       bool want_wa = false;
@@ -214,35 +234,12 @@ int main(int argc, char** argv) {
       uint64_t units = o.fills > 0 ? uint64_t(o.fills * double(e.ref.ns_size(1))) : 0;
       uint64_t ops = units ? 0 : (o.ops ? o.ops : 2000);
       if (want_wa) {
-        uint64_t gc = Firmware::cfgc_status(e.fw.cfg(kCfgGcTune, 0, 0x0C0804, 0));
-        GcModelConfig mc;
-        mc.geom = e.geom;
-        mc.bad = e.nand.factory_bad_list();
-        mc.reserve = 4;
-        mc.ns_units = e.ref.ns_size(1);
-        mc.seed = o.seed;
-        GcModel model(mc);
-        uint64_t warm = e.ref.ns_size(1);
-        uint64_t after = model_units_after(e, o.workload, units ? units : ops, model, warm);
-        printf("REPORT wa model %.4f over %llu host units, %.4f after the first fill (%llu relocated), %u data "
-               "superblocks, namespace %llu units, reserve %u, greedy\n",
-               model.wa(), (unsigned long long)model.host_units(), model.wa_since_mark(),
-               (unsigned long long)model.relocated(), model.usable_sbs(), (unsigned long long)mc.ns_units,
-               mc.reserve);
-        (void)after;
-        if (gc == kCfgsUnsupported) {
-          printf("REPORT wa rtl not measurable: GC_TUNE completes UNSUPPORTED, so the block has no GC and a run "
-                 "past the free pool stalls\n");
-          throw TestFail("WA not measurable, GC not built");
-        }
-      }
-      std::vector<uint32_t> written;
-      run_workload(e, o.workload, ops, units, &written);
-      if (o.audit) e.audit("end of workload");
-      print_reports(e, o.report, g_target);
-      if (want_wa) {
-        double wa = double(e.nand.stats.units_programmed) / double(e.host.stats.units_written);
-        printf("REPORT wa rtl %.4f (NAND units programmed including padding and journal / host units)\n", wa);
+        run_wa(e, o, units ? units : ops);
+      } else {
+        std::vector<uint32_t> written;
+        run_workload(e, o.workload, ops, units, &written);
+        if (o.audit) e.audit("end of workload");
+        print_reports(e, o.report, g_target);
       }
     }
   } catch (TestFail& f) {
@@ -250,6 +247,8 @@ int main(int argc, char** argv) {
     fprintf(stderr, "FAIL %s\n", reason.c_str());
   } catch (std::exception& x) {
     reason = std::string("exception: ") + x.what();
+  } catch (PowerCutNow&) {
+    reason = "a scheduled power cut fired outside a run that handles it";
   }
   if (reason.empty() && g_check.failed()) reason = g_check.first();
   double wall = std::chrono::duration<double>(std::chrono::steady_clock::now() - wall0).count();

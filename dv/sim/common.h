@@ -60,6 +60,8 @@ constexpr unsigned kCfgsBadArg = 2;
 constexpr unsigned kCfgsNoCapacity = 3;
 constexpr unsigned kCfgsUnsupported = 4;
 constexpr unsigned kCfgsBadState = 5;
+constexpr unsigned kCfgsFatal = 6;
+constexpr unsigned kCfgsBusy = 7;
 
 constexpr uint32_t kMapUnmapped = 0xFFFFFFFFu;
 constexpr uint32_t kMapLost = 0xFFFFFFFEu;

@@ -55,6 +55,7 @@ class Ddr {
 
   // Direct access for the audit and the channel controllers
   uint32_t read32(uint64_t addr);
+  bool has_page(uint64_t addr) const { return mem_.count(addr >> 12) != 0; }
   void write32(uint64_t addr, uint32_t v);
   BlobPtr read_unit(uint64_t unit_addr);
   void write_unit(uint64_t unit_addr, const Blob& b);

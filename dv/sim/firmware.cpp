@@ -11,8 +11,15 @@ void Firmware::drive(bool& psel, bool& penable, bool& pwrite, uint32_t& paddr, u
   pwrite = apb_write_;
   paddr = apb_addr_;
   pwdata = apb_wdata_;
-  cfg_valid = cfg_valid_;
-  for (int i = 0; i < 4; i++) cfg_data[i] = cfg_data_[i];
+  cfg_valid = !cfg_queue_.empty();
+  for (int i = 0; i < 4; i++) cfg_data[i] = 0;
+  if (cfg_valid) {
+    const CfgOp& c = *cfg_queue_.front();
+    cfg_data[0] = (c.op & 0xFF) | (uint32_t(c.seq) << 8) | ((c.ns & 0x1F) << 24);
+    cfg_data[1] = c.a0;
+    cfg_data[2] = c.a1;
+    cfg_data[3] = c.a2;
+  }
 }
 
 void Firmware::edge(bool pready, uint32_t prdata, bool pslverr, bool cfg_ready) {
@@ -26,9 +33,115 @@ void Firmware::edge(bool pready, uint32_t prdata, bool pslverr, bool cfg_ready) 
       apb_done_ = true;
     }
   }
-  if (cfg_valid_ && cfg_ready) {
-    cfg_valid_ = false;
-    cfg_fired_ = true;
+  if (!cfg_queue_.empty() && cfg_ready) {
+    CfgPtr c = cfg_queue_.front();
+    cfg_queue_.pop_front();
+    cfg_accepted(c);
+  }
+}
+
+void Firmware::cfg_accepted(const CfgPtr& c) {
+  c->accepted = true;
+  c->t_accept = env_.cycle;
+  last_fired_ = c;
+  bool data_op = c->op == kCfgNsCreate || c->op == kCfgNsResize || c->op == kCfgNsDelete;
+  if (data_op && c->ns < 32) {
+    c->expect = env_.ref.cfg_expect(c->op, c->ns, c->a0, env_.opt.user_capacity);
+    c->old_size = env_.ref.ns_size(c->ns);
+    // A namespace whose removed range is not yet released answers BUSY, and extents held by any
+    // unreleased unmap may make a create or grow short of room
+    if (unmap_pending(c->ns) || !unmaps_known) c->alt = kCfgsBusy;
+    bool widens = c->op == kCfgNsCreate || (c->op == kCfgNsResize && c->a0 > c->old_size);
+    if (widens && (!unmapping.empty() || !unmaps_known)) c->alt2 = kCfgsNoCapacity;
+    if (c->expect == kCfgsOk) {
+      c->model = true;
+      env_.ref.cfg_begin(c->op, c->ns, c->a0);
+    }
+  }
+  live_ops.push_back(c);
+  if (on_cfg_accept) on_cfg_accept(*c);
+}
+
+void Firmware::cfg_completed(const CfgPtr& c, uint64_t completion) {
+  c->done = true;
+  c->t_done = env_.cycle;
+  c->completion = completion;
+  unsigned st = c->status();
+  bool alt = (c->alt >= 0 && st == unsigned(c->alt)) || (c->alt2 >= 0 && st == unsigned(c->alt2));
+  if (alt) c->expect = st;
+  if (c->model) {
+    env_.ref.cfg_end(c->ns, st == kCfgsOk);
+    for (auto it = env_.extent_map.begin(); it != env_.extent_map.end();)
+      it = it->first.first == c->ns ? env_.extent_map.erase(it) : std::next(it);
+  }
+  if (st == kCfgsOk && c->model && (c->op == kCfgNsDelete || (c->op == kCfgNsResize && c->a0 < c->old_size)))
+    unmapping.push_back({c->ns, ++unmaps_expected});
+  if (c->op == kCfgGcTune && st == kCfgsOk) {
+    gc_tune_arg0 = c->a0;
+    gc_tune_arg1 = c->a1;
+  }
+  if (c->check && c->expect != RefModel::kUnspecified && st != c->expect)
+    g_check.fail("cfg", strf("operation %u ns %u arg 0x%x (sequence %u) completed with status %u, expected %u%s", c->op,
+                             c->ns, c->a0, c->seq, st, c->expect,
+                             st == kCfgsUnsupported ? " (not built)" : ""));
+  if (c->check && c->expect == RefModel::kUnspecified && c->op >= kCfgNsCreate && c->op <= kCfgNsDelete &&
+      st == kCfgsOk)
+    g_check.fail("cfg", strf("operation %u ns %u arg 0x%x on a namespace in the wrong state completed OK", c->op,
+                             c->ns, c->a0));
+  done_ops.push_back(c);
+  if (on_cfg_done) on_cfg_done(*c);
+}
+
+CfgPtr Firmware::cfg_post(unsigned op, unsigned ns, uint32_t a0, uint32_t a1, uint32_t a2, bool check) {
+  auto c = std::make_shared<CfgOp>();
+  c->op = op;
+  c->ns = ns;
+  c->a0 = a0;
+  c->a1 = a1;
+  c->a2 = a2;
+  c->seq = seq_++;
+  c->check = check;
+  c->t_post = env_.cycle;
+  unsigned low = a0 & 0xFF, high = (a0 >> 8) & 0xFF, reserve = (a0 >> 16) & 0xFF;
+  if (op == kCfgStreamMap) c->expect = a0 < 16 && a1 < 4 ? kCfgsOk : kCfgsBadArg;
+  if (op == kCfgGcTune) c->expect = a1 <= 1 && reserve < low && low < high ? kCfgsOk : kCfgsBadArg;
+  if (op == kCfgCheckpoint) c->expect = kCfgsOk;
+  if (op == kCfgDieRetire) c->expect = kCfgsUnsupported;
+  if (op > kCfgReplay) c->expect = kCfgsBadOp;
+  cfg_queue_.push_back(c);
+  return c;
+}
+
+void Firmware::poll_completions() {
+  while (true) {
+    uint32_t st = read(BFT_REG_CFGC_STATUS);
+    if (!BFT_CFGC_COUNT(st)) return;
+    if ((irq_mask & BFT_IRQ_CFGC) && !env_.irq_level)
+      g_check.fail("irq", "irq is low while the config completion FIFO holds an entry and CFGC is unmasked");
+    uint32_t lo = read(BFT_REG_CFGC_DATA_LO);
+    uint32_t hi = read(BFT_REG_CFGC_DATA_HI);
+    uint64_t comp = (uint64_t(hi) << 32) | lo;
+    uint16_t seq = uint16_t(comp & 0xFFFF);
+    bool second = (comp >> 28) & 1;
+    bool matched = false;
+    for (size_t i = 0; i < live_ops.size(); i++) {
+      CfgPtr c = live_ops[i];
+      if (c->seq != seq || second) continue;
+      live_ops.erase(live_ops.begin() + long(i));
+      cfg_completed(c, comp);
+      matched = true;
+      break;
+    }
+    if (second)
+      for (auto& c : done_ops)
+        if (c->seq == seq) c->second_done = true;
+    if (!matched && !second) {
+      bool known = false;
+      for (auto& c : done_ops) known |= c->seq == seq;
+      if (!known) g_check.fail("cfg", strf("config completion for sequence %u, which is not outstanding", seq));
+    }
+    completions.push_back(comp);
+    if (completions.size() > 256) completions.erase(completions.begin());
   }
 }
 
@@ -36,7 +149,11 @@ void Firmware::power_loss() {
   irq_mask = 0;
   apb_busy_ = false;
   apb_done_ = false;
-  cfg_valid_ = false;
+  cfg_queue_.clear();
+  unmaps_known = false;
+  unmapping.clear();
+  for (auto& c : live_ops) cut_ops.push_back(c);
+  live_ops.clear();
   completions.clear();
   replay_done = false;
 }
@@ -77,16 +194,10 @@ uint64_t Firmware::counter(uint32_t offset) {
 }
 
 uint16_t Firmware::cfg_send(unsigned op, unsigned ns, uint32_t a0, uint32_t a1, uint32_t a2) {
-  uint16_t seq = seq_++;
-  cfg_data_[0] = (op & 0xFF) | (uint32_t(seq) << 8) | ((ns & 0x1F) << 24);
-  cfg_data_[1] = a0;
-  cfg_data_[2] = a1;
-  cfg_data_[3] = a2;
-  cfg_valid_ = true;
-  cfg_fired_ = false;
-  env_.run_until([&] { return cfg_fired_; }, 200000, strf("s_cfg to accept operation %u", op));
-  if (verbose) g_check.note(strf("s_cfg accepted operation %u sequence %u", op, seq));
-  return seq;
+  CfgPtr c = cfg_post(op, ns, a0, a1, a2, cfg_check);
+  env_.run_until([&] { return c->accepted; }, 200000, strf("s_cfg to accept operation %u", op));
+  if (verbose) g_check.note(strf("s_cfg accepted operation %u sequence %u", op, c->seq));
+  return c->seq;
 }
 
 uint64_t Firmware::cfg_wait(uint16_t seq, bool second, uint64_t limit) {
@@ -95,17 +206,13 @@ uint64_t Firmware::cfg_wait(uint16_t seq, bool second, uint64_t limit) {
     for (size_t i = 0; i < completions.size(); i++) {
       uint64_t c = completions[i];
       if ((c & 0xFFFF) == seq && bool((c >> 28) & 1) == second) {
-        completions.erase(completions.begin() + i);
+        completions.erase(completions.begin() + long(i));
         return c;
       }
     }
     uint32_t st = read(BFT_REG_CFGC_STATUS);
     if (BFT_CFGC_COUNT(st)) {
-      if ((irq_mask & BFT_IRQ_CFGC) && !env_.irq_level)
-        g_check.fail("irq", "irq is low while the config completion FIFO holds an entry and CFGC is unmasked");
-      uint32_t lo = read(BFT_REG_CFGC_DATA_LO);
-      uint32_t hi = read(BFT_REG_CFGC_DATA_HI);
-      completions.push_back((uint64_t(hi) << 32) | lo);
+      poll_completions();
       continue;
     }
     if (env_.cycle - start > limit)
@@ -131,7 +238,7 @@ void Firmware::reset_apply(unsigned cycles) {
   env_.set_reset(false);
 }
 
-void Firmware::bring_up(bool create_ns) {
+void Firmware::bring_up(bool create_ns, bool recover) {
   const Geometry& g = env_.geom;
 
   // Tables initialise after reset; the config queue opens when they are ready
@@ -167,8 +274,13 @@ void Firmware::bring_up(bool create_ns) {
   if (!(read(BFT_REG_IO_ENABLE) & 1)) g_check.fail("cfg", "IO_ENABLE is clear after REPLAY completed");
   replay_done = true;
   env_.host.enabled = true;
-  env_.ref.reset();
   env_.extent_map.clear();
+  if (recover) return;
+  unmaps_known = true;
+  unmaps_expected = 0;
+  unmapping.clear();
+  env_.durability_enabled = true;
+  env_.ref.reset();
   if (create_ns) ns_create(1, env_.opt.ns_units);
 }
 
@@ -177,7 +289,6 @@ void Firmware::ns_create(unsigned ns, uint64_t units, unsigned expect) {
   if (cfgc_status(c) != expect)
     g_check.fail("cfg", strf("NS_CREATE ns %u of %llu units completed with status %u, expected %u", ns,
                              (unsigned long long)units, cfgc_status(c), expect));
-  if (cfgc_status(c) == kCfgsOk) env_.ref.ns_create(ns, units);
 }
 
 void Firmware::clean_all() {
@@ -198,6 +309,18 @@ Firmware::SbEntry Firmware::sb_entry(unsigned sb) {
   uint32_t lo = read(BFT_REG_DBG_SBT_LO);
   uint32_t hi = read(BFT_REG_DBG_SBT_HI);
   return {BFT_SBT_VCOUNT(lo), BFT_SBT_STATE(lo), BFT_SBT_UNCLEAN(lo), BFT_SBT_ECOUNT(hi), BFT_SBT_BADCOUNT(hi)};
+}
+
+}  // namespace bft
+
+namespace bft {
+
+void Firmware::refresh_unmaps() {
+  if (unmapping.empty()) return;
+  uint64_t done = counter(BFT_CNT_UNMAPS_DONE);
+  if (!unmaps_known) return;
+  for (auto it = unmapping.begin(); it != unmapping.end();)
+    it = it->second <= done ? unmapping.erase(it) : std::next(it);
 }
 
 }  // namespace bft

@@ -31,6 +31,9 @@ Env::Env(const Options& o)
     ch.back()->set_backpressure(opt.backpressure);
     ch.back()->set_journal_magic(0x4A524E4Cu);
     ch.back()->log = opt.log_ports;
+    ch.back()->on_op = [this](const NandOp& op, uint64_t now) {
+      if (on_nand_op) on_nand_op(op, now);
+    };
     ch.back()->on_read_header = [this](const NandOp& op, uint64_t now) {
       last_read_header = now;
       if (on_read_header) on_read_header(op, now);
@@ -90,6 +93,8 @@ Env::Env(const Options& o)
   ctx.reset(new VerilatedContext);
   ctx->randReset(2);
   ctx->randSeed(int(opt.seed & 0x7FFFFFFF));
+  // A failing bound assertion ends the test with a RESULT line rather than an abort
+  ctx->fatalOnError(false);
   top.reset(new Vbft_top(ctx.get(), "top"));
 #ifdef BFT_TRACE
   if (opt.trace) {
@@ -178,8 +183,8 @@ void Env::tick() {
   t.eval();
 #ifdef BFT_TRACE
   if (tfp) tfp->dump(ctx->time());
-  ctx->timeInc(1);
 #endif
+  ctx->timeInc(1);
   bool cmd_ready = t.s_cmd_ready;
   bool cpl_valid = t.m_cpl_valid;
   uint64_t cpl_data = t.m_cpl_data;
@@ -255,8 +260,14 @@ void Env::tick() {
   t.eval();
 #ifdef BFT_TRACE
   if (tfp) tfp->dump(ctx->time());
-  ctx->timeInc(1);
 #endif
+  ctx->timeInc(1);
+  if (ctx->gotError()) {
+    ctx->gotError(false);
+    g_check.fail("sva", strf("a bound assertion failed in cycle %llu (simulation time %llu, see the %%Error line)",
+                             (unsigned long long)cycle, (unsigned long long)ctx->time()));
+    throw TestFail(g_check.first());
+  }
 
   // Models see the transfers of this edge
   if (!rst_asserted_) {
@@ -270,6 +281,12 @@ void Env::tick() {
     for (unsigned c = 0; c < 8; c++) ch[c]->edge(false, 0, false, false, false, cycle);
   }
   cycle++;
+  // The first failure ends the run, so a broken run does not spend its watchdog
+  if (g_check.failed()) throw TestFail(g_check.first());
+  if (cut_at_ && cycle >= cut_at_) {
+    cut_at_ = 0;
+    throw PowerCutNow{cycle};
+  }
   if (on_tick) on_tick();
   if (cycle >= opt.max_cycles) throw TestFail(strf("cycle watchdog at %llu cycles\n", (unsigned long long)cycle) + hang_report());
 }
@@ -296,13 +313,15 @@ void Env::drain(uint64_t limit) {
 
 void Env::power_cut() {
   set_reset(true);
+  cut_at_ = 0;
+  cuts++;
   for (auto& c : ch) c->power_loss();
   nand.life++;
   roots_written = 0;
   ddr.power_loss(rng.next());
   bufs.clear();
-  // REPLAY can only format for now, so nothing written before the cut is expected back
-  ref.reset();
+  // The journal decode starts at sequence 0, which holds only until the next format
+  durability_enabled = false;
   extent_map.clear();
   host.power_loss();
   fw.power_loss();

@@ -1,6 +1,7 @@
 // Top-level testbench: bft_top with its device models, host, firmware and checks
 #pragma once
 
+#include <deque>
 #include <functional>
 #include <map>
 #include <memory>
@@ -26,6 +27,11 @@ struct TestFail : std::runtime_error {
   explicit TestFail(const std::string& s) : std::runtime_error(s) {}
 };
 
+// Thrown out of Env::tick at a scheduled power cut, wherever the testbench is
+struct PowerCutNow {
+  uint64_t cycle;
+};
+
 struct Options {
   std::string geom = "small";
   std::string workload;
@@ -49,6 +55,9 @@ struct Options {
   unsigned bad_blocks = 0;
   unsigned blocks = 0;  // override of the blocks per plane
   unsigned flush_every = 0;
+  unsigned gc_policy = 0;        // WA runs: 0 greedy, 1 cost-benefit
+  uint64_t cut_every = 60000;    // mean cycles between power cuts of --powercuts
+  uint64_t run_cycles = 0;       // length of a --reconfig-every run without cuts
   unsigned boot_wait = 0;
   bool log_ports = false;  // cycles between s_cfg_ready and the first APB access
   bool audit = true;
@@ -66,6 +75,7 @@ struct Cmd {
   bool auto_buf = true;
   int tag = -1;           // forced tag, or -1 for a free one
   int force_expect = -1;  // expected status when the model cannot know it (FATAL)
+  int alt_expect = -1;    // a second allowed status, for a command that may see either epoch
   bool lenient = false;   // outcome unspecified: completions are taken unchecked
 
   // Filled by the host
@@ -76,6 +86,7 @@ struct Cmd {
   uint64_t seq = 0;
   std::vector<uint64_t> tokens;  // WRITE data, or READ expectations
   std::vector<uint8_t> got;
+  std::vector<uint64_t> seen;  // lenient READ: token per unit, 0 for ZERO, ~0 for MEDIA
   unsigned received = 0;
   unsigned outcomes[4] = {0, 0, 0, 0};
   unsigned releases = 0;
@@ -114,6 +125,7 @@ class Host {
   bool enabled = false;        // I/O enabled by REPLAY
   bool probe_early = false;    // present commands before I/O is enabled
   bool replay_sent = false;
+  uint64_t epoch_alt = 0;  // commands that took the epoch other than the model's first guess
   std::function<void(Cmd&)> on_flush_done;
 
   struct Stats {
@@ -152,6 +164,23 @@ class Host {
   bool cpl_ready_ = false;
 };
 
+// One config operation as the firmware sent it
+struct CfgOp {
+  unsigned op = 0, ns = 0;
+  uint32_t a0 = 0, a1 = 0, a2 = 0;
+  uint16_t seq = 0;
+  unsigned expect = 99;  // RefModel::kUnspecified
+  int alt = -1, alt2 = -1;  // other allowed statuses (BUSY, NO_CAPACITY while an unmap is unreleased)
+  bool check = true;     // fail on a status other than the expected one
+  bool model = false;    // the reference model follows it
+  bool accepted = false, done = false, second_done = false;
+  uint64_t t_post = 0, t_accept = 0, t_done = 0;
+  uint64_t completion = 0;
+  uint64_t old_size = 0;  // namespace size in the model at acceptance
+  unsigned status() const { return unsigned(completion >> 24) & 0xF; }
+};
+using CfgPtr = std::shared_ptr<CfgOp>;
+
 class Firmware {
  public:
   explicit Firmware(Env& e) : env_(e) {}
@@ -167,12 +196,32 @@ class Firmware {
   // Config queue: send one operation and wait for its completion
   uint16_t cfg_send(unsigned op, unsigned ns = 0, uint32_t a0 = 0, uint32_t a1 = 0,
                     uint32_t a2 = 0);
+  // Queue an operation without waiting; poll_completions takes its completion
+  CfgPtr cfg_post(unsigned op, unsigned ns = 0, uint32_t a0 = 0, uint32_t a1 = 0, uint32_t a2 = 0,
+                  bool check = true);
+  void poll_completions();
+  bool cfg_idle() const { return cfg_queue_.empty() && live_ops.empty(); }
+  std::vector<CfgPtr> live_ops;   // accepted, first completion not yet read
+  std::vector<CfgPtr> cut_ops;    // accepted and not completed when power was cut
+  std::vector<CfgPtr> done_ops;   // every completed operation of this run
+  std::function<void(CfgOp&)> on_cfg_accept, on_cfg_done;
+  bool cfg_check = true;          // default for cfg() and cfg_send()
+  uint64_t gc_tune_arg0 = 0, gc_tune_arg1 = 0;  // last GC_TUNE that completed OK
+  uint64_t unmaps_expected = 0;  // shrinks and deletes completed OK since reset
+  std::vector<std::pair<unsigned, uint64_t>> unmapping;  // namespace, UNMAPS_DONE count that releases it
+  void refresh_unmaps();
+  bool unmap_pending(unsigned ns) const {
+    for (auto& u : unmapping)
+      if (u.first == ns) return true;
+    return false;
+  }
+  bool unmaps_known = true;      // false once a cut leaves restarted unmaps uncounted
   uint64_t cfg_wait(uint16_t seq, bool second = false, uint64_t limit = 400000);
   uint64_t cfg(unsigned op, unsigned ns = 0, uint32_t a0 = 0, uint32_t a1 = 0, uint32_t a2 = 0);
   static unsigned cfgc_status(uint64_t c) { return (c >> 24) & 0xF; }
 
   void reset_apply(unsigned cycles);
-  void bring_up(bool create_ns = true);
+  void bring_up(bool create_ns = true, bool recover = false);
   void ns_create(unsigned ns, uint64_t units, unsigned expect = kCfgsOk);
   void clean_all();
   struct SbEntry {
@@ -193,8 +242,10 @@ class Firmware {
   bool apb_busy_ = false, apb_write_ = false, apb_done_ = false, apb_err_ = false;
   unsigned apb_phase_ = 0;
   uint32_t apb_addr_ = 0, apb_wdata_ = 0, apb_rdata_ = 0;
-  bool cfg_valid_ = false, cfg_fired_ = false;
-  uint32_t cfg_data_[4] = {0, 0, 0, 0};
+  void cfg_accepted(const CfgPtr& c);
+  void cfg_completed(const CfgPtr& c, uint64_t completion);
+  std::deque<CfgPtr> cfg_queue_;
+  CfgPtr last_fired_;
   uint16_t seq_ = 1;
 };
 
@@ -212,6 +263,17 @@ class Env {
   void drain(uint64_t limit = 600000);
   void set_reset(bool asserted) { rst_asserted_ = asserted; }
   void power_cut();  // reset with every model losing what it would lose
+  // Power cut at a later cycle, thrown as PowerCutNow from tick()
+  void schedule_cut(uint64_t at) { cut_at_ = at; }
+  uint64_t scheduled_cut() const { return cut_at_; }
+  // After power_cut: REPLAY (cut again after replay_cut cycles if non-zero), find which configuration each
+  // interrupted operation took, and check every LBA against the durability rule. Returns false when
+  // REPLAY formatted the drive, which fails unless allow_format.
+  bool recover(const std::string& label, bool allow_format, uint64_t replay_cut = 0);
+  bool recovery_check(const std::string& label);
+  void learn_extents(const std::function<void(const std::string&)>& complain);
+  uint64_t cuts = 0, recoveries = 0;
+  uint64_t replay_cycles_last = 0;
   void set_backpressure(unsigned p);
 
   // Checks at quiescent points and after FLUSH
@@ -241,6 +303,7 @@ class Env {
   uint64_t last_read_header = 0;
   std::function<void(const NandOp&, uint64_t)> on_read_header;
   std::function<void()> on_tick;
+  std::function<void(const NandOp&, uint64_t)> on_nand_op;
   bool cfg_ready_seen = false;
   bool irq_level = false;
   struct PortActivity {
@@ -258,6 +321,7 @@ class Env {
  private:
   void check_reset_quiet();
   bool rst_asserted_ = true;
+  uint64_t cut_at_ = 0;
   uint64_t rst_cycles_ = 0;
 };
 

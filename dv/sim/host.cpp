@@ -149,8 +149,19 @@ void Host::accept(const CmdPtr& c) {
     dups_.insert({c->used_tag, c});
     return;
   }
-  c->expect = c->force_expect >= 0 ? unsigned(c->force_expect)
-                                   : env_.ref.expect_status(c->opc, c->ns, c->lba, c->count);
+  if (c->force_expect >= 0) {
+    c->expect = unsigned(c->force_expect);
+  } else {
+    // A command of a namespace with a pending commit may take either epoch; it is applied as if it
+    // succeeded and retracted if the block answers with the other epoch's error
+    unsigned before, after;
+    env_.ref.expect_pair(c->opc, c->ns, c->lba, c->count, before, after);
+    c->expect = before;
+    if (before != after) {
+      c->expect = after == kStOk ? after : before;
+      c->alt_expect = int(after == kStOk ? before : after);
+    }
+  }
   inflight_[c->used_tag] = c;
   bool ok = c->expect == kStOk;
   switch (c->opc) {
@@ -261,6 +272,17 @@ void Host::on_done_record(uint64_t r) {
   }
   if (opc != (c->opc & 0xF))
     g_check.fail("host", strf("DONE tag %u opcode %u, command was %s", tag, opc, opc_name(c->opc)));
+  if (c->alt_expect >= 0 && status == unsigned(c->alt_expect) && status != c->expect) {
+    // The command took the other epoch
+    if (c->expect == kStOk && c->received)
+      g_check.fail("host", strf("READ tag %u got unit records and then DONE status %u", tag, status));
+    if (c->expect == kStOk && (c->opc == kOpcWrite || c->opc == kOpcTrim) && c->seq) {
+      env_.ref.retract(c->ns, c->lba, c->count, c->seq);
+      if (c->opc == kOpcWrite) stats.units_written -= c->count;
+    }
+    c->expect = status;
+    epoch_alt++;
+  }
   if (status != c->expect)
     g_check.fail("host", strf("%s tag %u ns %u lba 0x%x n %u: DONE status %u, expected %u",
                               opc_name(c->opc), tag, c->ns, c->lba, c->count, status, c->expect));
@@ -289,6 +311,11 @@ void Host::on_unit_record(uint64_t r) {
   }
   CmdPtr c = it->second;
   if (c->lenient) {
+    if (c->seen.size() < c->count) c->seen.assign(c->count, 0);
+    if (idx < c->count) {
+      Data d = env_.bufs.get(outcome == kRuHit ? handle : c->buf + idx);
+      c->seen[idx] = outcome == kRuZero ? 0 : outcome == kRuMedia ? ~0ull : d.kind == Data::kToken ? d.token : ~1ull;
+    }
     if (++c->received >= c->count || last) {
       inflight_.erase(it);
       complete(c);

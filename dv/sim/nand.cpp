@@ -99,7 +99,7 @@ std::string ChannelCtrl::describe(uint64_t now) const {
     const Die& d = dies_[i];
     if (!d.main_busy && !d.reads_outstanding && d.queued.empty()) continue;
     const NandOp& m = d.main;
-    s += strf("\n    die %u: %s op %04x at %s accepted %llu, %s%s, %u side reads, %zu queued", m.die,
+    s += strf("\n    die %u: %s op %04x at %s accepted %llu, %s%s, %u side operations, %zu queued", m.die,
               m.kind <= 5 ? kinds[m.kind] : "?", m.opid, m.pua.str().c_str(), (unsigned long long)m.accepted_at,
               d.main_running ? (d.suspended ? "suspended" : strf("running until %llu", (unsigned long long)m.done_at).c_str())
                              : "done, status not taken",
@@ -208,21 +208,32 @@ void ChannelCtrl::do_erase(NandOp& op) {
   nand_.stats.erase_ops++;
 }
 
-void ChannelCtrl::start(NandOp& op, uint64_t now) {
+void ChannelCtrl::start(Die& d, NandOp& op, uint64_t now) {
   op.started = true;
   uint64_t units = op.refs.size();
   if (op.kind == kNkRead) {
-    uint64_t ready = now + t_.t_read;
+    // A unit of the page already in the page register costs only the transfer
+    bool hit = d.page_valid && d.page_block == op.pua.block && d.page_page == op.pua.page &&
+               d.page_plane == op.pua.plane;
+    if (hit) nand_.stats.register_hits++;
+    d.page_valid = true;
+    d.page_block = op.pua.block;
+    d.page_page = op.pua.page;
+    d.page_plane = op.pua.plane;
+    uint64_t ready = now + (hit ? 0 : t_.t_read);
     uint64_t xfer = std::max(ready, bus_free_at_);
     bus_free_at_ = xfer + t_.t_xfer;
     op.done_at = bus_free_at_;
   } else if (op.kind == kNkProgram) {
+    d.page_valid = false;
     uint64_t xfer = std::max(now, bus_free_at_);
     bus_free_at_ = xfer + t_.t_xfer * units;
     op.done_at = bus_free_at_ + t_.t_prog;
   } else {
+    d.page_valid = false;
     op.done_at = now + t_.t_erase;
   }
+  if (faults_.delay_hook) op.done_at += faults_.delay_hook(op);
 }
 
 void ChannelCtrl::finish(Die& d, NandOp& op, uint64_t now) {
@@ -267,25 +278,49 @@ void ChannelCtrl::accept_op(NandOp& op, uint64_t now) {
     return;
   }
   if (op.kind == kNkResume) {
+    if (d.window && d.reads_outstanding)
+      g_check.fail(where, strf("RESUME sent to die %u before the status of an operation sent after its SUSPEND",
+                               op.die));
     d.window = false;
     if (d.suspended) d.resume_pending = true;
     return;
   }
 
+  // Inside a SUSPEND window READs, and PROGRAMs while an ERASE is held, run one at a time
   bool ops_busy = d.main_busy || d.reads_outstanding;
-  if (op.kind == kNkRead) {
-    if (d.window || d.suspended || ops_busy) {
-      if (!d.window && !d.suspended)
-        g_check.fail(where, strf("READ op %04x sent to die %u with another operation outstanding and no SUSPEND",
-                                 op.opid, op.die));
-      op.side = true;
-      d.reads_outstanding++;
-      d.reads.push_back(op);
-      return;
-    }
-  } else if (ops_busy) {
-    g_check.fail(where, strf("%s op %04x sent to die %u with another operation outstanding",
-                             op.kind == kNkProgram ? "PROGRAM" : "ERASE", op.opid, op.die));
+  bool in_window = d.window || d.suspended;
+  bool erase_held = d.main_busy && d.main.kind == kNkErase;
+  bool side = false;
+  if (op.kind == kNkRead && on_op) on_op(op, now);
+  if (op.kind == kNkRead && (in_window || ops_busy)) {
+    if (!in_window)
+      g_check.fail(where, strf("READ op %04x sent to die %u with another operation outstanding and no SUSPEND",
+                               op.opid, op.die));
+    else if (d.reads_outstanding)
+      g_check.fail(where, strf("READ op %04x sent to die %u inside a SUSPEND window before the previous "
+                               "operation's status", op.opid, op.die));
+    side = true;
+  } else if (op.kind == kNkProgram && in_window && d.main_busy) {
+    if (!erase_held)
+      g_check.fail(where, strf("PROGRAM op %04x sent to die %u inside a SUSPEND window of a %s", op.opid, op.die,
+                               d.main.kind == kNkProgram ? "PROGRAM" : "READ"));
+    else if (d.reads_outstanding)
+      g_check.fail(where, strf("PROGRAM op %04x sent to die %u inside a SUSPEND window before the previous "
+                               "operation's status", op.opid, op.die));
+    else if (op.pua.block == d.main.pua.block)
+      g_check.fail(where, strf("PROGRAM op %04x sent to d%u/b%u while the ERASE of that block is suspended",
+                               op.opid, op.die, op.pua.block));
+    side = true;
+  } else if (op.kind != kNkRead && ops_busy) {
+    g_check.fail(where, strf("%s op %04x sent to die %u with another operation outstanding%s",
+                             op.kind == kNkProgram ? "PROGRAM" : "ERASE", op.opid, op.die,
+                             in_window ? " inside a SUSPEND window" : ""));
+  }
+  if (side && op.kind == kNkRead) {
+    op.side = true;
+    d.reads_outstanding++;
+    d.reads.push_back(op);
+    return;
   }
 
   if (op.kind == kNkProgram) {
@@ -316,6 +351,7 @@ void ChannelCtrl::accept_op(NandOp& op, uint64_t now) {
       else
         nand_.stats.units_from_handle++;
       if (!op.refs[i].first && op.refs[i].second == pad_handle_) nand_.stats.units_pad++;
+      if (!op.refs[i].first && is_gc_handle(op.refs[i].second)) nand_.stats.units_gc++;
       if (op.data[i].kind == Data::kBlob && journal_magic_) {
         uint32_t m;
         memcpy(&m, op.data[i].blob->data(), 4);
@@ -341,6 +377,14 @@ void ChannelCtrl::accept_op(NandOp& op, uint64_t now) {
     }
   }
 
+  if (on_op && op.kind != kNkRead) on_op(op, now);
+  if (side) {
+    op.side = true;
+    d.reads_outstanding++;
+    d.reads.push_back(op);
+    nand_.stats.suspended_programs++;
+    return;
+  }
   if (d.main_busy) {
     d.queued.push_back(op);
     return;
@@ -350,7 +394,7 @@ void ChannelCtrl::accept_op(NandOp& op, uint64_t now) {
   d.suspended = false;
   d.resume_pending = false;
   d.main = op;
-  start(d.main, now);
+  start(d, d.main, now);
 }
 
 void ChannelCtrl::edge(bool nand_valid, uint64_t nand_data, bool nand_ready, bool nstat_valid,
@@ -447,7 +491,7 @@ void ChannelCtrl::edge(bool nand_valid, uint64_t nand_data, bool nand_ready, boo
       d.suspended = false;
       d.main = d.queued.front();
       d.queued.pop_front();
-      start(d.main, now);
+      start(d, d.main, now);
     }
     if (d.main_running && !d.suspended && d.main.done_at <= now) {
       d.main_running = false;
@@ -455,7 +499,7 @@ void ChannelCtrl::edge(bool nand_valid, uint64_t nand_data, bool nand_ready, boo
     }
     if (!d.reads.empty()) {
       NandOp& r = d.reads.front();
-      if (!r.started) start(r, now);
+      if (!r.started) start(d, r, now);
       if (r.done_at <= now) {
         NandOp done = r;
         d.reads.pop_front();
@@ -465,6 +509,7 @@ void ChannelCtrl::edge(bool nand_valid, uint64_t nand_data, bool nand_ready, boo
     if (d.suspended && d.reads.empty() && d.resume_pending) {
       d.suspended = false;
       d.resume_pending = false;
+      d.page_valid = false;
       d.main.done_at = now + d.main.remaining;
     }
   }
@@ -473,6 +518,18 @@ void ChannelCtrl::edge(bool nand_valid, uint64_t nand_data, bool nand_ready, boo
 void ChannelCtrl::power_loss() {
   // Programs not yet acknowledged leave their pages unreadable
   for (auto& d : dies_) {
+    for (auto& side : d.reads) {
+      if (side.kind != kNkProgram) continue;
+      for (unsigned p = 0; p < 4; p++) {
+        if (!((side.pmask >> p) & 1)) continue;
+        for (unsigned u = 0; u < 4; u++) {
+          Pua a = side.pua;
+          a.plane = p;
+          a.unit = u;
+          nand_.set_unit(a, Data::corrupt());
+        }
+      }
+    }
     if (d.main_busy && d.main.kind == kNkProgram) {
       for (unsigned p = 0; p < 4; p++) {
         if (!((d.main.pmask >> p) & 1)) continue;

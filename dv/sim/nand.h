@@ -33,7 +33,7 @@ struct NandOp {
   uint64_t done_at = 0;
   uint64_t remaining = 0;
   bool started = false;
-  bool side = false;  // a READ sent inside a SUSPEND window
+  bool side = false;  // a READ, or a PROGRAM during a suspended ERASE, sent inside a SUSPEND window
   unsigned status = 0;
   unsigned fail_plane = 0;
   uint64_t serial = 0;
@@ -94,9 +94,10 @@ class Nand {
   struct Stats {
     uint64_t program_ops = 0, erase_ops = 0, read_ops = 0;
     uint64_t units_programmed = 0, units_from_handle = 0, units_from_ddr = 0;
-    uint64_t units_pad = 0, units_journal = 0;
+    uint64_t units_pad = 0, units_journal = 0, units_gc = 0;
     uint64_t program_fails = 0, erase_fails = 0, uncorrectable = 0;
     uint64_t suspends = 0;
+    uint64_t register_hits = 0, suspended_programs = 0;
   } stats;
 
  private:
@@ -117,6 +118,8 @@ struct FaultPlan {
   std::set<uint32_t> uncorrectable_at;  // PUAs
   std::function<bool(const NandOp&, unsigned& plane)> program_hook;
   std::function<bool(const NandOp&, unsigned& plane)> erase_hook;
+  // Extra cycles an operation takes, to hold one program or read in flight
+  std::function<uint64_t(const NandOp&)> delay_hook;
 };
 
 class ChannelCtrl {
@@ -125,6 +128,11 @@ class ChannelCtrl {
               FaultPlan& faults, uint64_t seed);
   void set_backpressure(unsigned p) { backpressure_ = p; }
   void set_pad_handle(uint32_t h) { pad_handle_ = h; }
+  void set_gc_pool(uint32_t base, uint32_t count) {
+    gc_base_ = base;
+    gc_count_ = count;
+  }
+  bool is_gc_handle(uint32_t h) const { return h - gc_base_ < gc_count_; }
   void set_journal_magic(uint32_t m) { journal_magic_ = m; }
   bool log = false;
   bool log_ddr_changes = true;
@@ -144,6 +152,8 @@ class ChannelCtrl {
   // Called for every READ header seen, for latency figures
   std::function<void(const NandOp&, uint64_t now)> on_read_header;
   std::function<void(const NandOp&, uint64_t now)> on_program_done;
+  // Called for every READ, PROGRAM and ERASE once its beats are in, before it runs
+  std::function<void(const NandOp&, uint64_t now)> on_op;
 
  private:
   struct Die {
@@ -153,12 +163,15 @@ class ChannelCtrl {
     bool suspended = false;
     bool window = false;  // between SUSPEND and RESUME
     bool resume_pending = false;
-    std::deque<NandOp> reads;   // reads sent during a suspend
+    std::deque<NandOp> reads;   // side operations sent during a suspend
     std::deque<NandOp> queued;  // operations sent too early, kept so the run goes on
-    unsigned reads_outstanding = 0;
+    unsigned reads_outstanding = 0;  // side operations whose status is not taken yet
+    // Page register: the page the last array operation read, if it was a read
+    bool page_valid = false;
+    unsigned page_block = 0, page_page = 0, page_plane = 0;
   };
   void accept_op(NandOp& op, uint64_t now);
-  void start(NandOp& op, uint64_t now);
+  void start(Die& d, NandOp& op, uint64_t now);
   void finish(Die& d, NandOp& op, uint64_t now);
   void do_read(NandOp& op);
   void do_program(NandOp& op);
@@ -175,6 +188,7 @@ class ChannelCtrl {
   Rng rng_;
   unsigned backpressure_ = 0;
   uint32_t pad_handle_ = 0;
+  uint32_t gc_base_ = 0xC0000000u, gc_count_ = 64;
   uint32_t journal_magic_ = 0;
   Die dies_[8];
   uint64_t bus_free_at_ = 0;

@@ -13,12 +13,14 @@ void RefModel::reset() {
 
 void RefModel::ns_create(unsigned ns, uint64_t size) {
   ns_[ns] = Ns();
+  gens_[ns]++;
   ns_[ns].active = true;
   ns_[ns].size = size;
 }
 
 uint64_t RefModel::new_token(unsigned ns, uint32_t lba) {
   TokenInfo t;
+  t.gen = ns < 32 ? gens_[ns] : 0;
   t.ns = ns;
   t.lba = lba;
   tokens_.push_back(t);
@@ -32,13 +34,139 @@ const TokenInfo* RefModel::token_info(uint64_t token) const {
   return &tokens_[id];
 }
 
-unsigned RefModel::expect_status(unsigned opc, unsigned ns, uint32_t lba, uint32_t count) const {
+unsigned RefModel::status_in(unsigned opc, bool active, uint64_t size, uint32_t lba, uint32_t count) {
   if (opc < kOpcRead || opc > kOpcFlush) return kStBadOpcode;
   if (opc == kOpcFlush) return kStOk;
-  if (!ns_active(ns)) return kStNsInactive;
+  if (!active) return kStNsInactive;
   if ((opc == kOpcRead || opc == kOpcWrite) && count > 256) return kStBadCount;
-  if (uint64_t(lba) + count > ns_[ns].size) return kStLbaRange;
+  if (uint64_t(lba) + count > size) return kStLbaRange;
   return kStOk;
+}
+
+unsigned RefModel::expect_status(unsigned opc, unsigned ns, uint32_t lba, uint32_t count) const {
+  unsigned a, b;
+  expect_pair(opc, ns, lba, count, a, b);
+  return a == kStOk ? a : b;
+}
+
+void RefModel::expect_pair(unsigned opc, unsigned ns, uint32_t lba, uint32_t count, unsigned& before,
+                           unsigned& after) const {
+  if (ns >= 32 || opc == kOpcFlush || opc < kOpcRead || opc > kOpcFlush) {
+    before = after = status_in(opc, ns < 32 && ns_[ns].active, ns < 32 ? ns_[ns].size : 0, lba, count);
+    return;
+  }
+  const Ns& n = ns_[ns];
+  if (!n.pend.op) {
+    before = after = status_in(opc, n.active, n.size, lba, count);
+    return;
+  }
+  before = status_in(opc, n.pend.old_active, n.pend.old_size, lba, count);
+  after = status_in(opc, n.pend.new_active, n.pend.new_size, lba, count);
+}
+
+uint64_t RefModel::active_units() const {
+  uint64_t s = 0;
+  for (auto& n : ns_)
+    if (n.pend.op ? n.pend.new_active : n.active) s += n.pend.op ? n.pend.new_size : n.size;
+  return s;
+}
+
+unsigned RefModel::cfg_expect(unsigned op, unsigned ns, uint64_t arg, uint64_t capacity) const {
+  if (ns >= 32) return kUnspecified;
+  const Ns& n = ns_[ns];
+  bool active = n.pend.op ? n.pend.new_active : n.active;
+  uint64_t size = n.pend.op ? n.pend.new_size : n.size;
+  switch (op) {
+    case 1:  // NS_CREATE
+      if (active || arg == 0) return 2;
+      if (active_units() + arg > capacity) return 3;
+      return 0;
+    case 2:  // NS_RESIZE
+      if (!active || arg == 0) return 2;
+      if (active_units() - size + arg > capacity) return 3;
+      return 0;
+    case 3:  // NS_DELETE
+      return active ? 0 : 2;
+    default:
+      return kUnspecified;
+  }
+}
+
+void RefModel::drop_from(unsigned ns, uint64_t size) {
+  auto& m = ns_[ns].lbas;
+  for (auto it = m.begin(); it != m.end();)
+    if (it->first >= size)
+      it = m.erase(it);
+    else
+      ++it;
+}
+
+void RefModel::cfg_begin(unsigned op, unsigned ns, uint64_t arg) {
+  Ns& n = ns_[ns];
+  Pend p;
+  p.op = op;
+  p.old_active = n.active;
+  p.old_size = n.size;
+  p.new_active = op != 3;
+  p.new_size = op == 3 ? 0 : arg;
+  n.pend = p;
+  // A create or grow widens the model's view at once, so new-epoch commands have a place
+  if (op == 1) {
+    gens_[ns]++;
+    n.lbas.clear();
+    n.active = true;
+    n.size = arg;
+  } else if (op == 2 && arg > n.size) {
+    n.size = arg;
+  }
+}
+
+void RefModel::cfg_end(unsigned ns, bool took_new) {
+  Ns& n = ns_[ns];
+  Pend p = n.pend;
+  n.pend = Pend();
+  if (!p.op) return;
+  if (took_new) {
+    n.active = p.new_active;
+    n.size = p.new_size;
+    if (!n.active) n.lbas.clear();
+    drop_from(ns, n.size);
+  } else {
+    n.active = p.old_active;
+    n.size = p.old_size;
+    if (!n.active) n.lbas.clear();
+    drop_from(ns, n.size);
+  }
+}
+
+void RefModel::retract(unsigned ns, uint32_t lba, uint32_t count, uint64_t seq) {
+  auto& m = ns_[ns].lbas;
+  for (auto it = m.begin(); it != m.end();) {
+    if (it->first >= lba && it->first - lba < count) {
+      auto& v = it->second;
+      for (size_t i = 0; i < v.size(); i++)
+        if (v[i].seq == seq) {
+          v.erase(v.begin() + long(i));
+          break;
+        }
+      if (v.empty()) {
+        it = m.erase(it);
+        continue;
+      }
+    }
+    ++it;
+  }
+}
+
+void RefModel::rebase(unsigned ns, uint32_t lba, uint64_t token) {
+  auto& v = ns_[ns].lbas[lba];
+  v.clear();
+  v.push_back({seq_ + 1, token});
+}
+
+void RefModel::finish_rebase() {
+  seq_ += 1;
+  flushed_seq_ = seq_;
 }
 
 uint64_t RefModel::accept_write(unsigned ns, uint32_t lba, const std::vector<uint64_t>& tokens) {

@@ -14,6 +14,7 @@ struct TokenInfo {
   unsigned ns = 0;
   uint32_t lba = 0;
   uint64_t write_seq = 0;  // acceptance number of the WRITE, 0 until accepted
+  unsigned gen = 0;        // incarnation of the namespace when the token was made
 };
 
 constexpr uint64_t kTokenTag = 0xD000000000000000ull;
@@ -25,10 +26,43 @@ class RefModel {
   RefModel() { reset(); }
   void reset();
 
-  // Namespaces
+  // Namespaces. ns_active and ns_size give the widest view: a pending create or grow is already
+  // counted, a pending shrink or delete not yet.
   void ns_create(unsigned ns, uint64_t size);
   bool ns_active(unsigned ns) const { return ns < 32 && ns_[ns].active; }
   uint64_t ns_size(unsigned ns) const { return ns_[ns].size; }
+  unsigned ns_gen(unsigned ns) const { return gens_[ns]; }
+
+  // Config operations between s_cfg acceptance and completion. The commit lies somewhere in that
+  // window, so a command of the namespace accepted there may see either configuration.
+  // Expected status of the operation; UNSPECIFIED when the specification gives no status.
+  static constexpr unsigned kUnspecified = 99;
+  unsigned cfg_expect(unsigned op, unsigned ns, uint64_t arg, uint64_t capacity) const;
+  void cfg_begin(unsigned op, unsigned ns, uint64_t arg);
+  // Completion (ok) or a cut resolved by probing (took_new)
+  void cfg_end(unsigned ns, bool took_new);
+  bool cfg_pending(unsigned ns) const { return ns < 32 && ns_[ns].pend.op != 0; }
+  unsigned cfg_pending_op(unsigned ns) const { return ns_[ns].pend.op; }
+  uint64_t pend_old_size(unsigned ns) const { return ns_[ns].pend.old_size; }
+  uint64_t pend_new_size(unsigned ns) const { return ns_[ns].pend.new_size; }
+  bool pend_old_active(unsigned ns) const { return ns_[ns].pend.old_active; }
+  bool pend_new_active(unsigned ns) const { return ns_[ns].pend.new_active; }
+  uint64_t active_units() const;
+  // Status under the configuration before (first) and after (second) a pending operation
+  void expect_pair(unsigned opc, unsigned ns, uint32_t lba, uint32_t count, unsigned& before,
+                   unsigned& after) const;
+  // Remove the effect of an accepted command that the block rejected in the other epoch
+  void retract(unsigned ns, uint32_t lba, uint32_t count, uint64_t seq);
+  // After a recovery: the value read back becomes the only, durable version of the LBA
+  void rebase(unsigned ns, uint32_t lba, uint64_t token);
+  void finish_rebase();
+  // Every LBA with history, for the recovery check
+  template <typename F>
+  void for_each_history(F f) const {
+    for (unsigned n = 0; n < 32; n++)
+      if (ns_[n].active)
+        for (auto& kv : ns_[n].lbas) f(n, kv.first);
+  }
 
   // Host data
   uint64_t new_token(unsigned ns, uint32_t lba);
@@ -64,15 +98,24 @@ class RefModel {
     uint64_t seq;
     uint64_t token;
   };
+  struct Pend {
+    unsigned op = 0;
+    bool old_active = false, new_active = false;
+    uint64_t old_size = 0, new_size = 0;
+  };
   struct Ns {
     bool active = false;
     uint64_t size = 0;
+    Pend pend;
     std::unordered_map<uint32_t, std::vector<Version>> lbas;
   };
+  static unsigned status_in(unsigned opc, bool active, uint64_t size, uint32_t lba, uint32_t count);
+  void drop_from(unsigned ns, uint64_t size);
   Ns ns_[32];
   uint64_t seq_ = 0;
   uint64_t flushed_seq_ = 0;
   std::vector<TokenInfo> tokens_;
+  unsigned gens_[32] = {};
 };
 
 // Greedy page-mapped FTL with the block's geometry, for the WA target

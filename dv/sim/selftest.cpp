@@ -241,6 +241,34 @@ void test_ref() {
   expect(m.at_or_after(1, 5, f, 0), "a later trim may be durable");
   expect(!m.at_or_after(1, 4, f, t1), "another LBA's token is not acceptable");
   expect(m.token_info(t2)->lba == 5, "token names its LBA");
+
+  // Epochs: a pending shrink admits both answers, and its completion drops the removed range
+  uint64_t t3 = m.new_token(1, 900);
+  m.accept_write(1, 900, {t3});
+  expect(m.cfg_expect(2, 1, 500, 4000) == 0, "shrink within capacity is OK");
+  m.cfg_begin(2, 1, 500);
+  unsigned before, after;
+  m.expect_pair(kOpcWrite, 1, 900, 1, before, after);
+  expect(before == kStOk && after == kStLbaRange, "write past the new size may take either epoch");
+  uint64_t t4 = m.new_token(1, 901);
+  uint64_t s4 = m.accept_write(1, 901, {t4});
+  m.retract(1, 901, 1, s4);
+  expect(m.latest(1, 901) == 0, "a write answered in the other epoch is taken back");
+  m.cfg_end(1, true);
+  expect(m.ns_size(1) == 500 && m.latest(1, 900) == 0, "completed shrink drops the removed range");
+  m.cfg_begin(2, 1, 1000);
+  expect(m.ns_size(1) == 1000, "a pending grow widens the model at once");
+  m.cfg_end(1, true);
+  expect(m.latest(1, 900) == 0, "the regrown range reads ZERO");
+  expect(m.cfg_expect(1, 1, 10, 4000) == 2 && m.cfg_expect(1, 2, 5000, 4000) == 3, "create statuses");
+  m.cfg_begin(1, 2, 100);
+  m.cfg_end(2, false);
+  expect(!m.ns_active(2), "a create resolved to the old configuration leaves the namespace inactive");
+
+  // Recovery: what came back becomes the only, flushed version
+  m.rebase(1, 5, t1);
+  m.finish_rebase();
+  expect(m.latest(1, 5) == t1 && m.at(1, 5, m.last_flushed_seq()) == t1, "rebase makes the value durable");
 }
 
 void test_gc() {

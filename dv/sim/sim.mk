@@ -47,16 +47,62 @@ test-top: $(SIM_BIN)
 	  END { printf "%d passed, %d failed\n", p, n; if (u) { print u " failures are not in the known-issues list"; exit 1 } }' \
 	  $(SIM_DIR)/top_results.txt
 
-measure: $(SIM_BIN)
-	@$(SIM_BIN) --test measure_hit_latency --tag measure +verilator+rand+reset+2 2>$(SIM_DIR)/measure.log | grep -E '^(MEASURE|RESULT)' || true
-	@$(SIM_BIN) --test measure_throughput --ddr-latency 220 --user-capacity 0x80000 --tag measure \
-	  +verilator+rand+reset+2 2>>$(SIM_DIR)/measure.log | grep -E '^(MEASURE|RESULT)' || true
-	@$(SIM_BIN) --test measure_flush --tag measure +verilator+rand+reset+2 2>>$(SIM_DIR)/measure.log | grep -E '^(MEASURE|RESULT)' || true
-	@$(SIM_BIN) --test measure_journal --tag measure +verilator+rand+reset+2 2>>$(SIM_DIR)/measure.log | grep -E '^(MEASURE|RESULT)' || true
-	@$(SIM_BIN) --geom small --workload randwrite --fills 2 --seed 11 --report wa --model-only --tag measure \
-	  2>>$(SIM_DIR)/measure.log | grep -E '^REPORT' || true
-	@$(SIM_BIN) --geom small --workload randwrite --fills 2 --seed 11 --report wa --tag measure \
-	  +verilator+rand+reset+2 2>>$(SIM_DIR)/measure.log | grep -E '^(REPORT|RESULT)' | sed 's/$$/ (make measure)/' || true
+# Measurements of the targets. Each run must exit 0 and print at least one figure; a crash, a missed
+# target (the run throws and prints RESULT ... FAIL) or a run that prints no figure fails its target.
+# Logs are kept in $(SIM_DIR)/logs/<target>.log.
+MEASURE_TARGETS := measure-latency measure-read measure-write measure-mixed measure-gc-throughput \
+  measure-wa-greedy measure-wa-cb measure-reconfig measure-flush measure-journal
+MEASURE_WA_NAND := --t-read 100 --t-prog 400 --t-erase 1000 --t-xfer 4
+# Write and mixed throughput: short NAND times, so that programs are not the limit
+MEASURE_SHORT_NAND := --t-read 100 --t-prog 200 --t-erase 500 --t-xfer 2
+
+.PHONY: $(MEASURE_TARGETS) measure-throughput measure-wa
+
+define sim_measure
+	@mkdir -p $(SIM_DIR)/logs
+	@log=$(SIM_DIR)/logs/$(1).log; \
+	  $(SIM_BIN) $(2) --tag $(1) +verilator+rand+reset+2 > $$log 2>&1; rc=$$?; \
+	  grep -E '^(MEASURE|REPORT|RESULT)' $$log; \
+	  if [ $$rc -ne 0 ]; then echo "$(1): FAIL, exit $$rc (see $$log)"; exit 1; fi; \
+	  if ! grep -qE '^(MEASURE|REPORT)' $$log; then echo "$(1): FAIL, no figure printed (see $$log)"; exit 1; fi; \
+	  if ! grep -qE '^RESULT .* PASS' $$log; then echo "$(1): FAIL, no passing RESULT line (see $$log)"; exit 1; fi
+endef
+
+measure: $(MEASURE_TARGETS)
+measure-throughput: measure-read measure-write measure-mixed measure-gc-throughput
+measure-wa: measure-wa-greedy measure-wa-cb
+
+measure-latency: $(SIM_BIN)
+	$(call sim_measure,$@,--test measure_hit_latency)
+
+measure-read: $(SIM_BIN)
+	$(call sim_measure,$@,--test measure_throughput --ddr-latency 220 --user-capacity 0x80000)
+
+measure-write: $(SIM_BIN)
+	$(call sim_measure,$@,--test measure_throughput_write --user-capacity 0x80000 $(MEASURE_SHORT_NAND))
+
+measure-mixed: $(SIM_BIN)
+	$(call sim_measure,$@,--test measure_throughput_mixed --user-capacity 0x80000 $(MEASURE_SHORT_NAND))
+
+measure-gc-throughput: $(SIM_BIN)
+	$(call sim_measure,$@,--test measure_throughput_gc --fast-nand --max-cycles 20000000)
+
+measure-wa-greedy: $(SIM_BIN)
+	$(call sim_measure,$@,--geom small --workload randwrite --fills 2 --seed 11 --report wa --gc-policy greedy \
+	  $(MEASURE_WA_NAND) --max-cycles 200000000)
+
+measure-wa-cb: $(SIM_BIN)
+	$(call sim_measure,$@,--geom small --workload randwrite --fills 2 --seed 11 --report wa --gc-policy cb \
+	  $(MEASURE_WA_NAND) --max-cycles 200000000)
+
+measure-reconfig: $(SIM_BIN)
+	$(call sim_measure,$@,--test measure_reconfig --max-cycles 20000000)
+
+measure-flush: $(SIM_BIN)
+	$(call sim_measure,$@,--test measure_flush)
+
+measure-journal: $(SIM_BIN)
+	$(call sim_measure,$@,--test measure_journal)
 
 # Plain C++ check of the device models, no RTL needed
 sim-selftest: $(SIM_DIR)/model_selftest

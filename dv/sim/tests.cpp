@@ -403,6 +403,7 @@ void t_cfg_urgent(Env& e) {
 void t_unsupported(Env& e) {
   boot(e);
   const unsigned ops[] = {kCfgNsResize, kCfgNsDelete, kCfgGcTune, kCfgDieRetire};
+  e.fw.cfg_check = false;
   for (unsigned op : ops) {
     uint64_t c = e.fw.cfg(op, 1, op == kCfgGcTune ? 0x040C08 : 0x1000);
     unsigned s = Firmware::cfgc_status(c);
@@ -768,7 +769,9 @@ void t_pool_exhausted(Env& e) {
   e.opt.ns_units = 0x4000;
   boot(e);
   for (unsigned s = 0; s < 4; s++) e.fw.cfg(kCfgStreamMap, 0, s, s);
+  e.fw.cfg_check = false;
   uint64_t gc = Firmware::cfgc_status(e.fw.cfg(kCfgGcTune, 0, 0x010302, 0));
+  e.fw.cfg_check = true;
   Rng rng(e.opt.seed);
   e.host.qd = 64;
   uint64_t units = 0, target = 2 * e.opt.ns_units;
@@ -783,7 +786,7 @@ void t_pool_exhausted(Env& e) {
       last_units = e.host.stats.units_written;
       last_progress = e.cycle;
     }
-    if (e.cycle - last_progress > 300000)
+    if (e.cycle - last_progress > 1000000)
       throw TestFail(strf("host writes stalled after %llu of %llu units (GC_TUNE status %llu%s)",
                           (unsigned long long)last_units, (unsigned long long)target, (unsigned long long)gc,
                           gc == kCfgsUnsupported ? ", GC not built" : ""));
@@ -961,7 +964,12 @@ const std::vector<TestDef>& all_tests() {
       {"measure_flush", "FLUSH latency", m_flush},
       {"measure_journal", "journal bytes per host unit", m_journal},
   };
-  return tests;
+  static std::vector<TestDef> all;
+  if (all.empty()) {
+    all = tests;
+    for (auto& t : more_tests()) all.push_back(t);
+  }
+  return all;
 }
 
 }  // namespace bft

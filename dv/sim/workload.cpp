@@ -100,7 +100,7 @@ bool known_workload(const std::string& name) {
 }
 
 uint64_t run_workload(Env& e, const std::string& name, uint64_t ops, uint64_t units,
-                      std::vector<uint32_t>* written) {
+                      std::vector<uint32_t>* written, uint64_t mark_units, const std::function<void()>& at_mark) {
   Generator g(e, name);
   if (g.needs_prefill()) {
     for (uint64_t l = 0; l < g.prefill_units(); l += 32) {
@@ -120,6 +120,10 @@ uint64_t run_workload(Env& e, const std::string& name, uint64_t ops, uint64_t un
       }
       e.host.submit(c);
       issued++;
+      if (at_mark && mark_units && submitted_units >= mark_units) {
+        at_mark();
+        mark_units = 0;
+      }
       if (e.opt.flush_every && issued % e.opt.flush_every == 0) e.host.flush();
     }
     e.tick();
@@ -208,6 +212,68 @@ uint64_t model_units_after(Env& e, const std::string& name, uint64_t amount, GcM
     }
   }
   return after;
+}
+
+}  // namespace bft
+
+namespace bft {
+
+GcModelConfig wa_model_config(Env& e, uint64_t ns_units) {
+  GcModelConfig mc;
+  mc.geom = e.geom;
+  mc.bad = e.nand.factory_bad_list();
+  mc.reserve = 4;
+  mc.policy = e.opt.gc_policy;
+  mc.ns_units = ns_units;
+  mc.seed = e.opt.seed;
+  return mc;
+}
+
+// Write amplification of the block against the GC model on the same write sequence. Every unit the
+// NAND model programs counts: host data, relocations, padding, journal, checkpoint, summaries and roots.
+void run_wa(Env& e, const Options& o, uint64_t units) {
+  const char* policy = o.gc_policy ? "cost-benefit" : "greedy";
+  // GC_TUNE low 6, high 8, reserve 4: the model keeps the same reserve and collects only when it must
+  const uint32_t tune = 6 | (8 << 8) | (4 << 16);
+  CfgPtr c = e.fw.cfg_post(kCfgGcTune, 0, tune, o.gc_policy, 0, false);
+  e.run_until([&] { return c->accepted; }, 200000, "s_cfg to accept GC_TUNE");
+  uint64_t st = Firmware::cfgc_status(e.fw.cfg_wait(c->seq));
+  GcModel model(wa_model_config(e, e.ref.ns_size(1)));
+  uint64_t warm = e.ref.ns_size(1);
+  model_units_after(e, o.workload, units, model, warm);
+  printf("REPORT wa model %.4f over %llu host units, %.4f after the first fill (%llu relocated), %u data "
+         "superblocks, namespace %llu units, reserve 4, %s (%s)\n",
+         model.wa(), (unsigned long long)model.host_units(), model.wa_since_mark(),
+         (unsigned long long)model.relocated(), model.usable_sbs(), (unsigned long long)warm, policy,
+         g_target.c_str());
+  if (st != kCfgsOk)
+    throw TestFail(strf("WA not measurable: GC_TUNE completed with status %llu%s", (unsigned long long)st,
+                        st == kCfgsUnsupported ? " (GC not built)" : ""));
+  Nand::Stats at;
+  uint64_t host_at = 0;
+  run_workload(e, o.workload, 0, units, nullptr, warm, [&] {
+    at = e.nand.stats;
+    host_at = e.host.stats.units_written;
+  });
+  if (o.audit) e.audit("end of workload");
+  const Nand::Stats& s = e.nand.stats;
+  double host = double(e.host.stats.units_written);
+  double wa_all = double(s.units_programmed) / host;
+  double host_win = host - double(host_at);
+  double prog_win = double(s.units_programmed - at.units_programmed);
+  double wa_win = host_win > 0 ? prog_win / host_win : 0;
+  uint64_t other_ddr = s.units_from_ddr - s.units_journal;
+  printf("REPORT wa rtl %.4f over %llu host units, %.4f after the first fill; programmed %llu units: host and "
+         "relocation handles %llu (GC %llu, padding %llu), journal %llu, checkpoint, summary and root %llu (%s)\n",
+         wa_all, (unsigned long long)e.host.stats.units_written, wa_win, (unsigned long long)s.units_programmed,
+         (unsigned long long)s.units_from_handle, (unsigned long long)s.units_gc, (unsigned long long)s.units_pad,
+         (unsigned long long)s.units_journal, (unsigned long long)other_ddr, g_target.c_str());
+  double ratio = model.wa_since_mark() > 0 ? wa_win / model.wa_since_mark() : 0;
+  printf("MEASURE WA after the first fill, %s = %.4f, model %.4f, ratio %.3f, target at most 1.10 (make %s)\n", policy,
+         wa_win, model.wa_since_mark(), ratio, g_target.c_str());
+  if (!(ratio > 0 && ratio <= 1.10))
+    throw TestFail(strf("WA %.4f is %.3f times the model's %.4f, target at most 1.10", wa_win, ratio,
+                        model.wa_since_mark()));
 }
 
 }  // namespace bft

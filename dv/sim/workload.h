@@ -9,6 +9,8 @@
 
 namespace bft {
 
+extern std::string g_target;
+
 struct TestDef {
   const char* name;
   const char* what;
@@ -16,11 +18,13 @@ struct TestDef {
 };
 
 const std::vector<TestDef>& all_tests();
+const std::vector<TestDef>& more_tests();
 bool known_workload(const std::string& name);
 
 // Runs a workload to its op count or fill target, then drains; returns host units written
 uint64_t run_workload(Env& e, const std::string& name, uint64_t ops, uint64_t units,
-                      std::vector<uint32_t>* written = nullptr);
+                      std::vector<uint32_t>* written = nullptr, uint64_t mark_units = 0,
+                      const std::function<void()>& at_mark = nullptr);
 
 void boot(Env& e);
 void print_reports(Env& e, const std::vector<std::string>& reports, const std::string& target);

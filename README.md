@@ -59,17 +59,24 @@ checkpoints. It moves addresses and buffer handles, never data.
   spare) with die and plane striping, multi-plane program groups, bad-block
   skipping, padding on FLUSH and on a timeout, P2L logging and program-failure
   recovery.
-- Superblock table with valid counts, erase counts, bad maps and a free pool
-  that erases a superblock before handing it out.
+- Superblock table with valid counts, pending flips, erase counts, bad maps
+  and a free pool with per-class floors that erases a superblock before
+  handing it out; a bucketed victim index that answers a greedy or
+  cost-benefit request in 15 cycles when idle; the erase of emptied victims.
 - Die scheduler with 64 queues of 16 entries, reads ahead of programs,
   suspend and resume limits, a starvation bound, urgent journal groups and a
   host/GC share.
 - Journal of 64-bit records in 4 KiB units with a durable prefix, FLUSH and
   config durability, reissue after a journal program failure, incremental
   checkpoint rounds with a directory, SBT and config snapshots and alternating
-  root candidates, and a REPLAY that formats the drive.
-- NS_CREATE and STREAM_MAP commit at epoch boundaries with a config record in
-  the journal. CHECKPOINT reports its start and its root.
+  root candidates, and a REPLAY that rebuilds the map, the superblock table
+  and the configuration from the newest root and the journal after a cut, or
+  formats a drive without a valid root.
+- NS_CREATE, NS_RESIZE, NS_DELETE, GC_TUNE and STREAM_MAP commit at epoch
+  boundaries with a config record in the journal and wait for no command. A
+  shrink or a delete is unmapped in the background through the trim engine,
+  after every older command, and its extents are freed once that unmap is
+  durable. CHECKPOINT reports its start and its root.
 - APB registers, 64-bit event counters, interrupts and a debug window used by
   the testbench audit. The register header is `sw/include/bft_regs.h`.
 
@@ -118,22 +125,26 @@ target named in each row.
 
 | figure | measured | target | make target |
 | --- | --- | --- | --- |
-| map-cache hit to m_nand READ header, idle die | 19 cycles | at most 24 | `make measure` |
-| translated READ commands, 90% hits, 220-cycle DDR | 1.95 cycles each | at most 4 | `make measure` |
-| sequential 4 KiB READs in one granule, QD 64 | 1.00 cycle each | at most 4 | `make measure` |
+| map-cache hit to m_nand READ header, idle die | 20 cycles | at most 24 | `make measure-latency` |
+| translated READ commands, 90% hits, 220-cycle DDR | 1.15 cycles each | at most 4 | `make measure-read` |
+| translated WRITE commands, 90% hits, 220-cycle DDR, short NAND times (tPROG 200) | 2.32 cycles each | at most 4 | `make measure-write` |
+| translated mixed 70/30 commands, same conditions | 1.44 cycles each | at most 4 | `make measure-mixed` |
+| sequential 4 KiB READs in one granule, QD 64 | 1.00 cycle each | at most 4 | `make measure-read` |
 | s_cmd to map-cache request of a READ | 6 cycles | about 6 | `make unit-cmd_in` |
 | same-granule WRITEs at QD 64 (unit testbench) | 1.96 cycles each | at most 4 | `make unit-cmd_in` |
-| map cache at 90% hits, 220-cycle DDR (40% UPDATE mix) | 0.41 operations a cycle | 0.25 for reads, 0.5 for writes | `make unit-mapc` |
-| FLUSH after 64 random writes, median | 18,403 cycles | none | `make measure` |
-| journal bytes per host unit, FLUSH every 256 commands | 21.3 | none | `make measure` |
-| NAND units programmed per host unit, no GC | 1.16 | none | `make measure` |
-| GC model WA, randwrite, 2 fills, seed 11 | 1.211 | reference | `make measure` |
-| block WA | not measurable, GC not built | at most 1.10 x model | `make measure` |
-| p99.9 latency rise during a commit, commit time | not measured, reconfiguration runs not built | 4,096 and 50,000 cycles | none |
+| map cache at 90% hits, 220-cycle DDR, reads only | 0.81 operations a cycle | at least 0.25 | `make unit-mapc` |
+| map cache at 90% hits, 220-cycle DDR, UPDATE and CAS only | 0.71 operations a cycle | at least 0.5 | `make unit-mapc` |
+| FLUSH after 64 random writes, median | 18,403 cycles | none | `make measure-flush` |
+| journal bytes per host unit, FLUSH every 256 commands | 21.3 | none | `make measure-journal` |
+| NAND units programmed per host unit, no GC | 1.16 | none | `make measure-journal` |
+| GC model WA, randwrite, 2 fills, seed 11, greedy | 1.211 | reference | `make measure-wa-greedy` |
+| block WA, greedy and cost-benefit | not run, host writes stall at the pool floors | at most 1.10 x model | `make measure-wa-greedy`, `measure-wa-cb` |
+| p99.9 latency rise during a commit, commit time | not run, commits under traffic hang on a PROGRAM during a suspended ERASE | 4,096 and 50,000 cycles | `make measure-reconfig` |
 
-Test status (`make test`): every unit testbench passes, and 30 of the 31
-top-level tests pass. The Murphi models (`make model`, outside CI) run clean
-in under three minutes. Of the 30 mutants, 26 were seen killed by their
+Test status (`make test`): every unit testbench passes. Of the 57 top-level
+tests, 33 pass on the working tree (28 of the first 31, and 5 of the 26 tests
+of GC, commits and power cuts); the rest are in the known issues below. The Murphi models (`make model`, outside CI) run clean,
+each in under four minutes. Of the 30 mutants, 26 were seen killed by their
 tests in a full `make mutants` run, rows 9 and 22 were rerun after
 testbench fixes (row 9 killed, row 22 still without a verdict), two are
 proved equivalent (`make mutants-eqv`) and one is waived
@@ -144,19 +155,20 @@ proved equivalent (`make mutants-eqv`) and one is waived
 | item | reason |
 | --- | --- |
 | GC, wear leveling and DIE_RETIRE are not built | GC_TUNE and DIE_RETIRE complete UNSUPPORTED; the tied-off ports of `bft_top` are their interfaces |
-| top test `pool_exhausted` fails | without GC nothing refills the free pool, so host writes stall once it is exhausted |
-| WA target not measured | needs GC |
-| NS_RESIZE and NS_DELETE are not built | they complete UNSUPPORTED |
-| REPLAY only formats | the rebuild from a root and power-cut recovery are not built; `--powercuts` and `--reconfig-every` are refused by the harness |
-| reconfiguration latency and commit-time targets not measured | need the reconfiguration runs, which need the config operations above |
-| map-cache throughput for an all-write stream | 0.41 operations a cycle at 90% hits, short of the 0.5 a write-only stream at one command every 4 cycles needs; reads meet the target |
-| superblock summary units at close are not written | the P2L area of an open superblock stays in DDR only until its stream opens the next one |
+| top test `pool_exhausted` fails | host writes stall once the pool reaches its floors (GC under construction) |
+| top tests failing on the working tree (`dv/tests/cases/top_known.list`) | 21 of the 26 tests of GC, commits and power cuts, and `reset` and `fatal`: the REPLAY rebuild is not built (power-cut tests, and REPLAY after a cut does not complete), the scheduler sends a PROGRAM to a die whose ERASE is suspended (runs with commits or GC erases), host writes stall after two superblocks with 4 pages per block, journal units needed by replay are erased while GC runs, and `a_old_bank_window` fails under commits |
+| `--powercuts` runs fail at the first recovery | REPLAY formats the drive instead of rebuilding from the root |
+| WA target not measured | `make measure-wa-greedy` and `measure-wa-cb` need GC to run the two fills; on the working tree host writes still stall once the pool reaches its floors |
+| config table compaction and unmap waits cost queue time | a create or grow that finds no room at the top of the packed extent table packs it first (about 4,096 cycles); an NS_RESIZE or NS_DELETE behind an unreleased shrink of its namespace waits at the head of the config queue; `bft_cfg.v` exceeds the 600-line guide |
+| top tests `reset` and `fatal` fail, `replay_cut` fails | after a cut REPLAY now rebuilds from the root; in `reset` and `fatal` an erase during its closing round takes a superblock that still holds flushed data (cause not found yet), and `replay_cut` waits longer than the harness allows |
+| REPLAY follows the map/journal stream only within one superblock | `bft_alloc` does not append NEXT_MAP_SB yet, so journal records in a later map/journal superblock are not replayed |
+| REPLAY loads closed superblocks without their summaries | the SBT snapshot has no room for them, so GC relocates every closed superblock found by REPLAY with a map scan |
+| reconfiguration latency and commit-time targets not measured | `make measure-reconfig` needs the commits to run under traffic, which the scheduler's PROGRAM during a suspended ERASE currently stops |
 | oldest map superblock is not reclaimed by checkpoint rounds | not built |
-| checkpoint scan stops at the user capacity in extents | namespaces whose last extent lies above it are not checkpointed |
-| journal and allocator DDR write errors are not reported | only map-cache AXI errors set the fatal status |
 | free pool hands out low-erase superblocks only | superblocks enter the pool only at format, so the cold GC stream's high-erase choice has nothing to pick |
 | formal proofs, coverage and `make pnr` are not run | they join once every unit runs at the top level; the ORFS configuration is in `syn/` |
 | Murphi counterexamples as directed tests | `doc/model_checking.rst` lists them; those for parts not built are in the test plan |
+| map-cache fill row check (model rule 21) is not reached in simulation | the unit testbench's DDR model returns one ID's reads in order, so a fill never lands while passes on its victim are stalled; the pipeline model checks the rule |
 | mutant 5 waived | reset value that is never read; its bounded proof did not finish |
-| the write-buffer and allocator share of the mutants is not in CI yet | with row 22 (a reset fault in the map/journal position logic of `bft_alloc`) the write-buffer testbench ran for over ten minutes without a verdict; CI runs every other unit's share and the equivalence proofs |
-| `bft_mapc.v` and `bft_alloc.v` exceed the 600-line guide | about half of each is port list and instance wiring |
+| the write-buffer and allocator share of the mutants is not in CI yet | rows 2, 19, 21 and 30 are killed by `make unit-wbuf_alloc` and rows 4 and 9 were; row 22 (a reset fault in the map/journal position logic of `bft_alloc`) still has no verdict, because its map/journal copies keep the testbench busy until each test's cycle limit, past the script's time-out; CI runs every other unit's share and the equivalence proofs |
+| `bft_alloc.v` is 1,257 lines | 444 lines of logic and 197 of declarations; the rest is its port list and the wiring of ten submodules |
