@@ -14,7 +14,12 @@ The same properties are written as concurrent SVA in ``dv/sva``
 ``bft_formal_cfg_check.sv`` with ``bft_formal_cfg_bind.sv``), so they are also
 checked in every unit test that compiles those files. Yosys takes only
 immediate assertions and single-expression ``assert property``, so the proof
-wrappers keep their own copy of each property as immediate assertions.
+wrappers keep their own copy of each property as immediate assertions. With
+both checkers compiled in, the map cache and config unit tests pass (20 and 21
+tests), and each checker fired on a fault planted by hand in a copy of the
+unit: ``a_row_kept`` and ``a_old_value`` when the row buffer no longer
+forwards, ``a_xlat_status`` when the translation bound check lets the first
+LBA past a namespace through.
 
 .. table:: Results of ``make formal`` (wall time on a shared machine)
 
@@ -22,7 +27,7 @@ wrappers keep their own copy of each property as immediate assertions.
    proof      module        engine       depth                          time
    ========== ============= ============ ============================== ======
    mapc_cas   bft_mapc_data smtbmc yices bounded, depth 8, and a cover  284 s
-   cfg_epoch  bft_cfg       smtbmc yices unbounded, k-induction, k = 4  56 s
+   cfg_epoch  bft_cfg       smtbmc yices unbounded, k-induction, k = 4  43 s
    ========== ============= ============ ============================== ======
 
 The cover of ``mapc_cas`` reaches a successful and a failed CAS on a known row
@@ -55,13 +60,15 @@ each later result in acceptance order. The properties are:
   and the following results show that it wrote the new value only then,
 - UPDATE and RAW_WRITE always write, and a result carries the new value.
 
-The proof uses these reductions, each sound for the properties above:
+The proof uses these reductions:
 
 - The RAM model keeps word 0 of each bank exactly and reads zero elsewhere.
   The data path compares row addresses only for equality, so the tracked row
   at word 0 of a free bank stands for any row.
 - Entry values are moved and compared for equality only, so they are drawn
   from four values (0, 1, 0xFFFF_FFFE and UNMAPPED).
+- Passes, line engine reads and fills go to rows of two lines, so that every
+  pass either meets the tracked row or shares a bank with it.
 - The MSHR buffer side (fill data and MSHR buffer reads) is tied off, as it
   never reaches an array row, and so are the write-back and copy fields of the
   passes.
@@ -69,10 +76,10 @@ The proof uses these reductions, each sound for the properties above:
 The proof is bounded. Depth 8 from reset brings three results of the tracked
 row out of the result stream, enough for a run of operations on that row to
 write the row buffer, be forwarded, wait behind a stalled result and drain to
-the bank. Two
-faults planted by hand in a copy of the module show what that depth reaches:
-with forwarding from the row buffer removed the proof fails at step 6, and
-with a drain allowed for the row held by the compute stage it fails at step 7.
+the bank. Two faults planted by hand in a copy of the module show what that
+depth reaches. With forwarding from the row buffer removed the proof fails at
+step 6, and with a drain allowed for the row held by the compute stage it fails
+at step 7.
 We also tried k-induction with invariants that tie the queue to the stages and
 the shadow to the row buffer and bank, but the induction step did not finish
 in ten minutes, so it is not part of the run.
@@ -94,8 +101,8 @@ any content the real RAM could hold. Replayed records and snapshot loads are
 held off (``crep_valid`` and ``cld_valid`` are low), so REPLAY formats. The
 properties are:
 
-- the bank select flips in the cycle after a config record of a commit is
-  accepted, and never otherwise (a release record does not flip),
+- the bank select flips at the clock edge that accepts the config record of a
+  commit, and never otherwise (a release record does not flip),
 - the epoch advances by exactly one per commit and holds otherwise,
 - a commit record carries the next epoch and a release record the current one,
 - only one operation is in commit at a time: from the accepted record until

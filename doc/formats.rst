@@ -123,8 +123,9 @@ the type.
    * - 7
      - NEXT_MAP_SB
      - 9:0 superblock that the map/journal stream opens next, 57:10 zero.
-       ``bft_alloc`` takes that superblock as soon as the stream has opened
-       the one before it, and appends SB_OPEN and then NEXT_MAP_SB for it.
+       ``bft_alloc`` takes that superblock once the stream is half way
+       through the one before it, and appends SB_OPEN and then NEXT_MAP_SB
+       for it.
        The NEXT_MAP_SB record closes its journal unit, so the unit lies in
        the superblock that the stream leaves
    * - 8

@@ -10,5 +10,6 @@ Bressay-FTL
    microarchitecture
    design_review
    model_checking
+   formal
    verification
    synthesis

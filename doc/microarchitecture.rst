@@ -174,8 +174,14 @@ Host write path
    * - wa
      - wbuf to alloc
      - valid/ready
-     - slot ready for a PUA, after its UPDATE result: slot, host stream (or
-       GC), handle, GMI
+     - host slot ready for a PUA, after its UPDATE result: slot, host
+       stream, handle, GMI
+   * - wa_gc
+     - wbuf to alloc
+     - valid/ready
+     - GC slot ready for a PUA, after its ``gsinit``: slot, cold, GC buffer
+       handle, GMI. Its own queue at both ends, so a host unit that waits for
+       a superblock never holds up a relocation, and the reverse
    * - flip
      - alloc to wbuf
      - valid/ready
@@ -406,7 +412,8 @@ bundles below join it to the other units.
      - relocated unit ready to place: slot, GMI, GC buffer handle, expected
        PUA (the victim address), cold, in a later cycle than the ``gslot``
        transfer of that slot. ``bft_wbuf`` records it and sends the slot to
-       ``bft_alloc`` on ``wa`` with ``wa_gc`` set
+       ``bft_alloc`` on ``wa_gc``. ``gsinit_ready`` depends on the room of
+       the GC queue, never on the host queue
    * - gc_map
      - gc to mapc
      - map op

@@ -26,14 +26,14 @@ Open superblocks
      - fed by
      - class on ``prg``
    * - 0 to 3, host streams
-     - ``wa`` with ``wa_gc`` = 0. Host stream s uses the context in entry s of
+     - ``wa``. Host stream s uses the context in entry s of
        the stream map (``smap_wr``), s mod 4 after reset.
      - HOST
    * - 4, GC hot
-     - ``wa`` with ``wa_gc`` = 1 and ``wa_stream[0]`` = 0
+     - ``wa_gc`` with ``wa_gc_cold`` = 0
      - GC
    * - 5, GC cold
-     - ``wa`` with ``wa_gc`` = 1 and ``wa_stream[0]`` = 1. Opened with
+     - ``wa_gc`` with ``wa_gc_cold`` = 1. Opened with
        ``take_cold``.
      - GC
    * - 6, map/journal
@@ -50,13 +50,20 @@ on ``badrd``, counts the good planes 16 map bits a cycle, builds the number of
 units by shift and add over the page count, finds the first good die and
 writes an SB_OPEN record on ``arec`` (argument = context number). Only then
 can units be placed. An open takes about 35 cycles beyond ``got``. One open
-runs at a time and the map/journal context goes first. While the free pool is
-empty ``take_ready`` stays low, the unit waits at the head of its queue, and
-``wa_ready`` or ``jal_ready`` drops once the queue is full. Nothing is dropped. Host and
-GC units share the ``wa`` input, so a unit that waits for its context to open
-holds up the units behind it, relocations included. Pacing must therefore
-never admit a host unit that would wait for a superblock GC has to free first,
-as the contract's rules require.
+runs at a time. The map/journal context goes first, then GC hot, GC cold and
+the lowest host context. While ``take_ready`` is low (an empty pool, or a
+host take at the host floor) the unit waits at the head of its queue, and
+``wa_ready``, ``wa_gc_ready`` or ``jal_ready`` drops once that queue is full.
+Nothing is dropped.
+
+Host units come on ``wa`` and relocated units on ``wa_gc``, each into its own
+four-entry queue, and the placement stage takes the head of either queue
+whose context is ready. So a host unit that waits for its superblock never
+holds up a GC unit for an open GC context, and the reverse. The opener is
+shared, though: a host take that ``bft_sbt`` refuses holds the opener until
+it is granted (the take handshake cannot be withdrawn), so a GC context that
+fills its superblock in that time waits for it. Pacing must still keep host
+takes from waiting for a superblock that GC has to free.
 Erasing an unclean superblock before ``got`` is the superblock table's work.
 
 Superblocks held out of the data pool
@@ -74,8 +81,8 @@ The WA budget must count these superblocks:
    * - GC hot and GC cold
      - at most 2 once GC feeds them
    * - map/journal stream
-     - 2 once the journal has written a unit: the open superblock and its
-       successor (see `Map/journal successor`_)
+     - 1 once the journal has written a unit, 2 from half way through it:
+       the open superblock and its successor (see `Map/journal successor`_)
    * - spare
      - none, it is never opened
    * - full superblocks waiting for their last program status
@@ -122,7 +129,7 @@ one a cycle, and then issued. Padding starts:
 
 * on ``flush_pad`` for every partial host and GC group. A request also covers
   units that were still on their way from ``bft_wbuf``: it stays armed for
-  eight cycles and until the ``wa`` input is empty.
+  eight cycles and until the ``wa`` and ``wa_gc`` inputs are empty.
 * while ``pace_stop`` is high, for every partial host and GC group.
 * when a group has been partial for ``reg_group_timeout`` cycles, counted from
   its first unit (0 turns the timeout off).
@@ -288,30 +295,35 @@ Map/journal successor
 
 REPLAY walks the map/journal stream superblock by superblock, and it can only
 leave superblock X for the one that the stream opened next if a NEXT_MAP_SB
-record inside X names it. So as soon as the map/journal context has opened X,
-and X's P2L area pair allows it, the opener takes the successor Y with class
-MJ, appends SB_OPEN(Y) and NEXT_MAP_SB(Y), and gives Y a tracker. The context
-itself stays on X, and Y is parked. ``bft_jrnl`` closes the unit that holds
-NEXT_MAP_SB as soon as the record is in, so that unit is handed over and
-placed shortly after the start of X. When X is full the context goes on at
-the first position of Y in the next cycle, with no take and no open record,
-and the next successor is taken right away. If X fills before its successor
-was taken (an empty pool, a race at the open), the context opens the next
-superblock lazily as before, and a walk will end at the end of X.
+record inside X names it. So once the map/journal context's cursor reaches
+page ``reg_geom_pages / 2`` of X (rounded down), and X's P2L area pair allows
+it, the opener takes the successor Y with class MJ, appends SB_OPEN(Y) and
+NEXT_MAP_SB(Y), and gives Y a tracker. The context itself stays on X, and Y
+is parked. ``bft_jrnl`` closes the unit that holds NEXT_MAP_SB as soon as the
+record is in, so that unit is handed over and placed while about half of X is
+still free. When X is full the context goes on at the first position of Y in
+the next cycle, with no take and no open record. If X fills before its
+successor was taken (an empty pool, or an open that started just as X
+filled), the context opens the next superblock lazily as before, and a walk
+ends at the end of X.
 
-The margin is the whole superblock less the positions placed before the
-record's unit: the journal units and checkpoint pages already handed over,
-and the positions that the open of Y waited for. A failed program of the
-record's unit is copied by the recovery round at most 629 positions later
-(128 originals and fewer than 500 open copies), so the copy also lands in X
-while X has that many positions left after the original. The small geometry
-(2,048 units a superblock) keeps this with a wide margin. A 4-page geometry
-of 512 units does not guarantee it under a failure storm.
+The margin is half a superblock: 1,024 positions on the small geometry.
+Ahead of the record's unit there can be the journal units and checkpoint
+pages already handed over (at most the 64-slot journal ring and four
+16-page staging groups) and the positions placed while Y was taken. A failed
+program of the record's unit is copied by the recovery round at most 629
+positions later (128 originals and fewer than 500 open copies), so the copy
+also lands in X while that many positions are left after the original. The
+small geometry keeps both with room to spare. A 4-page geometry (512 units
+a superblock, margin 256) does not guarantee it under a failure storm.
 
-The successor costs one superblock of the pool for the life of X. Its take
-uses the map/journal class, which the table grants while any superblock is
-free, and while the pool is empty the opener waits in the take and holds other
-opens behind it, as for any map/journal open.
+The successor costs one superblock of the pool for the second half of X's
+life. Its take uses the map/journal class, which the table grants while any
+superblock is free, and while the pool is empty the opener waits in the take
+and holds other opens behind it, as for any map/journal open. The take of an
+unclean successor makes ``bft_sbt`` erase it while the map/journal stream
+still programs X, so ``bft_sched`` must suspend that erase for urgent
+map/journal groups (or let them wait), as it does for any erase.
 
 Ports of note
 -------------
@@ -352,8 +364,9 @@ accepts.
 Checks
 ------
 
-``dv/sva/bft_alloc_check.sv`` asserts that a slot arrives on ``wa`` only when
-the allocator does not hold it, that every flip is for a held slot, that a
+``dv/sva/bft_alloc_check.sv`` asserts that a slot arrives on ``wa`` or
+``wa_gc`` only when the allocator does not hold it, that host slots come on
+``wa`` and GC slots on ``wa_gc``, that every flip is for a held slot, that a
 group id is not issued twice before its status, that every status is for an
 issued group, that the plane mask is never empty, that only one ``take`` is
 outstanding and that ``mj_durable_pos`` never moves back. It also records the

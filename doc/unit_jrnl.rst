@@ -716,8 +716,8 @@ burst.
 For REPLAY the stream model places its positions in stripe order over
 superblocks 1, 2 and so on, as ``bft_alloc`` does on a geometry without bad
 blocks, names the next superblock with a NEXT_MAP_SB record at the first
-position of each superblock, as ``bft_alloc`` does when it takes the
-successor right after an open, and forces that record's unit out. Every
+position of each superblock (``bft_alloc`` names it half way through) and
+forces that record's unit out. Every
 program keeps its units on a NAND model that survives a cut (a failed
 program reads UNCORRECTABLE, an unfinished one reads erased), and the next
 life's stream starts in a fresh superblock. Single-unit reads on jop return

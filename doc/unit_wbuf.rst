@@ -52,10 +52,12 @@ can never take more than 256 slots from the host. A GC slot lives like this:
    expected PUA (the victim address) and the cold bit. The init enters the
    event pipeline like a result: the expected PUA becomes the slot's previous
    value, the flip-info RAM gets the GC flag and the GMI, and the slot goes
-   to ``bft_alloc`` on ``wa`` with ``wa_gc`` = 1 and ``wa_stream[0]`` = cold.
-   ``gsinit_ready`` is low in a cycle with a map result for us or a
-   ``wsinit`` pulse, because those share the pipeline and the flip-info
-   write port.
+   to ``bft_alloc`` on ``wa_gc`` with ``wa_gc_cold`` = cold. GC slots wait
+   in their own eight-entry queue, apart from the host queue of ``wa``, so
+   relocations keep moving while a host unit waits for a superblock.
+   ``gsinit_ready`` depends on the room of the GC queue only. It is low in
+   a cycle with a map result for us or a ``wsinit`` pulse, because those
+   share the pipeline and the flip-info write port.
 #. The flip sends GC_CAS expecting the previous value, so the relocation
    lands only if the map still holds the victim address.
 #. A success lands the unit (LAND on the new superblock) and takes one from
@@ -141,9 +143,10 @@ computes and writes them back. One level of forwarding covers the event just
 ahead, so back-to-back overwrites of one LBA inherit correctly. A CAS or UPDATE
 result takes the pipeline ahead of a drop in the same cycle.
 
-``wbuf_mres_ready`` depends only on the fill of the ``wa`` and count queues
-(eight entries each, two kept free for events in flight), never on
-``mres_valid``. We treat every cycle with ``mres_valid`` and
+``wbuf_mres_ready`` depends only on the fill of the host ``wa`` queue and the
+count queue (eight entries each, two kept free for events in flight), never on
+``mres_valid``. Note that a full host queue therefore also holds back GC_CAS
+results. ``tdrop_ready`` depends on the count queue only. We treat every cycle with ``mres_valid`` and
 ``wbuf_mres_ready`` high as a transfer, which holds because the map cache
 raises ``mres_valid`` only when every consumer is ready.
 
@@ -271,6 +274,6 @@ exactly the GC slots, that every flip, UPDATE result and CAS result is for a
 live slot, that every drop is for a slot not yet freed, that the live count
 matches the slots handed out and that no generation or live count goes below
 zero, and that ``wcnt_op`` is always DEC, FLIP, LAND or MISS. Handshake
-stability on ``wslot``, ``gslot``, ``wa``, ``wbuf_map`` and ``wcnt`` is
+stability on ``wslot``, ``gslot``, ``wa``, ``wa_gc``, ``wbuf_map`` and ``wcnt`` is
 checked with ``bft_hs_check``. The unit test is shared with ``bft_alloc`` and described in
 :doc:`unit_alloc`.

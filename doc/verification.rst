@@ -42,17 +42,22 @@ combinationally on an output of the block in the same cycle.
      - parse the ``m_nand`` beats, move data by reference between NAND, the
        buffer manager and DDR, return statuses with random ``s_nstat``
        backpressure
-     - beat format and last flags, one operation per die except READs during
-       a SUSPEND, in-order programming within a block, no program or erase
-       of a bad block, no erase of a superblock with programs in flight, no
-       erase that takes the only copy of an LBA's latest data, program
-       sources that hold data
+     - beat format and last flags, one operation per die except inside a
+       SUSPEND window, where READs, and PROGRAMs to another block while an
+       ERASE is suspended, run one at a time and each status is taken before
+       the next operation or the RESUME; in-order programming within a
+       block, no program or erase of a bad block, no erase of a superblock
+       with programs in flight, no erase that takes the only copy of an
+       LBA's latest data, program sources that hold data
    * - NAND
      - sparse pages per (die, plane, block) holding a host token or a 4 KiB
        image per unit; tR 2,000, tPROG 8,000, tBERS 20,000 cycles and a
-       64-cycle transfer per unit, all settable; program, erase and
-       uncorrectable-read faults by rate or by hook; a hook that holds one
-       operation for extra cycles; suspend and resume; a program whose status
+       64-cycle transfer per unit, all settable; a page register per die,
+       so a READ of the same block, page and plane as the die's last array
+       operation, with no program or erase since, costs only the transfer;
+       program, erase and uncorrectable-read faults by rate or by hook; a
+       hook that holds one operation for extra cycles; suspend and resume,
+       with PROGRAMs run inside a suspended erase; a program whose status
        the block has not taken becomes unreadable on a power cut, and an
        erase cut in flight leaves its block unreadable until erased again
      - every programmed unit counted by source: host handles, GC buffer

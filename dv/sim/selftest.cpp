@@ -149,6 +149,62 @@ void test_nand() {
   Pua p0 = p;
   p0.plane = 0;
   expect(b.nand.unit(p0).kind == Data::kErased, "erased unit reads erased");
+
+  // A PROGRAM to another block runs while an ERASE is suspended, and the erase ends after RESUME
+  errors = g_check.count();
+  before = b.statuses.size();
+  b.beats.push_back(ChannelBench::header(kNkErase, 0x1, 0x400D, Pua{0, 0, 9, 0, 0}.encode()));
+  b.run(1000);
+  b.beats.push_back(ChannelBench::header(kNkSuspend, 0, 0, Pua{0, 0, 0, 0, 0}.encode()));
+  b.program(0, 10, 0, 0x1, 0x200E, 0x100);
+  b.run(4 * 64 + 8000 + 20);
+  expect(b.statuses.size() == before + 1 && (b.statuses.back() & 0xFFFF) == 0x200E,
+         "PROGRAM during a suspended erase returns its status first");
+  b.program(0, 10, 1, 0x1, 0x200F, 0x100);
+  b.run(4 * 64 + 8000 + 20);
+  b.beats.push_back(ChannelBench::header(kNkResume, 0, 0, Pua{0, 0, 0, 0, 0}.encode()));
+  b.run(19000 + 20);
+  expect(b.statuses.size() == before + 3 && (b.statuses.back() & 0xFFFF) == 0x400D,
+         "suspended erase finishes after RESUME");
+  expect(g_check.count() == errors, "programs inside a suspended erase are legal");
+
+  // What the window still forbids: the erased block, and a second operation before a status
+  b.beats.push_back(ChannelBench::header(kNkErase, 0x1, 0x4010, Pua{0, 0, 11, 0, 0}.encode()));
+  b.run(1000);
+  b.beats.push_back(ChannelBench::header(kNkSuspend, 0, 0, Pua{0, 0, 0, 0, 0}.encode()));
+  b.program(0, 11, 0, 0x1, 0x2011, 0x100);
+  b.run(4 * 64 + 8000 + 20);
+  expect(g_check.count() == errors + 1, "PROGRAM to the block whose erase is suspended is reported");
+  b.program(0, 10, 2, 0x1, 0x2012, 0x100);
+  b.run(20);
+  b.read(Pua{0, 0, 10, 0, 0}, 0x0013, 0x904);
+  b.run(20);
+  expect(g_check.count() == errors + 2, "READ before the suspended PROGRAM's status is reported");
+  b.run(12000);
+  b.beats.push_back(ChannelBench::header(kNkResume, 0, 0, Pua{0, 0, 0, 0, 0}.encode()));
+  b.run(20000);
+
+  // Units of one page cost one tR, then only the transfer, until a program or erase
+  errors = g_check.count();
+  before = b.statuses.size();
+  b.read(Pua{0, 0, 10, 0, 0}, 0x0014, 0x905);
+  b.run(2000 + 64 + 10);
+  expect(b.statuses.size() == before + 1, "first unit of a page takes tR");
+  b.read(Pua{0, 0, 10, 0, 1}, 0x0015, 0x906);
+  b.run(64 + 10);
+  expect(b.statuses.size() == before + 2 && b.bufs.get(0x906).token == (kTokenTag | 1001),
+         "second unit of the page comes from the page register");
+  b.read(Pua{0, 0, 10, 1, 0}, 0x0016, 0x907);
+  b.run(64 + 10);
+  expect(b.statuses.size() == before + 2, "a unit of another page takes tR again");
+  b.run(2000);
+  b.program(0, 12, 0, 0x1, 0x2017, 0x100);
+  b.run(4 * 64 + 8000 + 20);
+  b.read(Pua{0, 0, 10, 1, 1}, 0x0018, 0x908);
+  b.run(64 + 10);
+  expect(b.statuses.size() == before + 4, "a program empties the page register");
+  b.run(2000);
+  expect(b.statuses.size() == before + 5 && g_check.count() == errors, "page register reads are legal");
 }
 
 void test_ddr() {

@@ -787,9 +787,15 @@ void t_pool_exhausted(Env& e) {
       last_progress = e.cycle;
     }
     if (e.cycle - last_progress > 1000000)
-      throw TestFail(strf("host writes stalled after %llu of %llu units (GC_TUNE status %llu%s)",
+      throw TestFail(strf("host writes stalled after %llu of %llu units (GC_TUNE status %llu%s, FREE_SBS %u, "
+                          "GC_VICTIMS %llu, GC_RELOCATED %llu, GC_ERASES %llu, PACE_STALLS %llu)\n",
                           (unsigned long long)last_units, (unsigned long long)target, (unsigned long long)gc,
-                          gc == kCfgsUnsupported ? ", GC not built" : ""));
+                          gc == kCfgsUnsupported ? ", GC not built" : "", e.fw.read(BFT_REG_FREE_SBS),
+                          (unsigned long long)e.fw.counter(BFT_CNT_GC_VICTIMS),
+                          (unsigned long long)e.fw.counter(BFT_CNT_GC_RELOCATED),
+                          (unsigned long long)e.fw.counter(BFT_CNT_GC_ERASES),
+                          (unsigned long long)e.fw.counter(BFT_CNT_PACE_STALLS)) +
+                     e.hang_report());
   }
   e.drain(2000000);
   e.audit("end");

@@ -92,8 +92,13 @@ void fill_random(Env& e, uint64_t units, Rng& rng, unsigned streams = 1, unsigne
       last_progress = e.cycle;
     }
     if (e.cycle - last_progress > 200000)
-      throw TestFail(strf("host writes stalled for 200,000 cycles after %llu units (FREE_SBS %u)\n",
-                          (unsigned long long)last_units, e.fw.read(BFT_REG_FREE_SBS)) +
+      throw TestFail(strf("host writes stalled for 200,000 cycles after %llu units (FREE_SBS %u, GC_VICTIMS %llu, "
+                          "GC_RELOCATED %llu, GC_ERASES %llu, PACE_STALLS %llu)\n",
+                          (unsigned long long)last_units, e.fw.read(BFT_REG_FREE_SBS),
+                          (unsigned long long)e.fw.counter(BFT_CNT_GC_VICTIMS),
+                          (unsigned long long)e.fw.counter(BFT_CNT_GC_RELOCATED),
+                          (unsigned long long)e.fw.counter(BFT_CNT_GC_ERASES),
+                          (unsigned long long)e.fw.counter(BFT_CNT_PACE_STALLS)) +
                      e.hang_report());
   }
 }

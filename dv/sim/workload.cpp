@@ -176,11 +176,12 @@ void print_reports(Env& e, const std::vector<std::string>& reports, const std::s
         printf("REPORT counter %-15s %llu\n", n.first, (unsigned long long)e.fw.counter(n.second));
       auto& ns = e.nand.stats;
       printf("REPORT model nand programs %llu units %llu (handle %llu, ddr %llu, pad %llu, journal %llu) "
-             "reads %llu erases %llu suspends %llu\n",
+             "reads %llu (page register %llu) erases %llu suspends %llu (programs inside %llu)\n",
              (unsigned long long)ns.program_ops, (unsigned long long)ns.units_programmed,
              (unsigned long long)ns.units_from_handle, (unsigned long long)ns.units_from_ddr,
              (unsigned long long)ns.units_pad, (unsigned long long)ns.units_journal,
-             (unsigned long long)ns.read_ops, (unsigned long long)ns.erase_ops, (unsigned long long)ns.suspends);
+             (unsigned long long)ns.read_ops, (unsigned long long)ns.register_hits, (unsigned long long)ns.erase_ops,
+             (unsigned long long)ns.suspends, (unsigned long long)ns.suspended_programs);
       printf("REPORT model host units written %llu read %llu outcomes nand %llu hit %llu zero %llu media %llu\n",
              (unsigned long long)e.host.stats.units_written, (unsigned long long)e.host.stats.units_read,
              (unsigned long long)e.host.stats.outcome[0], (unsigned long long)e.host.stats.outcome[1],

@@ -5,6 +5,9 @@ module bft_alloc_check (
     input wire        wa_valid,
     input wire        wa_ready,
     input wire [11:0] wa_slot,
+    input wire        wa_gc_valid,
+    input wire        wa_gc_ready,
+    input wire [11:0] wa_gc_slot,
     input wire        flip_valid,
     input wire        flip_ready,
     input wire [11:0] flip_slot,
@@ -38,6 +41,7 @@ module bft_alloc_check (
   bit           taking;
 
   wire          wa_take = wa_valid && wa_ready;
+  wire          wa_gc_take = wa_gc_valid && wa_gc_ready;
   wire          flip_take = flip_valid && flip_ready;
   wire          prg_take = prg_valid && prg_ready;
   wire          pst_take = pst_valid && pst_ready;
@@ -49,6 +53,7 @@ module bft_alloc_check (
       taking <= 1'b0;
     end else begin
       if (wa_take) held[wa_slot] <= 1'b1;
+      if (wa_gc_take) held[wa_gc_slot] <= 1'b1;
       if (flip_take) held[flip_slot] <= 1'b0;
       if (prg_take) issued[prg_group] <= 1'b1;
       if (pst_take) issued[pst_opid[7:0]] <= 1'b0;
@@ -59,6 +64,12 @@ module bft_alloc_check (
 
   a_wa_new_slot :
   assert property (@(posedge clk) disable iff (!rst_n) wa_take |-> !held[wa_slot]);
+  a_wa_gc_new_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) wa_gc_take |-> !held[wa_gc_slot]);
+  a_wa_gc_share :
+  assert property (@(posedge clk) disable iff (!rst_n) wa_gc_take |-> wa_gc_slot >= 12'd3840);
+  a_wa_host_share :
+  assert property (@(posedge clk) disable iff (!rst_n) wa_take |-> wa_slot < 12'd3840);
   a_flip_held :
   assert property (@(posedge clk) disable iff (!rst_n) flip_take |-> held[flip_slot]);
   a_group_once :

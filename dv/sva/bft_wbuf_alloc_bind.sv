@@ -42,13 +42,23 @@ bind bft_wbuf bft_hs_check #(
 );
 
 bind bft_wbuf bft_hs_check #(
-    .WIDTH(80)
+    .WIDTH(79)
 ) u_wa_hs (
     .clk    (clk),
     .rst_n  (rst_n),
     .valid  (wa_valid),
     .ready  (wa_ready),
-    .payload({wa_slot, wa_stream, wa_gc, wa_handle, wa_gmi})
+    .payload({wa_slot, wa_stream, wa_handle, wa_gmi})
+);
+
+bind bft_wbuf bft_hs_check #(
+    .WIDTH(76)
+) u_wa_gc_hs (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (wa_gc_valid),
+    .ready  (wa_gc_ready),
+    .payload({wa_gc_slot, wa_gc_cold, wa_gc_handle, wa_gc_gmi})
 );
 
 bind bft_wbuf bft_hs_check #(
@@ -87,6 +97,9 @@ bind bft_alloc bft_alloc_check u_alloc_check (
     .wa_valid      (wa_valid),
     .wa_ready      (wa_ready),
     .wa_slot       (wa_slot),
+    .wa_gc_valid   (wa_gc_valid),
+    .wa_gc_ready   (wa_gc_ready),
+    .wa_gc_slot    (wa_gc_slot),
     .flip_valid    (flip_valid),
     .flip_ready    (flip_ready),
     .flip_slot     (flip_slot),

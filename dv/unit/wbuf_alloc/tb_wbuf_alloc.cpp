@@ -74,6 +74,7 @@ struct Cfg {
   int prog_min = 30, prog_max = 300;
   int max_cycles = 400000;
   bool hold_pool = false;  // free pool starts empty and opens later
+  int host_floor = 0;      // host takes refused while the pool holds this many or fewer
   bool pv_checks = true;
   int streams = 16;
   std::set<int> mj_fail_at;  // map/journal groups, counted from one, that fail
@@ -182,6 +183,7 @@ struct Env {
   std::set<int> sb_failed;
   std::map<uint32_t, int> pua_status;  // 1 ok, 2 failed
   int pads = 0, prg_count = 0, mj_groups = 0, prg_units = 0;
+  int prg_class_count[4] = {0, 0, 0, 0};
   uint64_t last_prg = 0;
   // jrnl
   int jal_sent = 0;
@@ -353,7 +355,8 @@ static void drive() {
 
   // sbt
   dut->wcnt_ready = rdy();
-  dut->take_ready = !m.pool.empty() && m.got_delay < 0 && rdy();
+  bool floor_ok = dut->take_class != TKC_HOST || int(m.pool.size()) > m.c.host_floor;
+  dut->take_ready = !m.pool.empty() && floor_ok && m.got_delay < 0 && rdy();
   dut->got_valid = 0;
   if (m.got_delay == 0) {
     dut->got_valid = 1;
@@ -817,6 +820,7 @@ static void sample() {
     m.groups[gid] = g;
     m.gt_q.push_back(gid);
     m.prg_count++;
+    m.prg_class_count[g.cls & 3]++;
     m.last_prg = cyc;
   }
   if (dut->pst_valid && dut->pst_ready) {
@@ -1247,6 +1251,35 @@ static bool test_pool_empty() {
   return drain_and_audit(300000);
 }
 
+// Host takes are refused, as at the host floor of the pool, once the GC
+// contexts have opened. From the first host take that waits, the relocations
+// must still be placed and programmed.
+static bool test_host_floor() {
+  Cfg c;
+  c.writes = 2000;
+  c.gc_units = 400;
+  start(c, 1414);
+  Env& m = *e;
+  for (int i = 0; i < 20000; i++) cycle();
+  CHECK(m.ctx_opens[4] > 0 && m.ctx_opens[5] > 0, "GC contexts not open");
+  m.c.host_floor = 1000;
+  m.writes_left += 6000;
+  m.gc_left += 800;
+  int wait = 0;
+  while (wait < 200000 && !(dut->take_valid && dut->take_class == TKC_HOST)) {
+    cycle();
+    wait++;
+  }
+  CHECK(dut->take_valid && dut->take_class == TKC_HOST, "no host take waits");
+  int gc_before = m.prg_class_count[1];
+  for (int i = 0; i < 30000; i++) cycle();
+  CHECK(m.prg_class_count[1] >= gc_before + 16, "only %d GC groups while a host take waits",
+        m.prg_class_count[1] - gc_before);
+  m.c.host_floor = 0;
+  bool ok = drain_and_audit(600000);
+  return ok && !failed;
+}
+
 static bool test_backpressure() {
   Cfg c;
   c.ready = 0.35;
@@ -1402,6 +1435,7 @@ int main(int argc, char** argv) {
       {"program_fail", test_program_fail},
       {"mj_durable", test_mj},
       {"pool_empty", test_pool_empty},
+      {"host_floor", test_host_floor},
       {"backpressure", test_backpressure},
       {"reset_mid_traffic", test_reset},
       {"random_1", [] { return test_random(11); }},

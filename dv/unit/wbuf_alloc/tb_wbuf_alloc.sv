@@ -148,7 +148,12 @@ module tb_wbuf_alloc (
   wire flip_ready;
   wire [`BFT_SLOT_W-1:0] flip_slot;
   wire flip_valid;
-  wire wa_gc;
+  wire wa_gc_valid;
+  wire wa_gc_ready;
+  wire [`BFT_SLOT_W-1:0] wa_gc_slot;
+  wire wa_gc_cold;
+  wire [`BFT_HANDLE_W-1:0] wa_gc_handle;
+  wire [`BFT_GMI_W-1:0] wa_gc_gmi;
   wire [`BFT_GMI_W-1:0] wa_gmi;
   wire [`BFT_HANDLE_W-1:0] wa_handle;
   wire wa_ready;
@@ -204,9 +209,14 @@ module tb_wbuf_alloc (
       .wa_ready(wa_ready),
       .wa_slot(wa_slot),
       .wa_stream(wa_stream),
-      .wa_gc(wa_gc),
       .wa_handle(wa_handle),
       .wa_gmi(wa_gmi),
+      .wa_gc_valid(wa_gc_valid),
+      .wa_gc_ready(wa_gc_ready),
+      .wa_gc_slot(wa_gc_slot),
+      .wa_gc_cold(wa_gc_cold),
+      .wa_gc_handle(wa_gc_handle),
+      .wa_gc_gmi(wa_gc_gmi),
       .flip_valid(flip_valid),
       .flip_ready(flip_ready),
       .flip_slot(flip_slot),
@@ -238,9 +248,14 @@ module tb_wbuf_alloc (
       .wa_ready(wa_ready),
       .wa_slot(wa_slot),
       .wa_stream(wa_stream),
-      .wa_gc(wa_gc),
       .wa_handle(wa_handle),
       .wa_gmi(wa_gmi),
+      .wa_gc_valid(wa_gc_valid),
+      .wa_gc_ready(wa_gc_ready),
+      .wa_gc_slot(wa_gc_slot),
+      .wa_gc_cold(wa_gc_cold),
+      .wa_gc_handle(wa_gc_handle),
+      .wa_gc_gmi(wa_gc_gmi),
       .flip_valid(flip_valid),
       .flip_ready(flip_ready),
       .flip_slot(flip_slot),
