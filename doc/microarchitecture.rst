@@ -462,8 +462,8 @@ bundles below join it to the other units.
        because the valid counts are rebuilt until then
 
 ``wcnt`` from ``bft_wbuf`` carries ``wcnt_op`` (3 bits) in place of
-``wcnt_dec``: 0 INC and 1 DEC of the valid count, 2 FLIP (a flip CAS for a
-slot programmed into the superblock was sent: pending flips + 1), 3 LAND (that
+``wcnt_dec``: 0 INC and 1 DEC of the valid count, 2 FLIP (a flip for a slot
+programmed into the superblock was queued: pending flips + 1), 3 LAND (that
 CAS succeeded: count + 1 and pending flips - 1) and 4 MISS (that CAS failed:
 pending flips - 1). ``bft_sbt`` keeps the pending-flip count per superblock,
 and a closed superblock enters the victim index only when it is zero, so no

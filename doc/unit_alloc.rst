@@ -440,6 +440,11 @@ can pad or copy forever. Run it with ``make unit-wbuf_alloc``. It builds with
        one round fail many times over; the round must retry to the end
    * - pool_empty
      - no free superblock for 3,000 cycles, then a pool
+   * - host_floor
+     - host takes refused (the host floor) once the GC contexts are open, with
+       more host writes and relocations: from the first host take that waits,
+       at least 16 GC groups must be issued in 30,000 cycles, then the floor
+       lifts and everything drains
    * - backpressure
      - every ready and valid of the models high only 35 % of the time
    * - reset_mid_traffic
@@ -466,5 +471,5 @@ can pad or copy forever. Run it with ``make unit-wbuf_alloc``. It builds with
      - an error on the 41st P2L write response: ``alloc_fatal`` rises, holds
        and clears at reset
 
-All 21 pass with random initial state on Verilator seed 7 (``make
+All 22 pass with random initial state on Verilator seed 7 (``make
 unit-wbuf_alloc``).

@@ -451,6 +451,13 @@ fill engine is idle and the format has no request waiting, and
 runs at a time. For example, extent 5, first 3, end 17 writes the 14 pages
 from byte address ``(L2P_BASE + 5123) << 12`` on, 1,792 beats.
 
+During REPLAY a fill runs from ``first`` to the end of the extent, whatever
+``end`` says. A CONFIG record that the walk replays can take an extent that
+the load left alone, and the pages past the namespace's end still hold what
+DDR held after the cut, while the count rebuild reads every page of an
+extent with NAND entries. The extra pages cost one beat per eight entries,
+about 150,000 cycles for a whole extent.
+
 The fill engine writes each page as four 32-beat (1 KiB) bursts of all ones.
 It shares the DDR write port with the journal staging writes and the
 checkpoint, which go first when they have an address waiting, and it sends

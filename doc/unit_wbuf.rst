@@ -55,9 +55,9 @@ can never take more than 256 slots from the host. A GC slot lives like this:
    to ``bft_alloc`` on ``wa_gc`` with ``wa_gc_cold`` = cold. GC slots wait
    in their own eight-entry queue, apart from the host queue of ``wa``, so
    relocations keep moving while a host unit waits for a superblock.
-   ``gsinit_ready`` depends on the room of the GC queue only. It is low in
-   a cycle with a map result for us or a ``wsinit`` pulse, because those
-   share the pipeline and the flip-info write port.
+   ``gsinit_ready`` depends on the room of the GC queue only, never on the
+   host queue. It is low in a cycle with a map result for us or a ``wsinit``
+   pulse, because those share the pipeline and the flip-info write port.
 #. The flip sends GC_CAS expecting the previous value, so the relocation
    lands only if the map still holds the victim address.
 #. A success lands the unit (LAND on the new superblock) and takes one from
@@ -145,10 +145,14 @@ result takes the pipeline ahead of a drop in the same cycle.
 
 ``wbuf_mres_ready`` depends only on the fill of the host ``wa`` queue and the
 count queue (eight entries each, two kept free for events in flight), never on
-``mres_valid``. Note that a full host queue therefore also holds back GC_CAS
-results. ``tdrop_ready`` depends on the count queue only. We treat every cycle with ``mres_valid`` and
-``wbuf_mres_ready`` high as a transfer, which holds because the map cache
-raises ``mres_valid`` only when every consumer is ready.
+``mres_valid``. ``tdrop_ready`` depends on the count queue only. Note that a
+full host queue still holds back every map result, GC_CAS results included,
+so pacing must keep the host units that wait for a superblock below the
+twelve places of the two host queues (eight here, four in ``bft_alloc``).
+
+We treat every cycle with ``mres_valid`` and ``wbuf_mres_ready`` high as a
+transfer, which holds because the map cache raises ``mres_valid`` only when
+every consumer is ready.
 
 Count transfers
 ---------------
@@ -162,7 +166,7 @@ Count transfers
      - sent when
      - superblock
    * - FLIP (2)
-     - a flip leaves the flip queue for its CAS
+     - a flip from ``bft_alloc`` enters the flip queue
      - of the programmed PUA
    * - LAND (3)
      - that CAS succeeded
@@ -177,11 +181,19 @@ Count transfers
 INC (0) is not sent, since every increment comes with a landed flip. Every
 flip CAS, host or GC, gives exactly one FLIP and then one LAND or MISS, so the
 pending-flip count of every superblock returns to zero. FLIPs wait in their
-own four-entry queue and go ahead of results, and a flip leaves the flip queue
-only while that queue has room. A FLIP is queued many cycles before its CAS can
-return, so the table never sees a LAND or MISS before its FLIP. A LAND and its
+own four-entry queue and go ahead of results, and ``flip_ready`` is high only
+while that queue has room. A FLIP is queued before its flip reaches the CAS
+queue, so the table never sees a LAND or MISS before its FLIP. A LAND and its
 DEC travel as one entry and go one a cycle, LAND first. An offer that waits
 keeps its choice, so the payload holds until ready.
+
+The FLIP is counted as the flip enters the flip queue, not as its CAS leaves,
+to avoid a loop. The close of a superblock waits for its FLIPs, the area of
+the next superblock of the stream can wait for that close, host units wait
+in ``wa`` for that superblock, and a full ``wa`` queue holds back the map
+results that the CAS queue waits for. With 4 pages a block (512-unit
+superblocks) this loop stopped host writes after two superblocks of a stream
+(top test ``gc_race``).
 
 ``wcnt_flips`` counts the FLIPs taken. ``bft_alloc`` holds the close of a
 superblock until this count has passed every flip it sent for it, so
@@ -273,7 +285,7 @@ GC init is for a live GC slot, that context bit 23 of a CAS result marks
 exactly the GC slots, that every flip, UPDATE result and CAS result is for a
 live slot, that every drop is for a slot not yet freed, that the live count
 matches the slots handed out and that no generation or live count goes below
-zero, and that ``wcnt_op`` is always DEC, FLIP, LAND or MISS. Handshake
-stability on ``wslot``, ``gslot``, ``wa``, ``wa_gc``, ``wbuf_map`` and ``wcnt`` is
+zero, that neither ``wa`` queue is pushed while full, and that ``wcnt_op`` is
+always DEC, FLIP, LAND or MISS. Handshake stability on ``wslot``, ``gslot``, ``wa``, ``wa_gc``, ``wbuf_map`` and ``wcnt`` is
 checked with ``bft_hs_check``. The unit test is shared with ``bft_alloc`` and described in
 :doc:`unit_alloc`.

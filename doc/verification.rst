@@ -589,14 +589,15 @@ not run again.
      - at most 4
      - measure-gc-throughput
    * - p99.9 latency rise during commits, longest commit
-     - not run: commits under traffic stop on a PROGRAM sent during a
-       suspended ERASE (Findings)
+     - not run since the NAND model runs PROGRAMs inside a suspended
+       ERASE (reconfig_traffic now passes)
      - 4,096 and 50,000 cycles
      - measure-reconfig
    * - top-level tests (31 earlier, 26 new)
      - earlier: 28 of 31 pass (reset and fatal fail on the working tree,
-       pool_exhausted is known); new: 5 of 26 pass (shrink_inflight, delete_inflight, cfg_backpressure,
-       cfg_errors, epoch_record_order)
+       pool_exhausted is known); new: 7 of 26 pass (shrink_inflight, delete_inflight, cfg_backpressure,
+       cfg_errors, epoch_record_order, and reconfig_traffic and
+       cfg_back_to_back, run singly since the suspend change)
      - all
      - test-top
    * - model self-test (devices, reference model with epochs and rebase, GC
@@ -658,14 +659,13 @@ reset).
      - stimulus
      - expected
      - seen
-   * - reconfig_traffic, cfg_back_to_back, gc_checkpoint, dr18_fail_queued
-     - commits or GC while fresh superblocks are erased; an urgent
-       map/journal group is due on a die whose ERASE is running
-     - after a SUSPEND only READs go to the die (interface specification,
-       NAND command beats), and the PROGRAM waits for the erase status
-     - SUSPEND, then a PROGRAM to the same die with the erase suspended; the
-       channel model holds it behind the erase and the run hangs. Either the
-       scheduler or the interface specification must change
+   * - gc_checkpoint, dr18_fail_queued
+     - 4 pages per block, GC_TUNE low 5 high 7 reserve 3, random
+       single-unit writes with CHECKPOINT rounds or a PROGRAM_FAIL
+     - GC keeps the pool above the host floor and every write completes
+     - host writes stall at FREE_SBS 3 (the reserve) while GC goes on
+       relocating (gc_checkpoint: 21 victims, 6,575 units relocated for
+       2,900 host units)
    * - powercut_rand_1, powercut_rand_2
      - random commits under mixed traffic, before any cut (a few thousand
        cycles after a STREAM_MAP)
@@ -692,7 +692,9 @@ reset).
    * - pool_exhausted, dr01_pacing_stop
      - free pool at its floors with every stream open, no FLUSH
      - every write completes and the audit holds
-     - host writes stall (16,367 of 32,768 and 4,131 units)
+     - host writes stall (24,260 of 32,768 and 4,131 units) with the pool
+       below its floors, two victims taken and never erased, and NAND and
+       DDR idle
    * - replay_cut, dr02_ckpt_copy, dr06_journal_fail_cut, dr12_resize_cut,
        dr13_open_cut, dr14_root_fail, dr16_second_cut, dr21_shrink_grow,
        ``--powercuts``

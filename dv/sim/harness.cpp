@@ -44,6 +44,8 @@ Env::Env(const Options& o)
     c->on_erase = [this](unsigned die, unsigned plane, unsigned blk) {
       const Nand::Block* b = nand.find_block(die, plane, blk);
       if (!b) return;
+      // while REPLAY runs after a cut, the recovery check decides what had to survive
+      if (!fw.replay_done && cuts > 0) return;
       for (unsigned pg = 0; pg < b->pages.size() && pg < b->next_page; pg++)
         for (unsigned u = 0; u < 4; u++) {
           const Data& d = b->pages[pg][u];

@@ -269,7 +269,7 @@ class Env {
   // After power_cut: REPLAY (cut again after replay_cut cycles if non-zero), find which configuration each
   // interrupted operation took, and check every LBA against the durability rule. Returns false when
   // REPLAY formatted the drive, which fails unless allow_format.
-  bool recover(const std::string& label, bool allow_format, uint64_t replay_cut = 0);
+  bool recover(const std::string& label, bool allow_format, uint64_t replay_cut = 0, bool reset_released = false);
   bool recovery_check(const std::string& label);
   void learn_extents(const std::function<void(const std::string&)>& complain);
   uint64_t cuts = 0, recoveries = 0;

@@ -180,9 +180,11 @@ CmdPtr probe(Env& e, unsigned ns, uint32_t lba) {
 
 }  // namespace
 
-bool Env::recover(const std::string& label, bool allow_format, uint64_t replay_cut) {
-  run(8 + rng.below(24));
-  set_reset(false);
+bool Env::recover(const std::string& label, bool allow_format, uint64_t replay_cut, bool reset_released) {
+  if (!reset_released) {
+    run(8 + rng.below(24));
+    set_reset(false);
+  }
   if (replay_cut) cut_at_ = cycle + replay_cut;
   uint64_t t0 = cycle;
   fw.bring_up(false, true);

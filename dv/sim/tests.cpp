@@ -702,17 +702,24 @@ void t_reset(Env& e) {
   e.run(8 + rng.below(24));
   e.set_reset(false);
 
-  // First cycle after reset: a command and a config operation waiting, APB read
+  // First cycle after reset: a command and a config operation waiting, APB read. The
+  // command is a READ: a FLUSH accepted after the cut would claim the lost writes as flushed.
   e.host.probe_early = true;
-  auto probe = e.host.flush();
+  Cmd pr;
+  pr.opc = kOpcRead;
+  pr.ns = 1;
+  pr.lba = 0;
+  pr.count = 1;
+  pr.lenient = true;
+  auto probe = e.host.submit(pr);
   id = e.fw.read(BFT_REG_ID);
   require(id == BFT_REG_ID_RESET, strf("ID reads 0x%08x in the first cycles after reset", id));
   require(e.fw.read(BFT_REG_IO_ENABLE) == 0, "IO_ENABLE set after reset before REPLAY");
   require(!probe->accepted, "s_cmd accepted a command after reset before REPLAY");
   e.host.probe_early = false;
 
-  // Format and continue
-  e.fw.bring_up();
+  // Recover from the root and the journal, then continue
+  e.recover("mid-traffic reset", false, 0, true);
   e.wait_done(probe);
   random_traffic(e, 1200, 16384, 8, 2, 3, rng);
   e.drain();
@@ -745,9 +752,7 @@ void t_fatal(Env& e) {
   (void)miss;
   e.power_cut();
   e.ddr.set_error_range(1, 0);
-  e.run(16);
-  e.set_reset(false);
-  e.fw.bring_up();
+  e.recover("after the fatal error", false);
   require((e.fw.read(BFT_REG_CONTROL) & BFT_CONTROL_FATAL) == 0, "FATAL survived reset");
   auto w2 = e.host.write(1, 0x10, 1);
   e.wait_done(w2);
@@ -962,7 +967,7 @@ const std::vector<TestDef>& all_tests() {
       {"journal_program_fail", "a journal unit's program fails, then FLUSH", t_journal_fail},
       {"group_timeout", "a partial group is padded and programmed with no FLUSH", t_group_timeout},
       {"suspend", "reads behind programs use SUSPEND", t_suspend},
-      {"reset", "access in the first cycle after reset, reset in mid-traffic, format and continue", t_reset},
+      {"reset", "access in the first cycle after reset, reset in mid-traffic, recover and continue", t_reset},
       {"fatal", "AXI SLVERR sets FATAL until reset", t_fatal},
       {"pool_exhausted", "free pool exhausted with every stream open", t_pool_exhausted},
       {"measure_hit_latency", "cycles from s_cmd to the m_nand READ header on a map-cache hit", m_hit_latency},

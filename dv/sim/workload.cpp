@@ -109,8 +109,24 @@ uint64_t run_workload(Env& e, const std::string& name, uint64_t ops, uint64_t un
     }
   }
   uint64_t issued = 0, submitted_units = 0;
+  uint64_t last_done = e.host.stats.units_written + e.host.stats.units_read, last_progress = e.cycle;
   auto more = [&] { return (ops && issued < ops) || (units && submitted_units < units); };
   while (more()) {
+    // Stall watchdog, so a stuck run ends long before its cycle limit
+    uint64_t done = e.host.stats.units_written + e.host.stats.units_read;
+    if (done != last_done) {
+      last_done = done;
+      last_progress = e.cycle;
+    } else if (e.cycle - last_progress > 2000000) {
+      throw TestFail(strf("%s: no host unit completed for 2,000,000 cycles after %llu units submitted (FREE_SBS %u, "
+                          "GC_VICTIMS %llu, GC_RELOCATED %llu, GC_ERASES %llu, PACE_STALLS %llu)\n",
+                          name.c_str(), (unsigned long long)submitted_units, e.fw.read(BFT_REG_FREE_SBS),
+                          (unsigned long long)e.fw.counter(BFT_CNT_GC_VICTIMS),
+                          (unsigned long long)e.fw.counter(BFT_CNT_GC_RELOCATED),
+                          (unsigned long long)e.fw.counter(BFT_CNT_GC_ERASES),
+                          (unsigned long long)e.fw.counter(BFT_CNT_PACE_STALLS)) +
+                     e.hang_report());
+    }
     if (e.host.pending() == 0 && e.host.in_flight() < e.host.qd) {
       Cmd c = g.next();
       if (c.opc == kOpcWrite) {

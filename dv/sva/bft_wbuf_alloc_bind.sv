@@ -28,7 +28,11 @@ bind bft_wbuf bft_wbuf_check u_wbuf_check (
     .free_valid     (free_push_reg),
     .free_slot      (free_slot_reg),
     .wcnt_valid     (wcnt_valid),
-    .wcnt_op        (wcnt_op)
+    .wcnt_op        (wcnt_op),
+    .wa_push        (s1_update),
+    .wa_push_ready  (wa_push_ready),
+    .gq_push        (s1_gcinit),
+    .gq_push_ready  (gq_push_ready)
 );
 
 bind bft_wbuf bft_hs_check #(

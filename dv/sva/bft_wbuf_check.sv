@@ -28,7 +28,11 @@ module bft_wbuf_check (
     input wire        free_valid,
     input wire [11:0] free_slot,
     input wire        wcnt_valid,
-    input wire [ 2:0] wcnt_op
+    input wire [ 2:0] wcnt_op,
+    input wire        wa_push,
+    input wire        wa_push_ready,
+    input wire        gq_push,
+    input wire        gq_push_ready
 );
 
   localparam MCL_HOST = 3'd0;
@@ -101,6 +105,11 @@ module bft_wbuf_check (
   a_live_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) cas_result |-> wbuf_live_count != 13'd0);
   // increments only come with a landed flip, so INC and codes above MISS never go out
+  // neither wa queue is ever pushed while full
+  a_wa_room :
+  assert property (@(posedge clk) disable iff (!rst_n) wa_push |-> wa_push_ready);
+  a_wa_gc_room :
+  assert property (@(posedge clk) disable iff (!rst_n) gq_push |-> gq_push_ready);
   a_wcnt_op :
   assert property (@(posedge clk) disable iff (!rst_n)
       wcnt_valid |-> (wcnt_op >= 3'd1) && (wcnt_op <= 3'd4));

@@ -20,9 +20,14 @@ module bft_alloc (
     output wire                        wa_ready,
     input  wire [     `BFT_SLOT_W-1:0] wa_slot,
     input  wire [   `BFT_STREAM_W-1:0] wa_stream,
-    input  wire                        wa_gc,
     input  wire [   `BFT_HANDLE_W-1:0] wa_handle,
     input  wire [      `BFT_GMI_W-1:0] wa_gmi,
+    input  wire                        wa_gc_valid,
+    output wire                        wa_gc_ready,
+    input  wire [     `BFT_SLOT_W-1:0] wa_gc_slot,
+    input  wire                        wa_gc_cold,
+    input  wire [   `BFT_HANDLE_W-1:0] wa_gc_handle,
+    input  wire [      `BFT_GMI_W-1:0] wa_gc_gmi,
     output wire                        flip_valid,
     input  wire                        flip_ready,
     output wire [     `BFT_SLOT_W-1:0] flip_slot,
@@ -153,6 +158,12 @@ module bft_alloc (
   wire [`BFT_HANDLE_W-1:0] wq_handle;
   wire [   `BFT_GMI_W-1:0] wq_gmi;
   wire [   `BFT_OSB_W-1:0] wq_osb;
+  wire                     gq_valid;
+  wire                     gq_pop;
+  wire [  `BFT_SLOT_W-1:0] gq_slot;
+  wire [`BFT_HANDLE_W-1:0] gq_handle;
+  wire [   `BFT_GMI_W-1:0] gq_gmi;
+  wire [   `BFT_OSB_W-1:0] gq_osb;
   wire                     jq_valid;
   wire                     jq_pop;
   wire [`BFT_HANDLE_W-1:0] jq_ref;
@@ -179,9 +190,14 @@ module bft_alloc (
       .wa_ready      (wa_ready),
       .wa_slot       (wa_slot),
       .wa_stream     (wa_stream),
-      .wa_gc         (wa_gc),
       .wa_handle     (wa_handle),
       .wa_gmi        (wa_gmi),
+      .wa_gc_valid   (wa_gc_valid),
+      .wa_gc_ready   (wa_gc_ready),
+      .wa_gc_slot    (wa_gc_slot),
+      .wa_gc_cold    (wa_gc_cold),
+      .wa_gc_handle  (wa_gc_handle),
+      .wa_gc_gmi     (wa_gc_gmi),
       .jal_valid     (jal_valid),
       .jal_ready     (jal_ready),
       .jal_ref       (jal_ref),
@@ -198,6 +214,12 @@ module bft_alloc (
       .wq_handle     (wq_handle),
       .wq_gmi        (wq_gmi),
       .wq_osb        (wq_osb),
+      .gq_valid      (gq_valid),
+      .gq_pop        (gq_pop),
+      .gq_slot       (gq_slot),
+      .gq_handle     (gq_handle),
+      .gq_gmi        (gq_gmi),
+      .gq_osb        (gq_osb),
       .jq_valid      (jq_valid),
       .jq_pop        (jq_pop),
       .jq_ref        (jq_ref),
@@ -338,14 +360,19 @@ module bft_alloc (
       osb_ready[`BFT_OSB_MJ];
   wire go_jal = place_ok && !go_retry && !go_pad && !go_sum && !go_copy && jq_valid &&
       mj_jal_ok && osb_ready[`BFT_OSB_MJ];
-  wire go_wa = place_ok && !go_retry && !go_pad && !go_sum && !go_copy && !go_jal && wq_valid &&
-      osb_ready[wq_osb] && osb_data_ok[wq_osb];
-  wire go = go_retry || go_pad || go_sum || go_copy || go_jal || go_wa;
-  wire go_data = go_retry || go_pad || go_wa;
+  // Host and GC heads are taken on their own, so either may wait for its
+  // superblock without holding up the other.
+  wire go_gc = place_ok && !go_retry && !go_pad && !go_sum && !go_copy && !go_jal && gq_valid &&
+      osb_ready[gq_osb] && osb_data_ok[gq_osb];
+  wire go_wa = place_ok && !go_retry && !go_pad && !go_sum && !go_copy && !go_jal && !go_gc &&
+      wq_valid && osb_ready[wq_osb] && osb_data_ok[wq_osb];
+  wire go = go_retry || go_pad || go_sum || go_copy || go_jal || go_gc || go_wa;
+  wire go_data = go_retry || go_pad || go_gc || go_wa;
 
   assign rt_pop = go_retry;
   assign jq_pop = go_jal;
   assign wq_pop = go_wa;
+  assign gq_pop = go_gc;
 
   reg  [   `BFT_OSB_W-1:0] sel_osb;
   reg  [              1:0] sel_kind;
@@ -396,6 +423,11 @@ module bft_alloc (
       sel_kind   = KIND_MJ;
       sel_ref    = jq_ref;
       sel_urgent = jq_urgent;
+    end else if (go_gc) begin
+      sel_osb  = gq_osb;
+      sel_slot = gq_slot;
+      sel_gmi  = gq_gmi;
+      sel_ref  = gq_handle;
     end
   end
 
@@ -910,10 +942,10 @@ module bft_alloc (
   reg  [         OSBS-1:0] area_free;
   reg                      opener_busy_reg;
 
-  // Map/journal successor. Once the stream has opened superblock X we take
-  // its successor Y at once, append SB_OPEN(Y) and NEXT_MAP_SB(Y), and park
-  // Y until X is full. The record's unit is forced out by bft_jrnl and so
-  // lands near the start of X, well ahead of X's end.
+  // Map/journal successor. Once the stream is half way through superblock X
+  // we take its successor Y, append SB_OPEN(Y) and NEXT_MAP_SB(Y), and park Y
+  // until X is full. bft_jrnl forces the record's unit out, so it is placed
+  // with about half of X still ahead of it.
   reg                      mj_pre_reg;
   reg                      mj_park_reg;
   reg  [    `BFT_SB_W-1:0] mj_park_sb_reg;
@@ -923,6 +955,7 @@ module bft_alloc (
   reg  [  `BFT_PLANES-1:0] mj_park_first_pmask_reg;
   reg                      mj_park_empty_reg;
   wire                     mj_is_open = (osb_state_reg[`BFT_OSB_MJ] == OS_OPEN);
+  wire                     mj_half = (osb_page_reg[`BFT_OSB_MJ] >= {1'b0, reg_geom_pages[11:1]});
   wire                     mj_pre_start = start_valid && (start_osb == `BFT_OSB_MJ) && mj_is_open;
   wire                     mj_park = commit_valid && (commit_osb == `BFT_OSB_MJ) && mj_pre_reg &&
                                      mj_is_open;
@@ -972,9 +1005,10 @@ module bft_alloc (
     if (!opener_busy_reg && !start_valid) begin
       if (rt_valid && (osb_state_reg[rt_osb] == OS_CLOSED)) open_request[rt_osb] = 1'b1;
       if (wq_valid && (osb_state_reg[wq_osb] == OS_CLOSED)) open_request[wq_osb] = 1'b1;
+      if (gq_valid && (osb_state_reg[gq_osb] == OS_CLOSED)) open_request[gq_osb] = 1'b1;
       if ((jq_valid || cp_valid) && (osb_state_reg[`BFT_OSB_MJ] == OS_CLOSED) && !mj_park_reg)
         open_request[`BFT_OSB_MJ] = 1'b1;
-      if (mj_is_open && !mj_pre_reg && !mj_park_reg) open_request[`BFT_OSB_MJ] = 1'b1;
+      if (mj_is_open && mj_half && !mj_pre_reg && !mj_park_reg) open_request[`BFT_OSB_MJ] = 1'b1;
     end
   end
 
@@ -1082,8 +1116,8 @@ module bft_alloc (
       .flush_pad        (flush_pad),
       .pace_stop        (pace_stop),
       .mj_urgent        (mj_urgent),
-      .wa_valid         (wa_valid),
-      .wq_valid         (wq_valid),
+      .wa_valid         (wa_valid || wa_gc_valid),
+      .wq_valid         (wq_valid || gq_valid),
       .started          (osb_started_reg),
       .padable          (osb_ready & osb_data_ok),
       .go               (go && !sel_mark),

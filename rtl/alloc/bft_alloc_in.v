@@ -12,9 +12,14 @@ module bft_alloc_in #(
     output wire                     wa_ready,
     input  wire [  `BFT_SLOT_W-1:0] wa_slot,
     input  wire [`BFT_STREAM_W-1:0] wa_stream,
-    input  wire                     wa_gc,
     input  wire [`BFT_HANDLE_W-1:0] wa_handle,
     input  wire [   `BFT_GMI_W-1:0] wa_gmi,
+    input  wire                     wa_gc_valid,
+    output wire                     wa_gc_ready,
+    input  wire [  `BFT_SLOT_W-1:0] wa_gc_slot,
+    input  wire                     wa_gc_cold,
+    input  wire [`BFT_HANDLE_W-1:0] wa_gc_handle,
+    input  wire [   `BFT_GMI_W-1:0] wa_gc_gmi,
     input  wire                     jal_valid,
     output wire                     jal_ready,
     input  wire [`BFT_HANDLE_W-1:0] jal_ref,
@@ -31,6 +36,12 @@ module bft_alloc_in #(
     output wire [`BFT_HANDLE_W-1:0] wq_handle,
     output wire [   `BFT_GMI_W-1:0] wq_gmi,
     output wire [   `BFT_OSB_W-1:0] wq_osb,
+    output wire                     gq_valid,
+    input  wire                     gq_pop,
+    output wire [  `BFT_SLOT_W-1:0] gq_slot,
+    output wire [`BFT_HANDLE_W-1:0] gq_handle,
+    output wire [   `BFT_GMI_W-1:0] gq_gmi,
+    output wire [   `BFT_OSB_W-1:0] gq_osb,
     output wire                     jq_valid,
     input  wire                     jq_pop,
     output wire [`BFT_HANDLE_W-1:0] jq_ref,
@@ -45,7 +56,8 @@ module bft_alloc_in #(
     output wire [`BFT_HANDLE_W-1:0] rt_ref
 );
 
-  localparam WA_W = `BFT_SLOT_W + `BFT_STREAM_W + 1 + `BFT_HANDLE_W + `BFT_GMI_W;
+  localparam WA_W = `BFT_SLOT_W + `BFT_STREAM_W + `BFT_HANDLE_W + `BFT_GMI_W;
+  localparam GQ_W = `BFT_SLOT_W + 1 + `BFT_HANDLE_W + `BFT_GMI_W;
   localparam JAL_W = `BFT_HANDLE_W + 8 + 1;
 
   // slots and journal units
@@ -64,7 +76,7 @@ module bft_alloc_in #(
       .rst_n  (rst_n),
       .s_valid(wa_valid && active),
       .s_ready(wq_push_ready),
-      .s_data ({wa_slot, wa_stream, wa_gc, wa_handle, wa_gmi}),
+      .s_data ({wa_slot, wa_stream, wa_handle, wa_gmi}),
       .m_valid(wq_valid),
       .m_ready(wq_pop),
       .m_data (wq_head),
@@ -72,6 +84,36 @@ module bft_alloc_in #(
   );
 
   assign wa_ready = wq_push_ready && active;
+
+  // Relocated units have their own queue, so a host unit waiting for its
+  // superblock never holds up the GC units that would free one.
+  wire [GQ_W-1:0] gq_head;
+  wire [     2:0] gq_count;
+  wire            gq_push_ready;
+
+  bft_fifo #(
+      .WIDTH(GQ_W),
+      .DEPTH(4)
+  ) u_wa_gc_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(wa_gc_valid && active),
+      .s_ready(gq_push_ready),
+      .s_data ({wa_gc_slot, wa_gc_cold, wa_gc_handle, wa_gc_gmi}),
+      .m_valid(gq_valid),
+      .m_ready(gq_pop),
+      .m_data (gq_head),
+      .count  (gq_count)
+  );
+
+  assign wa_gc_ready = gq_push_ready && active;
+
+  wire gq_cold = gq_head[`BFT_HANDLE_W+`BFT_GMI_W];
+
+  assign gq_slot   = gq_head[GQ_W-1-:`BFT_SLOT_W];
+  assign gq_handle = gq_head[`BFT_GMI_W+:`BFT_HANDLE_W];
+  assign gq_gmi    = gq_head[`BFT_GMI_W-1:0];
+  assign gq_osb    = gq_cold ? `BFT_OSB_GC_COLD : `BFT_OSB_GC_HOT;
 
   bft_fifo #(
       .WIDTH(JAL_W),
@@ -91,7 +133,6 @@ module bft_alloc_in #(
   assign jal_ready = jq_push_ready && active;
 
   wire [`BFT_STREAM_W-1:0] wq_stream = wq_head[WA_W-1-`BFT_SLOT_W-:`BFT_STREAM_W];
-  wire                     wq_gc = wq_head[`BFT_HANDLE_W+`BFT_GMI_W];
 
   assign wq_slot   = wq_head[WA_W-1-:`BFT_SLOT_W];
   assign wq_handle = wq_head[`BFT_GMI_W+:`BFT_HANDLE_W];
@@ -112,9 +153,7 @@ module bft_alloc_in #(
     end
   end
 
-  // GC units pick their stream with bit 0 of the stream number
-  assign wq_osb = wq_gc ? (wq_stream[0] ? `BFT_OSB_GC_COLD : `BFT_OSB_GC_HOT) :
-      {1'b0, smap_reg[wq_stream]};
+  assign wq_osb = {1'b0, smap_reg[wq_stream]};
 
   // replacement units of failed groups
   wire [RETRY_W-1:0] rt_head;
@@ -142,7 +181,7 @@ module bft_alloc_in #(
 
   // the caller keeps room in the retry queue before it starts a status
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, wq_count, jq_count, rt_push_ready};
+  wire unused_ok = &{1'b0, wq_count, gq_count, jq_count, rt_push_ready};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -60,7 +60,7 @@ module bft_alloc_open (
   reg     [             23:0] units_reg;
   reg                         next_rec_reg;
 
-  // map/journal first, then the lowest stream
+  // map/journal first, then GC, then the lowest host stream
   reg                         pick_any;
   reg     [   `BFT_OSB_W-1:0] pick;
 
@@ -73,7 +73,10 @@ module bft_alloc_open (
     for (index = 7; index >= 0; index = index - 1) begin
       if (open_request[index]) pick_low = index[`BFT_OSB_W-1:0];
     end
-    pick = open_request[`BFT_OSB_MJ] ? `BFT_OSB_MJ : pick_low;
+    if (open_request[`BFT_OSB_MJ]) pick = `BFT_OSB_MJ;
+    else if (open_request[`BFT_OSB_GC_HOT]) pick = `BFT_OSB_GC_HOT;
+    else if (open_request[`BFT_OSB_GC_COLD]) pick = `BFT_OSB_GC_COLD;
+    else pick = pick_low;
   end
 
   // good planes within the programmed geometry

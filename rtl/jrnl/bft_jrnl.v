@@ -958,7 +958,11 @@ module bft_jrnl (
   wire        fill_req_ready;
   wire        fill_done;
   wire [27:0] xfill_page = reg_l2p_base + {7'd0, xfill_extent, xfill_first[9:0]};
-  wire [11:0] xfill_count = {1'b0, xfill_end - xfill_first};
+  // During REPLAY the pages past the namespace's end still hold what DDR held
+  // after the cut, and the count rebuild reads the whole extent, so a fill
+  // then runs to the end of the extent.
+  wire [10:0] xfill_last = replay_busy ? 11'd1024 : xfill_end;
+  wire [11:0] xfill_count = {1'b0, xfill_last - xfill_first};
   wire        fill_req_valid = rpl_fill_valid || xfill_valid;
 
   assign rpl_fill_ready = fill_req_ready;

@@ -246,9 +246,14 @@ module bft_top (
   wire                        wa_ready;
   wire [     `BFT_SLOT_W-1:0] wa_slot;
   wire [   `BFT_STREAM_W-1:0] wa_stream;
-  wire                        wa_gc;
   wire [   `BFT_HANDLE_W-1:0] wa_handle;
   wire [      `BFT_GMI_W-1:0] wa_gmi;
+  wire                        wa_gc_valid;
+  wire                        wa_gc_ready;
+  wire [     `BFT_SLOT_W-1:0] wa_gc_slot;
+  wire                        wa_gc_cold;
+  wire [   `BFT_HANDLE_W-1:0] wa_gc_handle;
+  wire [      `BFT_GMI_W-1:0] wa_gc_gmi;
   wire                        wcnt_valid;
   wire                        wcnt_ready;
   wire [       `BFT_SB_W-1:0] wcnt_sb;
@@ -957,9 +962,14 @@ module bft_top (
       .wa_ready       (wa_ready),
       .wa_slot        (wa_slot),
       .wa_stream      (wa_stream),
-      .wa_gc          (wa_gc),
       .wa_handle      (wa_handle),
       .wa_gmi         (wa_gmi),
+      .wa_gc_valid    (wa_gc_valid),
+      .wa_gc_ready    (wa_gc_ready),
+      .wa_gc_slot     (wa_gc_slot),
+      .wa_gc_cold     (wa_gc_cold),
+      .wa_gc_handle   (wa_gc_handle),
+      .wa_gc_gmi      (wa_gc_gmi),
       .flip_valid     (flip_valid),
       .flip_ready     (flip_ready),
       .flip_slot      (flip_slot),
@@ -991,9 +1001,14 @@ module bft_top (
       .wa_ready         (wa_ready),
       .wa_slot          (wa_slot),
       .wa_stream        (wa_stream),
-      .wa_gc            (wa_gc),
       .wa_handle        (wa_handle),
       .wa_gmi           (wa_gmi),
+      .wa_gc_valid      (wa_gc_valid),
+      .wa_gc_ready      (wa_gc_ready),
+      .wa_gc_slot       (wa_gc_slot),
+      .wa_gc_cold       (wa_gc_cold),
+      .wa_gc_handle     (wa_gc_handle),
+      .wa_gc_gmi        (wa_gc_gmi),
       .flip_valid       (flip_valid),
       .flip_ready       (flip_ready),
       .flip_slot        (flip_slot),

@@ -57,9 +57,14 @@ module bft_wbuf (
     input  wire                       wa_ready,
     output wire [    `BFT_SLOT_W-1:0] wa_slot,
     output wire [  `BFT_STREAM_W-1:0] wa_stream,
-    output wire                       wa_gc,
     output wire [  `BFT_HANDLE_W-1:0] wa_handle,
     output wire [     `BFT_GMI_W-1:0] wa_gmi,
+    output wire                       wa_gc_valid,
+    input  wire                       wa_gc_ready,
+    output wire [    `BFT_SLOT_W-1:0] wa_gc_slot,
+    output wire                       wa_gc_cold,
+    output wire [  `BFT_HANDLE_W-1:0] wa_gc_handle,
+    output wire [     `BFT_GMI_W-1:0] wa_gc_gmi,
     input  wire                       flip_valid,
     output wire                       flip_ready,
     input  wire [    `BFT_SLOT_W-1:0] flip_slot,
@@ -97,7 +102,8 @@ module bft_wbuf (
   localparam CTX_GC = 23;
   localparam CTX_GEN_LO = 12;
 
-  localparam WA_W = `BFT_SLOT_W + `BFT_STREAM_W + 1 + `BFT_HANDLE_W + `BFT_GMI_W;
+  localparam WA_W = `BFT_SLOT_W + `BFT_STREAM_W + `BFT_HANDLE_W + `BFT_GMI_W;
+  localparam GQ_W = `BFT_SLOT_W + 1 + `BFT_HANDLE_W + `BFT_GMI_W;
   // GC slots are the top of the table, a share that wslot never hands out
   localparam GC_SLOTS = 256;
   localparam GC_BASE = `BFT_SLOTS - GC_SLOTS;
@@ -184,14 +190,18 @@ module bft_wbuf (
   // Result and drop acceptance
   // -------------------------------------------------------------------------
   wire [3:0] wa_count;
+  wire [3:0] gq_count;
   wire [3:0] cnt_count;
   wire [2:0] cas_count;
 
   // One event a cycle enters the pipeline and the one ahead of it may still
-  // push, so each queue keeps two places free.
-  wire queue_room = (wa_count < WA_DEPTH - 1) && (cnt_count < 4'd7);
+  // push, so each queue keeps two places free. Host and GC units wait in
+  // separate queues, so a full host queue never holds up a GC init.
+  wire cnt_room = (cnt_count < 4'd7);
+  wire host_room = (wa_count < WA_DEPTH - 1) && cnt_room;
+  wire gc_room = (gq_count < WA_DEPTH - 1);
 
-  assign wbuf_mres_ready = active && queue_room;
+  assign wbuf_mres_ready = active && host_room;
 
   wire mres_update = (mres_client == `BFT_MCL_HOST) && (mres_op == `BFT_MOP_UPDATE);
   wire mres_cas = (mres_client == `BFT_MCL_WBUF) &&
@@ -202,13 +212,12 @@ module bft_wbuf (
 
   // GC inits share the write port of the flip info with host inits, which
   // cannot wait, so they step aside for them.
-  assign gsinit_ready = active && queue_room && !(mres_fire && (mres_update || mres_cas)) &&
+  assign gsinit_ready = active && gc_room && !(mres_fire && (mres_update || mres_cas)) &&
       !wsinit_valid;
 
   wire gs_fire = gsinit_valid && gsinit_ready;
 
-  assign tdrop_ready = active && queue_room && !(mres_fire && (mres_update || mres_cas)) &&
-      !gs_fire;
+  assign tdrop_ready = active && cnt_room && !(mres_fire && (mres_update || mres_cas)) && !gs_fire;
 
   wire drop_fire = tdrop_valid && tdrop_ready;
   wire event_fire = update_fire || cas_fire || gs_fire || drop_fire;
@@ -313,7 +322,7 @@ module bft_wbuf (
   ) u_flip_queue (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(flip_valid && active),
+      .s_valid(flip_valid && flip_ready),
       .s_ready(fq_push_ready),
       .s_data ({flip_slot, flip_pua}),
       .m_valid(fq_valid),
@@ -493,13 +502,10 @@ module bft_wbuf (
   wire cnt_push = s1_cas || (s1_drop && s1_prev_nand);
   wire cnt_dec = s1_prev_nand && (s1_drop || s1_ok_reg);
 
-  wire [WA_W-1:0] wa_host = {
-    s1_slot_reg, desc_rdata[DESC_W-1:`BFT_HANDLE_W], 1'b0, desc_rdata[`BFT_HANDLE_W-1:0], s1_gmi_reg
+  wire [WA_W-1:0] wa_entry = {
+    s1_slot_reg, desc_rdata[DESC_W-1:`BFT_HANDLE_W], desc_rdata[`BFT_HANDLE_W-1:0], s1_gmi_reg
   };
-  wire [WA_W-1:0] wa_gc_entry = {
-    s1_slot_reg, {(`BFT_STREAM_W - 1) {1'b0}}, s1_cold_reg, 1'b1, s1_handle_reg, s1_gmi_reg
-  };
-  wire [WA_W-1:0] wa_entry = s1_gcinit ? wa_gc_entry : wa_host;
+  wire [GQ_W-1:0] gq_entry = {s1_slot_reg, s1_cold_reg, s1_handle_reg, s1_gmi_reg};
   wire [WA_W-1:0] wa_head;
   wire wa_fifo_valid;
   wire wa_push_ready;
@@ -510,7 +516,7 @@ module bft_wbuf (
   ) u_wa_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(s1_update || s1_gcinit),
+      .s_valid(s1_update),
       .s_ready(wa_push_ready),
       .s_data (wa_entry),
       .m_valid(wa_fifo_valid),
@@ -522,9 +528,34 @@ module bft_wbuf (
   assign wa_valid  = wa_fifo_valid && active;
   assign wa_slot   = wa_head[WA_W-1-:`BFT_SLOT_W];
   assign wa_stream = wa_head[WA_W-1-`BFT_SLOT_W-:`BFT_STREAM_W];
-  assign wa_gc     = wa_head[`BFT_HANDLE_W+`BFT_GMI_W];
   assign wa_handle = wa_head[`BFT_HANDLE_W+`BFT_GMI_W-1:`BFT_GMI_W];
   assign wa_gmi    = wa_head[`BFT_GMI_W-1:0];
+
+  // relocated units
+  wire [GQ_W-1:0] gq_head;
+  wire            gq_valid;
+  wire            gq_push_ready;
+
+  bft_fifo #(
+      .WIDTH(GQ_W),
+      .DEPTH(WA_DEPTH)
+  ) u_wa_gc_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(s1_gcinit),
+      .s_ready(gq_push_ready),
+      .s_data (gq_entry),
+      .m_valid(gq_valid),
+      .m_ready(wa_gc_ready && active),
+      .m_data (gq_head),
+      .count  (gq_count)
+  );
+
+  assign wa_gc_valid  = gq_valid && active;
+  assign wa_gc_slot   = gq_head[GQ_W-1-:`BFT_SLOT_W];
+  assign wa_gc_cold   = gq_head[`BFT_HANDLE_W+`BFT_GMI_W];
+  assign wa_gc_handle = gq_head[`BFT_HANDLE_W+`BFT_GMI_W-1:`BFT_GMI_W];
+  assign wa_gc_gmi    = gq_head[`BFT_GMI_W-1:0];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -552,8 +583,8 @@ module bft_wbuf (
       .clk          (clk),
       .rst_n        (rst_n),
       .active       (active),
-      .flip_push    (flip_fire),
-      .flip_sb      (fq_pua[`BFT_PUA_BLOCK]),
+      .flip_push    (flip_valid && flip_ready),
+      .flip_sb      (flip_pua[`BFT_PUA_BLOCK]),
       .flip_room    (flip_cnt_room),
       .pair_push    (cnt_push),
       .pair_first   (s1_cas),
@@ -617,8 +648,11 @@ module bft_wbuf (
   wire                   cas_fifo_valid;
   wire [      CAS_W-1:0] cas_head;
 
-  assign flip_ready = active && fq_push_ready;
-  assign flip_take  = active && !pv_rd_valid && (cas_count < CAS_DEPTH - 1) && flip_cnt_room;
+  // The FLIP is counted as the flip enters the queue, not as its CAS leaves.
+  // A superblock's close waits for its FLIPs, and the CAS queue can wait for
+  // map results held back by a full wa queue whose units wait for that close.
+  assign flip_ready = active && fq_push_ready && flip_cnt_room;
+  assign flip_take  = active && !pv_rd_valid && (cas_count < CAS_DEPTH - 1);
 
   bft_ram_1r1w #(
       .WIDTH(FLIPINFO_W),
@@ -704,7 +738,7 @@ module bft_wbuf (
 
   // Push readies are covered by the room checks above.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, wa_push_ready, cas_push_ready, fq_count};
+  wire unused_ok = &{1'b0, wa_push_ready, gq_push_ready, cas_push_ready, fq_count};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -569,7 +569,9 @@ class Bench {
       xf_req_ = false;
       xf_open_ = true;
       xf_lo_ = (kL2pBase + (static_cast<uint64_t>(xf_ext_) << 10) + xf_first_) << 12;
-      xf_hi_ = (kL2pBase + (static_cast<uint64_t>(xf_ext_) << 10) + xf_end_) << 12;
+      // during REPLAY a fill runs to the end of the extent
+      uint64_t end = in_replay_ ? 1024 : xf_end_;
+      xf_hi_ = (kL2pBase + (static_cast<uint64_t>(xf_ext_) << 10) + end) << 12;
       xf_beats_.assign((xf_hi_ - xf_lo_) >> 5, 0);
     }
   }

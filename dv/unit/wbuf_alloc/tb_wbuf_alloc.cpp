@@ -1455,6 +1455,8 @@ int main(int argc, char** argv) {
     t.fn();
     report(t.name);
     fails += failed;
+    // the first failure is the verdict, so the run ends there
+    if (failed) break;
   }
   dut->final();
   delete dut;

@@ -36,7 +36,9 @@ checkpoints. It moves addresses and buffer handles, never data.
         +-------------------------------------------------------------+
                  | m_nand[0..7]                ^ s_nstat[0..7]
                  v                             |
-        bft_ddr_arb merges bft_mapc, bft_alloc and bft_jrnl onto m_axi (DDR5)
+        bft_gc: victims from bft_sbt, summary reads and relocation reads through
+        bft_sched, GC lookups and CAS through bft_mapc, GC slots from bft_wbuf
+        bft_ddr_arb merges bft_mapc, bft_alloc, bft_gc and bft_jrnl onto m_axi
 ```
 
 ## Features
@@ -63,6 +65,14 @@ checkpoints. It moves addresses and buffer handles, never data.
   and a free pool with per-class floors that erases a superblock before
   handing it out; a bucketed victim index that answers a greedy or
   cost-benefit request in 15 cycles when idle; the erase of emptied victims.
+- Garbage collector with two victims in flight: summary reads into DDR
+  staging, a non-allocating map lookup per P2L word, relocation reads into GC
+  buffers, placement on the hot or cold GC stream through a write-buffer share
+  of 256 slots and a separate placement path, the relocation compare-and-swap,
+  a map scan for superblocks without a summary, the erase gate of ordering
+  rule 6 with a read fence, and host pacing by credits and pool floors.
+- Superblock summaries: every data superblock carries its own P2L in its last
+  positions, written from one of two P2L areas per stream.
 - Die scheduler with 64 queues of 16 entries, reads ahead of programs,
   suspend and resume limits, a starvation bound, urgent journal groups and a
   host/GC share.
@@ -106,17 +116,23 @@ make lint elab test
 `make lint` runs Verilator `-Wall` and slang on the design, `make elab` has
 Yosys elaborate the whole design and fail on any latch, combinational loop,
 undriven or multiply driven net, and `make test` runs every unit testbench and
-the top-level tests and prints a closing `N passed, M failed` line. Other
-targets: `make model` (Murphi models, needs the `rumur` package), `make
-mutants`, `make measure`, `make synth` and `make pnr`. The harness is run
-directly as, for example,
+the top-level tests and prints a closing `N passed, M failed` line. `.ci/run`
+installs what is missing and runs the test command, then `make formal`
+(SymbiYosys proofs of the relocation compare-and-swap and the epoch commit)
+and the mutants. Other targets: `make model` (Murphi models, needs the
+`rumur` package), `make mutants`, `make mutants-eqv`, `make measure` (the
+union of the `measure-*` targets, each of which fails on a crash, a missing
+figure or a missed target), `make synth` (Yosys and OpenSTA on ASAP7, see
+`doc/synthesis.rst`) and `make pnr`. The harness is run directly as, for
+example,
 
 ```
-build/sim/bressay_sim --geom small --workload randwrite --ops 20000 --seed 11 --report latency
+build/sim/bressay_sim --geom small --workload randwrite --fills 2 --seed 11 --report wa
+build/sim/bressay_sim --workload mixed70 --reconfig-every 100000 --powercuts 50 --seed 3
 ```
 
-Verilator 5.052, Yosys with slang, slang, g++ and Python 3 are needed.
-`.ci/run` installs what is missing and runs the test command.
+Verilator 5.052, Yosys with slang, slang, SymbiYosys with yices, g++ and
+Python 3 are needed.
 
 ## Measured results
 
@@ -155,15 +171,15 @@ proved equivalent (`make mutants-eqv`) and one is waived
 | item | reason |
 | --- | --- |
 | GC, wear leveling and DIE_RETIRE are not built | GC_TUNE and DIE_RETIRE complete UNSUPPORTED; the tied-off ports of `bft_top` are their interfaces |
-| top test `pool_exhausted` fails | host writes stall once the pool reaches its floors (GC under construction) |
-| top tests failing on the working tree (`dv/tests/cases/top_known.list`) | 21 of the 26 tests of GC, commits and power cuts, and `reset` and `fatal`: the REPLAY rebuild is not built (power-cut tests, and REPLAY after a cut does not complete), the scheduler sends a PROGRAM to a die whose ERASE is suspended (runs with commits or GC erases), host writes stall after two superblocks with 4 pages per block, journal units needed by replay are erased while GC runs, and `a_old_bank_window` fails under commits |
+| top test `pool_exhausted` fails | host writes stall once the pool reaches its floors: two GC victims are taken and never erased while NAND and DDR are idle |
+| top tests failing on the working tree (`dv/tests/cases/top_known.list`) | 19 of the 26 tests of GC, commits and power cuts, and `reset` and `fatal`: the REPLAY rebuild is not built (power-cut tests, and REPLAY after a cut does not complete), GC stops or stays at the reserve with the pool at its floors, host writes stall after two superblocks with 4 pages per block, journal units needed by replay are erased while GC runs, and `a_old_bank_window` fails under commits |
 | `--powercuts` runs fail at the first recovery | REPLAY formats the drive instead of rebuilding from the root |
 | WA target not measured | `make measure-wa-greedy` and `measure-wa-cb` need GC to run the two fills; on the working tree host writes still stall once the pool reaches its floors |
 | config table compaction and unmap waits cost queue time | a create or grow that finds no room at the top of the packed extent table packs it first (about 4,096 cycles); an NS_RESIZE or NS_DELETE behind an unreleased shrink of its namespace waits at the head of the config queue; `bft_cfg.v` exceeds the 600-line guide |
 | top tests `reset` and `fatal` fail, `replay_cut` fails | after a cut REPLAY now rebuilds from the root; in `reset` and `fatal` an erase during its closing round takes a superblock that still holds flushed data (cause not found yet), and `replay_cut` waits longer than the harness allows |
 | REPLAY follows the map/journal stream only within one superblock | `bft_alloc` does not append NEXT_MAP_SB yet, so journal records in a later map/journal superblock are not replayed |
 | REPLAY loads closed superblocks without their summaries | the SBT snapshot has no room for them, so GC relocates every closed superblock found by REPLAY with a map scan |
-| reconfiguration latency and commit-time targets not measured | `make measure-reconfig` needs the commits to run under traffic, which the scheduler's PROGRAM during a suspended ERASE currently stops |
+| reconfiguration latency and commit-time targets not measured | `make measure-reconfig` has not been rerun since commits under traffic stopped hanging on a PROGRAM sent during a suspended ERASE |
 | oldest map superblock is not reclaimed by checkpoint rounds | not built |
 | free pool hands out low-erase superblocks only | superblocks enter the pool only at format, so the cold GC stream's high-erase choice has nothing to pick |
 | formal proofs, coverage and `make pnr` are not run | they join once every unit runs at the top level; the ORFS configuration is in `syn/` |
