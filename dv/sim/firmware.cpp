@@ -225,7 +225,8 @@ uint64_t Firmware::cfg_wait(uint16_t seq, bool second, uint64_t limit) {
 
 uint64_t Firmware::cfg(unsigned op, unsigned ns, uint32_t a0, uint32_t a1, uint32_t a2) {
   uint16_t s = cfg_send(op, ns, a0, a1, a2);
-  uint64_t c = cfg_wait(s);
+  // a REPLAY that rebuilds from a root fills and scans the map region: millions of cycles
+  uint64_t c = cfg_wait(s, false, op == kCfgReplay ? 12000000 : 400000);
   if (((c >> 16) & 0xFF) != op)
     g_check.fail("cfg", strf("completion of sequence %u names operation %u, sent %u", s,
                              unsigned((c >> 16) & 0xFF), op));
