@@ -594,10 +594,9 @@ not run again.
      - 4,096 and 50,000 cycles
      - measure-reconfig
    * - top-level tests (31 earlier, 26 new)
-     - earlier: 28 of 31 pass (reset and fatal fail on the working tree,
-       pool_exhausted is known); new: 7 of 26 pass (shrink_inflight, delete_inflight, cfg_backpressure,
-       cfg_errors, epoch_record_order, and reconfig_traffic and
-       cfg_back_to_back, run singly since the suspend change)
+     - 42 of 57 pass; the 15 in ``dv/tests/cases/top_known.list`` fail for
+       the reasons given there (GC at the pool floors, one count fault,
+       REPLAY cases)
      - all
      - test-top
    * - model self-test (devices, reference model with epochs and rebase, GC

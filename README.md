@@ -147,44 +147,49 @@ target named in each row.
 | translated mixed 70/30 commands, same conditions | 1.44 cycles each | at most 4 | `make measure-mixed` |
 | sequential 4 KiB READs in one granule, QD 64 | 1.00 cycle each | at most 4 | `make measure-read` |
 | s_cmd to map-cache request of a READ | 6 cycles | about 6 | `make unit-cmd_in` |
-| same-granule WRITEs at QD 64 (unit testbench) | 1.96 cycles each | at most 4 | `make unit-cmd_in` |
 | map cache at 90% hits, 220-cycle DDR, reads only | 0.81 operations a cycle | at least 0.25 | `make unit-mapc` |
 | map cache at 90% hits, 220-cycle DDR, UPDATE and CAS only | 0.71 operations a cycle | at least 0.5 | `make unit-mapc` |
+| victim selection, idle index | 15 cycles | bounded | `make unit-sbt` |
+| summary overhead, small geometry | 0.84% of programmed units | none | `make unit-wbuf_alloc` |
 | FLUSH after 64 random writes, median | 18,403 cycles | none | `make measure-flush` |
 | journal bytes per host unit, FLUSH every 256 commands | 21.3 | none | `make measure-journal` |
-| NAND units programmed per host unit, no GC | 1.16 | none | `make measure-journal` |
+| REPLAY rebuild, small geometry (34 extents, 125 journal units) | about 4.5 to 5.3 million cycles | none | `make unit-jrnl` |
 | GC model WA, randwrite, 2 fills, seed 11, greedy | 1.211 | reference | `make measure-wa-greedy` |
-| block WA, greedy and cost-benefit | not run, host writes stall at the pool floors | at most 1.10 x model | `make measure-wa-greedy`, `measure-wa-cb` |
-| p99.9 latency rise during a commit, commit time | not run, commits under traffic hang on a PROGRAM during a suspended ERASE | 4,096 and 50,000 cycles | `make measure-reconfig` |
+| block WA, greedy and cost-benefit | not measured: the runs did not reach the end of two fills in the time given | at most 1.10 x model | `make measure-wa-greedy`, `measure-wa-cb` |
+| p99.9 latency rise during a commit, commit time | not measured since the config operations landed | 4,096 and 50,000 cycles | `make measure-reconfig` |
+| synthesis, whole design at 575 MHz, slow corner | 757,888 cells, 651 macros, 378,084 um2, worst slack -2,396 ps | slack 0 | `make synth` |
+
+The synthesis row comes from a run before the GC engine was added, and
+`doc/synthesis.rst` has the per-unit figures. The formal proofs (`make
+formal`) pass: the relocation compare-and-swap on the map cache's data path,
+bounded at depth 8, and the epoch commit of `bft_cfg` by k-induction
+(`doc/formal.rst`).
 
 Test status (`make test`): every unit testbench passes. Of the 57 top-level
-tests, 33 pass on the working tree (28 of the first 31, and 5 of the 26 tests
-of GC, commits and power cuts); the rest are in the known issues below. The Murphi models (`make model`, outside CI) run clean,
-each in under four minutes. Of the 30 mutants, 26 were seen killed by their
-tests in a full `make mutants` run, rows 9 and 22 were rerun after
-testbench fixes (row 9 killed, row 22 still without a verdict), two are
-proved equivalent (`make mutants-eqv`) and one is waived
-(`dv/mutants/waivers.md`).
+tests, the 15 listed in `dv/tests/cases/top_known.list` fail for the reasons
+given there and below, and the others pass. The Murphi models (`make model`,
+outside CI) run clean, each in under four minutes. Of the 30 mutants, every
+row but 22 has a verdict from a `make mutants` run (two proved equivalent by
+`make mutants-eqv`, one waived in `dv/mutants/waivers.md`).
 
 ## Known issues
 
 | item | reason |
 | --- | --- |
-| GC, wear leveling and DIE_RETIRE are not built | GC_TUNE and DIE_RETIRE complete UNSUPPORTED; the tied-off ports of `bft_top` are their interfaces |
-| top test `pool_exhausted` fails | host writes stall once the pool reaches its floors: two GC victims are taken and never erased while NAND and DDR are idle |
-| top tests failing on the working tree (`dv/tests/cases/top_known.list`) | 19 of the 26 tests of GC, commits and power cuts, and `reset` and `fatal`: the REPLAY rebuild is not built (power-cut tests, and REPLAY after a cut does not complete), GC stops or stays at the reserve with the pool at its floors, host writes stall after two superblocks with 4 pages per block, journal units needed by replay are erased while GC runs, and `a_old_bank_window` fails under commits |
-| `--powercuts` runs fail at the first recovery | REPLAY formats the drive instead of rebuilding from the root |
-| WA target not measured | `make measure-wa-greedy` and `measure-wa-cb` need GC to run the two fills; on the working tree host writes still stall once the pool reaches its floors |
-| config table compaction and unmap waits cost queue time | a create or grow that finds no room at the top of the packed extent table packs it first (about 4,096 cycles); an NS_RESIZE or NS_DELETE behind an unreleased shrink of its namespace waits at the head of the config queue; `bft_cfg.v` exceeds the 600-line guide |
-| top tests `reset` and `fatal` fail, `replay_cut` fails | after a cut REPLAY now rebuilds from the root; in `reset` and `fatal` an erase during its closing round takes a superblock that still holds flushed data (cause not found yet), and `replay_cut` waits longer than the harness allows |
-| REPLAY follows the map/journal stream only within one superblock | `bft_alloc` does not append NEXT_MAP_SB yet, so journal records in a later map/journal superblock are not replayed |
+| wear leveling, grown-bad-block retirement and DIE_RETIRE are not built | there is no `bft_wl`; DIE_RETIRE completes UNSUPPORTED |
+| GC does not keep host writes going at the pool floors | top tests `pool_exhausted`, `gc_program_fail`, `gc_checkpoint`, `gc_tune_traffic`, `dr01_pacing_stop`, `dr05_held_relocation`, `dr18_fail_queued` and `commit_busy` stall with the pool at its floors. Victims keep counts that only host writes waiting for a refused host take would drop, so the pacing does not yet hold host units to PUAs already reserved (ordering rule for pacing in `doc/microarchitecture.rst`) |
+| valid count above its references after GC | top test `dr17_reserve_streams` ends with a superblock count 16 above its map references; the fault is not found |
+| WA target not measured | the WA runs depend on GC keeping host writes going |
+| reconfiguration latency and commit-time targets not measured | `make measure-reconfig` was not run after the config operations landed |
+| REPLAY: cuts during REPLAY, a failed root candidate, random cuts | top tests `replay_cut`, `dr14_root_fail` (a superblock-table checker fails after REPLAY), `dr16_second_cut` (REPLAY formats after a second cut before the post-REPLAY root), `dr21_shrink_grow`, `powercut_rand_1` and `powercut_rand_2` |
 | REPLAY loads closed superblocks without their summaries | the SBT snapshot has no room for them, so GC relocates every closed superblock found by REPLAY with a map scan |
-| reconfiguration latency and commit-time targets not measured | `make measure-reconfig` has not been rerun since commits under traffic stopped hanging on a PROGRAM sent during a suspended ERASE |
-| oldest map superblock is not reclaimed by checkpoint rounds | not built |
-| free pool hands out low-erase superblocks only | superblocks enter the pool only at format, so the cold GC stream's high-erase choice has nothing to pick |
-| formal proofs, coverage and `make pnr` are not run | they join once every unit runs at the top level; the ORFS configuration is in `syn/` |
-| Murphi counterexamples as directed tests | `doc/model_checking.rst` lists them; those for parts not built are in the test plan |
+| map/journal superblocks are reclaimed only by REPLAY | a closed map/journal superblock is kept out of the victim index (state MAPJ) because it holds live journal units and checkpoint pages, and the rewrite of the oldest one's live pages is not built, so each one stays out of the pool until the next REPLAY |
+| valid count is 20 bits | the default geometry's superblock holds 2,359,296 units; `bft_sbt` follows `BFT_VCOUNT_W` and passes its tests at 22 bits, but the width is still 20, so counts saturate on the default geometry |
+| free pool hands out low-erase superblocks only until GC erases | the high bitmap fills only from GC erases above the mean |
+| timing at 575 MHz | `make synth` shows negative slack in `bft_cfg` (-2,396 ps), `bft_wbuf` (-2,156), `bft_mapc` (-1,042), `bft_alloc` (-945), `bft_sched` (-599 alone), `bft_cmd_in` (-486 in the top) and smaller misses in `bft_jrnl` and `bft_trim`; only the `bft_cmd_in` read dispatch has been fixed so far |
+| coverage and `make pnr` are not run | they wait for every unit, `bft_wl` included |
 | map-cache fill row check (model rule 21) is not reached in simulation | the unit testbench's DDR model returns one ID's reads in order, so a fill never lands while passes on its victim are stalled; the pipeline model checks the rule |
 | mutant 5 waived | reset value that is never read; its bounded proof did not finish |
-| the write-buffer and allocator share of the mutants is not in CI yet | rows 2, 19, 21 and 30 are killed by `make unit-wbuf_alloc` and rows 4 and 9 were; row 22 (a reset fault in the map/journal position logic of `bft_alloc`) still has no verdict, because its map/journal copies keep the testbench busy until each test's cycle limit, past the script's time-out; CI runs every other unit's share and the equivalence proofs |
-| `bft_alloc.v` is 1,257 lines | 444 lines of logic and 197 of declarations; the rest is its port list and the wiring of ten submodules |
+| mutant row 22 has no verdict | with the reset fault in the map/journal position logic of `bft_alloc`, the write-buffer testbench still runs past the script's 30-minute limit although it now stops at its first failure, so the write-buffer and allocator share stays out of CI |
+| files past the 600-line guide | `bft_alloc.v` (1,349 lines, about a third of them logic) and `bft_cfg.v` (1,363 lines) |
+| config table compaction and unmap waits cost queue time | a create or grow that finds no room at the top of the packed extent table packs it first (about 4,096 cycles); an NS_RESIZE or NS_DELETE behind an unreleased shrink of its namespace waits at the head of the config queue |
