@@ -589,8 +589,9 @@ not run again.
      - at most 4
      - measure-gc-throughput
    * - p99.9 latency rise during commits, longest commit
-     - not run since the NAND model runs PROGRAMs inside a suspended
-       ERASE (reconfig_traffic now passes)
+     - p99.9 of the 1,138 commands accepted during commits 36,237 cycles,
+       against 98,756 for the 2,587 commands of the same run without
+       reconfiguration (no rise); longest commit 29,378 cycles
      - 4,096 and 50,000 cycles
      - measure-reconfig
    * - top-level tests (31 earlier, 26 new)

@@ -501,7 +501,7 @@ module bft_cfg (
   assign queue_pop = (state_reg == ST_IDLE) && !take_release && !crep_valid && !cld_valid &&
       queue_valid && !head_waits;
   // ready does not wait for valid: the walk reads it as the end of the last record's apply
-  assign crep_ready = at_rest && !take_release;
+  assign crep_ready = rst_n && at_rest && !take_release;
   assign cld_ready = take_cld;
   wire [5:0] rest_state = rpl_active_reg ? ST_RPL_WAIT : ST_IDLE;
   wire rpl_end = rpl_seen_reg || rpl_done_valid;

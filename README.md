@@ -156,7 +156,7 @@ target named in each row.
 | REPLAY rebuild, small geometry (34 extents, 125 journal units) | about 4.5 to 5.3 million cycles | none | `make unit-jrnl` |
 | GC model WA, randwrite, 2 fills, seed 11, greedy | 1.211 | reference | `make measure-wa-greedy` |
 | block WA, greedy and cost-benefit | not measured: the runs did not reach the end of two fills in the time given | at most 1.10 x model | `make measure-wa-greedy`, `measure-wa-cb` |
-| p99.9 latency rise during a commit, commit time | not measured since the config operations landed | 4,096 and 50,000 cycles | `make measure-reconfig` |
+| p99.9 latency rise during a commit, longest commit, mixed 70/30 | p99.9 36,237 cycles for commands accepted during commits against 98,756 in the same run without reconfiguration, so no rise; longest commit 29,378 cycles | at most 4,096 and 50,000 cycles | `make measure-reconfig` |
 | synthesis, whole design at 575 MHz, slow corner | 757,888 cells, 651 macros, 378,084 um2, worst slack -2,396 ps | slack 0 | `make synth` |
 
 The synthesis row comes from a run before the GC engine was added, and
@@ -180,7 +180,6 @@ row but 22 has a verdict from a `make mutants` run (two proved equivalent by
 | GC does not keep host writes going at the pool floors | top tests `pool_exhausted`, `gc_program_fail`, `gc_checkpoint`, `gc_tune_traffic`, `dr01_pacing_stop`, `dr05_held_relocation`, `dr18_fail_queued` and `commit_busy` stall with the pool at its floors. Victims keep counts that only host writes waiting for a refused host take would drop, so the pacing does not yet hold host units to PUAs already reserved (ordering rule for pacing in `doc/microarchitecture.rst`) |
 | valid count above its references after GC | top test `dr17_reserve_streams` ends with a superblock count 16 above its map references; the fault is not found |
 | WA target not measured | the WA runs depend on GC keeping host writes going |
-| reconfiguration latency and commit-time targets not measured | `make measure-reconfig` was not run after the config operations landed |
 | REPLAY: cuts during REPLAY, a failed root candidate, random cuts | top tests `replay_cut`, `dr14_root_fail` (a superblock-table checker fails after REPLAY), `dr16_second_cut` (REPLAY formats after a second cut before the post-REPLAY root), `dr21_shrink_grow`, `powercut_rand_1` and `powercut_rand_2` |
 | REPLAY loads closed superblocks without their summaries | the SBT snapshot has no room for them, so GC relocates every closed superblock found by REPLAY with a map scan |
 | map/journal superblocks are reclaimed only by REPLAY | a closed map/journal superblock is kept out of the victim index (state MAPJ) because it holds live journal units and checkpoint pages, and the rewrite of the oldest one's live pages is not built, so each one stays out of the pool until the next REPLAY |
