@@ -595,7 +595,7 @@ not run again.
      - 4,096 and 50,000 cycles
      - measure-reconfig
    * - top-level tests (31 earlier, 26 new)
-     - 42 of 57 pass; the 15 in ``dv/tests/cases/top_known.list`` fail for
+     - 43 of 57 pass; the 14 in ``dv/tests/cases/top_known.list`` fail for
        the reasons given there (GC at the pool floors, one count fault,
        REPLAY cases)
      - all
