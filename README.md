@@ -180,7 +180,7 @@ row but 22 has a verdict from a `make mutants` run (two proved equivalent by
 | GC does not keep host writes going at the pool floors | top tests `pool_exhausted`, `gc_program_fail`, `gc_checkpoint`, `gc_tune_traffic`, `dr01_pacing_stop`, `dr05_held_relocation`, `dr18_fail_queued` and `commit_busy` stall with the pool at its floors. Victims keep counts that only host writes waiting for a refused host take would drop, so the pacing does not yet hold host units to PUAs already reserved (ordering rule for pacing in `doc/microarchitecture.rst`) |
 | valid count above its references after GC | top test `dr17_reserve_streams` ends with a superblock count 16 above its map references; the fault is not found |
 | WA target not measured | the WA runs depend on GC keeping host writes going |
-| REPLAY: cuts during REPLAY, a failed root candidate, random cuts | top tests `replay_cut`, `dr14_root_fail` and `powercut_rand_2` (the superblock-table checker `a_count_in_table` fails after a REPLAY), `dr16_second_cut` (REPLAY formats after a second cut before the post-REPLAY root) and `powercut_rand_1` |
+| REPLAY: cuts during REPLAY, a failed root candidate, random cuts | top tests `replay_cut`, `dr14_root_fail` and `powercut_rand_2` (the superblock-table checker `a_count_in_table` fails after a REPLAY), `dr16_second_cut` (REPLAY formats after a second cut before the post-REPLAY root) and `powercut_rand_1`, where after the fourth random cut a flushed write reads ZERO, so REPLAY can still lose flushed data |
 | REPLAY loads closed superblocks without their summaries | the SBT snapshot has no room for them, so GC relocates every closed superblock found by REPLAY with a map scan |
 | map/journal superblocks are reclaimed only by REPLAY | a closed map/journal superblock is kept out of the victim index (state MAPJ) because it holds live journal units and checkpoint pages, and the rewrite of the oldest one's live pages is not built, so each one stays out of the pool until the next REPLAY |
 | valid count is 20 bits | the default geometry's superblock holds 2,359,296 units; `bft_sbt` follows `BFT_VCOUNT_W` and passes its tests at 22 bits, but the width is still 20, so counts saturate on the default geometry |
