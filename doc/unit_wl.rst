@@ -1,0 +1,230 @@
+Wear leveling and die drain (bft_wl)
+====================================
+
+``bft_wl`` evens out erase counts, counts grown bad blocks and retired
+superblocks, and runs the drain of a retired die. It keeps no table of its
+own. Everything it knows about the superblocks comes from a tap on the
+background age sweep of ``bft_sbt``, which reads one table row every eight
+cycles or so and visits every superblock in index order, so we see a fresh
+copy of each row once per sweep pass (about 1,000 cycles on the small
+geometry and 8,000 on the default one). The work itself is done by
+``bft_gc``: we only name victims.
+
+Interfaces
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - bundle
+     - kind
+     - content
+   * - ``reg_wl_threshold``, ``reg_wl_enable``, ``reg_wl_rate``
+     - level
+     - WL_CTRL and WL_RATE
+   * - ``swp``
+     - pulse
+     - one row of the age sweep: ``sb``, ``state``, ``ecount``, ``close``
+       (close time)
+   * - ``grown_bad``, ``sb_retired``
+     - pulse
+     - a block was marked bad after a program or erase failure; a superblock
+       was retired for too few good blocks
+   * - ``ret_chk``
+     - pulse, then done pulse
+     - ``bft_cfg`` asks whether a DIE_RETIRE of die ``ret_chk_die`` may
+       commit; the answer is ``ret_chk_status``
+   * - ``ret_commit``, ``ret_load``
+     - pulse
+     - set the die of ``dret_die`` in the retired mask at the epoch flip
+       (replayed records too); replace the mask from the config snapshot
+   * - ``retired_mask``
+     - level
+     - the retired-die mask, to ``bft_gc``, ``bft_jrnl`` and RETIRED_LO/HI
+   * - ``dret``
+     - pulse
+     - DIE_RETIRE of ``dret_die`` has committed (not sent for a replayed
+       record)
+   * - ``open_clear``
+     - level
+     - no superblock that was open when the retired-die mask last changed is
+       still open
+   * - ``drain_busy``, ``drain_done``
+     - level, pulse
+     - a drain runs; the drain has finished (the completion is posted then)
+   * - ``wlv``
+     - valid/ready, then pulse
+     - named victim ``wlv_sb`` for ``bft_gc``. With ``wlv_drain`` set only
+       the units on retired dies are relocated. ``wlv_done`` answers every
+       request, with ``wlv_taken`` low when ``bft_sbt`` refused the
+       superblock
+   * - ``drain_unit``
+     - pulse
+     - one unit relocated by a drain
+   * - ``jdr``
+     - held request, done pulse
+     - map/journal part of the drain of ``jdr_die``
+   * - status
+     - level
+     - ``wl_spread``, ``drain_done_flag``, ``drain_die``, ``drain_left``
+   * - ``wl_events``
+     - pulses
+     - WL_MOVE, GROWN_BAD, DRAIN_UNIT, SB_RETIRED, DRAIN_DONE
+
+Only one named request is outstanding at a time. It stays valid until
+``wlv_ready`` and the next one is not raised before its ``wlv_done``.
+
+Static wear leveling
+--------------------
+
+The sweep always starts at superblock 0, which is reserved, so the row of
+superblock 0 ends one pass and starts the next. During a pass we keep the
+lowest and the highest erase count over the rows that are not RESERVED,
+RETIRED or MAPJ, and the coldest CLOSED superblock: the lowest erase count,
+and among equal counts the oldest close time. MAPJ rows are left out because
+a closed map/journal superblock keeps its erase count until the next REPLAY
+and would hold the spread up for good. Close times are compared by their
+16-bit wrapped difference, as the table does when it ages rows. At the end of
+the pass the spread (highest minus lowest) is loaded into WL_SPREAD and
+compared with the threshold in the next cycle.
+
+A nomination is made when the spread of the last whole pass is above the
+threshold and the coldest CLOSED superblock of that pass lies more than the
+threshold below the highest count (otherwise moving it gains nothing, for
+example when the lowest count belongs to a FREE superblock), WL_CTRL enable is
+set, REPLAY has completed, no drain runs, no named request is outstanding and
+the rate timer has run down. The timer is
+loaded with WL_RATE at every nomination and counts down once a cycle, so two
+nominations are at least WL_RATE cycles apart. A nomination is used once: the
+next one waits for a fresh pass. For example, with the default threshold of
+64 and a pass that sees erase counts from 3 to 70, the spread is 67 and the
+coldest CLOSED superblock of that pass (say superblock 17 with 3 erases) is
+named. ``bft_sbt`` takes it only if it is still CLOSED with no pending flip.
+If it has changed in the meantime the answer is ``wlv_taken`` low and nothing
+is counted. A taken one is relocated in full through the cold GC stream and
+counted in WL_MOVES when ``wlv_done`` comes. ``bft_gc`` holds a wear-leveling
+victim back while GC runs for space (from below GC_TUNE low until above high),
+because both GC contexts are needed then, and sends it once the pool has
+recovered. A drain victim is never held back.
+
+The free pool already hands out low erase counts to host streams and high
+ones to the cold GC stream, so the cold data we move lands on worn
+superblocks and the superblock we empty goes back to the pool for hot data.
+
+Grown bad blocks
+----------------
+
+``bft_sbt`` marks a block bad after PROGRAM_FAIL (through ``badmark`` from
+``bft_alloc``) and after ERASE_FAIL, and retires a superblock that has no
+good block left. We count both in GROWN_BAD and SB_RETIRED. A program
+failure also queues its superblock for priority GC, which ``bft_alloc`` does
+on ``gprio``. An erase failure needs no GC because the superblock is already
+empty.
+
+Die drain
+---------
+
+A DIE_RETIRE commits in ``bft_cfg`` at an epoch, like the other operations,
+and then pulses ``dret``. We hold DRAIN_STATUS busy, and walk superblocks 1 to
+blocks - 1 with a pointer that only moves forward. Each time the sweep shows
+the row at the pointer we decide from its state:
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - action
+   * - CLOSED
+     - name it to ``bft_gc`` with the die filter; the pointer moves on when
+       the drain of this superblock is done, and stays when ``bft_sbt``
+       refused it (pending flips), so the next pass tries again
+   * - OPEN
+     - wait while ``open_clear`` is low, because a superblock opened before
+       the commit can still hold units on the die; skip once it is high
+   * - VICTIM
+     - wait, because GC is relocating it in full and will erase it
+   * - FREE, ERASING, RESERVED, RETIRED
+     - skip, nothing live
+   * - MAPJ
+     - skip here, because the map/journal part of the drain covers it
+
+For a drain victim, ``bft_gc`` walks the P2L as usual but relocates only
+units whose PUA lies on a die of the retired mask. When every lookup and relocation of
+the victim has resolved it returns the superblock to CLOSED without erasing
+it, or erases it normally if its count reached zero. A superblock that is
+also picked by ordinary GC while the drain runs is simply relocated twice
+over; the relocation CAS makes the second copy dead.
+
+After the last superblock the map/journal part runs (``jdr``): ``bft_jrnl``
+finishes a checkpoint round that rewrites every map page off the die and
+reports when both valid roots lie on other dies. Then ``drain_done`` pulses,
+DRAIN_STATUS shows done, the DRAIN_DONE interrupt is raised and ``bft_cfg``
+posts the completion.
+
+Reads of units that have not moved yet still go to the retired die, so the
+die must stay readable until the drain is done.
+
+A power cut can stop a drain half way. The retired mask comes back with the
+config snapshot or the replayed DIE_RETIRE record, so when REPLAY completes
+with a mask that is not zero we start a drain by ourselves, reporting the
+highest retired die in DRAIN_STATUS. Because the filter is the whole mask,
+one drain covers every retired die. It posts no config completion, since the
+one that was waiting was lost with the cut. A drain that had finished before
+the cut is repeated and moves nothing, at the cost of one P2L walk of every
+CLOSED superblock.
+
+DIE_RETIRE checks
+-----------------
+
+``bft_wl_retire`` keeps the retired mask and answers the checks of
+``bft_cfg`` in this order: BAD_ARG when the die is not below the die count,
+BAD_STATE when it is already retired, NO_CAPACITY when fewer than two dies
+would be left or USER_CAPACITY is above the raw units of the dies left
+(dies left x planes x blocks x pages x 4), and BUSY while a drain runs.
+``bft_cfg`` itself answers BAD_STATE before REPLAY has completed. The raw
+units are built by shift and add, one multiplier bit a cycle, after the
+retired dies are counted eight mask bits a cycle, so a check takes at most 29
+cycles (``make unit-wl``). For example, with the small geometry (8 dies, 4
+planes, 128 blocks, 16 pages) and die 3 already retired, a DIE_RETIRE of die
+5 leaves 6 dies of 32,768 units each, so it passes while USER_CAPACITY is at
+most 196,608.
+
+What is built
+-------------
+
+Static wear leveling, the GROWN_BAD and SB_RETIRED counters, the registers
+and the DRAIN_DONE interrupt are built and wired. The drain walk, the check
+module and the restart after REPLAY are built in ``bft_wl``, and ``bft_gc``
+and ``bft_sbt`` carry the named victim, the die filter and the release, but
+DIE_RETIRE is not yet decoded by ``bft_cfg`` (it still completes
+UNSUPPORTED), so ``bft_top`` ties the check, commit and load inputs to zero
+and no drain can start. Two more pieces are missing before it can be turned
+on. ``bft_alloc`` must apply the mask when a superblock opens and mark those
+planes bad, so the summary walker and the erase see the layout that was
+used, and must report ``open_clear``, which ``bft_top`` ties high for now.
+The erase walk of ``bft_sbt`` must skip retired dies. The map/journal part
+(``jdr``) is built in ``bft_jrnl`` and wired.
+
+Verification
+------------
+
+``make unit-wl`` runs two testbenches. ``tb_wl`` drives sweep passes over a
+random table against a model written from this page: the spread, the coldest
+pick, the gap rule and the rate limit on every nomination, a missing
+nomination within 40 cycles of being due, the drain pointer and
+``drain_left`` after every step, refused and taken drain victims, VICTIM and
+OPEN rows that hold the pointer, the map/journal handshake, the event
+counts, a reset in the middle of a drain followed by a drain in the first
+cycle after it, and the restart after REPLAY. ``tb_wl_retire`` checks 300
+DIE_RETIRE checks over five geometries, with random masks, capacities and
+drain states, against the rules computed directly, and the mask after
+commits, snapshot loads and reset. Both pass (6 and 1 tests). The bound
+checker ``bft_wl_check`` holds the one-request rule, the map/journal
+handshake and the pulses.
+
+At the top level the wear-leveling tests wl_static_skew and wl_grown_bad
+(``make test-top``) do not reach their checks yet: host writes stall at the
+pool floors (FREE_SBS 2) before the hot superblocks wear, which is the open
+GC fault listed in the README, and a wear-leveling victim is held back while
+GC runs, so WL_MOVES stays at zero in those runs. The drain cannot be run at
+the top level until DIE_RETIRE is decoded.
