@@ -43,6 +43,9 @@ The unit is split into these modules:
      - round control, triggers, rule 7, checkpoint DDR writes
    * - bft_jrnl_ckpt_dirty
      - dirty bitmap of map page groups (RAM), marks, scan, format clear
+   * - bft_jrnl_ckpt_full
+     - marks of every group that the live directory names, before a full
+       round
    * - bft_jrnl_ckpt_pages
      - bitmap scan, COPY operations, staging groups
    * - bft_jrnl_ckpt_ring
@@ -224,7 +227,10 @@ A round runs these steps:
    segment with every BUFRES(s) replaced by slot s's previous value and
    answers with a JRNL COPY result once the write is done.
 #. When all 256 COPY results of a group are back, hand its 16 pages to
-   ``bft_alloc`` on jal in page order.
+   ``bft_alloc`` on jal in page order. Results are counted per staging group
+   by the map group in ``mres_gmi``, because a COPY that misses waits for its
+   read while later COPYs pass it, so a running total would hand a group over
+   while one of its segments is still on its way to staging.
 #. When the last COPY result and the last snapshot answer are in, sample
    ``jrnl_append_count`` as the capture mark and force the open journal unit.
 #. As checkpoint units become durable they retire in hand-off order. A
@@ -260,6 +266,25 @@ and the latest jpos counts, as for journal units.
 The formats of every unit and the layout of the checkpoint area in DDR are in
 :doc:`formats`.
 
+Full rounds
+^^^^^^^^^^^
+
+An ordinary round writes only the groups dirtied since the previous one, so a
+root can name map pages that lie in any older map/journal superblock. A die
+drain needs every live checkpoint page off the retired die, so ``bft_wl``
+asks for a full round on ``wl_ckpt_req`` with the die in ``wl_ckpt_die``.
+Once no round and no REPLAY runs, ``bft_jrnl_ckpt_full`` reads the live index
+word of every covered extent and, for an extent with a directory unit, its
+directory two beats (one group) at a time, and marks every group that names a
+page. The marks enter the mark queue in cycles where the collector has none.
+Then two rounds run. The first rewrites every marked group and so every named
+page, and the second moves the older root as well. Neither root goes to a
+candidate on the requested die or on a die set in ``root_retired``.
+``wl_ckpt_done`` pulses on the second root, or on a first root that failed,
+with ``wl_ckpt_fail`` set in that case. The request is held until done and
+then dropped for at least one cycle. No test drives a full round yet, neither
+the unit testbench nor a top-level test, so this path has only been linted.
+
 Dirty bitmap
 ------------
 
@@ -284,7 +309,9 @@ which candidate holds the newest root.
 * The target of a round is the lowest good candidate that does not hold the
   newest root, so roots alternate between the two lowest good candidates. With
   a single good candidate left, the root goes to the next page of that same
-  block.
+  block. A candidate on a retired die (``root_retired``, or the die of a full
+  round request) is never a target, but a root that it already holds still
+  counts for the erase rule, because the retired die can still be read.
 * A target whose block is full, or whose state is unknown, is erased first.
   An erase is issued only while no root was written since the format or
   another good candidate holds the newest root.
@@ -324,9 +351,9 @@ time:
 #. ``fmt_start`` to ``bft_sbt`` and the bitmap clear start, as for a format.
 #. Snapshot load: the four snapshot units into pages 64 to 67. The SBT entries
    go into a 1,024-entry shadow table (state, unclean, erase count). The
-   namespace entries of the config snapshot and then its extent table are
-   read once to find the extents that active namespaces use (entries
-   [base, base + count) of each active namespace), one entry a cycle.
+   namespace entries of the config snapshot and then its extent table are read
+   once to find the extents that active namespaces use (entries [base, base +
+   count) of each active namespace), one entry a cycle.
 #. Checkpoint load: both index units into their live pages, then per covered
    extent the index word, the directory unit into its live page, and the map
    pages that it names straight into the map region. Runs of never
@@ -334,45 +361,51 @@ time:
    extent without a directory unit gets an UNMAPPED directory page, and its
    1,024 map pages only when a namespace uses it. At most 256 map page reads
    are outstanding, and an extent's directory is read only once the reads
-   before it are back.
+   before it are back. Every group with a page read from NAND is marked dirty,
+   so the load waits for the bitmap clear before it starts.
 #. Config load: the config snapshot goes to ``bft_cfg`` on ``cld``, one entry
    at a time and waiting for each ``cld_done``: namespaces 0 to 31, unmapping
-   ends 2,080 to 2,111, the GC tuning 2,112 and extents 32 to 2,079. An
-   extent that the load wrote is loaded with a clean mark of 1,024, any other
-   with 0, because the map region does not survive the cut.
+   ends 2,080 to 2,111, the GC tuning 2,112, the retired-die mask 2,113 and
+   extents 32 to 2,079. An extent that the load wrote is loaded with a clean
+   mark of 1,024, any other with 0, because the map region does not survive
+   the cut.
 #. INVAL_ALL, then the journal walk (:doc:`formats`, Journal unit). Up to 64
-   positions are read ahead into checkpoint pages 0 to 63 and judged in
-   order. An accepted unit's record beats come in bursts of up to eight into
-   a 16-beat buffer, and one record is applied a cycle: map sets as
-   RAW_WRITE and trims as UNMAP on ``jrnl_map_*`` (both mark their group
-   dirty), CONFIG records on ``crep``, SB_OPEN, SB_CLOSE and SB_ERASE into
-   the shadow table. After a CONFIG record the walk waits until ``bft_cfg``
-   raises ``crep_ready`` again, so a create's map page fill is done before a
-   later record touches the map. The walk reads ahead only within the
-   current superblock and crosses to the next once every position of it was
-   judged.
-#. CLEAN_ALL, then INVAL_ALL: the map region holds the whole map and the
-   cache is empty, so later fills of the region meet no stale segment.
-#. Count rebuild: the map region of every extent that holds a NAND entry (a
-   directory unit, or a map set of the walk) is read in bursts of eight
-   beats, and the entries that point into one superblock are added up in
-   runs. A beat whose NAND entries all extend the run takes one cycle. The
-   runs are summed per superblock into a 1,024-entry count table, which is
+   positions are read ahead into checkpoint pages 0 to 63 and judged in order.
+   An accepted unit's record beats come in bursts of up to eight into a
+   16-beat buffer, and one record is applied a cycle: map sets as RAW_WRITE
+   and trims as UNMAP on ``jrnl_map_*`` (both mark their group dirty), CONFIG
+   records on ``crep``, SB_OPEN, SB_CLOSE and SB_ERASE into the shadow table.
+   After a CONFIG record the walk waits until ``bft_cfg`` raises
+   ``crep_ready`` again, so a create's map page fill is done before a later
+   record touches the map, and the walk ends only once the last CONFIG record
+   is applied, so the closing round snapshots the replayed tables. The walk
+   reads ahead only within the current superblock and crosses to the next once
+   every position of it was judged.
+#. CLEAN_ALL, then INVAL_ALL: the map region holds the whole map and the cache
+   is empty, so later fills of the region meet no stale segment.
+#. Count rebuild, once every mark is in the bitmap: the dirty groups of every
+   extent that holds a NAND entry (a directory unit, or a map set of the walk)
+   are read in bursts of eight beats, and the entries that point into one
+   superblock are added up in runs. Any other group holds only UNMAPPED, so
+   its 2,048 beats are skipped. The bitmap row of each extent is read without
+   clearing it. A beat whose NAND entries all extend the run takes one cycle.
+   The runs are summed per superblock into a 1,024-entry count table, which is
    cleared while the snapshots load.
 #. Sweep: every superblock goes to ``bft_sbt`` on ``sld`` with a zero count,
    followed on ``rcnt`` by its rebuilt count when that is not zero. OPEN
-   becomes CLOSED with ``sld_sum_ok`` low (GC relocates it by a map scan).
-   A FREE superblock that the rebuilt map points into becomes CLOSED as
-   well, because its SB_OPEN record was lost to the cut and GC must not find
-   it in the pool with data on it. Any other FREE superblock is marked
-   unclean, so ``bft_alloc``'s take erases it first. Without an SBT snapshot
-   the table keeps its format and only superblocks with a count are loaded
-   (as CLOSED). This is why the counts are rebuilt ahead of the sweep, and a
-   superblock's ``rcnt`` always follows its ``sld``.
+   becomes CLOSED with ``sld_sum_ok`` low (GC relocates it by a map scan). A
+   FREE superblock that the rebuilt map points into becomes CLOSED as well,
+   because its SB_OPEN record was lost to the cut and GC must not find it in
+   the pool with data on it. Any other FREE superblock is marked unclean, so
+   ``bft_alloc``'s take erases it first. Without an SBT snapshot the table
+   keeps its format and only superblocks with a count are loaded (as CLOSED).
+   This is why the counts are rebuilt ahead of the sweep, and a superblock's
+   ``rcnt`` always follows its ``sld``.
 #. Journal restart at sequence 0 and ring slot 0, and a checkpoint round that
-   writes the groups the walk dirtied, both snapshots and a root. The root
-   logic takes the newest root and the erased pages from the search, so the
-   round writes to a candidate that does not hold the newest root.
+   writes every dirty group (every group with a checkpointed page and every
+   group the walk changed), both snapshots and a root. The root logic takes
+   the newest root and the erased pages from the search, so the round writes
+   to a candidate that does not hold the newest root.
 #. ``rpl_done_valid`` when that root has its status.
 
 Nothing reaches NAND before the closing round, and its root is the only
@@ -380,10 +413,14 @@ write that changes what a later REPLAY finds. A cut at any point before it
 therefore replays again from the same root, and a cut during the round
 finds either the old root or the new one. The root of the closing round is
 the root that the architecture asks REPLAY to write before it completes and
-before GC starts. It keeps the old checkpoint wherever the walk changed
-nothing and names the start of the new journal, and it is a full checkpoint
-of its own, so it does not need the old journal span and no chain of spans
-builds up over repeated cuts.
+before GC starts. It names the start of the new journal and is a full
+checkpoint of its own: every page of the old checkpoint is written again, so
+it needs neither the old journal span nor any older map/journal superblock,
+and no chain of spans builds up over repeated cuts. This is what lets
+``bft_sbt`` load every map/journal superblock that the sweep sends as an
+ordinary closed superblock with no valid count, which GC reclaims once REPLAY
+has completed. Writing only the groups that the walk changed would leave the
+new root naming pages in superblocks that GC then erases.
 
 A format takes steps 1 and 2, then fills the index and directory pages
 (``CKPT_BASE + 126`` on, covered extents + 2 pages) with UNMAPPED, waits for
@@ -413,22 +450,23 @@ the candidate states are unknown.
 Replay time
 ^^^^^^^^^^^
 
-On the small geometry the unit testbench measured 5.30 million cycles for a
-REPLAY with 34 covered extents (a capacity of two extents), about 880 map
-pages, 125 journal units and two extents with entries (``make unit-jrnl``,
-test replay_rebuild_cut_s181, NAND reads of 40 to 440 cycles). The
-testbench's config snapshot has random namespaces that use most of the 34
-extents, so most of that time is the UNMAPPED fill of their map pages at
-about one beat a cycle (131,072 beats an extent). The count rebuild reads
-only the two extents with entries, 0.26 million beats.
+On the small geometry the unit testbench measured 3.59 million cycles for a
+REPLAY with 34 covered extents (a capacity of two extents), 880 map pages,
+136 journal units and two extents with entries (``make unit-jrnl``, test
+replay_rebuild_cut_s181, NAND reads of 40 to 440 cycles). The testbench's
+config snapshot has random namespaces that use most of the 34 extents, so
+most of that time is the UNMAPPED fill of their map pages at about one beat
+a cycle (131,072 beats an extent). The count rebuild reads only the dirty
+groups of the two extents with entries, 2,048 beats a group.
 
-On the default geometry with a full capacity (about 1,800 extents in use),
-we estimate the load at 240 million cycles if no page was ever checkpointed
-(fill at one beat a cycle) or 59 million if every page was (1.9 million
-page reads, bounded by tR of 2,000 cycles over 64 dies), the count rebuild
-at 240 million beats, and the walk of a journal bounded by ``CKPT_LENGTH`` at
-well under a million, so about 0.3 to 0.5 billion cycles, 0.5 to 0.9 s at
-575 MHz, plus the closing round. This estimate was not run.
+On the default geometry with a full capacity (about 1,800 extents in use), we
+estimate the load at 240 million cycles if no page was ever checkpointed (fill
+at one beat a cycle) or 59 million if every page was (1.9 million page reads,
+bounded by tR of 2,000 cycles over 64 dies), the count rebuild at up to 240
+million beats (only groups with entries are read), and the walk of a journal
+bounded by ``CKPT_LENGTH`` at well under a million, so about 0.3 to 0.5
+billion cycles, 0.5 to 0.9 s at 575 MHz, plus the closing round, which
+programs again every map page that the load read. This estimate was not run.
 
 Map page fills
 --------------
@@ -448,8 +486,11 @@ Map page *p* of extent *e* covers GMIs ``e * 2^20 + p * 1024`` to ``+ 1023``
 and sits at DDR page ``L2P_BASE + e * 1024 + p``. A request is taken when the
 fill engine is idle and the format has no request waiting, and
 ``xfill_done`` pulses once every write response of the fill is back. One fill
-runs at a time. For example, extent 5, first 3, end 17 writes the 14 pages
-from byte address ``(L2P_BASE + 5123) << 12`` on, 1,792 beats.
+runs at a time. The fill runs on to the end of the 16-page group that holds
+page end - 1, because a round copies whole groups and the count rebuild reads
+them whole, so a page past the namespace's end must never carry what DDR held
+at power-up. For example, extent 5, first 3, end 17 writes the 29 pages 3 to
+31 from byte address ``(L2P_BASE + 5123) << 12`` on, 3,712 beats.
 
 During REPLAY a fill runs from ``first`` to the end of the extent, whatever
 ``end`` says. A CONFIG record that the walk replays can take an extent that
@@ -481,7 +522,9 @@ What is not built
 -----------------
 
 * Reclaiming the oldest map superblock by rewriting its live pages in the
-  next round. A round writes only dirty groups.
+  next round. An ordinary round writes only dirty groups, so a closed
+  map/journal superblock stays out of the pool until the next REPLAY (or a
+  full round followed by a REPLAY).
 * The SBT snapshot carries no bad-block maps and no summary flags, so REPLAY
   loads every closed superblock with ``sld_sum_ok`` low and BAD_BLOCK records
   of the walk change nothing. Factory bad blocks come from the APB load.
@@ -596,6 +639,20 @@ Ports
      - 
      - 
      - CHECKPOINT request, round start count, root report
+   * - wl_ckpt_req, wl_ckpt_die
+     - in
+     - 1, 6
+     - full round request from ``bft_wl``, held until ``wl_ckpt_done``, and
+       the die whose root candidate it must avoid
+   * - wl_ckpt_done, wl_ckpt_fail
+     - out
+     - 1
+     - pulse once both roots of the full round are written, and its status
+       (set when a root failed)
+   * - root_retired
+     - in
+     - 4
+     - root candidates on retired dies, never a root target
    * - fmt_start, fmt_done
      - 
      - 1
@@ -604,8 +661,9 @@ Ports
      - 
      - 
      - DDR client port: writes (journal ring, index and directory fill, map
-       page fills, checkpoint staging, directory and index) and REPLAY's
-       reads, whose beats are always taken
+       page fills, checkpoint staging, directory and index), REPLAY's reads
+       and the directory reads before a full round, whose beats are always
+       taken
    * - jrnl_events
      - out
      - 4
@@ -691,22 +749,22 @@ stores every written beat and returns B responses after random delays, a
 models are a map model with write-buffer slots, BUFRES entries and previous
 values that produces host updates, flips, trims and GC relocations, a COPY
 model that captures segments at acceptance and writes them to DDR with BUFRES
-resolved, SBT and config snapshot ports with changing tables, a fill
-requester in the role of ``bft_cfg``, and NAND root
-candidate blocks that start with roots of an earlier life, enforce in-order
-programming and inject program and erase failures. The allocator
-groups units (with foreign and pad positions mixed in), issues groups round
-robin to dies with random program times, so programs complete out of order,
-fails programs at random and then reissues the failed unit and every later
-issued unit in order, and computes ``mj_durable_pos`` as the longest prefix of
-programmed or passed positions. An independent decoder reads the durable
-prefix with the rules of :doc:`formats` and checks every record against the
-expected stream, the header sequence and first record number, the forced
-flag of partial units, that config and round-start records end their unit,
-and that ``jrnl_durable_count`` never runs ahead of the decoded prefix. At
-each program completion the model also checks that the unit's ring slot or
-checkpoint staging page still holds what was read at issue, and at each root
-program completion that the root staging is unchanged.
+resolved, one in eight up to 2,000 cycles late and so out of order, SBT and
+config snapshot ports with changing tables, a fill requester in the role of
+``bft_cfg``, and NAND root candidate blocks that start with roots of an
+earlier life, enforce in-order programming and inject program and erase
+failures. The allocator groups units (with foreign and pad positions mixed
+in), issues groups round robin to dies with random program times, so programs
+complete out of order, fails programs at random and then reissues the failed
+unit and every later issued unit in order, and computes ``mj_durable_pos`` as
+the longest prefix of programmed or passed positions. An independent decoder
+reads the durable prefix with the rules of :doc:`formats` and checks every
+record against the expected stream, the header sequence and first record
+number, the forced flag of partial units, that config and round-start records
+end their unit, and that ``jrnl_durable_count`` never runs ahead of the
+decoded prefix. At each program completion the model also checks that the
+unit's ring slot or checkpoint staging page still holds what was read at
+issue, and at each root program completion that the root staging is unchanged.
 
 The checkpoint tests end with an independent recovery: the decoder takes the
 newest valid root on the candidate blocks, loads the index, directory and map

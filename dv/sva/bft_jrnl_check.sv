@@ -54,6 +54,11 @@ module bft_jrnl_check #(
     input wire                  rpl_req_ready,
     input wire                  ckpt_req_valid,
     input wire                  ckpt_req_ready,
+    input wire                  wl_ckpt_req,
+    input wire                  wl_ckpt_done,
+    input wire [           3:0] root_avoid,
+    input wire                  peek_valid,
+    input wire                  pages_scan_valid,
     input wire                  jpos_valid,
     input wire [           7:0] jpos_id,
 
@@ -387,5 +392,19 @@ module bft_jrnl_check #(
   a_stage_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       ck_map_fire |-> copy_stage < 28'd64 && !stage_held_reg[copy_stage[5:0]]);
+
+  // full rounds: a held request, one done pulse, no root on an avoided candidate
+  a_wl_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wl_ckpt_req && !wl_ckpt_done |=> wl_ckpt_req);
+  a_wl_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) wl_ckpt_done |=> !wl_ckpt_done);
+  a_root_avoided :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(jop_valid) && jop_kind == `BFT_NK_PROGRAM |-> !root_avoid[jop_pua[27:26]]);
+
+  // the count rebuild and a round never scan the bitmap together
+  a_peek_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(peek_valid && pages_scan_valid));
 
 endmodule

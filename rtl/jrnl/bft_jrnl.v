@@ -103,6 +103,13 @@ module bft_jrnl (
     output wire        ckpt_root_valid,
     output wire [31:0] ckpt_root_info,
 
+    // full round for a die drain, and root candidates on retired dies
+    input  wire                  wl_ckpt_req,
+    input  wire [`BFT_DIE_W-1:0] wl_ckpt_die,
+    output wire                  wl_ckpt_done,
+    output wire                  wl_ckpt_fail,
+    input  wire [           3:0] root_retired,
+
     // superblock table format
     output wire fmt_start,
     input  wire fmt_done,
@@ -352,6 +359,24 @@ module bft_jrnl (
   wire [     `BFT_GMI_W-1:0] walk_map_gmi;
   wire [     `BFT_PUA_W-1:0] walk_map_value;
   wire                       walk_mark_valid;
+  wire                       load_mark_valid;
+  wire                       marks_settled;
+  wire                       full_mark_start;
+  wire                       full_mark_done;
+  wire                       full_busy;
+  wire                       full_mark_valid;
+  wire [               16:0] full_mark_group;
+  wire                       full_ar_valid;
+  wire                       full_ar_ready;
+  wire [`BFT_DDR_ADDR_W-1:0] full_ar_addr;
+  wire [ `BFT_DDR_LEN_W-1:0] full_ar_len;
+  wire [                3:0] root_avoid;
+  wire                       peek_valid;
+  wire                       peek_ready;
+  wire [               10:0] peek_row;
+  wire                       peek_data_valid;
+  wire [               63:0] peek_data;
+  wire [               16:0] load_mark_group;
   wire [               16:0] walk_mark_group;
   wire                       walk_sbrec_ready;
   wire                       snapping;
@@ -553,6 +578,7 @@ module bft_jrnl (
       .scan_start       (scan_start),
       .scan_done        (scan_done),
       .read_error       (read_error_reg),
+      .marks_settled    (marks_settled),
       .fmt_begin        (fmt_begin),
       .clear_done       (clear_done),
       .fmt_round        (fmt_round),
@@ -642,7 +668,10 @@ module bft_jrnl (
       .fill_page    (load_fill_page),
       .fill_count   (load_fill_count),
       .fill_done    (rpl_fill_done),
-      .probe_used   (extent_used_reg[load_op_extent])
+      .probe_used   (extent_used_reg[load_op_extent]),
+      .mark_valid   (load_mark_valid),
+      .mark_group   (load_mark_group),
+      .mark_room    (mark_room)
   );
 
   bft_jrnl_rpl_walk u_rpl_walk (
@@ -768,24 +797,29 @@ module bft_jrnl (
   end
 
   bft_jrnl_rpl_scan u_rpl_scan (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .reg_l2p_base (reg_l2p_base),
-      .start        (scan_start),
-      .extents      (search_root[235:224]),
-      .probe_extent (probe_extent),
-      .probe_content(extent_content_reg[probe_extent]),
-      .done         (scan_done),
-      .ar_valid     (scan_ar_valid),
-      .ar_ready     (scan_ar_ready),
-      .ar_addr      (scan_ar_addr),
-      .ar_len       (scan_ar_len),
-      .r_valid      (m_ddr_r_valid && scanning),
-      .r_data       (m_ddr_r_data),
-      .rcnt_valid   (scan_cnt_valid),
-      .rcnt_ready   (scan_cnt_ready),
-      .rcnt_sb      (scan_cnt_sb),
-      .rcnt_add     (scan_cnt_add)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .reg_l2p_base  (reg_l2p_base),
+      .start         (scan_start),
+      .extents       (search_root[235:224]),
+      .probe_extent  (probe_extent),
+      .probe_content (extent_content_reg[probe_extent]),
+      .done          (scan_done),
+      .row_valid     (peek_valid),
+      .row_ready     (peek_ready),
+      .row_index     (peek_row),
+      .row_data_valid(peek_data_valid),
+      .row_data      (peek_data),
+      .ar_valid      (scan_ar_valid),
+      .ar_ready      (scan_ar_ready),
+      .ar_addr       (scan_ar_addr),
+      .ar_len        (scan_ar_len),
+      .r_valid       (m_ddr_r_valid && scanning),
+      .r_data        (m_ddr_r_data),
+      .rcnt_valid    (scan_cnt_valid),
+      .rcnt_ready    (scan_cnt_ready),
+      .rcnt_sb       (scan_cnt_sb),
+      .rcnt_add      (scan_cnt_add)
   );
 
   // the superblock that the map/journal stream opens next, as last recorded
@@ -837,116 +871,159 @@ module bft_jrnl (
   assign ck_jst_valid = jst_valid && !jst_opid[12];
   assign jst_ready = ck_jst_ready;
 
-  // DDR reads: one REPLAY phase at a time
+  // DDR reads: one REPLAY phase at a time, or the marks of a full round,
+  // which never runs during REPLAY
   assign m_ddr_ar_valid = (searching && srch_ar_valid) || (loading && load_ar_valid) ||
                           (snapping && snap_ar_valid) || (walking && walk_ar_valid) ||
-                          (scanning && scan_ar_valid);
+                          (scanning && scan_ar_valid) || (full_busy && full_ar_valid);
   assign m_ddr_ar_addr  = searching ? srch_ar_addr : loading ? load_ar_addr :
-                          snapping ? snap_ar_addr : walking ? walk_ar_addr : scan_ar_addr;
+                          snapping ? snap_ar_addr : walking ? walk_ar_addr :
+                          scanning ? scan_ar_addr : full_ar_addr;
   assign m_ddr_ar_len   = searching ? srch_ar_len : loading ? load_ar_len :
-                          snapping ? snap_ar_len : walking ? walk_ar_len : scan_ar_len;
-  assign snap_ar_ready = snapping && m_ddr_ar_ready;
-  assign scan_ar_ready = scanning && m_ddr_ar_ready;
-  assign srch_ar_ready = searching && m_ddr_ar_ready;
-  assign load_ar_ready = loading && m_ddr_ar_ready;
-  assign walk_ar_ready = walking && m_ddr_ar_ready;
+                          snapping ? snap_ar_len : walking ? walk_ar_len :
+                          scanning ? scan_ar_len : full_ar_len;
+  assign full_ar_ready = full_busy && !replay_active && m_ddr_ar_ready;
+
+  // full rounds: the retired candidates and, while a drain asks, its die
+  assign root_avoid = root_retired |
+                      ((wl_ckpt_req && (wl_ckpt_die < `BFT_DIE_W'd4)) ? (4'd1 << wl_ckpt_die[1:0]) : 4'd0);
+
+  bft_jrnl_ckpt_full u_full (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .reg_ckpt_base(reg_ckpt_base),
+      .extents      (covered_extents),
+      .start        (full_mark_start),
+      .done         (full_mark_done),
+      .busy         (full_busy),
+      .ar_valid     (full_ar_valid),
+      .ar_ready     (full_ar_ready),
+      .ar_addr      (full_ar_addr),
+      .ar_len       (full_ar_len),
+      .r_valid      (m_ddr_r_valid && full_busy && !replay_active),
+      .r_data       (m_ddr_r_data),
+      .mark_valid   (full_mark_valid),
+      .mark_group   (full_mark_group),
+      .mark_room    (mark_room),
+      .mark_other   (mark_valid)
+  );
+  assign snap_ar_ready   = snapping && m_ddr_ar_ready;
+  assign scan_ar_ready   = scanning && m_ddr_ar_ready;
+  assign srch_ar_ready   = searching && m_ddr_ar_ready;
+  assign load_ar_ready   = loading && m_ddr_ar_ready;
+  assign walk_ar_ready   = walking && m_ddr_ar_ready;
 
   // fills: the format's or the load's
-  assign rpl_fill_valid = fmt_fill_valid || load_fill_valid;
-  assign rpl_fill_page = load_fill_valid ? load_fill_page : fmt_fill_page;
-  assign rpl_fill_count = load_fill_valid ? load_fill_count : fmt_fill_count;
-  assign fmt_fill_ready = rpl_fill_ready && !load_fill_valid;
+  assign rpl_fill_valid  = fmt_fill_valid || load_fill_valid;
+  assign rpl_fill_page   = load_fill_valid ? load_fill_page : fmt_fill_page;
+  assign rpl_fill_count  = load_fill_valid ? load_fill_count : fmt_fill_count;
+  assign fmt_fill_ready  = rpl_fill_ready && !load_fill_valid;
   assign load_fill_ready = rpl_fill_ready;
 
   bft_jrnl_ckpt u_ckpt (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .reg_geom_dies    (reg_geom_dies),
-      .reg_geom_pages   (reg_geom_pages),
-      .reg_ckpt_base    (reg_ckpt_base),
-      .reg_ckpt_length  (reg_ckpt_length),
-      .covered_extents  (covered_extents),
-      .rpl_active       (replay_active),
-      .fmt_begin        (fmt_begin),
-      .clear_done       (clear_done),
-      .fmt_round        (fmt_round),
-      .resume           (rebuild_round),
-      .next_map_valid   (next_map_valid_reg),
-      .next_map_sb      (next_map_sb_reg),
-      .resume_die       (search_die),
-      .resume_seq       (search_root[91:64]),
-      .resume_next      (search_next),
-      .first_root_valid (first_root_valid),
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_geom_dies(reg_geom_dies),
+      .reg_geom_pages(reg_geom_pages),
+      .reg_ckpt_base(reg_ckpt_base),
+      .reg_ckpt_length(reg_ckpt_length),
+      .covered_extents(covered_extents),
+      .rpl_active(replay_active),
+      .fmt_begin(fmt_begin),
+      .clear_done(clear_done),
+      .fmt_round(fmt_round),
+      .resume(rebuild_round),
+      .next_map_valid(next_map_valid_reg),
+      .next_map_sb(next_map_sb_reg),
+      .resume_die(search_die),
+      .resume_seq(search_root[91:64]),
+      .resume_next(search_next),
+      .first_root_valid(first_root_valid),
       .first_root_status(first_root_status),
-      .ckpt_req_valid   (ckpt_req_valid),
-      .ckpt_req_ready   (ckpt_req_ready),
-      .ckpt_start_valid (ckpt_start_valid),
-      .ckpt_start_count (ckpt_start_count),
-      .ckpt_root_valid  (ckpt_root_valid),
-      .ckpt_root_info   (ckpt_root_info),
-      .ckrec_valid      (ckrec_valid),
-      .ckrec_ready      (ckrec_ready),
-      .ckrec_data       (ckrec_data),
-      .append_count     (jrnl_append_count),
-      .durable_count    (jrnl_durable_count),
-      .open_slot        (open_slot),
-      .open_seq         (open_seq),
-      .mark_valid       (walking ? walk_mark_valid : mark_valid),
-      .mark_group       (walking ? walk_mark_group : mres_gmi[30:14]),
-      .mark_room        (mark_room),
-      .force_out        (force_ckpt),
-      .busy             (ckpt_busy),
-      .pad_request      (ckpt_pad_request),
-      .root_event       (root_event),
-      .map_valid        (ck_map_valid),
-      .map_ready        (ck_map_ready),
-      .map_op           (ck_map_op),
-      .map_gmi          (ck_map_gmi),
-      .map_value        (ck_map_value),
-      .map_expect       (ck_map_expect),
-      .map_ctx          (ck_map_ctx),
-      .mres_valid       (mres_valid),
-      .mres_client      (mres_client),
-      .mres_op          (mres_op),
-      .jal_valid        (c_jal_valid),
-      .jal_ready        (c_jal_ready),
-      .jal_ref          (c_jal_ref),
-      .jal_id           (c_jal_id),
-      .jpos_valid       (jpos_valid),
-      .jpos_id          (jpos_id),
-      .jpos_pos         (jpos_pos),
-      .jpos_pua         (jpos_pua),
-      .mj_durable_pos   (mj_durable_pos),
-      .jop_valid        (ck_jop_valid),
-      .jop_ready        (ck_jop_ready),
-      .jop_kind         (ck_jop_kind),
-      .jop_pua          (ck_jop_pua),
-      .jop_pmask        (ck_jop_pmask),
-      .jop_ref          (ck_jop_ref),
-      .jop_opid         (ck_jop_opid),
-      .jop_urgent       (ck_jop_urgent),
-      .jst_valid        (ck_jst_valid),
-      .jst_ready        (ck_jst_ready),
-      .jst_opid         (jst_opid),
-      .jst_status       (jst_status),
-      .ssnap_valid      (ssnap_valid),
-      .ssnap_sb         (ssnap_sb),
-      .ssnap_done       (ssnap_done),
-      .ssnap_data       (ssnap_data),
-      .csnap_valid      (csnap_valid),
-      .csnap_addr       (csnap_addr),
-      .csnap_done       (csnap_done),
-      .csnap_data       (csnap_data),
-      .m_ddr_aw_valid   (ck_aw_valid),
-      .m_ddr_aw_ready   (ck_aw_ready),
-      .m_ddr_aw_addr    (ck_aw_addr),
-      .m_ddr_aw_len     (ck_aw_len),
-      .m_ddr_w_valid    (ck_w_valid),
-      .m_ddr_w_ready    (ck_w_ready),
-      .m_ddr_w_data     (ck_w_data),
-      .m_ddr_w_strb     (ck_w_strb),
-      .m_ddr_w_last     (ck_w_last),
-      .m_ddr_b_valid    (ck_b_valid)
+      .marks_settled(marks_settled),
+      .peek_valid(peek_valid),
+      .peek_ready(peek_ready),
+      .peek_row(peek_row),
+      .peek_data_valid(peek_data_valid),
+      .peek_data(peek_data),
+      .full_req(wl_ckpt_req),
+      .root_avoid(root_avoid),
+      .full_mark_start(full_mark_start),
+      .full_mark_done(full_mark_done),
+      .full_done(wl_ckpt_done),
+      .full_fail(wl_ckpt_fail),
+      .ckpt_req_valid(ckpt_req_valid),
+      .ckpt_req_ready(ckpt_req_ready),
+      .ckpt_start_valid(ckpt_start_valid),
+      .ckpt_start_count(ckpt_start_count),
+      .ckpt_root_valid(ckpt_root_valid),
+      .ckpt_root_info(ckpt_root_info),
+      .ckrec_valid(ckrec_valid),
+      .ckrec_ready(ckrec_ready),
+      .ckrec_data(ckrec_data),
+      .append_count(jrnl_append_count),
+      .durable_count(jrnl_durable_count),
+      .open_slot(open_slot),
+      .open_seq(open_seq),
+      .mark_valid       (loading ? load_mark_valid : walking ? walk_mark_valid :
+                         (mark_valid || full_mark_valid)),
+      .mark_group       (loading ? load_mark_group : walking ? walk_mark_group :
+                         mark_valid ? mres_gmi[30:14] : full_mark_group),
+      .mark_room(mark_room),
+      .force_out(force_ckpt),
+      .busy(ckpt_busy),
+      .pad_request(ckpt_pad_request),
+      .root_event(root_event),
+      .map_valid(ck_map_valid),
+      .map_ready(ck_map_ready),
+      .map_op(ck_map_op),
+      .map_gmi(ck_map_gmi),
+      .map_value(ck_map_value),
+      .map_expect(ck_map_expect),
+      .map_ctx(ck_map_ctx),
+      .mres_valid(mres_valid),
+      .mres_client(mres_client),
+      .mres_op(mres_op),
+      .mres_gmi(mres_gmi),
+      .jal_valid(c_jal_valid),
+      .jal_ready(c_jal_ready),
+      .jal_ref(c_jal_ref),
+      .jal_id(c_jal_id),
+      .jpos_valid(jpos_valid),
+      .jpos_id(jpos_id),
+      .jpos_pos(jpos_pos),
+      .jpos_pua(jpos_pua),
+      .mj_durable_pos(mj_durable_pos),
+      .jop_valid(ck_jop_valid),
+      .jop_ready(ck_jop_ready),
+      .jop_kind(ck_jop_kind),
+      .jop_pua(ck_jop_pua),
+      .jop_pmask(ck_jop_pmask),
+      .jop_ref(ck_jop_ref),
+      .jop_opid(ck_jop_opid),
+      .jop_urgent(ck_jop_urgent),
+      .jst_valid(ck_jst_valid),
+      .jst_ready(ck_jst_ready),
+      .jst_opid(jst_opid),
+      .jst_status(jst_status),
+      .ssnap_valid(ssnap_valid),
+      .ssnap_sb(ssnap_sb),
+      .ssnap_done(ssnap_done),
+      .ssnap_data(ssnap_data),
+      .csnap_valid(csnap_valid),
+      .csnap_addr(csnap_addr),
+      .csnap_done(csnap_done),
+      .csnap_data(csnap_data),
+      .m_ddr_aw_valid(ck_aw_valid),
+      .m_ddr_aw_ready(ck_aw_ready),
+      .m_ddr_aw_addr(ck_aw_addr),
+      .m_ddr_aw_len(ck_aw_len),
+      .m_ddr_w_valid(ck_w_valid),
+      .m_ddr_w_ready(ck_w_ready),
+      .m_ddr_w_data(ck_w_data),
+      .m_ddr_w_strb(ck_w_strb),
+      .m_ddr_w_last(ck_w_last),
+      .m_ddr_b_valid(ck_b_valid)
   );
 
   // -------------------------------------------------------------------------
@@ -958,10 +1035,13 @@ module bft_jrnl (
   wire        fill_req_ready;
   wire        fill_done;
   wire [27:0] xfill_page = reg_l2p_base + {7'd0, xfill_extent, xfill_first[9:0]};
-  // During REPLAY the pages past the namespace's end still hold what DDR held
-  // after the cut, and the count rebuild reads the whole extent, so a fill
-  // then runs to the end of the extent.
-  wire [10:0] xfill_last = replay_busy ? 11'd1024 : xfill_end;
+  // A round copies whole 16-page groups and the count rebuild reads them
+  // whole, so a fill runs to the end of the group that holds its last page,
+  // and pages past the namespace's end never reach NAND with what DDR held
+  // at power-up. During REPLAY those pages hold what DDR held after the cut,
+  // so a fill then runs to the end of the extent.
+  wire [10:0] xfill_group_end = {xfill_end[10:4] + {6'd0, |xfill_end[3:0]}, 4'd0};
+  wire [10:0] xfill_last = replay_busy ? 11'd1024 : xfill_group_end;
   wire [11:0] xfill_count = {1'b0, xfill_last - xfill_first};
   wire        fill_req_valid = rpl_fill_valid || xfill_valid;
 

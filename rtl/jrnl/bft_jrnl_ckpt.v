@@ -31,6 +31,21 @@ module bft_jrnl_ckpt (
     input  wire [47:0] resume_next,
     output reg         first_root_valid,
     output reg  [ 3:0] first_root_status,
+    output wire        marks_settled,
+
+    // full rounds: marks of every named page first, then two rounds whose
+    // roots avoid the candidates in root_avoid
+    input  wire        full_req,
+    input  wire [ 3:0] root_avoid,
+    output reg         full_mark_start,
+    input  wire        full_mark_done,
+    output reg         full_done,
+    output reg         full_fail,
+    input  wire        peek_valid,
+    output wire        peek_ready,
+    input  wire [10:0] peek_row,
+    output wire        peek_data_valid,
+    output wire [63:0] peek_data,
 
     // CHECKPOINT
     input  wire        ckpt_req_valid,
@@ -67,6 +82,10 @@ module bft_jrnl_ckpt (
     input  wire                   mres_valid,
     input  wire [ `BFT_MCL_W-1:0] mres_client,
     input  wire [ `BFT_MOP_W-1:0] mres_op,
+    // only the group of a COPY result is used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [ `BFT_GMI_W-1:0] mres_gmi,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // map/journal stream
     output wire                     jal_valid,
@@ -244,6 +263,23 @@ module bft_jrnl_ckpt (
   // -------------------------------------------------------------------------
   // Units
   // -------------------------------------------------------------------------
+  // REPLAY's count rebuild peeks at rows while no round runs
+  wire bitmap_scan_ready;
+  wire bitmap_data_valid;
+  reg peek_owner_reg;
+  assign scan_ready      = bitmap_scan_ready && !peek_valid;
+  assign scan_data_valid = bitmap_data_valid && !peek_owner_reg;
+  assign peek_ready      = bitmap_scan_ready && peek_valid;
+  assign peek_data_valid = bitmap_data_valid && peek_owner_reg;
+  assign peek_data       = scan_data;
+  assign marks_settled   = (mark_done_count == mark_count);
+
+  always @(posedge clk) begin
+    if (!rst_n) peek_owner_reg <= 1'b0;
+    else if (peek_valid && bitmap_scan_ready) peek_owner_reg <= 1'b1;
+    else if (bitmap_data_valid) peek_owner_reg <= 1'b0;
+  end
+
   bft_jrnl_ckpt_dirty u_dirty (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -255,10 +291,11 @@ module bft_jrnl_ckpt (
       .mark_room      (mark_room),
       .mark_count     (mark_count),
       .mark_done_count(mark_done_count),
-      .scan_valid     (scan_valid),
-      .scan_ready     (scan_ready),
-      .scan_row       (scan_row),
-      .scan_data_valid(scan_data_valid),
+      .scan_valid     (scan_valid || peek_valid),
+      .scan_ready     (bitmap_scan_ready),
+      .scan_row       (peek_valid ? peek_row : scan_row),
+      .scan_keep      (peek_valid),
+      .scan_data_valid(bitmap_data_valid),
       .scan_data      (scan_data)
   );
 
@@ -280,6 +317,7 @@ module bft_jrnl_ckpt (
       .map_gmi        (map_gmi),
       .map_value      (map_value),
       .copy_result    (copy_result),
+      .copy_group     (mres_gmi[30:14]),
       .push_valid     (page_valid),
       .push_ready     (page_ready),
       .push_group     (page_group),
@@ -376,6 +414,7 @@ module bft_jrnl_ckpt (
       .reg_geom_dies (reg_geom_dies),
       .reg_geom_pages(reg_geom_pages),
       .root_base     (root_base_reg),
+      .avoid         (root_avoid),
       .format        (fmt_round && !resume),
       .resume        (resume),
       .resume_die    (resume_die),
@@ -498,17 +537,31 @@ module bft_jrnl_ckpt (
   wire snaps_in = (snap_step_reg == 2'd3);
   wire round_work_done = pages_done && snaps_in && captured_reg && ring_idle && writes_idle;
 
+  // full round requests: 0 idle, 1 marking, 2 first round, 3 second round,
+  // 4 done until the request drops
+  localparam [2:0] FS_IDLE = 3'd0;
+  localparam [2:0] FS_MARK = 3'd1;
+  localparam [2:0] FS_FIRST = 3'd2;
+  localparam [2:0] FS_SECOND = 3'd3;
+  localparam [2:0] FS_HOLD = 3'd4;
+  reg [2:0] full_state_reg;
+  reg full_pend_reg;
+  reg round_full_reg;
+
   wire start_fmt = (state_reg == ST_IDLE) && fmt_pending_reg;
   wire start_req = (state_reg == ST_IDLE) && !fmt_pending_reg && ckpt_req_valid && ckpt_req_ready;
+  wire        start_full = (state_reg == ST_IDLE) && !fmt_pending_reg && !ckpt_req_valid &&
+                           !rpl_active && full_pend_reg;
   wire        start_auto = (state_reg == ST_IDLE) && !fmt_pending_reg && !ckpt_req_valid &&
-                           !rpl_active && formatted_reg && length_hit_reg;
+                           !rpl_active && formatted_reg && length_hit_reg && !full_pend_reg;
 
   assign ckpt_req_ready = rst_n && (state_reg == ST_IDLE) && !rpl_active && !fmt_pending_reg;
   assign ckrec_valid = (state_reg == ST_RECORD);
   // the round-start record carries the superblock most recently named by
   // NEXT_MAP_SB, so a walk from it can leave the superblock it starts in
   assign ckrec_data = {1'b0, `BFT_RT_CKPT_START, 15'd0, next_map_valid, round_reg, next_map_sb};
-  assign busy = (state_reg != ST_IDLE) || !root_idle || fmt_pending_reg;
+  assign busy = (state_reg != ST_IDLE) || !root_idle || fmt_pending_reg ||
+                ((full_state_reg != FS_IDLE) && (full_state_reg != FS_HOLD));
 
   // The round waits for its staged units to become durable at the end of the
   // page phase, before the root and when staging is nearly full. Their last
@@ -552,7 +605,36 @@ module bft_jrnl_ckpt (
       ckpt_start_count  <= 32'd0;
       ckpt_root_valid   <= 1'b0;
       ckpt_root_info    <= 32'd0;
+      full_state_reg    <= FS_IDLE;
+      full_pend_reg     <= 1'b0;
+      round_full_reg    <= 1'b0;
+      full_mark_start   <= 1'b0;
+      full_done         <= 1'b0;
+      full_fail         <= 1'b0;
     end else begin
+      full_mark_start <= 1'b0;
+      full_done       <= 1'b0;
+
+      // full round requests
+      case (full_state_reg)
+        FS_IDLE: begin
+          if (full_req && formatted_reg && !rpl_active && (state_reg == ST_IDLE) && !fmt_pending_reg) begin
+            full_mark_start <= 1'b1;
+            full_state_reg  <= FS_MARK;
+          end
+        end
+        FS_MARK: begin
+          if (full_mark_done) begin
+            full_pend_reg  <= 1'b1;
+            full_state_reg <= FS_FIRST;
+          end
+        end
+        FS_HOLD: begin
+          if (!full_req) full_state_reg <= FS_IDLE;
+        end
+        default: ;
+      endcase
+
       ckpt_start_valid <= 1'b0;
       ckpt_root_valid  <= 1'b0;
       first_root_valid <= 1'b0;
@@ -596,9 +678,11 @@ module bft_jrnl_ckpt (
 
       case (state_reg)
         ST_IDLE: begin
-          if (start_fmt || start_req || start_auto) begin
-            state_reg       <= ST_RECORD;
-            requested_reg   <= start_req;
+          if (start_fmt || start_req || start_full || start_auto) begin
+            state_reg      <= ST_RECORD;
+            requested_reg  <= start_req;
+            round_full_reg <= start_full && !start_fmt && !start_req;
+            if (start_full && !start_fmt && !start_req) full_pend_reg <= 1'b0;
             fmt_round_reg   <= start_fmt;
             fmt_pending_reg <= 1'b0;
           end
@@ -662,7 +746,18 @@ module bft_jrnl_ckpt (
             first_root_status <= root_status;
             root_event        <= (root_status == `BFT_CFGS_OK);
             last_root_reg     <= ckpt_start_count;
-            state_reg         <= ST_IDLE;
+            // the second round moves the older root off the avoided candidates too
+            if (round_full_reg) begin
+              if ((full_state_reg == FS_FIRST) && (root_status == `BFT_CFGS_OK)) begin
+                full_pend_reg  <= 1'b1;
+                full_state_reg <= FS_SECOND;
+              end else begin
+                full_done      <= 1'b1;
+                full_fail      <= (root_status != `BFT_CFGS_OK);
+                full_state_reg <= FS_HOLD;
+              end
+            end
+            state_reg <= ST_IDLE;
           end
         end
         default: state_reg <= ST_IDLE;

@@ -3,7 +3,8 @@
 // One bit per 16-page map group, 64 groups (one extent) per row of a one-port
 // RAM. Marks from appended map-set and trim records queue in a FIFO and are
 // merged per row, so a run of marks on one row costs one read-modify-write.
-// The round scan reads a row and clears it as one atomic two-cycle operation,
+// The round scan reads a row and clears it as one atomic two-cycle operation
+// (REPLAY's count rebuild reads rows and keeps them),
 // and a format sweeps every row to zero.
 `include "bft_defs.vh"
 
@@ -29,6 +30,7 @@ module bft_jrnl_ckpt_dirty #(
     input  wire             scan_valid,
     output wire             scan_ready,
     input  wire [ROW_W-1:0] scan_row,
+    input  wire             scan_keep,
     output reg              scan_data_valid,
     output wire [     63:0] scan_data
 );
@@ -103,6 +105,7 @@ module bft_jrnl_ckpt_dirty #(
   reg  [     63:0] ram_wdata;
   wire [     63:0] ram_rdata;
   reg  [ROW_W-1:0] scan_row_reg;
+  reg              scan_keep_reg;
 
   always @(*) begin
     ram_en    = 1'b0;
@@ -117,7 +120,7 @@ module bft_jrnl_ckpt_dirty #(
       ram_en    = 1'b1;
       ram_we    = 1'b1;
       ram_wdata = ram_rdata | merge_mask_reg;
-    end else if (scan_write) begin
+    end else if (scan_write && !scan_keep_reg) begin
       ram_en   = 1'b1;
       ram_we   = 1'b1;
       ram_addr = scan_row_reg;
@@ -150,6 +153,7 @@ module bft_jrnl_ckpt_dirty #(
       clear_done      <= 1'b0;
       scan_turn_reg   <= 1'b0;
       scan_data_valid <= 1'b0;
+      scan_keep_reg   <= 1'b0;
       merge_valid_reg <= 1'b0;
       merge_lock_reg  <= 1'b0;
       push_count_reg  <= 32'd0;
@@ -181,6 +185,7 @@ module bft_jrnl_ckpt_dirty #(
             end else if (start_scan) begin
               rstate_reg    <= RS_SREAD;
               scan_turn_reg <= 1'b0;
+              scan_keep_reg <= scan_keep;
             end
           end
           RS_MREAD: begin

@@ -4,7 +4,10 @@
 // a dirty row. Each dirty group takes one staging group of 16 DDR pages and
 // gets 256 COPY operations, one per 64-entry segment, so bft_mapc writes the
 // group into staging with BUFRES entries resolved. Once every COPY of a group
-// has its result, its 16 pages go to the checkpoint ring in page order.
+// has its result, its 16 pages go to the checkpoint ring in page order. COPY
+// results can come back out of order across segments (a miss waits for its
+// MSHR while later COPYs pass), so results are counted per staging group by
+// the map group that they name, never as a running total.
 `include "bft_defs.vh"
 
 module bft_jrnl_ckpt_pages #(
@@ -29,6 +32,7 @@ module bft_jrnl_ckpt_pages #(
     output wire [`BFT_GMI_W-1:0] map_gmi,
     output wire [`BFT_PUA_W-1:0] map_value,
     input  wire                  copy_result,
+    input  wire [          16:0] copy_group,
 
     // staged pages to the ring
     output wire               push_valid,
@@ -44,7 +48,7 @@ module bft_jrnl_ckpt_pages #(
 );
 
   localparam GROUPS = 1 << STAGE_W;
-  localparam PEND_W = 17 + 1 + STAGE_W + 32;
+  localparam PEND_W = 17 + 1 + STAGE_W;
 
   localparam [2:0] PS_IDLE = 3'd0;
   localparam [2:0] PS_READ = 3'd1;
@@ -186,24 +190,46 @@ module bft_jrnl_ckpt_pages #(
       .rst_n  (rst_n),
       .s_valid(copy_end),
       .s_ready(pend_room),
-      .s_data ({group, last_reg, alloc_group_reg, issued_reg + 32'd1}),
+      .s_data ({group, last_reg, alloc_group_reg}),
       .m_valid(pend_valid),
       .m_ready(push_end),
       .m_data (pend_data),
       .count  (pend_count)
   );
 
-  wire [31:0] pend_mark = pend_data[31:0];
-  // only the sign of a wrapping distance matters
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] copy_gap = returned_reg - pend_mark;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire        pend_copied = pend_valid && !copy_gap[31];
+  // results per staging group, matched by map group
+  reg [16:0] slot_group_reg[0:GROUPS-1];
+  reg [8:0] slot_got_reg[0:GROUPS-1];
+  reg [GROUPS-1:0] slot_busy_reg;
+  wire [STAGE_W-1:0] pend_slot = pend_data[STAGE_W-1:0];
+  wire pend_copied = pend_valid && (slot_got_reg[pend_slot] == 9'd256);
+  integer k;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_busy_reg <= {GROUPS{1'b0}};
+      for (k = 0; k < GROUPS; k = k + 1) begin
+        slot_group_reg[k] <= 17'd0;
+        slot_got_reg[k]   <= 9'd0;
+      end
+    end else begin
+      for (k = 0; k < GROUPS; k = k + 1) begin
+        if (take_group && (alloc_group_reg == k[STAGE_W-1:0])) begin
+          slot_busy_reg[k]  <= 1'b1;
+          slot_group_reg[k] <= group;
+          slot_got_reg[k]   <= 9'd0;
+        end else if (copy_result && slot_busy_reg[k] && (slot_group_reg[k] == copy_group)) begin
+          slot_got_reg[k] <= slot_got_reg[k] + 9'd1;
+        end
+        if (push_end && (pend_slot == k[STAGE_W-1:0])) slot_busy_reg[k] <= 1'b0;
+      end
+    end
+  end
 
   assign push_valid = pend_copied;
   assign push_group = pend_data[PEND_W-1-:17];
   assign push_last  = pend_data[PEND_W-18] && (page_reg == 4'd15);
-  assign push_stage = {pend_data[32+STAGE_W-1:32], page_reg};
+  assign push_stage = {pend_slot, page_reg};
   assign push_page  = page_reg;
   assign push_end   = push_fire && (page_reg == 4'd15);
 

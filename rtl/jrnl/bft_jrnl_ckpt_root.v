@@ -14,6 +14,7 @@ module bft_jrnl_ckpt_root (
     input wire [ 6:0] reg_geom_dies,
     input wire [11:0] reg_geom_pages,
     input wire [27:0] root_base,
+    input wire [ 3:0] avoid,
 
     input wire        format,
     input wire        resume,
@@ -112,15 +113,17 @@ module bft_jrnl_ckpt_root (
   assign jst_ready    = rst_n;
 
   // -------------------------------------------------------------------------
-  // Target: the lowest good candidate that does not hold the newest root
+  // Target: the lowest good candidate that does not hold the newest root.
+  // A candidate on a retired die takes no new root, but the root it holds
+  // still counts for the erase rule, since the die can still be read.
   // -------------------------------------------------------------------------
   reg [1:0] target;
   reg       target_found;
   always @(*) begin
     target       = newest_reg;
-    target_found = newest_valid_reg && good_reg[newest_reg];
+    target_found = newest_valid_reg && good_reg[newest_reg] && !avoid[newest_reg];
     for (d = 3; d >= 0; d = d - 1) begin
-      if (good_reg[d] && !(newest_valid_reg && newest_reg == d[1:0])) begin
+      if (good_reg[d] && !avoid[d] && !(newest_valid_reg && newest_reg == d[1:0])) begin
         target       = d[1:0];
         target_found = 1'b1;
       end

@@ -62,14 +62,14 @@ module bft_jrnl_ckpt_snap (
 
   // last entry of a beat and of a phase
   wire beat_full = (phase_reg == PH_EXT) ? (index_reg[3:0] == 4'hF) :
-                   (phase_reg == PH_GC) || (index_reg[1:0] == 2'd3);
+                   (index_reg[1:0] == 2'd3) || ((phase_reg == PH_GC) && index_reg[0]);
   reg phase_end;
   always @(*) begin
     case (phase_reg)
       PH_SBT: phase_end = (index_reg == 11'd1023);
       PH_NS: phase_end = (index_reg == 11'd31);
       PH_UNMAP: phase_end = (index_reg == 11'd31);
-      PH_GC: phase_end = 1'b1;
+      PH_GC: phase_end = (index_reg == 11'd1);
       PH_ZERO: phase_end = (beat_index_reg == 7'd127);
       default: phase_end = (index_reg == 11'd2047);
     endcase
@@ -120,7 +120,7 @@ module bft_jrnl_ckpt_snap (
             step_reg    <= S_WAIT;
           end else if (phase_reg == PH_GC) begin
             csnap_valid <= 1'b1;
-            csnap_addr  <= 12'd2112;
+            csnap_addr  <= index_reg[0] ? `BFT_CSNAP_RETIRED : `BFT_CSNAP_GC;
             step_reg    <= S_WAIT;
           end else if (phase_reg == PH_EXT) begin
             csnap_valid <= 1'b1;

@@ -54,6 +54,7 @@ module bft_jrnl_replay (
     output reg         scan_start,
     input  wire        scan_done,
     input  wire        read_error,
+    input  wire        marks_settled,
 
     // checkpoint: bitmap clear, first round and its root
     output reg        fmt_begin,
@@ -108,6 +109,7 @@ module bft_jrnl_replay (
   localparam [4:0] ST_ROOT = 5'd14;
   localparam [4:0] ST_SNAP = 5'd15;
   localparam [4:0] ST_CLDS = 5'd16;
+  localparam [4:0] ST_SETTLE = 5'd17;
   // after the cache is dropped
   localparam [1:0] POST_SWEEP = 2'd1;
   localparam [1:0] POST_SCAN = 2'd2;
@@ -132,6 +134,7 @@ module bft_jrnl_replay (
   reg        fmt_seen_reg;
   reg        clear_seen_reg;
   reg        load_seen_reg;
+  reg        snap_seen_reg;
   reg [ 1:0] post_reg;
 
   // the journal reset cycle still discards, so no record meets the reset
@@ -179,6 +182,7 @@ module bft_jrnl_replay (
       fmt_seen_reg    <= 1'b0;
       clear_seen_reg  <= 1'b0;
       load_seen_reg   <= 1'b0;
+      snap_seen_reg   <= 1'b0;
       post_reg        <= 2'd0;
       snap_start      <= 1'b0;
       cld_start       <= 1'b0;
@@ -213,6 +217,7 @@ module bft_jrnl_replay (
       if (fill_done) fill_over_reg <= 1'b1;
       if (clear_done) clear_seen_reg <= 1'b1;
       if (load_done) load_seen_reg <= 1'b1;
+      if (snap_done) snap_seen_reg <= 1'b1;
 
       case (state_reg)
         ST_IDLE: begin
@@ -234,6 +239,7 @@ module bft_jrnl_replay (
             clear_seen_reg      <= 1'b0;
             fill_over_reg       <= 1'b0;
             load_seen_reg       <= 1'b0;
+            snap_seen_reg       <= 1'b0;
             if (search_found) begin
               snap_start <= 1'b1;
               state_reg  <= ST_SNAP;
@@ -257,9 +263,10 @@ module bft_jrnl_replay (
         end
 
         // rebuild: the checkpoint, then the journal on top of it
-        // snapshots first, so the load knows the extents that namespaces use
+        // snapshots first, so the load knows the extents that namespaces use,
+        // and the bitmap clear too, because the load marks groups dirty
         ST_SNAP: begin
-          if (snap_done) begin
+          if ((snap_done || snap_seen_reg) && clear_end) begin
             load_start <= 1'b1;
             state_reg  <= ST_LOAD;
           end
@@ -302,7 +309,11 @@ module bft_jrnl_replay (
           if (map_ready) state_reg <= ST_DROP_WAIT;
         end
         ST_DROP_WAIT: begin
-          if (inval_result) begin
+          if (inval_result) state_reg <= ST_SETTLE;
+        end
+        // the count rebuild reads the dirty bitmap, so every mark must be in
+        ST_SETTLE: begin
+          if (marks_settled) begin
             scan_start <= 1'b1;
             post_reg   <= POST_SCAN;
             state_reg  <= ST_RESTART;

@@ -49,7 +49,12 @@ module bft_jrnl_rpl_load (
     input  wire        fill_done,
 
     // a namespace uses the extent being loaded
-    input wire probe_used
+    input wire probe_used,
+
+    // groups with a checkpointed page, marked dirty for the closing round
+    output wire        mark_valid,
+    output wire [16:0] mark_group,
+    input  wire        mark_room
 );
 
   localparam [31:0] UNMAPPED = 32'hFFFF_FFFF;
@@ -87,6 +92,9 @@ module bft_jrnl_rpl_load (
   reg  [  8:0] out_reg;
   reg  [  1:0] after_reg;
   reg          fill_req_reg;
+  reg          mark_pend_reg;
+  reg  [ 16:0] mark_group_reg;
+  reg          last_valid_reg;
 
   wire         op_fire = op_valid && op_ready;
   assign op_extent = extent_reg[10:0];
@@ -115,36 +123,56 @@ module bft_jrnl_rpl_load (
   end
 
   wire [27:0] map_page_base = reg_l2p_base + {6'd0, extent_reg[10:0], 10'd0};
-  wire        word_mapped = (beat_word != UNMAPPED);
-  wire        last_word = (word_reg == 10'd1023);
-  wire        room = (out_reg < MAX_OUT);
+  wire word_mapped = (beat_word != UNMAPPED);
+  wire last_word = (word_reg == 10'd1023);
+  wire room = (out_reg < MAX_OUT);
+
+  // The closing round of REPLAY must rewrite every page that the old
+  // checkpoint names, so that no older map/journal superblock stays
+  // referenced. One mark per group is enough, and the page reads of a group
+  // come in page order.
+  wire [16:0] word_group = {extent_reg[10:0], word_reg[9:4]};
+  wire new_group = !last_valid_reg || (mark_group_reg != word_group);
+  wire        page_issue = (state_reg == ST_WORD) && !(word_mapped && run_len_reg != 11'd0) &&
+                           word_mapped && !op_valid && room && !mark_pend_reg;
+  assign mark_valid = mark_pend_reg && mark_room;
+  assign mark_group = mark_group_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg     <= ST_IDLE;
-      index_reg     <= 1'b0;
-      extent_reg    <= 12'd0;
-      word_reg      <= 10'd0;
-      beat_reg      <= 256'd0;
-      run_start_reg <= 11'd0;
-      run_len_reg   <= 11'd0;
-      out_reg       <= 9'd0;
-      after_reg     <= AFTER_INDEX;
-      fill_req_reg  <= 1'b0;
-      op_valid      <= 1'b0;
-      op_pua        <= {`BFT_PUA_W{1'b0}};
-      op_ref        <= {`BFT_HANDLE_W{1'b0}};
-      op_dir        <= 1'b0;
-      fill_page     <= 28'd0;
-      fill_count    <= 12'd0;
-      done          <= 1'b0;
-      failed        <= 1'b0;
+      state_reg      <= ST_IDLE;
+      index_reg      <= 1'b0;
+      extent_reg     <= 12'd0;
+      word_reg       <= 10'd0;
+      beat_reg       <= 256'd0;
+      run_start_reg  <= 11'd0;
+      run_len_reg    <= 11'd0;
+      out_reg        <= 9'd0;
+      after_reg      <= AFTER_INDEX;
+      fill_req_reg   <= 1'b0;
+      mark_pend_reg  <= 1'b0;
+      mark_group_reg <= 17'd0;
+      last_valid_reg <= 1'b0;
+      op_valid       <= 1'b0;
+      op_pua         <= {`BFT_PUA_W{1'b0}};
+      op_ref         <= {`BFT_HANDLE_W{1'b0}};
+      op_dir         <= 1'b0;
+      fill_page      <= 28'd0;
+      fill_count     <= 12'd0;
+      done           <= 1'b0;
+      failed         <= 1'b0;
     end else begin
       done    <= 1'b0;
       out_reg <= out_next;
       if (op_fire) op_valid <= 1'b0;
       if (fill_req_reg && fill_ready) fill_req_reg <= 1'b0;
       if (st_valid && !st_ok) failed <= 1'b1;
+      if (mark_valid) mark_pend_reg <= 1'b0;
+      if (page_issue && new_group) begin
+        mark_pend_reg  <= 1'b1;
+        mark_group_reg <= word_group;
+        last_valid_reg <= 1'b1;
+      end
 
       case (state_reg)
         ST_IDLE: begin
@@ -152,6 +180,7 @@ module bft_jrnl_rpl_load (
             state_reg <= ST_INDEX;
             index_reg <= 1'b0;
             failed    <= 1'b0;
+            last_valid_reg <= 1'b0;
           end
         end
 
@@ -253,7 +282,7 @@ module bft_jrnl_rpl_load (
             after_reg <= AFTER_EXTENT;
             run_len_reg <= 11'd0;
             state_reg <= ST_FILL_WAIT;
-          end else if (!word_mapped || (!op_valid && room)) begin
+          end else if (!word_mapped || (!op_valid && room && !mark_pend_reg)) begin
             if (word_mapped) begin
               op_valid <= 1'b1;
               op_dir   <= 1'b0;

@@ -6,9 +6,11 @@
 // sums them per superblock, when the superblock changes. A beat whose NAND
 // entries all extend the current run costs one cycle; a beat that changes
 // superblock is taken an entry a cycle. Extents that hold no NAND entry (no
-// directory unit and no map set in the walk) are skipped. Bursts are asked
-// only while the beat buffer has room for them, so the read channel never
-// waits on the sums.
+// directory unit and no map set in the walk) are skipped, and so are the
+// groups of an extent whose dirty bit is clear: the load marks every group
+// with a checkpointed page and the walk every group it changed, so any other
+// group holds only UNMAPPED. Bursts are asked only while the beat buffer has
+// room for them, so the read channel never waits on the sums.
 `include "bft_defs.vh"
 
 module bft_jrnl_rpl_scan (
@@ -21,6 +23,13 @@ module bft_jrnl_rpl_scan (
     output wire [10:0] probe_extent,
     input  wire        probe_content,
     output reg         done,
+
+    // dirty bitmap row of the extent, read without clearing
+    output wire        row_valid,
+    input  wire        row_ready,
+    output wire [10:0] row_index,
+    input  wire        row_data_valid,
+    input  wire [63:0] row_data,
 
     output wire                       ar_valid,
     input  wire                       ar_ready,
@@ -76,14 +85,22 @@ module bft_jrnl_rpl_scan (
       .count  (fifo_count)
   );
 
-  // requests: bursts of eight beats in address order, extent by extent
+  // requests: bursts of eight beats in address order, group by group
   localparam [17:0] EXTENT_BEATS = 18'h20000;
+  localparam [17:0] GROUP_BEATS = 18'h00800;
   reg [39:0] ar_addr_reg;
+  reg row_have_reg;
+  reg row_wait_reg;
+  reg [63:0] row_bits_reg;
   wire ext_left = (ext_reg != extents);
   wire ext_skip = active_reg && ext_left && (!probe_content || (ext_asked_reg == EXTENT_BEATS));
-  wire        ask = active_reg && ext_left && probe_content && (ext_asked_reg != EXTENT_BEATS) &&
-                    !ar_pending_reg &&
+  wire in_extent = active_reg && ext_left && probe_content && (ext_asked_reg != EXTENT_BEATS);
+  wire group_dirty = row_bits_reg[ext_asked_reg[16:11]];
+  wire group_skip = in_extent && row_have_reg && !group_dirty;
+  wire        ask = in_extent && row_have_reg && group_dirty && !ar_pending_reg &&
                     ({1'b0, fifo_count} + {1'b0, inflight_reg} + {1'b0, BURST} <= 6'd16);
+  assign row_valid    = in_extent && !row_have_reg && !row_wait_reg;
+  assign row_index    = ext_reg[10:0];
   assign probe_extent = ext_reg[10:0];
   assign ar_valid     = ar_pending_reg;
   assign ar_len       = `BFT_DDR_LEN_W'd7;
@@ -139,8 +156,18 @@ module bft_jrnl_rpl_scan (
       emit_reg       <= 1'b0;
       emit_sb_reg    <= 10'd0;
       emit_count_reg <= {`BFT_VCOUNT_W{1'b0}};
+      row_have_reg   <= 1'b0;
+      row_wait_reg   <= 1'b0;
+      row_bits_reg   <= 64'd0;
       done           <= 1'b0;
     end else begin
+      if (row_valid && row_ready) row_wait_reg <= 1'b1;
+      if (row_wait_reg && row_data_valid) begin
+        row_wait_reg <= 1'b0;
+        row_have_reg <= 1'b1;
+        row_bits_reg <= row_data;
+      end
+
       done <= 1'b0;
       if (emit_reg && rcnt_ready) emit_reg <= 1'b0;
       if (ar_pending_reg && ar_ready) ar_pending_reg <= 1'b0;
@@ -157,6 +184,7 @@ module bft_jrnl_rpl_scan (
         run_valid_reg <= 1'b0;
         run_count_reg <= {`BFT_VCOUNT_W{1'b0}};
         flush_reg     <= 1'b0;
+        row_have_reg  <= 1'b0;
       end else if (active_reg) begin
         if (ask) begin
           ar_pending_reg <= 1'b1;
@@ -164,9 +192,12 @@ module bft_jrnl_rpl_scan (
                             {17'd0, ext_asked_reg, 5'd0};
           asked_reg <= asked_reg + {24'd0, BURST};
           ext_asked_reg <= ext_asked_reg + {13'd0, BURST};
+        end else if (group_skip) begin
+          ext_asked_reg <= ext_asked_reg + GROUP_BEATS;
         end else if (ext_skip) begin
           ext_reg       <= ext_reg + 12'd1;
           ext_asked_reg <= 18'd0;
+          row_have_reg  <= 1'b0;
         end
 
         if (step) begin

@@ -101,10 +101,13 @@ module bft_jrnl_rpl_walk (
   wire        last_page = (page_reg + 12'd1 >= reg_geom_pages);
   wire        sb_end = last_unit && last_plane && last_die && last_page;
 
-  assign op_valid = issuing_reg && !at_end_reg && !stop_reg && (held_reg <= {1'b0, SLOTS_MAX});
-  assign op_pua   = {die_reg, plane_reg, sb_reg, page_reg, unit_reg};
-  assign op_ref   = {4'd0, reg_ckpt_base + {22'd0, issue_reg}};
-  assign op_tag   = issue_reg;
+  // a read once offered stays up until taken, even when the walk stops meanwhile
+  reg         op_offer_reg;
+  assign op_valid = op_offer_reg ||
+                    (issuing_reg && !at_end_reg && !stop_reg && (held_reg <= {1'b0, SLOTS_MAX}));
+  assign op_pua = {die_reg, plane_reg, sb_reg, page_reg, unit_reg};
+  assign op_ref = {4'd0, reg_ckpt_base + {22'd0, issue_reg}};
+  assign op_tag = issue_reg;
 
   wire op_fire = op_valid && op_ready;
   wire head_pop;
@@ -128,7 +131,9 @@ module bft_jrnl_rpl_walk (
       at_end_reg    <= 1'b0;
       chain_end_reg <= 1'b0;
       stripe_reg    <= 11'd0;
+      op_offer_reg  <= 1'b0;
     end else begin
+      op_offer_reg <= op_valid && !op_ready;
       held_reg <= held_reg + {6'd0, op_fire} - {6'd0, head_pop};
       if (head_pop) slot_done_reg[head_reg] <= 1'b0;
       if (st_valid) begin
@@ -420,9 +425,11 @@ module bft_jrnl_rpl_walk (
             end
           end
         end
-        // reads issued past the end still return their status
+        // Reads issued past the end still return their status. A config
+        // record may still be applying in bft_cfg, and the closing round
+        // must not snapshot the tables before it is done.
         HS_DRAIN: begin
-          if (held_reg == 7'd0 && !op_valid) begin
+          if (held_reg == 7'd0 && !op_valid && !crep_busy) begin
             done           <= 1'b1;
             head_state_reg <= HS_IDLE;
           end

@@ -570,7 +570,8 @@ class Bench {
       xf_open_ = true;
       xf_lo_ = (kL2pBase + (static_cast<uint64_t>(xf_ext_) << 10) + xf_first_) << 12;
       // during REPLAY a fill runs to the end of the extent
-      uint64_t end = in_replay_ ? 1024 : xf_end_;
+      // a fill runs on to the end of the group of 16 pages that holds its last page
+      uint64_t end = in_replay_ ? 1024 : (xf_end_ + 15) & ~15u;
       xf_hi_ = (kL2pBase + (static_cast<uint64_t>(xf_ext_) << 10) + end) << 12;
       xf_beats_.assign((xf_hi_ - xf_lo_) >> 5, 0);
     }
@@ -629,6 +630,9 @@ class Bench {
     dut_->jst_valid = 0;
     dut_->rpl_req_valid = 0;
     dut_->ckpt_req_valid = 0;
+    dut_->wl_ckpt_req = 0;
+    dut_->wl_ckpt_die = 0;
+    dut_->root_retired = 0;
     dut_->fmt_done = 0;
     dut_->m_ddr_ar_ready = 0;
     dut_->m_ddr_r_valid = 0;
@@ -2053,7 +2057,8 @@ void TestXfill(uint64_t seed) {
     for (int i = 0; i < 5000; ++i) b.Cycle();
     for (size_t f = 0; f < fills.size() && !b.failed(); ++f) {
       b.RequestFill(fills[f][0], fills[f][1], fills[f][2]);
-      beats += 128ull * (fills[f][2] - fills[f][1]);
+      // the fill runs on to the end of the group of 16 pages that holds page end - 1
+      beats += 128ull * (((fills[f][2] + 15) & ~15u) - fills[f][1]);
       // a checkpoint round shares the write port with the second fill
       if (f == 1 && !round_asked) {
         b.RequestCheckpoint();
