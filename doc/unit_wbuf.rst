@@ -19,8 +19,8 @@ Slot life
    ``mres_new`` and the replaced value in ``mres_old``. If the old value is
    BUFRES(s'), the unit was overwritten while still in the buffer, and the new
    slot inherits the previous value of s'. Otherwise the previous value is
-   ``mres_old`` itself (a NAND PUA, UNMAPPED or LOST). The slot then goes to
-   ``bft_alloc`` on ``wa``.
+   ``mres_old`` itself (a NAND PUA, UNMAPPED or LOST). The slot then waits
+   in the host wait queue and goes to ``bft_alloc`` on ``wa``.
 #. ``flip`` from ``bft_alloc`` gives the programmed PUA. We send a CAS on
    ``wbuf_map`` that expects BUFRES(slot) and writes the PUA.
 #. The CAS result (client WBUF) decides the counts. A success adds one to the
@@ -53,11 +53,12 @@ can never take more than 256 slots from the host. A GC slot lives like this:
    event pipeline like a result: the expected PUA becomes the slot's previous
    value, the flip-info RAM gets the GC flag and the GMI, and the slot goes
    to ``bft_alloc`` on ``wa_gc`` with ``wa_gc_cold`` = cold. GC slots wait
-   in their own eight-entry queue, apart from the host queue of ``wa``, so
+   in their own eight-entry queue, apart from the host wait queue, so
    relocations keep moving while a host unit waits for a superblock.
    ``gsinit_ready`` depends on the room of the GC queue only, never on the
-   host queue. It is low in a cycle with a map result for us or a ``wsinit``
-   pulse, because those share the pipeline and the flip-info write port.
+   host queue. It is low while the map cache shows a result for us (see
+   Pipeline) and in a cycle with a ``wsinit`` pulse, because those share the
+   pipeline and the flip-info write port.
 #. The flip sends GC_CAS expecting the previous value, so the relocation
    lands only if the map still holds the victim address.
 #. A success lands the unit (LAND on the new superblock) and takes one from
@@ -137,22 +138,51 @@ cleared one slot a cycle and fresh ids are handed out only behind that sweep.
 Pipeline
 --------
 
-UPDATE results, CAS results and drops share one event pipeline that takes one
-event a cycle. Stage 0 reads the previous value and the flags, and stage 1
+UPDATE results, CAS results, GC inits and drops share one event pipeline that
+takes one event a cycle. The accepted event is registered first, because the
+slot address fans out to every bank of the previous-value and flag RAMs. Stage 0
+then reads the previous value and the flags from that register, and stage 1
 computes and writes them back. One level of forwarding covers the event just
 ahead, so back-to-back overwrites of one LBA inherit correctly. A CAS or UPDATE
-result takes the pipeline ahead of a drop in the same cycle.
+result takes the pipeline ahead of a GC init, and a GC init ahead of a drop.
+The count and GC queues keep three places free for the events in flight.
 
-``wbuf_mres_ready`` depends only on the fill of the host ``wa`` queue and the
-count queue (eight entries each, two kept free for events in flight), never on
-``mres_valid``. ``tdrop_ready`` depends on the count queue only. Note that a
-full host queue still holds back every map result, GC_CAS results included,
-so pacing must keep the host units that wait for a superblock below the
-twelve places of the two host queues (eight here, four in ``bft_alloc``).
+Host units wait for a PUA in the host wait queue, which holds slot ids and
+has a place for every host slot, so it never fills. The descriptor (stream,
+handle and GMI, written at ``wsinit``) is read as a unit moves from the wait
+queue into the four-entry output queue of ``wa``. A host unit that waits for a
+superblock at a pool floor therefore holds back no map result, and GC_CAS
+results, host CAS results and flips keep moving behind it.
 
-We treat every cycle with ``mres_valid`` and ``wbuf_mres_ready`` high as a
-transfer, which holds because the map cache raises ``mres_valid`` only when
-every consumer is ready.
+Host admission is limited at the slot offer instead. While 16 or more host
+units wait in the wait queue and the ``wa`` output queue (a registered count),
+``wslot`` offers no further slot, and an offer already up stays up until it is
+taken. Without the limit, host writes admitted at a floor pile up in the
+buffer, and every unit they overwrite keeps a count in its victim until they
+land, so GC cannot empty the victims that would give them a superblock (top
+test ``gc_race`` stopped this way with 2,775 live slots). The limit is close
+to the twelve places of the host queues before the wait queue, which used to
+bound these units by stalling every map result.
+
+``wbuf_mres_ready`` depends on the room of the count queue (eight entries, two
+kept free for events in flight) and on the turn described below, never on
+``mres_valid`` and never on host placement. ``tdrop_ready`` depends on the
+count queue only, apart from the turn.
+
+``mres_valid`` carries the ready of every consumer, so it arrives late in the
+cycle. To keep it off the RAM addresses and the stage-one registers, the event
+mux is steered by the result fields alone, which are registers in the map
+cache. While the fields show an UPDATE result of client HOST or a CAS result of
+client WBUF, the pipeline is held for it whether it moves or not, and GC inits
+and drops wait. A GC init or drop held off this way gets the next cycle (the
+turn), in which ``wbuf_mres_ready`` is low for results of ours. The turn is
+also set during reset, as the result fields are not reset, so a GC init or a
+drop is taken in the first cycle after reset. At most every other cycle goes
+to GC inits and drops while both kinds of work wait.
+
+We treat every cycle with ``mres_valid`` high as a transfer, which holds because
+the map cache raises ``mres_valid`` only when every consumer is ready
+(``a_mres_ready`` in the checker).
 
 Count transfers
 ---------------
@@ -188,12 +218,13 @@ DEC travel as one entry and go one a cycle, LAND first. An offer that waits
 keeps its choice, so the payload holds until ready.
 
 The FLIP is counted as the flip enters the flip queue, not as its CAS leaves,
-to avoid a loop. The close of a superblock waits for its FLIPs, the area of
-the next superblock of the stream can wait for that close, host units wait
-in ``wa`` for that superblock, and a full ``wa`` queue holds back the map
-results that the CAS queue waits for. With 4 pages a block (512-unit
-superblocks) this loop stopped host writes after two superblocks of a stream
-(top test ``gc_race``).
+so the close of a superblock, which waits for its FLIPs, never waits for the
+map cache. With an eight-entry host queue in front of ``wa`` this once closed a
+loop: the area of the next superblock of a stream waited for that close, host
+units waited in ``wa`` for that superblock, and the full queue held back the
+map results that the CAS queue waited for (top test ``gc_race``). The host
+wait queue now has room for every host slot, and the early FLIP keeps the
+close independent of the map cache in any case.
 
 ``wcnt_flips`` counts the FLIPs taken. ``bft_alloc`` holds the close of a
 superblock until this count has passed every flip it sent for it, so
@@ -213,8 +244,9 @@ Read ports
      - valid for at least three cycles after the slot's CAS result
    * - pv_rd
      - previous value
-     - includes every UPDATE result and drop taken up to the request cycle.
-       A pv_rd request holds off flips for that cycle.
+     - includes every UPDATE result and drop taken before the request cycle
+       (one taken in the request cycle itself is not seen). A pv_rd request
+       holds off flips for that cycle.
 
 Levels and events
 -----------------
@@ -250,9 +282,12 @@ RAMs
    * - handle
      - 4,096 x 32
      - whrd
-   * - descriptor (stream, handle)
-     - 4,096 x 36
-     - UPDATE results, for ``wa``
+   * - descriptor (stream, handle, GMI)
+     - 4,096 x 67
+     - units leaving the host wait queue, for ``wa``
+   * - host wait queue
+     - 4,096 x 12
+     - ``wa``
    * - flip info (GC flag, generation, GMI)
      - 4,096 x 34
      - flips
@@ -276,6 +311,18 @@ Every port's ready is low while ``rst_n`` is low. The first cycle after reset
 accepts, because all control state is already reset then. Slots live at reset
 are forgotten and every id returns to the free list.
 
+Timing
+------
+
+``make synth SYNTH_TOP=bft_wbuf`` (the unit alone, inputs arriving at 40 % of
+the period) gives a worst slack of -994 ps. The path from ``mres_valid`` into
+the event registers and the RAM addresses is gone (it was -2,169 ps alone and
+-2,156 ps in the top, ending at ``s1_src_reg``). What remains is the previous
+value read for ``pv_rd`` and GC flips (the bank mux of the RAM on the way to
+the ``pv_rd_value`` output, and the ``pv_rd_slot`` input on the way to the bank
+addresses), the flip-info read address, and the write data of the
+previous-value RAM. These were not synthesized in the top after the change.
+
 Checks and tests
 ----------------
 
@@ -285,7 +332,8 @@ GC init is for a live GC slot, that context bit 23 of a CAS result marks
 exactly the GC slots, that every flip, UPDATE result and CAS result is for a
 live slot, that every drop is for a slot not yet freed, that the live count
 matches the slots handed out and that no generation or live count goes below
-zero, that neither ``wa`` queue is pushed while full, and that ``wcnt_op`` is
+zero, that neither ``wa`` queue nor the host wait queue is pushed while full,
+that ``mres_valid`` comes only with ``wbuf_mres_ready``, and that ``wcnt_op`` is
 always DEC, FLIP, LAND or MISS. Handshake stability on ``wslot``, ``gslot``, ``wa``, ``wa_gc``, ``wbuf_map`` and ``wcnt`` is
 checked with ``bft_hs_check``. The unit test is shared with ``bft_alloc`` and described in
 :doc:`unit_alloc`.

@@ -29,6 +29,8 @@ module bft_wbuf_check (
     input wire [11:0] free_slot,
     input wire        wcnt_valid,
     input wire [ 2:0] wcnt_op,
+    input wire        hq_push,
+    input wire        hq_push_ready,
     input wire        wa_push,
     input wire        wa_push_ready,
     input wire        gq_push,
@@ -105,7 +107,12 @@ module bft_wbuf_check (
   a_live_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) cas_result |-> wbuf_live_count != 13'd0);
   // increments only come with a landed flip, so INC and codes above MISS never go out
-  // neither wa queue is ever pushed while full
+  // the map cache raises a result only with every ready up
+  a_mres_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) mres_valid |-> wbuf_mres_ready);
+  // no wa queue, nor the host wait queue, is ever pushed while full
+  a_host_wait_room :
+  assert property (@(posedge clk) disable iff (!rst_n) hq_push |-> hq_push_ready);
   a_wa_room :
   assert property (@(posedge clk) disable iff (!rst_n) wa_push |-> wa_push_ready);
   a_wa_gc_room :

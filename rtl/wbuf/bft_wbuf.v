@@ -1,10 +1,11 @@
 // Write buffer: slot table, previous-value chain, flips by compare-and-swap and count transfers.
-// Host UPDATE and WBUF CAS results from the map cache and trim drops share one two-stage event
-// pipeline that reads the previous value and the slot flags in the first stage and writes them in
-// the second, with one level of forwarding. Flips read the slot's GMI and send the CAS on their
+// Host UPDATE and WBUF CAS results from the map cache and trim drops share one event pipeline
+// that registers the event, reads the previous value and the slot flags in the next stage and
+// writes them in the stage after, with one level of forwarding. Flips read the slot's GMI and send the CAS on their
 // own path. A slot whose CAS failed because a trim replaced it frees only once its drop is in.
 // GC slots come from their own share of the table and enter the same pipeline at init, with the
-// expected victim PUA as their previous value.
+// expected victim PUA as their previous value. Host units wait for a PUA in a queue that holds
+// every host slot, so no map result ever waits for host placement.
 `include "bft_defs.vh"
 
 module bft_wbuf (
@@ -37,10 +38,11 @@ module bft_wbuf (
     input  wire                       mres_valid,
     input  wire [     `BFT_MCL_W-1:0] mres_client,
     input  wire [     `BFT_MOP_W-1:0] mres_op,
-    input  wire [     `BFT_GMI_W-1:0] mres_gmi,
     input  wire [     `BFT_PUA_W-1:0] mres_old,
-    // only the block field of a CAS result and the slot of an UPDATE result are used
+    // The GMI of a host unit is taken from its init. Only the block field of a
+    // CAS result and the slot of an UPDATE result are used.
     /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [     `BFT_GMI_W-1:0] mres_gmi,
     input  wire [     `BFT_PUA_W-1:0] mres_new,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                       mres_ok,
@@ -83,7 +85,10 @@ module bft_wbuf (
     output reg  [`BFT_WBUF_EVT_W-1:0] wbuf_events
 );
 
-  localparam WA_DEPTH = 8;
+  localparam WA_DEPTH = 4;
+  // host units that may wait for a PUA before no further host slot is offered
+  localparam HOST_WAIT_LIMIT = 16;
+  localparam GQ_DEPTH = 8;
   localparam CAS_DEPTH = 4;
 
   // event kinds of the slot pipeline
@@ -109,7 +114,7 @@ module bft_wbuf (
   localparam GC_BASE = `BFT_SLOTS - GC_SLOTS;
   localparam [`BFT_SLOT_W-1:0] GC_FIRST = GC_BASE[`BFT_SLOT_W-1:0];
   localparam CAS_W = `BFT_MOP_W + `BFT_GMI_W + 2 * `BFT_PUA_W + `BFT_MCTX_W;
-  localparam DESC_W = `BFT_STREAM_W + `BFT_HANDLE_W;
+  localparam DESC_W = `BFT_STREAM_W + `BFT_HANDLE_W + `BFT_GMI_W;
   localparam FLIPINFO_W = 1 + `BFT_GEN_W + `BFT_GMI_W;
 
   // No port takes a transfer while reset is asserted. The state behind every
@@ -127,8 +132,19 @@ module bft_wbuf (
   reg  [`BFT_SLOT_W-1:0] free_slot_reg;
   wire                   free_gc = (free_slot_reg >= GC_FIRST);
 
-  assign wslot_valid = free_out_valid && active;
+  // Host admission is held back at the slot offer, not at the map results,
+  // while many host units wait for a PUA. An offer already up stays up until
+  // it is taken.
+  reg                    host_admit_reg;
+  reg                    wslot_hold_reg;
+
+  assign wslot_valid = free_out_valid && active && (host_admit_reg || wslot_hold_reg);
   assign gslot_valid = gfree_out_valid && active;
+
+  always @(posedge clk) begin
+    if (!rst_n) wslot_hold_reg <= 1'b0;
+    else wslot_hold_reg <= wslot_valid && !wslot_ready;
+  end
 
   // The flag RAM is cleared after reset one slot a cycle, and fresh slots are
   // handed out only behind the sweep.
@@ -170,7 +186,6 @@ module bft_wbuf (
   // -------------------------------------------------------------------------
   // Slot fields written at init
   // -------------------------------------------------------------------------
-  wire [    DESC_W-1:0] desc_rdata;
   wire [FLIPINFO_W-1:0] flipinfo_rdata;
 
   bft_ram_1r1w #(
@@ -189,55 +204,80 @@ module bft_wbuf (
   // -------------------------------------------------------------------------
   // Result and drop acceptance
   // -------------------------------------------------------------------------
-  wire [3:0] wa_count;
+  wire [2:0] wa_count;
   wire [3:0] gq_count;
   wire [3:0] cnt_count;
   wire [2:0] cas_count;
 
-  // One event a cycle enters the pipeline and the one ahead of it may still
-  // push, so each queue keeps two places free. Host and GC units wait in
-  // separate queues, so a full host queue never holds up a GC init.
-  wire cnt_room = (cnt_count < 4'd7);
-  wire host_room = (wa_count < WA_DEPTH - 1) && cnt_room;
-  wire gc_room = (gq_count < WA_DEPTH - 1);
+  // One event a cycle enters the pipeline and the two ahead of it may still
+  // push, so the count and GC queues keep three places free. Host units wait
+  // in a queue that holds every host slot, so host results need no room check.
+  wire cnt_room = (cnt_count < 4'd6);
+  wire gc_room = (gq_count < GQ_DEPTH - 2);
 
-  assign wbuf_mres_ready = active && host_room;
-
+  // The map cache's result fields are registers, but mres_valid carries the
+  // ready of every consumer. The event mux and the stage-one registers are
+  // therefore steered by the result fields alone: a result of ours reserves
+  // the pipeline whether it moves or not. A GC init or drop held off by such
+  // a result gets the next cycle, in which our ready drops for our results.
   wire mres_update = (mres_client == `BFT_MCL_HOST) && (mres_op == `BFT_MOP_UPDATE);
   wire mres_cas = (mres_client == `BFT_MCL_WBUF) &&
       ((mres_op == `BFT_MOP_CAS) || (mres_op == `BFT_MOP_GC_CAS));
-  wire mres_fire = mres_valid && wbuf_mres_ready;
-  wire update_fire = mres_fire && mres_update;
-  wire cas_fire = mres_fire && mres_cas;
+  wire mres_ours = mres_update || mres_cas;
+  reg side_turn_reg;
+  wire mres_slot = mres_ours && !side_turn_reg;
+
+  assign wbuf_mres_ready = active && cnt_room && !(side_turn_reg && mres_ours);
+
+  wire update_fire = mres_valid && mres_update;
+  wire cas_fire = mres_valid && mres_cas;
 
   // GC inits share the write port of the flip info with host inits, which
   // cannot wait, so they step aside for them.
-  assign gsinit_ready = active && gc_room && !(mres_fire && (mres_update || mres_cas)) &&
-      !wsinit_valid;
+  assign gsinit_ready = active && gc_room && !mres_slot && !wsinit_valid;
 
   wire gs_fire = gsinit_valid && gsinit_ready;
 
-  assign tdrop_ready = active && cnt_room && !(mres_fire && (mres_update || mres_cas)) && !gs_fire;
+  assign tdrop_ready = active && cnt_room && !mres_slot && !gs_fire;
 
   wire drop_fire = tdrop_valid && tdrop_ready;
   wire event_fire = update_fire || cas_fire || gs_fire || drop_fire;
+
+  // The turn is set during reset, as the result fields are not reset and may
+  // look like ours, so a GC init or drop is taken in the first cycle after it.
+  always @(posedge clk) begin
+    if (!rst_n) side_turn_reg <= 1'b1;
+    else side_turn_reg <= mres_slot && (gsinit_valid || tdrop_valid);
+  end
 
   wire [`BFT_SLOT_W-1:0] cas_slot = mres_ctx[`BFT_SLOT_W-1:0];
   wire [`BFT_SLOT_W-1:0] update_slot = `BFT_BUFRES_SLOT(mres_new);
   wire [`BFT_SLOT_W-1:0] chain_slot = `BFT_BUFRES_SLOT(mres_old);
 
-  reg [`BFT_SLOT_W-1:0] prev_rd_addr;
+  reg  [`BFT_SLOT_W-1:0] prev_rd_addr;
 
   always @(*) begin
-    if (update_fire) prev_rd_addr = chain_slot;
-    else if (cas_fire) prev_rd_addr = cas_slot;
+    if (mres_slot && mres_update) prev_rd_addr = chain_slot;
+    else if (mres_slot) prev_rd_addr = cas_slot;
     else if (gs_fire) prev_rd_addr = gsinit_slot;
     else prev_rd_addr = tdrop_slot;
   end
 
   // -------------------------------------------------------------------------
-  // Event stage 1 registers
+  // Event stage 0 registers and stage 1 registers
   // -------------------------------------------------------------------------
+  reg                     r0_valid_reg;
+  reg [              1:0] r0_kind_reg;
+  reg [  `BFT_SLOT_W-1:0] r0_slot_reg;
+  reg [  `BFT_SLOT_W-1:0] r0_src_reg;
+  reg [   `BFT_PUA_W-1:0] r0_old_reg;
+  reg                     r0_chain_reg;
+  reg [    `BFT_SB_W-1:0] r0_new_sb_reg;
+  reg                     r0_ok_reg;
+  reg [   `BFT_GMI_W-1:0] r0_gmi_reg;
+  reg                     r0_gc_reg;
+  reg [`BFT_HANDLE_W-1:0] r0_handle_reg;
+  reg                     r0_cold_reg;
   reg                     s1_valid_reg;
   reg [              1:0] s1_kind_reg;
   reg [  `BFT_SLOT_W-1:0] s1_slot_reg;
@@ -254,10 +294,10 @@ module bft_wbuf (
   reg [              1:0] s1_event_kind;
 
   always @(*) begin
-    if (update_fire) begin
+    if (mres_slot && mres_update) begin
       s1_event_kind = EV_UPDATE;
       s1_event_slot = update_slot;
-    end else if (cas_fire) begin
+    end else if (mres_slot) begin
       s1_event_kind = EV_CAS;
       s1_event_slot = cas_slot;
     end else if (gs_fire) begin
@@ -271,26 +311,44 @@ module bft_wbuf (
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      r0_valid_reg <= 1'b0;
       s1_valid_reg <= 1'b0;
     end else begin
-      s1_valid_reg <= event_fire;
+      r0_valid_reg <= event_fire;
+      s1_valid_reg <= r0_valid_reg;
     end
   end
 
+  // The accepted event is registered before its RAM reads, because the slot
+  // address fans out to every bank of the previous-value and flag RAMs. The
+  // fields load every cycle and count only with the valid bit, so their
+  // enables do not wait for mres_valid.
   always @(posedge clk) begin
-    if (event_fire) begin
-      s1_kind_reg   <= s1_event_kind;
-      s1_slot_reg   <= s1_event_slot;
-      s1_src_reg    <= prev_rd_addr;
-      s1_old_reg    <= gs_fire ? gsinit_expect : mres_old;
-      s1_chain_reg  <= `BFT_IS_BUFRES(mres_old);
-      s1_new_sb_reg <= mres_new[`BFT_PUA_BLOCK];
-      s1_ok_reg     <= mres_ok;
-      s1_gmi_reg    <= gs_fire ? gsinit_gmi : mres_gmi;
-      s1_gc_reg     <= mres_ctx[CTX_GC];
-      s1_handle_reg <= gsinit_handle;
-      s1_cold_reg   <= gsinit_cold;
-    end
+    r0_kind_reg   <= s1_event_kind;
+    r0_slot_reg   <= s1_event_slot;
+    r0_src_reg    <= prev_rd_addr;
+    r0_old_reg    <= mres_slot ? mres_old : gsinit_expect;
+    r0_chain_reg  <= `BFT_IS_BUFRES(mres_old);
+    r0_new_sb_reg <= mres_new[`BFT_PUA_BLOCK];
+    r0_ok_reg     <= mres_ok;
+    r0_gmi_reg    <= gsinit_gmi;
+    r0_gc_reg     <= mres_ctx[CTX_GC];
+    r0_handle_reg <= gsinit_handle;
+    r0_cold_reg   <= gsinit_cold;
+  end
+
+  always @(posedge clk) begin
+    s1_kind_reg   <= r0_kind_reg;
+    s1_slot_reg   <= r0_slot_reg;
+    s1_src_reg    <= r0_src_reg;
+    s1_old_reg    <= r0_old_reg;
+    s1_chain_reg  <= r0_chain_reg;
+    s1_new_sb_reg <= r0_new_sb_reg;
+    s1_ok_reg     <= r0_ok_reg;
+    s1_gmi_reg    <= r0_gmi_reg;
+    s1_gc_reg     <= r0_gc_reg;
+    s1_handle_reg <= r0_handle_reg;
+    s1_cold_reg   <= r0_cold_reg;
   end
 
   // -------------------------------------------------------------------------
@@ -305,9 +363,7 @@ module bft_wbuf (
   reg  [ `BFT_PUA_W-1:0] w1_data_reg;
 
   // Flips wait in a queue deep enough for every slot, so bft_alloc can always
-  // hand over a programmed group. Refusing flips would close a loop through
-  // the map result stream, which stalls on the wa queue while groups wait to
-  // be released.
+  // hand over a programmed group and flips never wait for the map cache.
   wire                   fq_valid;
   wire [`BFT_SLOT_W-1:0] fq_slot;
   wire [ `BFT_PUA_W-1:0] fq_pua;
@@ -336,8 +392,8 @@ module bft_wbuf (
       .DEPTH(`BFT_SLOTS)
   ) u_prev_a_ram (
       .clk    (clk),
-      .rd_en  (event_fire),
-      .rd_addr(prev_rd_addr),
+      .rd_en  (r0_valid_reg),
+      .rd_addr(r0_src_reg),
       .rd_data(prev_a_rdata),
       .wr_en  (prev_we),
       .wr_addr(s1_slot_reg),
@@ -355,19 +411,6 @@ module bft_wbuf (
       .wr_en  (prev_we),
       .wr_addr(s1_slot_reg),
       .wr_data(prev_wdata)
-  );
-
-  bft_ram_1r1w #(
-      .WIDTH(DESC_W),
-      .DEPTH(`BFT_SLOTS)
-  ) u_desc_ram (
-      .clk    (clk),
-      .rd_en  (update_fire),
-      .rd_addr(update_slot),
-      .rd_data(desc_rdata),
-      .wr_en  (wsinit_valid),
-      .wr_addr(wsinit_slot),
-      .wr_data({wsinit_stream, wsinit_handle})
   );
 
   // forward the write of the event just ahead
@@ -388,8 +431,8 @@ module bft_wbuf (
       .DEPTH(`BFT_SLOTS)
   ) u_flags_ram (
       .clk    (clk),
-      .rd_en  (event_fire),
-      .rd_addr(prev_rd_addr),
+      .rd_en  (r0_valid_reg),
+      .rd_addr(r0_src_reg),
       .rd_data(flags_rdata),
       .wr_en  (flags_we || sweep_write),
       .wr_addr(flags_we ? s1_src_reg : sweep_reg[`BFT_SLOT_W-1:0]),
@@ -502,10 +545,69 @@ module bft_wbuf (
   wire cnt_push = s1_cas || (s1_drop && s1_prev_nand);
   wire cnt_dec = s1_prev_nand && (s1_drop || s1_ok_reg);
 
-  wire [WA_W-1:0] wa_entry = {
-    s1_slot_reg, desc_rdata[DESC_W-1:`BFT_HANDLE_W], desc_rdata[`BFT_HANDLE_W-1:0], s1_gmi_reg
-  };
   wire [GQ_W-1:0] gq_entry = {s1_slot_reg, s1_cold_reg, s1_handle_reg, s1_gmi_reg};
+
+  // Host units waiting for a PUA: slot ids only, in a queue with room for
+  // every host slot. The descriptor is read as a unit leaves for the small
+  // output queue of wa, from a registered slot id because the address fans
+  // out to every bank of the descriptor RAM.
+  wire hq_valid;
+  wire [`BFT_SLOT_W-1:0] hq_slot;
+  wire hq_push_ready;
+  wire [`BFT_SLOT_W+1:0] hq_count;
+  reg hq_take_reg;
+  reg hq_read_reg;
+  reg [`BFT_SLOT_W-1:0] hq_slot_reg;
+  reg [`BFT_SLOT_W-1:0] hq_out_slot_reg;
+  wire [DESC_W-1:0] desc_rdata;
+  wire hq_pop = hq_valid && active &&
+      (({1'b0, wa_count} + {3'b000, hq_take_reg} + {3'b000, hq_read_reg}) < WA_DEPTH);
+
+  bft_fifo_ram #(
+      .WIDTH(`BFT_SLOT_W),
+      .DEPTH(`BFT_SLOTS)
+  ) u_host_wait (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(s1_update),
+      .s_ready(hq_push_ready),
+      .s_data (s1_slot_reg),
+      .m_valid(hq_valid),
+      .m_ready(hq_pop),
+      .m_data (hq_slot),
+      .count  (hq_count)
+  );
+
+  bft_ram_1r1w #(
+      .WIDTH(DESC_W),
+      .DEPTH(`BFT_SLOTS)
+  ) u_desc_ram (
+      .clk    (clk),
+      .rd_en  (hq_take_reg),
+      .rd_addr(hq_slot_reg),
+      .rd_data(desc_rdata),
+      .wr_en  (wsinit_valid),
+      .wr_addr(wsinit_slot),
+      .wr_data({wsinit_stream, wsinit_handle, wsinit_gmi})
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      host_admit_reg <= 1'b1;
+      hq_take_reg    <= 1'b0;
+      hq_read_reg    <= 1'b0;
+    end else begin
+      host_admit_reg <= (hq_count + {{(`BFT_SLOT_W - 1) {1'b0}}, wa_count}) < HOST_WAIT_LIMIT;
+      hq_take_reg <= hq_pop;
+      hq_read_reg <= hq_take_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hq_pop) hq_slot_reg <= hq_slot;
+    if (hq_take_reg) hq_out_slot_reg <= hq_slot_reg;
+  end
+
   wire [WA_W-1:0] wa_head;
   wire wa_fifo_valid;
   wire wa_push_ready;
@@ -516,9 +618,9 @@ module bft_wbuf (
   ) u_wa_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(s1_update),
+      .s_valid(hq_read_reg),
       .s_ready(wa_push_ready),
-      .s_data (wa_entry),
+      .s_data ({hq_out_slot_reg, desc_rdata}),
       .m_valid(wa_fifo_valid),
       .m_ready(wa_ready && active),
       .m_data (wa_head),
@@ -538,7 +640,7 @@ module bft_wbuf (
 
   bft_fifo #(
       .WIDTH(GQ_W),
-      .DEPTH(WA_DEPTH)
+      .DEPTH(GQ_DEPTH)
   ) u_wa_gc_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -603,16 +705,19 @@ module bft_wbuf (
   // -------------------------------------------------------------------------
   // Generation and live counts
   // -------------------------------------------------------------------------
-  reg     [ `BFT_SLOT_W:0] gen_count_reg                                       [0:`BFT_GENS-1];
-  reg     [ `BFT_SLOT_W:0] live_count_reg;
+  reg [`BFT_SLOT_W:0] gen_count_reg[0:`BFT_GENS-1];
+  reg [`BFT_SLOT_W:0] live_count_reg;
 
-  wire                     cas_host = cas_fire && !mres_ctx[CTX_GC];
-  wire    [`BFT_GEN_W-1:0] cas_gen = mres_ctx[CTX_GEN_LO+:`BFT_GEN_W];
+  wire cas_host = cas_fire && !mres_ctx[CTX_GC];
+  wire [`BFT_GEN_W-1:0] cas_gen = mres_ctx[CTX_GEN_LO+:`BFT_GEN_W];
+  // the result only selects between precomputed sums
+  wire    [ `BFT_SLOT_W:0] live_taken = live_count_reg + {{`BFT_SLOT_W{1'b0}}, slot_take} +
+      {{`BFT_SLOT_W{1'b0}}, gslot_take};
 
-  wire    [ `BFT_GENS-1:0] gen_up = wsinit_valid ? (4'd1 << wsinit_gen) : 4'd0;
-  wire    [ `BFT_GENS-1:0] gen_down = cas_host ? (4'd1 << cas_gen) : 4'd0;
+  wire [`BFT_GENS-1:0] gen_up = wsinit_valid ? (4'd1 << wsinit_gen) : 4'd0;
+  wire [`BFT_GENS-1:0] gen_down = cas_host ? (4'd1 << cas_gen) : 4'd0;
 
-  integer                  gen;
+  integer gen;
   always @(posedge clk) begin
     if (!rst_n) begin
       for (gen = 0; gen < `BFT_GENS; gen = gen + 1) begin
@@ -624,8 +729,7 @@ module bft_wbuf (
         if (gen_up[gen] && !gen_down[gen]) gen_count_reg[gen] <= gen_count_reg[gen] + 1'b1;
         else if (!gen_up[gen] && gen_down[gen]) gen_count_reg[gen] <= gen_count_reg[gen] - 1'b1;
       end
-      live_count_reg <= live_count_reg + {{`BFT_SLOT_W{1'b0}}, slot_take} +
-          {{`BFT_SLOT_W{1'b0}}, gslot_take} - {{`BFT_SLOT_W{1'b0}}, cas_fire};
+      live_count_reg <= cas_fire ? live_taken - 1'b1 : live_taken;
     end
   end
 
@@ -648,9 +752,9 @@ module bft_wbuf (
   wire                   cas_fifo_valid;
   wire [      CAS_W-1:0] cas_head;
 
-  // The FLIP is counted as the flip enters the queue, not as its CAS leaves.
-  // A superblock's close waits for its FLIPs, and the CAS queue can wait for
-  // map results held back by a full wa queue whose units wait for that close.
+  // The FLIP is counted as the flip enters the queue, not as its CAS leaves,
+  // so a superblock's close, which waits for its FLIPs, never waits for the
+  // map cache.
   assign flip_ready = active && fq_push_ready && flip_cnt_room;
   assign flip_take  = active && !pv_rd_valid && (cas_count < CAS_DEPTH - 1);
 
@@ -738,7 +842,9 @@ module bft_wbuf (
 
   // Push readies are covered by the room checks above.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, wa_push_ready, gq_push_ready, cas_push_ready, fq_count};
+  wire unused_ok = &{
+    1'b0, wa_push_ready, gq_push_ready, cas_push_ready, fq_count, hq_push_ready, hq_count
+  };
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

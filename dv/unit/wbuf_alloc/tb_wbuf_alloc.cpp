@@ -19,6 +19,11 @@ static std::mt19937_64 rng;
 static uint64_t cyc;
 static bool failed;
 static std::string reason;
+// Cycle watchdog: no test runs longer than this, so a hang ends as a failure.
+// The longest passing test takes under 100,000 cycles.
+static const uint64_t TEST_CYCLE_LIMIT = 1500000;
+static uint64_t test_start;
+static const char* test_name = "";
 
 #define CHECK(cond, ...)                                    \
   do {                                                      \
@@ -75,6 +80,7 @@ struct Cfg {
   int max_cycles = 400000;
   bool hold_pool = false;  // free pool starts empty and opens later
   int host_floor = 0;      // host takes refused while the pool holds this many or fewer
+  int gc_floor = 0;        // GC takes refused while the pool holds this many or fewer
   bool pv_checks = true;
   int streams = 16;
   std::set<int> mj_fail_at;  // map/journal groups, counted from one, that fail
@@ -157,7 +163,10 @@ struct Env {
   int area_sb[16];                 // superblock that last opened on each P2L area
   std::map<int, int> sb_area;      // area of each opened superblock
   int ctx_opens[8] = {0, 0, 0, 0, 0, 0, 0, 0};
-  int last_take_class = -1;
+  std::map<int, int> take_class_of;  // class of the take that got each superblock
+  bool mj_take_held = false;       // a map/journal take was refused last cycle
+  long host_refused = 0;           // cycles a host take request met the host floor
+  int host_takes = 0, host_opening = 0;
   std::map<int, long> pend;        // pending flips per superblock
   int flips_counted = 0;
   std::map<int, int> flips_sb, flips_sb_want;
@@ -172,6 +181,7 @@ struct Env {
   GcSlot gslots[4096];
   std::deque<std::pair<uint64_t, uint32_t>> gc_init_q;
   int gc_left = 0, gc_live = 0, gc_ok = 0, gc_dead = 0;
+  long updates_taken = 0;
   uint32_t next_gc_handle = 0x20000000u;
   // sched
   std::map<int, Group> groups;
@@ -331,11 +341,12 @@ static void drive() {
     }
   }
 
-  // map-cache results, gated by the other consumers as the map cache does
+  // Map-cache results, gated by the other consumers as the map cache does. The
+  // fields stay up between results and our ready may follow them, so valid is
+  // decided after they are driven.
   dut->mres_valid = 0;
-  if (!m.res_q.empty() && m.res_q.front().t <= cyc && rdy() && dut->wbuf_mres_ready) {
+  if (!m.res_q.empty() && m.res_q.front().t <= cyc) {
     MapRes& r = m.res_q.front();
-    dut->mres_valid = 1;
     dut->mres_client = r.client;
     dut->mres_op = r.op;
     dut->mres_gmi = r.gmi;
@@ -343,6 +354,8 @@ static void drive() {
     dut->mres_new = r.new_v;
     dut->mres_ok = r.ok;
     dut->mres_ctx = r.ctx;
+    dut->eval();
+    dut->mres_valid = rdy() && dut->wbuf_mres_ready;
   }
   dut->wbuf_map_ready = rdy();
 
@@ -355,8 +368,14 @@ static void drive() {
 
   // sbt
   dut->wcnt_ready = rdy();
-  bool floor_ok = dut->take_class != TKC_HOST || int(m.pool.size()) > m.c.host_floor;
-  dut->take_ready = !m.pool.empty() && floor_ok && m.got_delay < 0 && rdy();
+  // The pool takes one request at a time, from its idle state, and grants it by the floor
+  // of the class on take_class, as bft_sbt does. It has no random stall, because the
+  // allocator withdraws a host or GC take whenever take_ready is low.
+  dut->eval();
+  int floor = 0;
+  if (dut->take_class == TKC_HOST) floor = m.c.host_floor;
+  else if (dut->take_class == TKC_GC) floor = m.c.gc_floor;
+  dut->take_ready = m.got_delay < 0 && int(m.pool.size()) > floor;
   dut->got_valid = 0;
   if (m.got_delay == 0) {
     dut->got_valid = 1;
@@ -471,6 +490,7 @@ static void map_accept() {
 static void result_taken(const MapRes& r) {
   Env& m = *e;
   if (r.client == MCL_HOST && r.op == MOP_UPDATE) {
+    m.updates_taken++;
     Slot& sl = m.slots[r.ctx];
     sl.prev = is_bufres(r.old_v) ? m.slots[slot_of(r.old_v)].prev : r.old_v;
     sl.updated = true;
@@ -722,9 +742,24 @@ static void sample() {
   // superblock table
   if (m.got_delay > 0) m.got_delay--;
   else if (m.got_delay == 0) m.got_delay = -1;
+  // take handshake: a host or GC take only while the pool would grant it, a refused
+  // map/journal take held with its class
+  if (dut->take_valid && dut->take_class != TKC_MJ)
+    CHECK(dut->take_ready, "class %d take offered while the pool refuses it", int(dut->take_class));
+  if (m.mj_take_held)
+    CHECK(dut->take_valid && dut->take_class == TKC_MJ, "refused map/journal take withdrawn");
+  m.mj_take_held = dut->take_valid && !dut->take_ready && dut->take_class == TKC_MJ;
+  if (dut->take_class == TKC_HOST && m.host_opening == 0 && m.got_delay < 0 &&
+      int(m.pool.size()) <= m.c.host_floor)
+    m.host_refused++;
   if (dut->take_valid && dut->take_ready) {
-    m.last_take_class = dut->take_class;
+    if (dut->take_class == TKC_HOST) {
+      CHECK(int(m.pool.size()) > m.c.host_floor, "host take granted at the host floor");
+      m.host_takes++;
+      m.host_opening++;
+    }
     m.got_sb = m.pool.front();
+    m.take_class_of[m.got_sb] = dut->take_class;
     m.pool.pop_front();
     m.got_delay = rnd(4);
     m.opened.insert(m.got_sb);
@@ -740,8 +775,10 @@ static void sample() {
       m.open_records.insert(sb);
       int ctx = (r >> 10) & 7;
       int want_class = ctx == 6 ? TKC_MJ : (ctx >= 4 ? TKC_GC : TKC_HOST);
-      CHECK(m.last_take_class == want_class, "context %d took with class %d", ctx,
-            m.last_take_class);
+      if (ctx < 4) m.host_opening--;
+      // the record can leave after the next take, so the class is kept per superblock
+      int took = m.take_class_of.count(sb) ? m.take_class_of[sb] : -1;
+      CHECK(took == want_class, "context %d took sb %d with class %d", ctx, sb, took);
       // each context uses its two P2L areas in turn, and reuses one only after its
       // previous superblock has closed
       int area = 2 * ctx + (m.ctx_opens[ctx]++ & 1);
@@ -954,6 +991,13 @@ static void cycle() {
   dut->eval();
   cyc++;
   post();
+  if (cyc - test_start > TEST_CYCLE_LIMIT) {
+    printf("RESULT wbuf_alloc/%s FAIL cycle watchdog: the test ran past %llu cycles @%llu\n", test_name,
+           (unsigned long long)TEST_CYCLE_LIMIT, (unsigned long long)cyc);
+    fflush(stdout);
+    dut->final();
+    exit(1);
+  }
 }
 
 static void reset(int n) {
@@ -1251,9 +1295,62 @@ static bool test_pool_empty() {
   return drain_and_audit(300000);
 }
 
+// Run at the host floor until a host take request meets it, with no host open in flight.
+static bool wait_host_floor(int limit) {
+  Env& m = *e;
+  m.host_refused = 0;
+  for (int i = 0; i < limit && m.host_refused == 0; i++) cycle();
+  return m.host_refused > 0;
+}
+
+static int host_opens() {
+  Env& m = *e;
+  return m.ctx_opens[0] + m.ctx_opens[1] + m.ctx_opens[2] + m.ctx_opens[3];
+}
+
+// Host units that wait for a superblock hold back no map result: with every
+// host take refused, host admission stops at the slot offer while the
+// relocation CAS results keep coming.
+static bool test_host_wait() {
+  Cfg c;
+  c.writes = 2000;
+  c.gc_units = 400;
+  c.streams = 1;
+  start(c, 1515);
+  Env& m = *e;
+  for (int i = 0; i < 20000; i++) cycle();
+  CHECK(m.ctx_opens[4] > 0 && m.ctx_opens[5] > 0, "GC contexts not open");
+  m.c.host_floor = 1000;
+  m.writes_left += 3000;
+  m.gc_left += 800;
+  CHECK(wait_host_floor(200000), "no host take meets the host floor");
+  int gc_before = m.gc_ok + m.gc_dead;
+  int opens_before = host_opens();
+  int takes_before = m.host_takes;
+  int refused = 0, offered = 0;
+  for (int i = 0; i < 30000; i++) {
+    cycle();
+    if (!m.res_q.empty() && m.res_q.front().t < cyc && !dut->wbuf_mres_ready) refused++;
+    if (dut->wslot_valid) offered++;
+  }
+  CHECK(m.host_takes == takes_before && host_opens() == opens_before,
+        "host superblock taken at the host floor");
+  CHECK(m.live_model > 0, "no host unit waits at the host floor");
+  CHECK(m.gc_ok + m.gc_dead >= gc_before + 64,
+        "only %d relocation CAS results while host units wait", m.gc_ok + m.gc_dead - gc_before);
+  CHECK(refused < 15000, "map results refused in %d of 30,000 cycles while host units wait",
+        refused);
+  CHECK(offered < 1000, "host slots offered in %d of 30,000 cycles while host units wait", offered);
+  // once the pool has room the waiting host units are placed
+  m.c.host_floor = 0;
+  bool ok = drain_and_audit(600000);
+  CHECK(host_opens() > opens_before, "no host superblock opened once the pool has room");
+  return ok && !failed;
+}
+
 // Host takes are refused, as at the host floor of the pool, once the GC
-// contexts have opened. From the first host take that waits, the relocations
-// must still be placed and programmed.
+// contexts have opened. While host units wait for a superblock, the
+// relocations must still be placed and programmed.
 static bool test_host_floor() {
   Cfg c;
   c.writes = 2000;
@@ -1265,18 +1362,20 @@ static bool test_host_floor() {
   m.c.host_floor = 1000;
   m.writes_left += 6000;
   m.gc_left += 800;
-  int wait = 0;
-  while (wait < 200000 && !(dut->take_valid && dut->take_class == TKC_HOST)) {
-    cycle();
-    wait++;
-  }
-  CHECK(dut->take_valid && dut->take_class == TKC_HOST, "no host take waits");
+  CHECK(wait_host_floor(200000), "no host take meets the host floor");
   int gc_before = m.prg_class_count[1];
+  int opens_before = host_opens();
+  int takes_before = m.host_takes;
   for (int i = 0; i < 30000; i++) cycle();
-  CHECK(m.prg_class_count[1] >= gc_before + 16, "only %d GC groups while a host take waits",
+  CHECK(m.host_takes == takes_before && host_opens() == opens_before,
+        "host superblock taken at the host floor");
+  CHECK(m.live_model > 0, "no host unit waits at the host floor");
+  CHECK(m.prg_class_count[1] >= gc_before + 16, "only %d GC groups while host units wait",
         m.prg_class_count[1] - gc_before);
+  // once the pool has room the waiting host units are placed
   m.c.host_floor = 0;
   bool ok = drain_and_audit(600000);
+  CHECK(host_opens() > opens_before, "no host superblock opened once the pool has room");
   return ok && !failed;
 }
 
@@ -1436,6 +1535,7 @@ int main(int argc, char** argv) {
       {"mj_durable", test_mj},
       {"pool_empty", test_pool_empty},
       {"host_floor", test_host_floor},
+      {"host_wait", test_host_wait},
       {"backpressure", test_backpressure},
       {"reset_mid_traffic", test_reset},
       {"random_1", [] { return test_random(11); }},
@@ -1452,6 +1552,8 @@ int main(int argc, char** argv) {
   for (auto& t : tests) {
     if (only && strcmp(only, t.name)) continue;
     if (getenv("WA_SKIP") && strstr(getenv("WA_SKIP"), t.name)) continue;
+    test_name = t.name;
+    test_start = cyc;
     t.fn();
     report(t.name);
     fails += failed;
