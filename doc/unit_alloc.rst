@@ -51,20 +51,53 @@ units by shift and add over the page count, finds the first good die and
 writes an SB_OPEN record on ``arec`` (argument = context number). Only then
 can units be placed. An open takes about 35 cycles beyond ``got``. One open
 runs at a time. The map/journal context goes first, then GC hot, GC cold and
-the lowest host context. While ``take_ready`` is low (an empty pool, or a
-host take at the host floor) the unit waits at the head of its queue, and
+the lowest host context. A host or GC take is offered only in a cycle where
+``take_ready`` is high. When the pool refuses it at its floor, the opener drops
+the open (``abort_valid``), the context goes back to closed and the pick starts
+again, so a waiting host take never holds the opener while the map/journal or
+a GC stream needs a superblock. Only the map/journal take waits in the
+handshake. Meanwhile the unit waits at the head of its queue, and
 ``wa_ready``, ``wa_gc_ready`` or ``jal_ready`` drops once that queue is full.
 Nothing is dropped.
 
 Host units come on ``wa`` and relocated units on ``wa_gc``, each into its own
 four-entry queue, and the placement stage takes the head of either queue
 whose context is ready. So a host unit that waits for its superblock never
-holds up a GC unit for an open GC context, and the reverse. The opener is
-shared, though: a host take that ``bft_sbt`` refuses holds the opener until
-it is granted (the take handshake cannot be withdrawn), so a GC context that
-fills its superblock in that time waits for it. Pacing must still keep host
-takes from waiting for a superblock that GC has to free.
+holds up a GC unit for an open GC context, and the reverse.
 Erasing an unclean superblock before ``got`` is the superblock table's work.
+
+Host deficit
+------------
+
+``bft_alloc_room`` tells pacing how many superblocks the host streams still
+have to take for units already admitted, so that ``bft_gc`` never lets in a
+unit that would wait for a superblock GC has to free first. Each host context
+counts its pending units: +1 on ``hadm_valid`` (the ``wsinit`` pulse of
+``bft_cmd_in``, mapped through the stream map) and on a replacement unit of a
+failed group, -1 when such a unit is placed. Its room is the data positions
+left in its open superblock (zero while closed, opening or in its summary).
+We compare pending + 24 with the room. The 24 cover the units admitted before
+a count is seen and one failed group of 16 to reprogram. What does not fit is
+turned into whole superblocks against multiples of the data capacity of the
+latest open (less 16), at most 7 a context, so no divider is needed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - meaning
+   * - ``host_need``
+     - sum of the superblocks owed over the four host contexts, three
+       cycles behind the counts
+   * - ``host_fit``
+     - every host context used since reset has room for pending + 25
+       units, so the next unit needs no superblock whichever stream it
+       takes
+
+A STREAM_MAP commit can move a stream while its units wait, so a context may
+be counted for a unit that lands in another. The counts are cleared whenever
+no host unit is pending at all, which bounds that error.
+
 
 Superblocks held out of the data pool
 -------------------------------------
@@ -130,7 +163,15 @@ one a cycle, and then issued. Padding starts:
 * on ``flush_pad`` for every partial host and GC group. A request also covers
   units that were still on their way from ``bft_wbuf``: it stays armed for
   eight cycles and until the ``wa`` and ``wa_gc`` inputs are empty.
-* while ``pace_stop`` is high, for every partial host and GC group.
+* while ``pace_stop`` is high and every admitted host unit has been placed
+  (no pending unit in ``bft_alloc_room``), for every partial host group.
+  ``pace_stop`` says that pacing has held the host back for 512 cycles, so a
+  unit that waits in a partial group cannot keep the counts of the victims
+  whose relocations would earn the host its credits.
+* while ``gc_pad`` is high, for every partial GC group. ``bft_gc`` raises it
+  once no victim relocates any more and a victim waits for the flips of its
+  last relocations. Padding GC groups on every host stop would spend more
+  space than GC frees.
 * when a group has been partial for ``reg_group_timeout`` cycles, counted from
   its first unit (0 turns the timeout off).
 * while ``mj_urgent`` is high, for the partial map/journal group, which is also
@@ -407,7 +448,10 @@ A test that makes no progress for 50,000 cycles fails with a watchdog
 message, so a hang is a failure and not a time-out. Progress means flip
 results, slots or GC slots taken, journal units taken, durable positions or
 trim drops. Pads and announced positions do not count, since a broken stream
-can pad or copy forever. Run it with ``make unit-wbuf_alloc``. It builds with
+can pad or copy forever. A second watchdog stops any test that runs past
+1,500,000 cycles (the longest passing test takes under 100,000) with a failing
+result line, and the run ends at the first failure, so a mutant that hangs the
+testbench counts as killed. Run it with ``make unit-wbuf_alloc``. It builds with
 ``--assert`` and random initial state.
 
 .. list-table::
@@ -445,6 +489,12 @@ can pad or copy forever. Run it with ``make unit-wbuf_alloc``. It builds with
        more host writes and relocations: from the first host take that waits,
        at least 16 GC groups must be issued in 30,000 cycles, then the floor
        lifts and everything drains
+   * - host_wait
+     - one host stream, host takes refused once the GC contexts are open:
+       while the host take waits, at least 64 relocation CAS results must be
+       taken in 30,000 cycles, map results may be refused in under half of
+       the cycles (the turns of GC inits), and host slots may be offered in
+       under 1,000 cycles, because admission stops at the slot offer
    * - backpressure
      - every ready and valid of the models high only 35 % of the time
    * - reset_mid_traffic
@@ -471,5 +521,5 @@ can pad or copy forever. Run it with ``make unit-wbuf_alloc``. It builds with
      - an error on the 41st P2L write response: ``alloc_fatal`` rises, holds
        and clears at reset
 
-All 22 pass with random initial state on Verilator seed 7 (``make
+All 23 pass with random initial state on Verilator seed 7 (``make
 unit-wbuf_alloc``).

@@ -156,25 +156,31 @@ until ``jrnl_durable_count`` reaches the taken count, and sends ``gce``.
 Pacing
 ------
 
-The watermarks are kept above the floors: the reserve is at least 2, low at
-least reserve + 2 and high at least low + 1. The band of at least one
-superblock between the reserve and low lets the host run on credits before it
-has to stop.
+Pacing works on the free count less ``host_need``, the superblocks that host
+units already admitted still have to take (see the host deficit in the
+allocator document). We call it the spendable count. A unit is admitted only
+while the spendable count is above the reserve, or while ``host_fit`` says
+that every host stream in use has room for it in its open superblock, so an
+admitted unit never waits for a superblock that GC must free first. The
+watermarks are kept above the floors: the reserve is at least 2, low at least
+reserve + 2 and high at least low + 1. GC runs while the spendable count is
+below low and stops once it is above high.
 
 .. list-table::
    :header-rows: 1
 
-   * - free count
+   * - spendable count
      - host
    * - at or above low
      - no pacing
    * - above reserve, below low
-     - while a victim is in flight a host unit needs one credit, and each
-       relocated unit earns credits by the free fraction of its victim. With no
-       victim in flight the host runs, since nothing could earn credits
+     - while a victim earns credits (its summary walk or scan runs, or
+       lookups are in flight) a host unit needs one credit, and each
+       relocated unit earns credits by the free fraction of its victim. With
+       no victim earning the host runs, since nothing could earn credits
    * - at or below reserve
-     - stopped, and ``pace_stop`` asks ``bft_alloc`` to pad partial groups
-       for 256 cycles after the host stops
+     - only units that fit in the open host superblocks (``host_fit``), on
+       credits as above. Otherwise stopped
 
 The earn rate is set when a victim is chosen. Its valid fraction f, in
 sixteenths of the nominal superblock capacity, is found by four
@@ -183,13 +189,24 @@ compare-and-subtract steps, and a constant table gives (16 - f - 1/2) / (f +
 one quarter valid earns about 2.6 host units per relocated unit. Credits
 reset to zero above low. ``pace_spend`` is the ``wslot`` transfer.
 
-The floors given to ``bft_sbt`` are 1 for GC contexts and the reserve less
-one, but at least 2, for host contexts. The map/journal stream can therefore
-always take the last free superblock and one GC stream the one before it, and
-host units admitted just before the host stops still find a superblock.
-``pace_stop`` is a window rather than a level for the whole stop, because
-while the host is stopped GC is the only writer, and padding every partial
-GC group would use more space than GC frees.
+A unit that fits in the room of its open superblock takes nothing from the
+pool, and it lowers the counts of the victims it overwrites. Without it, a
+pool at the reserve with every victim compacted could not rise again: GC
+would move nearly full victims and free about what it uses.
+
+The floors given to ``bft_sbt`` are 1 for host takes and ``host_need`` + 1
+for GC takes, or ``host_need`` alone while the map/journal stream already
+holds its next superblock (``mj_parked`` from ``bft_alloc``). The map/journal
+stream may take the last superblock. Host takes only ever serve admitted
+units, which the spendable count already counted, so GC leaves them their
+superblocks, and the last one stays with the map/journal stream unless that
+stream has its successor in hand.
+
+``pace_stop`` rises once pacing has held the host back for 512 cycles, and
+``bft_alloc`` then pads the partial host groups as soon as every admitted
+host unit is placed. ``gc_pad`` rises once no victim has earned for 256
+cycles and a victim waits for the flips of its last relocations. It pads the
+partial GC groups, which no further victim would fill.
 
 Interfaces
 ----------
@@ -236,6 +253,12 @@ Interfaces
    * - ``pace_allow``, ``pace_spend``, ``pace_stop``
      - level, pulse, level
      - host pacing
+   * - ``host_need``, ``host_fit``, ``mj_parked``
+     - level
+     - host deficit and the parked map/journal successor, from ``bft_alloc``
+   * - ``gc_pad``
+     - level
+     - pad the partial GC groups
    * - ``gc_events``
      - pulses
      - VICTIM, RELOCATED, CAS_FAIL, LOST, PACE_STALL, ERASE
@@ -261,14 +284,19 @@ Results
      - not measured: the runs stop on a NAND model check (a PROGRAM sent to
        a busy die) at cycle 729,507, before the pool runs low
      - ``make measure-wa``
-   * - pool_exhausted
-     - fails: host writes stall for 300,000 cycles (see Limits)
+   * - pool_exhausted (tR 500, tPROG 800, tBERS 2,000)
+     - every one of the 32,768 host writes completes at the pool floors, then
+       the closing audit fails on a valid count below its map references
+       (see Limits)
+     - ``make test-top``
+   * - gc_program_fail, gc_checkpoint, gc_tune_traffic, dr01_pacing_stop,
+       dr18_fail_queued
+     - fail: host writes stall at the reserve once every victim is compacted
+       (see Limits)
      - ``make test-top``
 
-In the pool_exhausted run at tR 2,000 GC chose victims and relocated their
-units with every bound checker on, but the first victim took longer to empty
-than the test's no-progress limit. A run of the same test at tR 500, outside
-the test list, erased 12 victims before the host path blocked (see Limits).
+These are single runs of the tests with the listed options, not the whole
+``make test-top`` list.
 
 Limits
 ------
@@ -277,13 +305,17 @@ A GC read moves one unit, so relocation on the small geometry is bounded by
 8 dies / tR. At the default tR of 2,000 cycles a victim with 1,000 valid units
 takes about 250,000 cycles to empty.
 
-A host unit that waits for a superblock at the host floor sits at the head of
-the shared ``wa`` path, and the GC units behind it cannot reach ``bft_alloc``.
-GC then cannot free the superblock the host unit waits for. Where the
-reserve is 3 or more, pacing stops the host one superblock above its floor,
-which makes this rare but does not rule it out. A separate ``wa`` path for GC
-units, or pacing against the room left in the open host superblocks, would
-remove it.
+On the 15-superblock test geometry, once GC has compacted every closed
+superblock the pool settles at the reserve. Victims then hold 440 to 508 of
+508 units, so GC frees about what its relocations use, and the host stays
+stopped as soon as one host stream in use runs short of room. We do not yet
+turn such victims down, so GC also keeps running after the host drains.
+
+``host_fit`` only knows that some stream is short of room, not which stream
+the next command uses, because ``pace_allow`` is one level for every stream.
+A per-stream allow at the head of the ``bft_cmd_in`` write queue would let the
+streams with room go on. A stream used for the first time at the reserve gets
+its superblock from the GC reserve.
 
 A DDR read error on the scan is not reported. The words of that beat are
 looked up as they came, a wrong word fails the lookup compare, and a missed

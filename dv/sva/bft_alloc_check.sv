@@ -127,7 +127,11 @@ module bft_alloc_check (
       hole    <= 1'b0;
     end else begin
       hole <= 1'b0;
-      if (mj_durable_pos != checked) begin
+      // A step past the window is not walked: a move backwards fails
+      // a_durable_monotonic, and a walk of it would not end in simulation time.
+      if ((mj_durable_pos - checked) >= WINDOW) begin
+        checked <= mj_durable_pos;
+      end else if (mj_durable_pos != checked) begin
         for (bit [31:0] p = checked; p != mj_durable_pos; p++) begin
           if (!programmed(p)) begin
             automatic bit covered = 1'b0;

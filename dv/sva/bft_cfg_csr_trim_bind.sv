@@ -21,8 +21,8 @@ bind bft_cfg bft_cfg_check #(
     .build_valid   (build_valid),
     .sync_pending  (sync_pending_reg),
     .sync_valid    (sync_do),
-    .free_count    (free_count_reg),
-    .free_map      (free_map_reg),
+    .free_count    (free_count),
+    .free_map      (free_map),
     .used_count    (used_reg),
     .xfill_valid   (xfill_valid),
     .xfill_ready   (xfill_ready),
@@ -100,7 +100,7 @@ bind bft_cfg bft_hs_check #(
 );
 
 bind bft_csr bft_csr_check #(
-    .IRQS(10)
+    .IRQS(11)
 ) u_csr_check (
     .clk          (clk),
     .rst_n        (rst_n),

@@ -29,7 +29,9 @@ bind bft_wbuf bft_wbuf_check u_wbuf_check (
     .free_slot      (free_slot_reg),
     .wcnt_valid     (wcnt_valid),
     .wcnt_op        (wcnt_op),
-    .wa_push        (s1_update),
+    .hq_push        (s1_update),
+    .hq_push_ready  (hq_push_ready),
+    .wa_push        (hq_read_reg),
     .wa_push_ready  (wa_push_ready),
     .gq_push        (s1_gcinit),
     .gq_push_ready  (gq_push_ready)

@@ -38,6 +38,13 @@ module bft_alloc (
     input  wire [                 1:0] smap_wr_slot,
     input  wire                        flush_pad,
     input  wire                        pace_stop,
+    input  wire                        gc_pad,
+    // host units admitted (the wsinit pulse) and the superblocks they still have to take
+    input  wire                        hadm_valid,
+    input  wire [   `BFT_STREAM_W-1:0] hadm_stream,
+    output wire [                 4:0] host_need,
+    output wire                        host_fit,
+    output wire                        mj_parked,
     input  wire                        jal_valid,
     output wire                        jal_ready,
     input  wire [   `BFT_HANDLE_W-1:0] jal_ref,
@@ -178,6 +185,7 @@ module bft_alloc (
   wire [  `BFT_SLOT_W-1:0] rt_slot;
   wire [   `BFT_GMI_W-1:0] rt_gmi;
   wire [`BFT_HANDLE_W-1:0] rt_ref;
+  wire [              1:0] hadm_osb;
 
   bft_alloc_in #(
       .RETRY_W    (RETRY_W),
@@ -206,6 +214,8 @@ module bft_alloc (
       .smap_wr_valid (smap_wr_valid),
       .smap_wr_stream(smap_wr_stream),
       .smap_wr_slot  (smap_wr_slot),
+      .adm_stream    (hadm_stream),
+      .adm_osb       (hadm_osb),
       .retry_valid   (rt_push),
       .retry_data    (rt_push_data),
       .wq_valid      (wq_valid),
@@ -890,7 +900,7 @@ module bft_alloc (
   wire                  commit_empty;
   wire [           3:0] close_area;
   assign close_mj = close_area[3:1] == `BFT_OSB_MJ;
-  wire [           3:0] commit_area = {commit_osb, !osb_copy_reg[commit_osb]};
+  wire [3:0] commit_area = {commit_osb, !osb_copy_reg[commit_osb]};
 
   bft_alloc_trk u_trk (
       .clk              (clk),
@@ -932,47 +942,46 @@ module bft_alloc (
   // -------------------------------------------------------------------------
   // Opener: a context opens only once the P2L area it is due to use is free
   // -------------------------------------------------------------------------
-  wire                     start_valid;
-  wire [   `BFT_OSB_W-1:0] start_osb;
+  wire start_valid;
+  wire [`BFT_OSB_W-1:0] start_osb;
+  wire open_abort;
+  wire host_idle;
   wire [`BFT_BADMAP_W-1:0] commit_good;
-  wire [   `BFT_DIE_W-1:0] commit_first_die;
-  wire [  `BFT_PLANES-1:0] commit_first_pmask;
-  wire [             23:0] commit_data_units;
-  reg  [         OSBS-1:0] open_request;
-  reg  [         OSBS-1:0] area_free;
-  reg                      opener_busy_reg;
+  wire [`BFT_DIE_W-1:0] commit_first_die;
+  wire [`BFT_PLANES-1:0] commit_first_pmask;
+  wire [23:0] commit_data_units;
+  reg [OSBS-1:0] open_request;
+  reg [OSBS-1:0] area_free;
+  reg opener_busy_reg;
 
   // Map/journal successor. Once the stream is half way through superblock X
   // we take its successor Y, append SB_OPEN(Y) and NEXT_MAP_SB(Y), and park Y
   // until X is full. bft_jrnl forces the record's unit out, so it is placed
   // with about half of X still ahead of it.
-  reg                      mj_pre_reg;
-  reg                      mj_park_reg;
-  reg  [    `BFT_SB_W-1:0] mj_park_sb_reg;
-  reg  [              3:0] mj_park_trk_reg;
-  reg  [`BFT_BADMAP_W-1:0] mj_park_good_reg;
-  reg  [   `BFT_DIE_W-1:0] mj_park_first_die_reg;
-  reg  [  `BFT_PLANES-1:0] mj_park_first_pmask_reg;
-  reg                      mj_park_empty_reg;
-  wire                     mj_is_open = (osb_state_reg[`BFT_OSB_MJ] == OS_OPEN);
-  wire                     mj_half = (osb_page_reg[`BFT_OSB_MJ] >= {1'b0, reg_geom_pages[11:1]});
-  wire                     mj_pre_start = start_valid && (start_osb == `BFT_OSB_MJ) && mj_is_open;
-  wire                     mj_park = commit_valid && (commit_osb == `BFT_OSB_MJ) && mj_pre_reg &&
-                                     mj_is_open;
-  wire                     mj_unpark = mj_park_reg && !commit_valid &&
-                                       (osb_state_reg[`BFT_OSB_MJ] == OS_CLOSED);
+  reg mj_pre_reg;
+  reg mj_park_reg;
+  reg [`BFT_SB_W-1:0] mj_park_sb_reg;
+  reg [3:0] mj_park_trk_reg;
+  reg [`BFT_BADMAP_W-1:0] mj_park_good_reg;
+  reg [`BFT_DIE_W-1:0] mj_park_first_die_reg;
+  reg [`BFT_PLANES-1:0] mj_park_first_pmask_reg;
+  reg mj_park_empty_reg;
+  wire mj_is_open = (osb_state_reg[`BFT_OSB_MJ] == OS_OPEN);
+  wire mj_half = (osb_page_reg[`BFT_OSB_MJ] >= {1'b0, reg_geom_pages[11:1]});
+  wire mj_pre_start = start_valid && (start_osb == `BFT_OSB_MJ) && mj_is_open;
+  wire mj_park = commit_valid && (commit_osb == `BFT_OSB_MJ) && mj_pre_reg && mj_is_open;
+  wire mj_unpark = mj_park_reg && !commit_valid && (osb_state_reg[`BFT_OSB_MJ] == OS_CLOSED);
 
   // context commit: an open, or a parked successor taking over
-  wire                     ctx_commit = (commit_valid && !mj_park) || mj_unpark;
-  wire [   `BFT_OSB_W-1:0] ctx_osb = mj_unpark ? `BFT_OSB_MJ : commit_osb;
-  wire [    `BFT_SB_W-1:0] ctx_sb = mj_unpark ? mj_park_sb_reg : commit_sb;
-  wire [              3:0] ctx_trk = mj_unpark ? mj_park_trk_reg : trk_free;
+  wire ctx_commit = (commit_valid && !mj_park) || mj_unpark;
+  wire [`BFT_OSB_W-1:0] ctx_osb = mj_unpark ? `BFT_OSB_MJ : commit_osb;
+  wire [`BFT_SB_W-1:0] ctx_sb = mj_unpark ? mj_park_sb_reg : commit_sb;
+  wire [3:0] ctx_trk = mj_unpark ? mj_park_trk_reg : trk_free;
   wire [`BFT_BADMAP_W-1:0] ctx_good = mj_unpark ? mj_park_good_reg : commit_good;
-  wire [   `BFT_DIE_W-1:0] ctx_first_die = mj_unpark ? mj_park_first_die_reg : commit_first_die;
-  wire [  `BFT_PLANES-1:0] ctx_first_pmask = mj_unpark ? mj_park_first_pmask_reg :
-                                                         commit_first_pmask;
-  wire                     ctx_empty = mj_unpark ? mj_park_empty_reg : commit_empty;
-  wire [             23:0] ctx_data_units = mj_unpark ? 24'd0 : commit_data_units;
+  wire [`BFT_DIE_W-1:0] ctx_first_die = mj_unpark ? mj_park_first_die_reg : commit_first_die;
+  wire [`BFT_PLANES-1:0] ctx_first_pmask = mj_unpark ? mj_park_first_pmask_reg : commit_first_pmask;
+  wire ctx_empty = mj_unpark ? mj_park_empty_reg : commit_empty;
+  wire [23:0] ctx_data_units = mj_unpark ? 24'd0 : commit_data_units;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1014,8 +1023,8 @@ module bft_alloc (
 
   always @(posedge clk) begin
     if (!rst_n) opener_busy_reg <= 1'b0;
+    else if (commit_valid || open_abort) opener_busy_reg <= 1'b0;
     else if (start_valid) opener_busy_reg <= 1'b1;
-    else if (commit_valid) opener_busy_reg <= 1'b0;
   end
 
   bft_alloc_open u_open (
@@ -1030,6 +1039,7 @@ module bft_alloc (
       .next_record       (mj_is_open),
       .start_valid       (start_valid),
       .start_osb         (start_osb),
+      .abort_valid       (open_abort),
       .take_valid        (take_valid),
       .take_ready        (take_ready),
       .take_cold         (take_cold),
@@ -1115,6 +1125,8 @@ module bft_alloc (
       .reg_group_timeout(reg_group_timeout),
       .flush_pad        (flush_pad),
       .pace_stop        (pace_stop),
+      .host_idle        (host_idle),
+      .gc_pad           (gc_pad),
       .mj_urgent        (mj_urgent),
       .wa_valid         (wa_valid || wa_gc_valid),
       .wq_valid         (wq_valid || gq_valid),
@@ -1150,6 +1162,45 @@ module bft_alloc (
   end
 
   // -------------------------------------------------------------------------
+  // Host deficit for pacing
+  // -------------------------------------------------------------------------
+  assign mj_parked = mj_park_reg;
+
+  reg [23:0] host_room[0:3];
+
+  integer host;
+  always @(*) begin
+    for (host = 0; host < 4; host = host + 1) begin
+      host_room[host] = (osb_open[host] && (osb_phase_reg[host] == PH_DATA)) ?
+          osb_left_reg[host] : 24'd0;
+    end
+  end
+
+  wire [`BFT_OSB_W-1:0] rt_push_osb = rt_push_data[RETRY_W-1-:`BFT_OSB_W];
+
+  bft_alloc_room u_room (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .adm_valid     (hadm_valid),
+      .adm_osb       (hadm_osb),
+      .place_valid   (go_wa),
+      .place_osb     (wq_osb[1:0]),
+      .retry_push    (rt_push && !rt_push_osb[2]),
+      .retry_push_osb(rt_push_osb[1:0]),
+      .retry_pop     (go_retry && !rt_osb[2]),
+      .retry_pop_osb (rt_osb[1:0]),
+      .room0         (host_room[0]),
+      .room1         (host_room[1]),
+      .room2         (host_room[2]),
+      .room3         (host_room[3]),
+      .cap_valid     (commit_valid && !commit_empty && (commit_osb < `BFT_OSB_MJ)),
+      .cap_units     (commit_data_units),
+      .host_idle     (host_idle),
+      .host_fit      (host_fit),
+      .host_need     (host_need)
+  );
+
+  // -------------------------------------------------------------------------
   // Context updates
   // -------------------------------------------------------------------------
   always @(posedge clk) begin
@@ -1173,6 +1224,7 @@ module bft_alloc (
     end else begin
       // opener; a successor's open leaves the open map/journal context alone
       if (start_valid && !mj_pre_start) osb_state_reg[start_osb] <= OS_OPENING;
+      if (open_abort) osb_state_reg[start_osb] <= OS_CLOSED;
 
       // P2L areas
       if (close_valid) area_busy_reg[close_area] <= 1'b0;

@@ -28,6 +28,8 @@ module bft_alloc_in #(
     input  wire                     smap_wr_valid,
     input  wire [`BFT_STREAM_W-1:0] smap_wr_stream,
     input  wire [              1:0] smap_wr_slot,
+    input  wire [`BFT_STREAM_W-1:0] adm_stream,
+    output wire [              1:0] adm_osb,
     input  wire                     retry_valid,
     input  wire [      RETRY_W-1:0] retry_data,
     output wire                     wq_valid,
@@ -153,7 +155,8 @@ module bft_alloc_in #(
     end
   end
 
-  assign wq_osb = {1'b0, smap_reg[wq_stream]};
+  assign wq_osb  = {1'b0, smap_reg[wq_stream]};
+  assign adm_osb = smap_reg[adm_stream];
 
   // replacement units of failed groups
   wire [RETRY_W-1:0] rt_head;

@@ -13,6 +13,7 @@ module bft_alloc_open (
     input  wire                     next_record,
     output reg                      start_valid,
     output reg  [   `BFT_OSB_W-1:0] start_osb,
+    output wire                     abort_valid,
     output wire                     take_valid,
     input  wire                     take_ready,
     output wire                     take_cold,
@@ -59,6 +60,7 @@ module bft_alloc_open (
   reg     [             11:0] multiplier_reg;
   reg     [             23:0] units_reg;
   reg                         next_rec_reg;
+  wire                        take_mj = (take_class == `BFT_TKC_MJ);
 
   // map/journal first, then GC, then the lowest host stream
   reg                         pick_any;
@@ -141,6 +143,7 @@ module bft_alloc_open (
         end
         ST_TAKE: begin
           if (take_ready) state_reg <= got_valid ? ST_BADRD : ST_GOT;
+          else if (!take_mj) state_reg <= ST_IDLE;
         end
         ST_GOT: begin
           if (got_valid) state_reg <= ST_BADRD;
@@ -214,8 +217,12 @@ module bft_alloc_open (
     end
   end
 
-  assign take_valid = (state_reg == ST_TAKE);
-  assign take_cold  = (osb_reg == `BFT_OSB_GC_COLD);
+  // A host or GC take is offered only while the pool would grant it. One that the pool refuses
+  // at its floor is dropped and picked again, so it never holds the opener while the
+  // map/journal or a GC stream needs a superblock.
+  assign take_valid  = (state_reg == ST_TAKE) && (take_ready || take_mj);
+  assign abort_valid = (state_reg == ST_TAKE) && !take_ready && !take_mj;
+  assign take_cold   = (osb_reg == `BFT_OSB_GC_COLD);
 
   always @(*) begin
     if (osb_reg == `BFT_OSB_MJ) take_class = `BFT_TKC_MJ;

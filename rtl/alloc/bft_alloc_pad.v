@@ -1,4 +1,7 @@
-// Allocator flush and pad control: which partial group is padded next
+// Allocator flush and pad control: which partial group is padded next. Host groups are padded
+// while pacing stops the host and every admitted host unit has been placed. GC groups are padded
+// when bft_gc asks, because a victim waits for the flips of its last relocations and no other
+// victim may be left to fill the group.
 `include "bft_defs.vh"
 
 module bft_alloc_pad (
@@ -7,6 +10,8 @@ module bft_alloc_pad (
     input  wire [          23:0] reg_group_timeout,
     input  wire                  flush_pad,
     input  wire                  pace_stop,
+    input  wire                  host_idle,
+    input  wire                  gc_pad,
     input  wire                  mj_urgent,
     input  wire                  wa_valid,
     input  wire                  wq_valid,
@@ -22,17 +27,21 @@ module bft_alloc_pad (
   localparam OSBS = 8;
   localparam MJ_INDEX = 6;
 
-  reg     [    23:0] osb_timer_reg  [0:OSBS-1];
-  reg     [OSBS-1:0] flush_req_reg;
-  reg     [     2:0] flush_hold_reg;
-  reg     [OSBS-1:0] pad_want;
+  reg [    23:0] osb_timer_reg  [0:OSBS-1];
+  reg [OSBS-1:0] flush_req_reg;
+  reg [     2:0] flush_hold_reg;
+  reg [OSBS-1:0] pad_want;
 
-  integer            osb;
+  localparam GC_HOT = 4;
+  localparam GC_COLD = 5;
+
+  integer osb;
   always @(*) begin
     for (osb = 0; osb < OSBS; osb = osb + 1) begin
       pad_want[osb] = started[osb] && (((reg_group_timeout != 24'd0) &&
           (osb_timer_reg[osb] == 24'd0)) || flush_req_reg[osb] ||
-          ((osb < MJ_INDEX) && pace_stop) || ((osb == MJ_INDEX) && mj_urgent));
+          ((osb < GC_HOT) && pace_stop && host_idle) ||
+          (((osb == GC_HOT) || (osb == GC_COLD)) && gc_pad) || ((osb == MJ_INDEX) && mj_urgent));
     end
   end
 
@@ -56,6 +65,7 @@ module bft_alloc_pad (
       flush_req_reg  <= {OSBS{1'b0}};
       flush_hold_reg <= 3'd0;
     end else begin
+
       // flush requests hold until the units already on their way are placed
       if (flush_pad) flush_hold_reg <= 3'd7;
       else if (flush_hold_reg != 3'd0) flush_hold_reg <= flush_hold_reg - 1'b1;

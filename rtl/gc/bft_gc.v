@@ -30,6 +30,8 @@ module bft_gc (
     input  wire                       vic_req_ready,
     output wire                       vic_req_policy,
     output wire                       vic_req_prio,
+    output wire                       vic_req_named,
+    output wire [      `BFT_SB_W-1:0] vic_req_sb,
     input  wire                       vic_rsp_valid,
     input  wire                       vic_rsp_none,
     input  wire [      `BFT_SB_W-1:0] vic_rsp_sb,
@@ -39,6 +41,18 @@ module bft_gc (
     input  wire [     `BFT_PUA_W-1:0] vic_rsp_sum_pua,
     input  wire                       vzero_valid,
     input  wire [      `BFT_SB_W-1:0] vzero_sb,
+    // named victims of bft_wl, with the die filter of a drain, and the release of a drained one
+    input  wire                       wlv_valid,
+    output wire                       wlv_ready,
+    input  wire [      `BFT_SB_W-1:0] wlv_sb,
+    input  wire                       wlv_drain,
+    input  wire [      `BFT_DIES-1:0] retired_mask,
+    output wire                       wlv_done,
+    output wire                       wlv_taken,
+    output wire                       drain_unit,
+    output wire                       vrel_valid,
+    input  wire                       vrel_ready,
+    output wire [      `BFT_SB_W-1:0] vrel_sb,
     output wire                       gce_valid,
     input  wire                       gce_ready,
     output wire [      `BFT_SB_W-1:0] gce_sb,
@@ -127,6 +141,12 @@ module bft_gc (
     output wire                       pace_allow,
     input  wire                       pace_spend,
     output wire                       pace_stop,
+    // superblocks that admitted host units still have to take
+    input  wire [                4:0] host_need,
+    input  wire                       host_fit,
+    input  wire                       mj_parked,
+    // pad the partial GC groups: every victim waits for the flips of its last relocations
+    output wire                       gc_pad,
     output wire [  `BFT_GC_EVT_W-1:0] gc_events
 );
 
@@ -144,6 +164,7 @@ module bft_gc (
   localparam V_DURABLE = 4'd11;
   localparam V_ERASE = 4'd12;
   localparam V_BADRD = 4'd13;
+  localparam V_RELEASE = 4'd14;
 
   localparam SUM_INFLIGHT = 32;
   localparam BACKOFF = 10'd1023;
@@ -172,10 +193,10 @@ module bft_gc (
   assign zero_now[0] = vzero_valid && (vzero_sb == sb_reg[0]) && (state_reg[0] != V_IDLE);
   assign zero_now[1] = vzero_valid && (vzero_sb == sb_reg[1]) && (state_reg[1] != V_IDLE);
 
-  wire       walk_busy;
-  wire       scan_busy;
-  wire       scan_done;
-  wire       gc_run;
+  wire walk_busy;
+  wire scan_busy;
+  wire scan_done;
+  wire gc_run;
 
   // one owner at a time for the walker, the scan engine, the fence and the erase port
   wire [1:0] in_walkq = {state_reg[1] == V_WALKQ, state_reg[0] == V_WALKQ};
@@ -187,42 +208,110 @@ module bft_gc (
   wire [1:0] in_fence = {state_reg[1] == V_FENCE, state_reg[0] == V_FENCE};
   wire [1:0] in_erase = {state_reg[1] == V_ERASE, state_reg[0] == V_ERASE};
   wire [1:0] in_idle = {state_reg[1] == V_IDLE, state_reg[0] == V_IDLE};
+  wire [1:0] in_release = {state_reg[1] == V_RELEASE, state_reg[0] == V_RELEASE};
 
-  wire       walk_free = !walk_busy && !(|in_walkst) && !(|in_badrd);
+  wire walk_free = !walk_busy && !(|in_walkst) && !(|in_badrd);
   wire [1:0] walk_grant = walk_free ? (in_walkq[0] ? 2'b01 : {in_walkq[1], 1'b0}) : 2'b00;
-  wire       scan_free = !scan_busy && !(|in_clean);
+  wire scan_free = !scan_busy && !(|in_clean);
   wire [1:0] scan_grant = scan_free ? (in_scanq[0] ? 2'b01 : {in_scanq[1], 1'b0}) : 2'b00;
-  wire       fence_free = !(|in_fence);
+  wire fence_free = !(|in_fence);
   wire [1:0] fence_grant = fence_free ? (in_fenceq[0] ? 2'b01 : {in_fenceq[1], 1'b0}) : 2'b00;
-  wire       erase_pick = in_erase[0] ? 1'b0 : 1'b1;
+  wire erase_pick = in_erase[0] ? 1'b0 : 1'b1;
 
   // -------------------------------------------------------------------------
   // Victim requests
   // -------------------------------------------------------------------------
-  reg        req_valid_reg;
-  reg        rsp_wait_reg;
-  reg  [9:0] backoff_reg;
+  reg req_valid_reg;
+  reg rsp_wait_reg;
+  reg [9:0] backoff_reg;
 
-  wire       req_fire = vic_req_valid && vic_req_ready;
-  wire       got_victim = vic_rsp_valid && !vic_rsp_none;
-  wire       target = !in_idle[0];
+  wire req_fire = vic_req_valid && vic_req_ready;
+  wire got_victim = vic_rsp_valid && !vic_rsp_none;
+  wire target = !in_idle[0];
+
+  // -------------------------------------------------------------------------
+  // Named victims of bft_wl: one at a time, sent on the next victim request
+  // whatever the pool, and answered when refused or when its context ends
+  // -------------------------------------------------------------------------
+  reg named_live_reg;
+  reg named_sent_reg;
+  reg named_drain_reg;
+  reg [`BFT_SB_W-1:0] named_sb_reg;
+  reg req_named_reg;
+  reg [`BFT_SB_W-1:0] req_sb_reg;
+  reg rsp_named_reg;
+  reg wlv_done_reg;
+  reg wlv_taken_reg;
+  reg [1:0] ctx_named_reg;
+  reg [1:0] ctx_drain_reg;
+  // a wear-leveling victim waits while the pool needs GC; a drain victim does not
+  wire named_want = named_live_reg && !named_sent_reg && (named_drain_reg || !gc_run);
+  wire named_none = vic_rsp_valid && vic_rsp_none && rsp_named_reg;
+  wire release_pick = !in_release[0];
+  wire vrel_fire = vrel_valid && vrel_ready;
+  wire gce_done = gce_valid && gce_ready;
+  wire                 named_end = (vrel_fire && ctx_named_reg[release_pick]) ||
+                                   (gce_done && ctx_named_reg[erase_pick]);
+
+  assign wlv_ready = rst_n && !named_live_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      named_live_reg <= 1'b0;
+      named_sent_reg <= 1'b0;
+      rsp_named_reg  <= 1'b0;
+      wlv_done_reg   <= 1'b0;
+      wlv_taken_reg  <= 1'b0;
+    end else begin
+      wlv_done_reg  <= named_none || named_end;
+      wlv_taken_reg <= named_end;
+      if (wlv_valid && wlv_ready) begin
+        named_live_reg <= 1'b1;
+        named_sent_reg <= 1'b0;
+      end else if (named_none || named_end) begin
+        named_live_reg <= 1'b0;
+      end
+      if (req_fire && req_named_reg) named_sent_reg <= 1'b1;
+      if (req_fire) rsp_named_reg <= req_named_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wlv_valid && wlv_ready) begin
+      named_sb_reg    <= wlv_sb;
+      named_drain_reg <= wlv_drain;
+    end
+  end
+
+  assign wlv_done       = wlv_done_reg;
+  assign wlv_taken      = wlv_taken_reg;
+  assign vrel_valid     = |in_release;
+  assign vrel_sb        = sb_reg[release_pick];
 
   assign vic_req_valid  = req_valid_reg;
   assign vic_req_policy = gc_policy;
   assign vic_req_prio   = 1'b1;
+  assign vic_req_named  = req_named_reg;
+  assign vic_req_sb     = req_sb_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       req_valid_reg <= 1'b0;
+      req_named_reg <= 1'b0;
       rsp_wait_reg  <= 1'b0;
       backoff_reg   <= 10'd0;
     end else begin
-      if (req_fire) req_valid_reg <= 1'b0;
-      else if (cfg_io_enable && gc_run && (|in_idle) && !rsp_wait_reg && (backoff_reg == 10'd0))
+      if (req_fire) begin
+        req_valid_reg <= 1'b0;
+      end else if (!req_valid_reg && cfg_io_enable && (|in_idle) && !rsp_wait_reg &&
+                   (named_want || (gc_run && (backoff_reg == 10'd0)))) begin
         req_valid_reg <= 1'b1;
+        req_named_reg <= named_want;
+        req_sb_reg    <= named_sb_reg;
+      end
       if (req_fire) rsp_wait_reg <= 1'b1;
       else if (vic_rsp_valid) rsp_wait_reg <= 1'b0;
-      if (vic_rsp_valid && vic_rsp_none) backoff_reg <= BACKOFF;
+      if (vic_rsp_valid && vic_rsp_none && !rsp_named_reg) backoff_reg <= BACKOFF;
       else if (backoff_reg != 10'd0) backoff_reg <= backoff_reg - 1'b1;
     end
   end
@@ -374,6 +463,8 @@ module bft_gc (
       .victim_sb0      (sb_reg[0]),
       .victim_sb1      (sb_reg[1]),
       .victim_cold     (cold_reg),
+      .victim_filter   (ctx_drain_reg),
+      .drain_mask      (retired_mask),
       .mres_valid      (mres_valid),
       .mres_client     (mres_client),
       .mres_op         (mres_op),
@@ -572,8 +663,12 @@ module bft_gc (
           V_DRAIN: begin
             if (zero_vec[v] && (lk_cnt_reg[v] == 7'd0) && (rl_cnt_reg[v] == 10'd0)) begin
               state_reg[v] <= V_FENCEQ;
+            end else if (ctx_drain_reg[v] && (lk_cnt_reg[v] == 7'd0) &&
+                         (rl_cnt_reg[v] == 10'd0)) begin
+              state_reg[v] <= V_RELEASE;
             end
           end
+          V_RELEASE: if (vrel_fire && (release_pick == v[0])) state_reg[v] <= V_IDLE;
           V_FENCEQ:  if (fence_grant[v]) state_reg[v] <= V_FENCE;
           V_FENCE:   if (rfence_done) state_reg[v] <= V_DURABLE;
           V_DURABLE: if (durable[v]) state_reg[v] <= V_ERASE;
@@ -589,7 +684,7 @@ module bft_gc (
       if ((state_reg[v] == V_IDLE) && take[v]) begin
         sb_reg[v]       <= vic_rsp_sb;
         sum_pua_reg[v]  <= vic_rsp_sum_pua;
-        cold_reg[v]     <= vic_rsp_cold;
+        cold_reg[v]     <= vic_rsp_cold || (rsp_named_reg && !named_drain_reg);
         map_scan_reg[v] <= !vic_rsp_sum_ok;
       end else if ((state_reg[v] == V_SUMWAIT) && (sum_out_reg[v] == 7'd0) && sum_bad_reg[v]) begin
         map_scan_reg[v] <= 1'b1;
@@ -616,6 +711,28 @@ module bft_gc (
   // -------------------------------------------------------------------------
   wire ev_stall;
 
+  // A victim earns host credits only until its scan ends and its lookups are back. One that
+  // waits for the flips of its last relocations earns nothing, so it must not hold the host.
+  wire [1:0] earning;
+  assign earning[0] = (lk_cnt_reg[0] != 7'd0) || (state_reg[0] == V_BADRD) ||
+      ((state_reg[0] != V_IDLE) && (state_reg[0] < V_DRAIN));
+  assign earning[1] = (lk_cnt_reg[1] != 7'd0) || (state_reg[1] == V_BADRD) ||
+      ((state_reg[1] != V_IDLE) && (state_reg[1] < V_DRAIN));
+
+  // Only once no victim relocates any more, and after a while, so that a group the next victim
+  // would fill is not padded between two victims
+  wire [1:0] waiting;
+  assign waiting[0] = (state_reg[0] == V_DRAIN) && (rl_cnt_reg[0] != 10'd0);
+  assign waiting[1] = (state_reg[1] == V_DRAIN) && (rl_cnt_reg[1] != 10'd0);
+
+  reg [8:0] pad_wait_reg;
+  always @(posedge clk) begin
+    if (!rst_n || (earning != 2'b00) || (waiting == 2'b00)) pad_wait_reg <= 9'd0;
+    else if (!pad_wait_reg[8]) pad_wait_reg <= pad_wait_reg + 1'b1;
+  end
+
+  assign gc_pad = pad_wait_reg[8];
+
   bft_gc_pace u_pace (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -626,12 +743,15 @@ module bft_gc (
       .gc_high        (gc_high),
       .gc_reserve     (gc_reserve),
       .sbt_free_count (sbt_free_count),
+      .host_need      (host_need),
+      .host_fit       (host_fit),
+      .mj_parked      (mj_parked),
       .vic_valid      (got_victim),
       .vic_slot       (target),
       .vic_count      ({{(24 - `BFT_VCOUNT_W) {1'b0}}, vic_rsp_count}),
       .placed_valid   (placed_valid),
       .placed_victim  (placed_victim),
-      .gc_idle        (&in_idle),
+      .gc_idle        (earning == 2'b00),
       .pace_spend     (pace_spend),
       .pace_allow     (pace_allow),
       .pace_stop      (pace_stop),
@@ -659,6 +779,28 @@ module bft_gc (
     end
   end
 
-  assign gc_events = events_reg;
+  // named and drain contexts
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctx_named_reg <= 2'b00;
+      ctx_drain_reg <= 2'b00;
+    end else begin
+      for (v = 0; v < 2; v = v + 1) begin
+        if ((state_reg[v] == V_IDLE) && take[v]) begin
+          ctx_named_reg[v] <= rsp_named_reg;
+          ctx_drain_reg[v] <= rsp_named_reg && named_drain_reg;
+        end
+      end
+    end
+  end
+
+  reg drain_unit_reg;
+  always @(posedge clk) begin
+    if (!rst_n) drain_unit_reg <= 1'b0;
+    else drain_unit_reg <= placed_valid && ctx_drain_reg[placed_victim];
+  end
+  assign drain_unit = drain_unit_reg;
+
+  assign gc_events  = events_reg;
 
 endmodule

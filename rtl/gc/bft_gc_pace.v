@@ -1,7 +1,10 @@
-// Host write pacing and pool floors. Above the low watermark the host runs free. Between the
+// Host write pacing and pool floors. Pacing looks at the free count less the superblocks that
+// host units already admitted still have to take, so an admitted unit never waits for a
+// superblock that GC must free first. Above the low watermark the host runs free. Between the
 // reserve and low each relocated unit earns host credits by the free fraction of its victim,
 // taken from a constant table in sixteenths, so no divide is needed. At the reserve the host
-// stops and bft_alloc is asked to pad its partial groups.
+// stops, except for units that fit in the open host superblocks, and once it has been held
+// back for a while bft_alloc is asked to pad its partial groups.
 `include "bft_defs.vh"
 
 module bft_gc_pace (
@@ -14,6 +17,11 @@ module bft_gc_pace (
     input  wire [        7:0] gc_high,
     input  wire [        7:0] gc_reserve,
     input  wire [`BFT_SB_W:0] sbt_free_count,
+    input  wire [        4:0] host_need,
+    // every host stream in use has room for one more unit in its open superblock
+    input  wire               host_fit,
+    // the map/journal stream holds its next superblock already
+    input  wire               mj_parked,
     // victim selection, for the earn rate
     input  wire               vic_valid,
     input  wire               vic_slot,
@@ -32,15 +40,16 @@ module bft_gc_pace (
     output reg                ev_stall
 );
 
-  // The map/journal stream may take the last free superblock and GC streams all but that
-  // one. Host streams stop one superblock below the reserve, and never below two, so units
-  // admitted just before the host stops still find a superblock and one GC stream can always
-  // open.
-  localparam FLOOR_GC = 1;
-  localparam FLOOR_HOST_MIN = 2;
+  // Host takes only serve units already admitted, and stop at one free superblock, which is
+  // kept for the map/journal stream. GC takes leave every superblock the host still owes to
+  // admitted units, so the host never waits on GC for a unit it took in, and the last one
+  // unless the map/journal stream already holds its next superblock.
+  localparam [`BFT_SB_W:0] FLOOR_HOST = 1;
+  localparam [`BFT_SB_W:0] FLOOR_GC = 1;
+  localparam [7:0] RESERVE_MIN = 8'd2;
   localparam CREDIT_W = 16;
   localparam UNIT_CREDIT = 16;
-  localparam [8:0] STOP_WINDOW = 9'd256;
+  localparam STALL_W = 10;
 
   // -------------------------------------------------------------------------
   // Watermarks, kept above the floors. Low stays at least two above the reserve, so
@@ -50,17 +59,17 @@ module bft_gc_pace (
   reg [7:0] reserve_reg;
   reg [8:0] low_reg;
   reg [9:0] high_reg;
-  reg [7:0] floor_host_reg;
+  reg [`BFT_SB_W:0] floor_gc_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      reserve_reg    <= 8'd3;
-      low_reg        <= 9'd8;
-      high_reg       <= 10'd12;
-      floor_host_reg <= 8'd2;
+      reserve_reg  <= 8'd3;
+      low_reg      <= 9'd8;
+      high_reg     <= 10'd12;
+      floor_gc_reg <= FLOOR_GC;
     end else begin
-      reserve_reg <= (gc_reserve > FLOOR_HOST_MIN) ? gc_reserve : FLOOR_HOST_MIN;
-      floor_host_reg <= (reserve_reg > FLOOR_HOST_MIN) ? reserve_reg - 1'b1 : FLOOR_HOST_MIN;
+      reserve_reg <= (gc_reserve > RESERVE_MIN) ? gc_reserve : RESERVE_MIN;
+      floor_gc_reg <= {{(`BFT_SB_W - 4) {1'b0}}, host_need} + {{`BFT_SB_W{1'b0}}, !mj_parked};
       low_reg <= ({1'b0, gc_low} > {1'b0, reserve_reg} + 1'b1) ? {1'b0, gc_low} : {1'b0, reserve_reg} + 9'd2;
       high_reg <= ({2'd0, gc_high} > {1'b0, low_reg}) ? {2'd0, gc_high} : {1'b0, low_reg} + 1'b1;
     end
@@ -70,7 +79,17 @@ module bft_gc_pace (
   reg above_reserve_reg;
   reg run_reg;
 
-  wire [11:0] free_count = {1'b0, sbt_free_count};
+  // free count less what the host still owes
+  reg [11:0] free_count;
+  wire [11:0] pool_count = {1'b0, sbt_free_count};
+  wire [11:0] owed_count = {7'd0, host_need};
+
+  always @(posedge clk) begin
+    if (!rst_n) free_count <= 12'd0;
+    else if (pool_count > owed_count) free_count <= pool_count - owed_count;
+    else free_count <= 12'd0;
+  end
+
   wire [11:0] low_count = {3'd0, low_reg};
   wire [11:0] high_count = {2'd0, high_reg};
   wire [11:0] reserve_count = {4'd0, reserve_reg};
@@ -83,33 +102,16 @@ module bft_gc_pace (
     end else begin
       above_low_reg     <= free_count >= low_count;
       above_reserve_reg <= free_count > reserve_count;
-      if (free_count < low_count) run_reg <= 1'b1;
-      else if (free_count > high_count) run_reg <= 1'b0;
-    end
-  end
-
-  // Padding is asked for during a window after the host stops, long enough for units that
-  // were admitted before the stop to reach bft_alloc. A level for the whole stop would also
-  // pad every GC group while GC is the only writer, and GC would then use more space than
-  // it frees.
-  reg       stopped_reg;
-  reg [8:0] stop_window_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      stopped_reg     <= 1'b0;
-      stop_window_reg <= 9'd0;
-    end else begin
-      stopped_reg <= !above_reserve_reg;
-      if (!above_reserve_reg && !stopped_reg) stop_window_reg <= STOP_WINDOW;
-      else if (stop_window_reg != 9'd0) stop_window_reg <= stop_window_reg - 1'b1;
+      // Stop on the pool itself: units owed by an idle host stream never arrive, and GC
+      // would otherwise keep compacting nearly full victims for them.
+      if (pool_count > high_count) run_reg <= 1'b0;
+      else if (free_count < low_count) run_reg <= 1'b1;
     end
   end
 
   assign gc_run     = run_reg;
-  assign pace_stop  = stop_window_reg != 9'd0;
-  assign floor_gc   = FLOOR_GC;
-  assign floor_host = {3'd0, floor_host_reg};
+  assign floor_gc   = floor_gc_reg;
+  assign floor_host = FLOOR_HOST;
 
   // -------------------------------------------------------------------------
   // Nominal superblock capacity, recomputed by shift and add every 16 cycles
@@ -222,10 +224,25 @@ module bft_gc_pace (
   wire [CREDIT_W-1:0] credit_sat = credit_sum[CREDIT_W] ? {CREDIT_W{1'b1}} : credit_sum[CREDIT_W-1:0];
   wire credit_ok = credit_reg >= UNIT_CREDIT;
 
-  // Inside the band the host waits for credits only while a victim is in flight. With no
-  // victim to collect there is nothing to earn credits from, and holding the host back would
-  // stop it for good.
-  assign pace_allow = rst_n && (above_low_reg || (above_reserve_reg && (credit_ok || gc_idle)));
+  // Inside the band the host waits for credits only while a victim earns them. With none
+  // relocating there is nothing to earn credits from, and holding the host back would stop it
+  // for good. A unit that finds room in its stream's open superblock takes nothing from the
+  // pool and lowers the counts of the victims, so it is let in on credits even at the reserve.
+  assign pace_allow = rst_n && (above_low_reg ||
+      ((above_reserve_reg || host_fit) && (credit_ok || gc_idle)));
+
+  // Once pacing has held the host back for a while, bft_alloc pads the partial host groups as
+  // soon as every admitted unit is placed. Units waiting in a partial group would otherwise
+  // keep the counts of the victims whose relocations earn the credits.
+  reg [STALL_W-1:0] stall_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) stall_reg <= {STALL_W{1'b0}};
+    else if (pace_allow) stall_reg <= {STALL_W{1'b0}};
+    else if (!stall_reg[STALL_W-1]) stall_reg <= stall_reg + 1'b1;
+  end
+
+  assign pace_stop = stall_reg[STALL_W-1];
 
   always @(posedge clk) begin
     if (!rst_n) begin

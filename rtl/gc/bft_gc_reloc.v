@@ -12,6 +12,9 @@ module bft_gc_reloc (
     input  wire [    `BFT_SB_W-1:0] victim_sb0,
     input  wire [    `BFT_SB_W-1:0] victim_sb1,
     input  wire [              1:0] victim_cold,
+    // a drain relocates only the units on retired dies
+    input  wire [              1:0] victim_filter,
+    input  wire [    `BFT_DIES-1:0] drain_mask,
     // map results
     input  wire                     mres_valid,
     input  wire [   `BFT_MCL_W-1:0] mres_client,
@@ -101,7 +104,9 @@ module bft_gc_reloc (
   wire [`BFT_PUA_W-1:0] r1_pua = {
     r1_pos_reg[9:4], r1_pos_reg[3:2], r1_sb, r1_pos_reg[21:10], r1_pos_reg[1:0]
   };
-  wire r1_live = r1_valid_reg && (r1_old_reg == r1_pua);
+  wire r1_filter = r1_victim_reg ? victim_filter[1] : victim_filter[0];
+  wire r1_live = r1_valid_reg && (r1_old_reg == r1_pua) &&
+                 (!r1_filter || drain_mask[r1_pua[`BFT_PUA_DIE]]);
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -73,6 +73,17 @@ module bft_sbt #(
     output wire                      vic_req_ready,
     input  wire                      vic_req_policy,
     input  wire                      vic_req_prio,
+    // wear leveling and die drain: a named victim, its release, the sweep tap
+    input  wire                      vic_req_named,
+    input  wire [     `BFT_SB_W-1:0] vic_req_sb,
+    input  wire                      vrel_valid,
+    output wire                      vrel_ready,
+    input  wire [     `BFT_SB_W-1:0] vrel_sb,
+    output wire                      swp_valid,
+    output wire [     `BFT_SB_W-1:0] swp_sb,
+    output wire [    `BFT_SBS_W-1:0] swp_state,
+    output wire [ `BFT_ECOUNT_W-1:0] swp_ecount,
+    output wire [              15:0] swp_close,
     output wire                      vic_rsp_valid,
     output wire                      vic_rsp_none,
     output wire [     `BFT_SB_W-1:0] vic_rsp_sb,
@@ -258,7 +269,9 @@ module bft_sbt #(
   reg sweep_due_reg;
   reg [4:0] sweep_wait_reg;
   wire sweep_force = sweep_due_reg && (&sweep_wait_reg);
-  wire count_slot = free_slot && !sweep_force;
+  // a released drain victim goes ahead of the count ports
+  wire sel_rel = free_slot && vrel_valid && !sweep_force;
+  wire count_slot = free_slot && !sweep_force && !sel_rel;
   wire [3:0] count_grant;
   wire count_any;
 
@@ -278,7 +291,8 @@ module bft_sbt #(
   assign rcnt_ready = count_grant[2] && count_slot;
   assign gcnt_ready = count_grant[3] && count_slot;
   assign sld_ready  = sld_slot;
-  wire sel_sweep = free_slot && sweep_due_reg && !count_any;
+  wire sel_sweep = free_slot && sweep_due_reg && !count_any && !sel_rel;
+  assign vrel_ready = sel_rel;
 
   always @(posedge clk) begin
     if (!rst_n || fmt_apply) begin
@@ -349,6 +363,11 @@ module bft_sbt #(
     end else if (sel_read) begin
       op_code = `BFT_STO_READ;
       op_sb   = read_sb_reg;
+    end else if (sel_rel) begin
+      op_code                = `BFT_STO_CLOSE;
+      op_sb                  = vrel_sb;
+      op_arg[`BFT_STA_KEEP]  = 1'b1;
+      op_arg[`BFT_STA_STATE] = `BFT_SBS_CLOSED;
     end else if (count_any && count_grant[0]) begin
       op_code = wcnt_code;
       op_sb   = wcnt_sb;
@@ -434,6 +453,8 @@ module bft_sbt #(
       .vic_req_ready  (vic_req_ready),
       .vic_req_policy (vic_req_policy),
       .vic_req_prio   (vic_req_prio),
+      .vic_req_named  (vic_req_named),
+      .vic_req_sb     (vic_req_sb),
       .vic_rsp_valid  (vic_rsp_valid),
       .vic_rsp_none   (vic_rsp_none),
       .vic_rsp_sb     (vic_rsp_sb),
@@ -860,6 +881,30 @@ module bft_sbt #(
   assign ssnap_data   = read_data_reg;
 
   // -------------------------------------------------------------------------
+  // Sweep tap for wear leveling: each swept row as it was read
+  // -------------------------------------------------------------------------
+  reg                     swp_valid_reg;
+  reg [    `BFT_SB_W-1:0] swp_sb_reg;
+  reg [   `BFT_SBS_W-1:0] swp_state_reg;
+  reg [`BFT_ECOUNT_W-1:0] swp_ecount_reg;
+  reg [             15:0] swp_close_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) swp_valid_reg <= 1'b0;
+    else swp_valid_reg <= res_valid && (res_op == `BFT_STO_SWEEP);
+    swp_sb_reg     <= res_sb;
+    swp_state_reg  <= res_old[`BFT_SBE_STATE];
+    swp_ecount_reg <= res_old[`BFT_SBE_ECOUNT];
+    swp_close_reg  <= res_old[`BFT_SBE_CLOSE];
+  end
+
+  assign swp_valid  = swp_valid_reg;
+  assign swp_sb     = swp_sb_reg;
+  assign swp_state  = swp_state_reg;
+  assign swp_ecount = swp_ecount_reg;
+  assign swp_close  = swp_close_reg;
+
+  // -------------------------------------------------------------------------
   // Events
   // -------------------------------------------------------------------------
   reg [`BFT_SBT_EVT_W-1:0] events_reg;
@@ -871,6 +916,7 @@ module bft_sbt #(
       events_reg[`BFT_BEV_SB_FREED]   <= ev_freed;
       events_reg[`BFT_BEV_ERASE_DONE] <= ev_erase_done || gce_erase_done;
       events_reg[`BFT_BEV_BAD_MARK]   <= mark_take;
+      events_reg[`BFT_BEV_SB_RETIRED] <= res_valid && (res_op == `BFT_STO_RETIRE);
     end
   end
 

@@ -52,6 +52,8 @@
 `define BFT_STA_ECOUNT 15:0
 `define BFT_STA_STATE 19:16
 `define BFT_STA_UNCLEAN 20
+// a CLOSE that only returns a released VICTIM to CLOSED, keeping its close time and summary
+`define BFT_STA_KEEP 30
 `define BFT_STA_SUM_OK 31
 `define BFT_STA_SUM_PUA 63:32
 

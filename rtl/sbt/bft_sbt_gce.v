@@ -1,8 +1,7 @@
 // GC erase of an emptied victim.
-// bft_gc hands over a VICTIM whose count is zero. The superblock goes to ERASING, its bad map
-// is read and every die with a good plane gets one erase of its good planes, as a take does,
-// but with op id {ERASE, 1, sb} so that its statuses are told apart from a take's. Failures
-// mark the block bad. With good blocks left it is counted erased, journalled with SB_ERASE,
+// bft_gc hands over a VICTIM whose count is zero. The superblock goes to ERASING and is erased
+// as a take erases an unclean one, but with op id {ERASE, 1, sb} so that its statuses are told
+// apart from a take's. With good blocks left it is counted erased, journalled with SB_ERASE,
 // made FREE and returned to the pool once the record has left; with none left it is retired.
 `include "bft_defs.vh"
 `include "bft_sbt_defs.vh"
@@ -55,138 +54,93 @@ module bft_sbt_gce (
     output wire                     ev_erase_done
 );
 
-  localparam [3:0] G_IDLE = 4'd0;
-  localparam [3:0] G_START = 4'd1;
-  localparam [3:0] G_SRES = 4'd2;
-  localparam [3:0] G_BADRD = 4'd3;
-  localparam [3:0] G_BADCAP = 4'd4;
-  localparam [3:0] G_WALK = 4'd5;
-  localparam [3:0] G_COLLECT = 4'd6;
-  localparam [3:0] G_FINAL = 4'd7;
-  localparam [3:0] G_FRES = 4'd8;
-  localparam [3:0] G_REC = 4'd9;
-  localparam [3:0] G_DRAIN = 4'd10;
-  localparam [3:0] G_RET = 4'd11;
+  localparam [2:0] G_IDLE = 3'd0;
+  localparam [2:0] G_START = 3'd1;
+  localparam [2:0] G_SRES = 3'd2;
+  localparam [2:0] G_ERASE = 3'd3;
+  localparam [2:0] G_RET = 3'd4;
 
-  reg [              3:0] state_reg;
-  reg [    `BFT_SB_W-1:0] sb_reg;
-  reg [`BFT_BADMAP_W-1:0] walk_map_reg;
-  reg [              6:0] walk_die_reg;
-  reg [              6:0] outstanding_reg;
-  reg [              8:0] good_reg;
-  reg                     fail_pend_reg;
-  reg [              7:0] fail_index_reg;
-  reg                     retire_reg;
-  reg [`BFT_ECOUNT_W-1:0] ecount_reg;
+  reg [2:0] state_reg;
+  reg [`BFT_SB_W-1:0] sb_reg;
 
-  // -------------------------------------------------------------------------
-  // Erase walk over the dies of the superblock
-  // -------------------------------------------------------------------------
-  reg [              3:0] plane_mask;
-  always @(*) begin
-    case (geom_planes)
-      3'd1:    plane_mask = 4'b0001;
-      3'd2:    plane_mask = 4'b0011;
-      3'd3:    plane_mask = 4'b0111;
-      default: plane_mask = 4'b1111;
-    endcase
-  end
+  wire res_start = res_valid && (res_sb == sb_reg) && (res_op == `BFT_STO_GC_START);
+  wire erase_start = (state_reg == G_SRES) && res_start;
+  wire erase_done;
+  wire erase_retire;
+  wire erase_tbl_valid;
+  wire [`BFT_STO_W-1:0] erase_tbl_op;
 
-  wire [3:0] walk_mask = ~walk_map_reg[3:0] & plane_mask;
-  wire [2:0] walk_planes = {2'd0, walk_mask[0]} + {2'd0, walk_mask[1]} + {2'd0, walk_mask[2]} +
-                           {2'd0, walk_mask[3]};
-  wire walk_end = walk_die_reg >= geom_dies;
-  wire walk_issue = (state_reg == G_WALK) && !walk_end && (walk_mask != 4'd0);
-  wire walk_step = (state_reg == G_WALK) && !walk_end && (!walk_issue || ers_ready);
-  wire erasing = (state_reg == G_WALK) || (state_reg == G_COLLECT);
-  wire est_take = est_valid && est_ready;
-  wire est_fail = est_take && (est_status == `BFT_NSTS_ERASE_FAIL);
-  wire res_mine = res_valid && (res_sb == sb_reg);
-  wire res_start = res_mine && (res_op == `BFT_STO_GC_START);
-  wire res_final = res_mine && ((res_op == `BFT_STO_GC_FREE) || (res_op == `BFT_STO_RETIRE));
+  bft_sbt_erase #(
+      .FINAL_OP (`BFT_STO_GC_FREE),
+      .OPID_KIND(3'd1)
+  ) u_erase (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .geom_dies    (geom_dies),
+      .geom_planes  (geom_planes),
+      .start_valid  (erase_start),
+      .start_sb     (sb_reg),
+      .done_valid   (erase_done),
+      .done_retire  (erase_retire),
+      .done_ecount  (ret_ecount),
+      .tbl_valid    (erase_tbl_valid),
+      .tbl_ready    (tbl_ready),
+      .tbl_op       (erase_tbl_op),
+      .res_valid    (res_valid),
+      .res_op       (res_op),
+      .res_sb       (res_sb),
+      .res_ecount   (res_ecount),
+      .brd_valid    (brd_valid),
+      .brd_ready    (brd_ready),
+      .brd_sb       (brd_sb),
+      .brd_map      (brd_map),
+      .ers_valid    (ers_valid),
+      .ers_ready    (ers_ready),
+      .ers_die      (ers_die),
+      .ers_block    (ers_block),
+      .ers_pmask    (ers_pmask),
+      .ers_opid     (ers_opid),
+      .est_valid    (est_valid),
+      .est_ready    (est_ready),
+      .est_status   (est_status),
+      .est_die      (est_die),
+      .est_plane    (est_plane),
+      .fail_valid   (fail_valid),
+      .fail_ready   (fail_ready),
+      .fail_sb      (fail_sb),
+      .fail_index   (fail_index),
+      .rec_valid    (rec_valid),
+      .rec_ready    (rec_ready),
+      .rec_data     (rec_data),
+      .rec_empty    (rec_empty),
+      .ev_erase_fail(ev_erase_fail),
+      .ev_erase_done(ev_erase_done)
+  );
 
-  assign ers_valid = walk_issue;
-  assign ers_die   = walk_die_reg[`BFT_DIE_W-1:0];
-  assign ers_block = sb_reg;
-  assign ers_pmask = walk_mask;
-  assign ers_opid  = {`BFT_OIC_ERASE, 3'd1, sb_reg};
-  assign est_ready = erasing && !fail_pend_reg;
-
-  // -------------------------------------------------------------------------
-  // Sequence
-  // -------------------------------------------------------------------------
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg       <= G_IDLE;
-      outstanding_reg <= 7'd0;
-      good_reg        <= 9'd0;
-      walk_die_reg    <= 7'd0;
-      fail_pend_reg   <= 1'b0;
-      retire_reg      <= 1'b0;
+      state_reg <= G_IDLE;
     end else begin
       case (state_reg)
-        G_IDLE: begin
-          if (gce_valid && gce_ready) state_reg <= G_START;
-        end
+        G_IDLE:  if (gce_valid && gce_ready) state_reg <= G_START;
         G_START: if (tbl_ready) state_reg <= G_SRES;
-        G_SRES:  if (res_start) state_reg <= G_BADRD;
-        G_BADRD: if (brd_ready) state_reg <= G_BADCAP;
-        G_BADCAP: begin
-          walk_die_reg    <= 7'd0;
-          outstanding_reg <= 7'd0;
-          good_reg        <= 9'd0;
-          state_reg       <= G_WALK;
-        end
-        G_WALK:  if (walk_end) state_reg <= G_COLLECT;
-        G_COLLECT: begin
-          if (outstanding_reg == 7'd0 && !fail_pend_reg) begin
-            retire_reg <= good_reg == 9'd0;
-            state_reg  <= G_FINAL;
-          end
-        end
-        G_FINAL: if (tbl_ready) state_reg <= G_FRES;
-        G_FRES:  if (res_final) state_reg <= retire_reg ? G_IDLE : G_REC;
-        G_REC:   if (rec_ready) state_reg <= G_DRAIN;
-        G_DRAIN: if (rec_empty) state_reg <= G_RET;
+        G_SRES:  if (res_start) state_reg <= G_ERASE;
+        G_ERASE: if (erase_done) state_reg <= erase_retire ? G_IDLE : G_RET;
         default: state_reg <= G_IDLE;
       endcase
-
-      if (walk_step) walk_die_reg <= walk_die_reg + 7'd1;
-      if (erasing) begin
-        outstanding_reg <= outstanding_reg + {6'd0, walk_issue && ers_ready} - {6'd0, est_take};
-        good_reg <= good_reg + {6'd0, (walk_issue && ers_ready) ? walk_planes : 3'd0} -
-                    {8'd0, est_fail};
-      end
-      if (est_fail) fail_pend_reg <= 1'b1;
-      else if (fail_ready) fail_pend_reg <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
     if (gce_valid && gce_ready) sb_reg <= gce_sb;
-    if (state_reg == G_BADCAP) walk_map_reg <= brd_map;
-    else if (walk_step) walk_map_reg <= walk_map_reg >> `BFT_PLANES;
-    if (est_fail) fail_index_reg <= {est_die, est_plane};
-    if (res_final) ecount_reg <= res_ecount;
   end
 
   assign gce_ready = enable && (state_reg == G_IDLE);
-  assign quiet = state_reg == G_IDLE;
-  assign tbl_valid = (state_reg == G_START) || (state_reg == G_FINAL);
-  assign tbl_op        = (state_reg == G_START) ? `BFT_STO_GC_START :
-                         (retire_reg ? `BFT_STO_RETIRE : `BFT_STO_GC_FREE);
-  assign tbl_sb = sb_reg;
-  assign brd_valid = state_reg == G_BADRD;
-  assign brd_sb = sb_reg;
-  assign fail_valid = fail_pend_reg;
-  assign fail_sb = sb_reg;
-  assign fail_index = fail_index_reg;
-  assign rec_valid = state_reg == G_REC;
-  assign rec_data = {1'b0, `BFT_RT_SB_ERASE, 32'd0, ecount_reg, sb_reg};
+  assign quiet     = state_reg == G_IDLE;
+  assign tbl_valid = (state_reg == G_START) || erase_tbl_valid;
+  assign tbl_op    = (state_reg == G_START) ? `BFT_STO_GC_START : erase_tbl_op;
+  assign tbl_sb    = sb_reg;
   assign ret_valid = state_reg == G_RET;
-  assign ret_sb = sb_reg;
-  assign ret_ecount = ecount_reg;
-  assign ev_erase_fail = est_fail;
-  assign ev_erase_done = res_final && !retire_reg && (state_reg == G_FRES);
+  assign ret_sb    = sb_reg;
 
 endmodule

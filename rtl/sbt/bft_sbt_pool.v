@@ -79,15 +79,8 @@ module bft_sbt_pool (
   localparam [3:0] P_EMPTY = 4'd3;
   localparam [3:0] P_TAKE = 4'd4;
   localparam [3:0] P_TRES = 4'd5;
-  localparam [3:0] P_BADRD = 4'd6;
-  localparam [3:0] P_BADCAP = 4'd7;
-  localparam [3:0] P_WALK = 4'd8;
-  localparam [3:0] P_COLLECT = 4'd9;
-  localparam [3:0] P_FINAL = 4'd10;
-  localparam [3:0] P_FRES = 4'd11;
-  localparam [3:0] P_REC = 4'd12;
-  localparam [3:0] P_DRAIN = 4'd13;
-  localparam [3:0] P_GOT = 4'd14;
+  localparam [3:0] P_ERASE = 4'd6;
+  localparam [3:0] P_GOT = 4'd7;
 
   reg  [              3:0] state_reg;
   reg  [          SBS-1:0] low_reg;
@@ -95,14 +88,6 @@ module bft_sbt_pool (
   reg  [      `BFT_SB_W:0] free_count_reg;
   reg                      cold_reg;
   reg  [    `BFT_SB_W-1:0] sb_reg;
-  reg  [`BFT_BADMAP_W-1:0] walk_map_reg;
-  reg  [              6:0] walk_die_reg;
-  reg  [              6:0] outstanding_reg;
-  reg  [              8:0] good_reg;
-  reg                      fail_pend_reg;
-  reg  [              7:0] fail_index_reg;
-  reg                      retire_reg;
-  reg  [`BFT_ECOUNT_W-1:0] ecount_reg;
   reg  [`BFT_ECOUNT_W-1:0] mean_reg;
   reg  [             26:0] mean_acc_reg;
 
@@ -145,56 +130,77 @@ module bft_sbt_pool (
       .out_index(high_index)
   );
 
-  wire                 use_high = cold_reg ? high_found : !low_found;
-  wire                 pick_found = low_found || high_found;
-  wire [`BFT_SB_W-1:0] pick_sb = use_high ? high_index : low_index;
-  wire                 picked = (state_reg == P_FWAIT) && low_out_valid && pick_found;
+  wire                     use_high = cold_reg ? high_found : !low_found;
+  wire                     pick_found = low_found || high_found;
+  wire [    `BFT_SB_W-1:0] pick_sb = use_high ? high_index : low_index;
+  wire                     picked = (state_reg == P_FWAIT) && low_out_valid && pick_found;
 
   // -------------------------------------------------------------------------
-  // Erase walk over the dies of the superblock
+  // Take sequence, with the erase of an unclean superblock
   // -------------------------------------------------------------------------
-  reg  [          3:0] plane_mask;
-  always @(*) begin
-    case (geom_planes)
-      3'd1:    plane_mask = 4'b0001;
-      3'd2:    plane_mask = 4'b0011;
-      3'd3:    plane_mask = 4'b0111;
-      default: plane_mask = 4'b1111;
-    endcase
-  end
+  wire                     res_take = res_valid && (res_sb == sb_reg) && (res_op == `BFT_STO_TAKE);
+  wire                     erase_start = (state_reg == P_TRES) && res_take && res_unclean;
+  wire                     erase_done;
+  wire                     erase_retire;
+  wire                     erase_tbl_valid;
+  wire [   `BFT_STO_W-1:0] erase_tbl_op;
+  wire                     erased_now;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the pool keeps no erase count of its own
+  wire [`BFT_ECOUNT_W-1:0] erase_ecount;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  wire [3:0] walk_mask = ~walk_map_reg[3:0] & plane_mask;
-  wire [2:0] walk_planes = {2'd0, walk_mask[0]} + {2'd0, walk_mask[1]} + {2'd0, walk_mask[2]} +
-                           {2'd0, walk_mask[3]};
-  wire walk_end = walk_die_reg >= geom_dies;
-  wire walk_issue = (state_reg == P_WALK) && !walk_end && (walk_mask != 4'd0);
-  wire walk_step = (state_reg == P_WALK) && !walk_end && (!walk_issue || ers_ready);
-  wire erasing = (state_reg == P_WALK) || (state_reg == P_COLLECT);
-  wire est_take = est_valid && est_ready;
-  wire est_fail = est_take && (est_status == `BFT_NSTS_ERASE_FAIL);
-  wire res_mine = res_valid && (res_sb == sb_reg);
-  wire res_take = res_mine && (res_op == `BFT_STO_TAKE);
-  wire res_final = res_mine && ((res_op == `BFT_STO_ERASED) || (res_op == `BFT_STO_RETIRE));
+  bft_sbt_erase #(
+      .FINAL_OP (`BFT_STO_ERASED),
+      .OPID_KIND(3'd0)
+  ) u_erase (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .geom_dies    (geom_dies),
+      .geom_planes  (geom_planes),
+      .start_valid  (erase_start),
+      .start_sb     (sb_reg),
+      .done_valid   (erase_done),
+      .done_retire  (erase_retire),
+      .done_ecount  (erase_ecount),
+      .tbl_valid    (erase_tbl_valid),
+      .tbl_ready    (tbl_ready),
+      .tbl_op       (erase_tbl_op),
+      .res_valid    (res_valid),
+      .res_op       (res_op),
+      .res_sb       (res_sb),
+      .res_ecount   (res_ecount),
+      .brd_valid    (brd_valid),
+      .brd_ready    (brd_ready),
+      .brd_sb       (brd_sb),
+      .brd_map      (brd_map),
+      .ers_valid    (ers_valid),
+      .ers_ready    (ers_ready),
+      .ers_die      (ers_die),
+      .ers_block    (ers_block),
+      .ers_pmask    (ers_pmask),
+      .ers_opid     (ers_opid),
+      .est_valid    (est_valid),
+      .est_ready    (est_ready),
+      .est_status   (est_status),
+      .est_die      (est_die),
+      .est_plane    (est_plane),
+      .fail_valid   (fail_valid),
+      .fail_ready   (fail_ready),
+      .fail_sb      (fail_sb),
+      .fail_index   (fail_index),
+      .rec_valid    (rec_valid),
+      .rec_ready    (rec_ready),
+      .rec_data     (rec_data),
+      .rec_empty    (rec_empty),
+      .ev_erase_fail(ev_erase_fail),
+      .ev_erase_done(erased_now)
+  );
 
-  assign ers_valid = walk_issue;
-  assign ers_die   = walk_die_reg[`BFT_DIE_W-1:0];
-  assign ers_block = sb_reg;
-  assign ers_pmask = walk_mask;
-  assign ers_opid  = {`BFT_OIC_ERASE, 3'd0, sb_reg};
-  assign est_ready = erasing && !fail_pend_reg;
-
-  // -------------------------------------------------------------------------
-  // Take sequence
-  // -------------------------------------------------------------------------
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg       <= P_IDLE;
-      cold_reg        <= 1'b0;
-      outstanding_reg <= 7'd0;
-      good_reg        <= 9'd0;
-      walk_die_reg    <= 7'd0;
-      fail_pend_reg   <= 1'b0;
-      retire_reg      <= 1'b0;
+      state_reg <= P_IDLE;
+      cold_reg  <= 1'b0;
     end else begin
       case (state_reg)
         P_IDLE: begin
@@ -210,62 +216,17 @@ module bft_sbt_pool (
         P_EMPTY: begin
           if (free_count_reg != {(`BFT_SB_W + 1) {1'b0}}) state_reg <= P_FIND;
         end
-        P_TAKE: begin
-          if (tbl_ready) state_reg <= P_TRES;
-        end
-        P_TRES: begin
-          if (res_take) state_reg <= res_unclean ? P_BADRD : P_GOT;
-        end
-        P_BADRD: begin
-          if (brd_ready) state_reg <= P_BADCAP;
-        end
-        P_BADCAP: begin
-          walk_die_reg    <= 7'd0;
-          outstanding_reg <= 7'd0;
-          good_reg        <= 9'd0;
-          state_reg       <= P_WALK;
-        end
-        P_WALK: begin
-          if (walk_end) state_reg <= P_COLLECT;
-        end
-        P_COLLECT: begin
-          if (outstanding_reg == 7'd0 && !fail_pend_reg) begin
-            retire_reg <= good_reg == 9'd0;
-            state_reg  <= P_FINAL;
-          end
-        end
-        P_FINAL: begin
-          if (tbl_ready) state_reg <= P_FRES;
-        end
-        P_FRES: begin
-          if (res_final) state_reg <= retire_reg ? P_FIND : P_REC;
-        end
-        P_REC: begin
-          if (rec_ready) state_reg <= P_DRAIN;
-        end
-        P_DRAIN: begin
-          if (rec_empty) state_reg <= P_GOT;
-        end
+        P_TAKE:  if (tbl_ready) state_reg <= P_TRES;
+        P_TRES:  if (res_take) state_reg <= res_unclean ? P_ERASE : P_GOT;
+        // a superblock that lost its last good block is retired and the take moves on
+        P_ERASE: if (erase_done) state_reg <= erase_retire ? P_FIND : P_GOT;
         default: state_reg <= P_IDLE;
       endcase
-
-      if (walk_step) walk_die_reg <= walk_die_reg + 7'd1;
-      if (erasing) begin
-        outstanding_reg <= outstanding_reg + {6'd0, walk_issue && ers_ready} - {6'd0, est_take};
-        good_reg <= good_reg + {6'd0, (walk_issue && ers_ready) ? walk_planes : 3'd0} -
-                    {8'd0, est_fail};
-      end
-      if (est_fail) fail_pend_reg <= 1'b1;
-      else if (fail_ready) fail_pend_reg <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
     if (picked) sb_reg <= pick_sb;
-    if (state_reg == P_BADCAP) walk_map_reg <= brd_map;
-    else if (walk_step) walk_map_reg <= walk_map_reg >> `BFT_PLANES;
-    if (est_fail) fail_index_reg <= {est_die, est_plane};
-    if (res_final) ecount_reg <= res_ecount;
   end
 
   reg [`BFT_SB_W:0] take_floor;
@@ -281,17 +242,9 @@ module bft_sbt_pool (
   assign quiet = (state_reg == P_IDLE) || (state_reg == P_EMPTY);
   assign got_valid = state_reg == P_GOT;
   assign got_sb = sb_reg;
-  assign tbl_valid = (state_reg == P_TAKE) || (state_reg == P_FINAL);
-  assign tbl_op     = (state_reg == P_TAKE) ? `BFT_STO_TAKE :
-                      (retire_reg ? `BFT_STO_RETIRE : `BFT_STO_ERASED);
+  assign tbl_valid = (state_reg == P_TAKE) || erase_tbl_valid;
+  assign tbl_op = (state_reg == P_TAKE) ? `BFT_STO_TAKE : erase_tbl_op;
   assign tbl_sb = sb_reg;
-  assign brd_valid = state_reg == P_BADRD;
-  assign brd_sb = sb_reg;
-  assign fail_valid = fail_pend_reg;
-  assign fail_sb = sb_reg;
-  assign fail_index = fail_index_reg;
-  assign rec_valid = state_reg == P_REC;
-  assign rec_data = {1'b0, `BFT_RT_SB_ERASE, 32'd0, ecount_reg, sb_reg};
 
   // -------------------------------------------------------------------------
   // Bitmaps, free count and the running mean erase count
@@ -299,7 +252,6 @@ module bft_sbt_pool (
   // The mean is the floor of the pool's total erase count over its size. Erases and loaded
   // erase counts go into an accumulator that gives back one pool size a cycle, each time
   // raising the mean by one.
-  wire erased_now = res_final && !retire_reg && (state_reg == P_FRES);
   wire ret_high = ret_ecount > mean_reg;
   wire ld_high = ld_ecount > mean_reg;
   wire ld_was_free = low_reg[ld_sb] || high_reg[ld_sb];
@@ -345,7 +297,6 @@ module bft_sbt_pool (
   end
 
   assign free_count    = free_count_reg;
-  assign ev_erase_fail = est_fail;
   assign ev_erase_done = erased_now;
   assign ev_freed      = ret_valid;
 

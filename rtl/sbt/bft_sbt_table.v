@@ -145,11 +145,16 @@ module bft_sbt_table #(
         s2_new[`BFT_SBE_VCOUNT] = count_sum[VW] ? {VW{1'b1}} : count_sum[VW-1:0];
       end
       `BFT_STO_CLOSE: begin
-        s2_new[`BFT_SBE_STATE]   = s2_arg_reg[`BFT_STA_STATE];
-        s2_new[`BFT_SBE_CLOSE]   = s2_arg_reg[`BFT_STA_TIME];
-        s2_new[`BFT_SBE_AGE]     = 2'd0;
-        s2_new[`BFT_SBE_SUM_OK]  = s2_arg_reg[`BFT_STA_SUM_OK];
-        s2_new[`BFT_SBE_SUM_PUA] = s2_arg_reg[`BFT_STA_SUM_PUA];
+        if (s2_arg_reg[`BFT_STA_KEEP]) begin
+          if (s2_old_reg[`BFT_SBE_STATE] == `BFT_SBS_VICTIM)
+            s2_new[`BFT_SBE_STATE] = `BFT_SBS_CLOSED;
+        end else begin
+          s2_new[`BFT_SBE_STATE]   = s2_arg_reg[`BFT_STA_STATE];
+          s2_new[`BFT_SBE_CLOSE]   = s2_arg_reg[`BFT_STA_TIME];
+          s2_new[`BFT_SBE_AGE]     = 2'd0;
+          s2_new[`BFT_SBE_SUM_OK]  = s2_arg_reg[`BFT_STA_SUM_OK];
+          s2_new[`BFT_SBE_SUM_PUA] = s2_arg_reg[`BFT_STA_SUM_PUA];
+        end
       end
       `BFT_STO_TAKE: begin
         s2_new[`BFT_SBE_STATE] = s2_old_reg[`BFT_SBE_UNCLEAN] ? `BFT_SBS_ERASING : `BFT_SBS_OPEN;

@@ -43,6 +43,8 @@ module bft_sbt_vix (
     output wire                     vic_req_ready,
     input  wire                     vic_req_policy,
     input  wire                     vic_req_prio,
+    input  wire                     vic_req_named,
+    input  wire [    `BFT_SB_W-1:0] vic_req_sb,
     output wire                     vic_rsp_valid,
     output wire                     vic_rsp_none,
     output wire [    `BFT_SB_W-1:0] vic_rsp_sb,
@@ -352,6 +354,9 @@ module bft_sbt_vix (
   reg     [              3:0] sel_state_reg;
   reg                         policy_reg;
   reg                         prio_reg;
+  // a named victim goes through the priority path with its own superblock and no fallback
+  reg                         named_reg;
+  reg     [    `BFT_SB_W-1:0] named_sb_reg;
   reg     [           LW-1:0] loc_reg;
   reg     [          SBS-1:0] row_reg;
   reg     [    `BFT_SB_W-1:0] cand_reg;
@@ -390,8 +395,14 @@ module bft_sbt_vix (
       .out_index(rank_index)
   );
 
-  wire [LW-1:0] rank_loc = policy_reg ? CB_ORDER[rank_index*LW+:LW] :
-                           {rank_index[LW-1:2], ~rank_index[1:0]};
+  // Two half tables, so that no lookup array passes the 4,096-bit macro threshold
+  localparam [LOCS/2*LW-1:0] CB_LOW = CB_ORDER[LOCS/2*LW-1:0];
+  localparam [LOCS/2*LW-1:0] CB_HIGH = CB_ORDER[LOCS*LW-1:LOCS/2*LW];
+
+  wire [LW-1:0] cb_low_loc = CB_LOW[rank_index[LW-2:0]*LW+:LW];
+  wire [LW-1:0] cb_high_loc = CB_HIGH[rank_index[LW-2:0]*LW+:LW];
+  wire [LW-1:0] cb_loc = rank_index[LW-1] ? cb_high_loc : cb_low_loc;
+  wire [LW-1:0] rank_loc = policy_reg ? cb_loc : {rank_index[LW-1:2], ~rank_index[1:0]};
 
   wire sb_valid;
   wire sb_found;
@@ -421,9 +432,9 @@ module bft_sbt_vix (
                     (res_old[`BFT_SBE_PEND] != {`BFT_PEND_W{1'b0}}));
 
   always @(*) begin
-    pq_pop = (sel_state_reg == V_PISSUE) && tbl_ready;
+    pq_pop = (sel_state_reg == V_PISSUE) && tbl_ready && !named_reg;
     pq_requeue    = (sel_state_reg == V_PRES) && sel_res && (res_sb == psb_reg) && !sel_ok &&
-                    sel_later;
+                    sel_later && !named_reg;
     pq_requeue_sb = psb_reg;
   end
 
@@ -431,24 +442,28 @@ module bft_sbt_vix (
     if (!rst_n || fmt_apply) begin
       sel_state_reg <= V_IDLE;
       psb_live_reg  <= 1'b0;
+      named_reg     <= 1'b0;
     end else begin
       case (sel_state_reg)
         V_IDLE: begin
           if (vic_req_valid && vic_req_ready) begin
             policy_reg    <= vic_req_policy;
             prio_reg      <= vic_req_prio;
+            named_reg     <= vic_req_named;
+            named_sb_reg  <= vic_req_sb;
             sel_state_reg <= V_DRAIN;
           end
         end
         V_DRAIN: begin
           if (drained) begin
-            sel_state_reg <= (prio_reg && pq_count_reg != {(PQ + 1) {1'b0}}) ? V_PISSUE : V_FIND;
+            sel_state_reg <= (named_reg || (prio_reg && pq_count_reg != {(PQ + 1) {1'b0}})) ?
+                             V_PISSUE : V_FIND;
           end
         end
         V_PISSUE: begin
           if (tbl_ready) begin
-            psb_reg       <= pq_sb_reg[0];
-            psb_live_reg  <= 1'b1;
+            psb_reg       <= named_reg ? named_sb_reg : pq_sb_reg[0];
+            psb_live_reg  <= !named_reg;
             sel_state_reg <= V_PRES;
           end
         end
@@ -462,6 +477,9 @@ module bft_sbt_vix (
               rsp_cold_reg    <= res_new[`BFT_SBE_AGE] >= 2'd2;
               rsp_sum_ok_reg  <= res_new[`BFT_SBE_SUM_OK];
               rsp_sum_pua_reg <= res_new[`BFT_SBE_SUM_PUA];
+              sel_state_reg <= V_RSP;
+            end else if (named_reg) begin
+              rsp_none_reg  <= 1'b1;
               sel_state_reg <= V_RSP;
             end else begin
               sel_state_reg <= V_FIND;
@@ -517,7 +535,8 @@ module bft_sbt_vix (
   assign vic_req_ready = enable && (sel_state_reg == V_IDLE);
   assign freeze = (sel_state_reg != V_IDLE) && (sel_state_reg != V_RSP);
   assign tbl_valid = (sel_state_reg == V_PISSUE) || (sel_state_reg == V_ISSUE);
-  assign tbl_sb = (sel_state_reg == V_PISSUE) ? pq_sb_reg[0] : cand_reg;
+  assign tbl_sb = (sel_state_reg == V_PISSUE) ? (named_reg ? named_sb_reg : pq_sb_reg[0]) :
+                  cand_reg;
 
   assign vic_rsp_valid = sel_state_reg == V_RSP;
   assign vic_rsp_none = rsp_none_reg;

@@ -387,6 +387,10 @@ class Env {
     top->vic_req_valid = vic_on && !in_reset;
     top->vic_req_policy = vic_policy;
     top->vic_req_prio = vic_prio;
+    top->vic_req_named = 0;
+    top->vic_req_sb = 0;
+    top->vrel_valid = 0;
+    top->vrel_sb = 0;
     top->gce_valid = gce_on && !in_reset;
     top->gce_sb = gce_sb;
     top->gprio_valid = gprio_now;

@@ -1,0 +1,174 @@
+// Host deficit: superblocks the host streams still have to take for units already admitted.
+// Each host context counts the units admitted to it and not yet placed, including replacement
+// units of a failed group, and compares them with the data positions left in its open superblock.
+// What does not fit is turned into whole superblocks against multiples of the latest data
+// capacity, so pacing can stop the host while every admitted unit still finds a superblock.
+// While every host context still has room past its pending units, a new unit needs no
+// superblock at all, whichever stream it comes on. A context that no unit has used since reset
+// is left out, so streams the host never writes do not hold the others back. Its first unit is
+// owed a superblock like any other.
+`include "bft_defs.vh"
+
+module bft_alloc_room (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        adm_valid,
+    input  wire [ 1:0] adm_osb,
+    input  wire        place_valid,
+    input  wire [ 1:0] place_osb,
+    input  wire        retry_push,
+    input  wire [ 1:0] retry_push_osb,
+    input  wire        retry_pop,
+    input  wire [ 1:0] retry_pop_osb,
+    input  wire [23:0] room0,
+    input  wire [23:0] room1,
+    input  wire [23:0] room2,
+    input  wire [23:0] room3,
+    input  wire        cap_valid,
+    input  wire [23:0] cap_units,
+    output wire        host_idle,
+    output wire        host_fit,
+    output wire [ 4:0] host_need
+);
+
+  localparam HOSTS = 4;
+  localparam COUNT_W = 14;
+  localparam MULTIPLES = 6;
+  localparam [2:0] NEED_MAX = 3'd7;
+  // Units admitted in the cycles before a count is seen, and one failed group to reprogram
+  localparam [24:0] MARGIN = 25'd24;
+  localparam [23:0] RETRY_ROOM = 24'd16;
+
+  // -------------------------------------------------------------------------
+  // Admitted units not yet placed, per host context
+  // -------------------------------------------------------------------------
+  reg [COUNT_W-1:0] pend_reg[0:HOSTS-1];
+  reg [COUNT_W-1:0] total_reg;
+
+  wire total_up = adm_valid || retry_push;
+  wire total_down = place_valid || retry_pop;
+  wire [COUNT_W-1:0] total_next = total_reg + {{(COUNT_W - 1) {1'b0}}, adm_valid} +
+      {{(COUNT_W - 1) {1'b0}}, retry_push} - {{(COUNT_W - 1) {1'b0}}, place_valid} -
+      {{(COUNT_W - 1) {1'b0}}, retry_pop};
+
+  reg [COUNT_W-1:0] pend_next[0:HOSTS-1];
+  reg [1:0] up_count;
+  reg [1:0] down_count;
+  reg [COUNT_W-1:0] pend_sum;
+
+  // A STREAM_MAP commit can move a stream while its units wait, so a context may be counted
+  // for a unit that lands elsewhere. Counts are cleared whenever nothing is pending at all.
+  integer k;
+  always @(*) begin
+    for (k = 0; k < HOSTS; k = k + 1) begin
+      up_count   = {1'b0, adm_valid && (adm_osb == k[1:0])} +
+          {1'b0, retry_push && (retry_push_osb == k[1:0])};
+      down_count = {1'b0, place_valid && (place_osb == k[1:0])} +
+          {1'b0, retry_pop && (retry_pop_osb == k[1:0])};
+      pend_sum = pend_reg[k] + {{(COUNT_W - 2) {1'b0}}, up_count};
+      if ((total_reg == {COUNT_W{1'b0}}) && !total_up && !total_down)
+        pend_next[k] = {COUNT_W{1'b0}};
+      else if (pend_sum >= {{(COUNT_W - 2) {1'b0}}, down_count})
+        pend_next[k] = pend_sum - {{(COUNT_W - 2) {1'b0}}, down_count};
+      else pend_next[k] = {COUNT_W{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      total_reg <= {COUNT_W{1'b0}};
+      for (k = 0; k < HOSTS; k = k + 1) pend_reg[k] <= {COUNT_W{1'b0}};
+    end else begin
+      total_reg <= total_next;
+      for (k = 0; k < HOSTS; k = k + 1) pend_reg[k] <= pend_next[k];
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Multiples of the data capacity, one add per stage
+  // -------------------------------------------------------------------------
+  reg [23:0] cap_reg;
+  reg [24:0] multiple_reg[1:MULTIPLES];
+
+  always @(posedge clk) begin
+    if (!rst_n) cap_reg <= 24'd0;
+    else if (cap_valid) cap_reg <= (cap_units > RETRY_ROOM) ? cap_units - RETRY_ROOM : 24'd0;
+  end
+
+  integer m;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (m = 1; m <= MULTIPLES; m = m + 1) multiple_reg[m] <= 25'd0;
+    end else begin
+      multiple_reg[1] <= {1'b0, cap_reg};
+      for (m = 2; m <= MULTIPLES; m = m + 1) multiple_reg[m] <= multiple_reg[m-1] + {1'b0, cap_reg};
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Excess over the room left, then whole superblocks, then the sum
+  // -------------------------------------------------------------------------
+  wire [23:0] room[0:HOSTS-1];
+  assign room[0] = room0;
+  assign room[1] = room1;
+  assign room[2] = room2;
+  assign room[3] = room3;
+
+  reg     [     25:0] excess_reg[0:HOSTS-1];
+  reg     [      2:0] need_reg  [0:HOSTS-1];
+  reg     [      2:0] need      [0:HOSTS-1];
+  reg     [      4:0] sum_reg;
+  reg                 fit_reg;
+  reg     [HOSTS-1:0] used_reg;
+  wire    [HOSTS-1:0] short_now;
+
+  // A context with nothing pending needs nothing, whatever the margin says
+  integer             h;
+  integer             step;
+  always @(*) begin
+    for (h = 0; h < HOSTS; h = h + 1) begin
+      need[h] = 3'd0;
+      if (!excess_reg[h][25] && (excess_reg[h] != 26'd0) && (pend_reg[h] != {COUNT_W{1'b0}})) begin
+        need[h] = (cap_reg == 24'd0) ? NEED_MAX : 3'd1;
+        for (step = 1; step <= MULTIPLES; step = step + 1) begin
+          if ((cap_reg != 24'd0) && (excess_reg[h][24:0] > multiple_reg[step]))
+            need[h] = need[h] + 3'd1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (h = 0; h < HOSTS; h = h + 1) begin
+        excess_reg[h] <= 26'd0;
+        need_reg[h]   <= 3'd0;
+      end
+      sum_reg  <= 5'd0;
+      fit_reg  <= 1'b0;
+      used_reg <= {HOSTS{1'b0}};
+    end else begin
+      if (adm_valid) used_reg[adm_osb] <= 1'b1;
+      for (h = 0; h < HOSTS; h = h + 1) begin
+        excess_reg[h] <= {1'b0, {(25 - COUNT_W) {1'b0}}, pend_reg[h]} + {1'b0, MARGIN} -
+            {2'd0, room[h]};
+        need_reg[h] <= need[h];
+      end
+      sum_reg <= {2'd0, need_reg[0]} + {2'd0, need_reg[1]} + {2'd0, need_reg[2]} +
+          {2'd0, need_reg[3]};
+      fit_reg <= (short_now == {HOSTS{1'b0}});
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < HOSTS; g = g + 1) begin : g_short
+      assign short_now[g] = used_reg[g] && !excess_reg[g][25];
+    end
+  endgenerate
+
+  assign host_need = sum_reg;
+  assign host_idle = (total_reg == {COUNT_W{1'b0}});
+  assign host_fit  = fit_reg;
+
+endmodule
