@@ -16,7 +16,9 @@ OpenSTA with ``syn/sta.tcl`` on the netlist, then ``syn/report.py``, which
 prints one line of cells, macros, area and slack and the failing endpoint
 groups. The run fails when a tool is missing, when Yosys or OpenSTA fails, when
 a report section is missing and when a report line does not parse. Everything
-goes to ``$(BUILD)/syn/<design>``.
+goes to ``$(BUILD)/syn/<design>``. The include directories are taken from
+the ``+incdir+`` lines of ``rtl/bft.f``, so a unit that includes another
+unit's header builds the same way in synthesis as in simulation.
 
 ``syn/constraint.sdc`` is the constraint file of the stock flow. It places
 every input 40% of the cycle after the clock edge and requires every output
@@ -53,6 +55,18 @@ Each unit top alone, at full size:
      - 40,694
      - +59
      - ``make synth SYNTH_TOP=bft_cmd_in``
+   * - bft_cfg
+     - 119,867
+     - 112 fakeregfile_128x64
+     - 44,604
+     - +68
+     - ``make synth SYNTH_TOP=bft_cfg``
+   * - bft_mapc
+     - 185,498
+     - 51 (32 fakeram7_256x256, 4 fakeram7_64x256, 3 fakeregfile_128x64, 12 fakeregfile_64x64)
+     - 121,297
+     - -930
+     - ``make synth SYNTH_TOP=bft_mapc``
    * - bft_sched
      - 168,383
      - 16 fakeregfile_128x64
@@ -66,12 +80,18 @@ Each unit top alone, at full size:
      - +39
      - ``make synth SYNTH_TOP=bft_ddr_arb``
 
-The whole design (``make synth``) has 757,888 cells and 651 macros (602
-fakeregfile_128x64, 7 fakeregfile_64x64, 36 fakeram7_256x256, 4
-fakeram7_64x256 and 2 fakeram7_2048x39) in 378,084 um2, with a worst slack of
--2,396 ps and 24,887 failing endpoints. Per unit instance, from the same run
-(the areas come from the Yosys hierarchy report, which gives three digits, and
-``bft_ddr_arb`` is flattened into the top level there):
+The whole design (``make synth``), on the RTL before the fixes listed under
+Fixes and with the GC engine in place, has 1,103,534 cells and 722 macros (652
+fakeregfile_128x64, 16 fakeregfile_64x64, 44 fakeram7_256x256, 4
+fakeram7_64x256, 4 fakeram7_256x34 and 2 fakeram7_2048x39) in 460,288 um2,
+with a worst slack of -2,091 ps and 28,290 failing endpoints. That run had the
+flow's memory limit raised to 4,608 bits, because the cost-benefit ranking
+table of ``bft_sbt_vix`` was read back from the found rank as one 512 x 9 ROM.
+The table is now read as two 256-entry halves selected by the top rank bit,
+each 2,304 bits, which Yosys was checked to infer on ``bft_sbt_vix`` alone. The
+whole design was not synthesized again after that change. Per unit instance,
+from the same run (the areas come from the Yosys hierarchy report, which gives
+three digits, and ``bft_ddr_arb`` is flattened into the top level there):
 
 .. list-table::
    :header-rows: 1
@@ -82,60 +102,116 @@ fakeram7_64x256 and 2 fakeram7_2048x39) in 378,084 um2, with a worst slack of
      - area (um2)
      - worst slack (ps)
    * - u_cmd_in
-     - 108,291
+     - 108,959
      - 96
-     - 40,700
-     - -486
+     - 40,800
+     - -748
    * - u_sched
-     - 167,428
+     - 166,440
      - 16
-     - 25,400
-     - -463
+     - 25,200
+     - -566
    * - u_mapc
-     - 165,717
-     - 46
-     - 118,000
-     - -1,042
+     - 184,421
+     - 51
+     - 121,000
+     - -854
    * - u_alloc
-     - 87,162
+     - 110,858
      - 110
-     - 42,200
-     - -945
+     - 45,200
+     - -481
    * - u_jrnl
-     - 82,578
-     - 3
-     - 18,100
-     - -232
+     - 181,892
+     - 15
+     - 35,200
+     - -597
    * - u_cfg
-     - 49,502
+     - 121,886
      - 112
-     - 37,400
-     - -2,396
+     - 44,700
+     - -1,919
    * - u_sbt
-     - 40,304
-     - 12
-     - 18,500
-     - +99
+     - 83,957
+     - 28
+     - 47,900
+     - -145
+   * - u_gc
+     - 51,675
+     - 38
+     - 17,300
+     - -554
    * - u_wbuf
-     - 22,868
+     - 44,473
      - 256
-     - 73,100
-     - -2,156
+     - 76,000
+     - -2,091
    * - u_csr
-     - 18,865
+     - 22,728
      - 0
-     - 2,650
-     - +93
+     - 3,160
+     - -11
    * - u_trim
-     - 13,911
+     - 24,535
      - 0
-     - 1,920
-     - -177
+     - 3,470
+     - -442
+
+The worst path of that run starts at the closed pointer of the journal unit
+table and ends in ``s1_src_reg`` of ``bft_wbuf`` (-2,091 ps). ``bft_wbuf``
+now registers every accepted event before its RAM reads and selects events from
+registered result fields, and ``make synth SYNTH_TOP=bft_wbuf`` went from
+-2,169 ps to -994 ps, with ``s1_src_reg`` no longer failing. Its worst paths
+now are the ``pv_rd_value`` output and the bank addresses of the second
+previous-value RAM (-868 ps).
+
+The second attempt on the units that failed, each alone, before and after
+the fixes below:
+
+.. list-table::
+   :header-rows: 1
+
+   * - design
+     - before (ps)
+     - after (ps)
+     - worst path after
+     - make target
+   * - bft_cfg
+     - -1,955
+     - +68
+     - ``mapc_fatal`` input to the ``crep_ready`` output (no failing
+       endpoint)
+     - ``make synth SYNTH_TOP=bft_cfg``
+   * - bft_mapc
+     - -898
+     - -930
+     - way-compare operation register to the pending flags of the tag block
+       (unchanged path, the readies now pass)
+     - ``make synth SYNTH_TOP=bft_mapc``
+   * - bft_sched
+     - -599
+     - -599
+     - port input to the die-queue admission registers (not changed)
+     - ``make synth SYNTH_TOP=bft_sched``
+   * - bft_cmd_in
+     - +59
+     - +59
+     - RTL not changed; its failing path in the whole design started at
+       ``host_map_ready``, which is fixed in ``bft_mapc``
+     - ``make synth SYNTH_TOP=bft_cmd_in``
+
+The "before" figures of ``bft_cfg`` and ``bft_mapc`` come from unit runs of
+the committed RTL at the start of this attempt, and the ``bft_sched`` and
+``bft_cmd_in`` figures from the first attempt. The ``bft_mapc`` run predates
+one change in ``bft_mapc_data`` (a COPY row also waits for the result stage,
+one more term in a stall whose unit had +103 ps), which was not synthesized
+again. The ``bft_mapc`` worst path is
+the same before and after, and the 32 ps between the two runs is the
+synthesis result moving, not a change in that logic.
 
 In the whole design a path is timed from the flop that launches it in the
 neighbouring unit, not from a port at 40% of the cycle, so unit and top
-figures differ. The top run used the committed RTL of the units not listed
-under Fixes, before the GC engine was added.
+figures differ.
 
 Fixes
 -----
@@ -162,8 +238,52 @@ its list popped in the next, which adds one cycle from a NAND result to
 mask with two carry chains. It now uses one log-depth prefix OR for both,
 with the same grants.
 
+**Extent RAM writes in bft_cfg.** The worst path of ``bft_cfg`` alone
+(-1,955 ps, ``make synth SYNTH_TOP=bft_cfg``) ran from the group word of the
+free-extent find through the lowest-bit pick into the write data of the six
+extent RAMs, whose 96 macros hung on one gate (3,050 ps for that gate alone).
+Extent writes now go through one register per bank and reach the RAMs a cycle
+later. No reader needs an entry in the cycle after its write, because
+translations only read lists that a commit has published and the walks never
+read back what they have just written. The ownership check of the snapshot
+loads (32 subtract-and-compare pairs) now reads bank 0 only, since loads run
+with both banks in step, which takes 736 loads off the bank select. The
+translation address of each bank is computed from that bank's own base, so
+the bank select moves behind the RAM outputs and each address bit drives 16
+macros instead of 32. The free-extent bitmap and its find moved into
+``bft_cfg_extents`` and the completion slot into ``bft_cfg_cpl``. The unit
+now meets the clock alone (+68 ps, no failing endpoint).
+
+**Client slice in bft_mapc.** The client readies came out of the stall chain
+of the whole pipeline (``host_map_ready`` -719 ps alone, 1,636 ps after the
+clock edge in the whole design, where it was also the start of the worst
+``bft_cmd_in`` path). Clients are now arbitrated into a two-entry slice
+(``bft_skid``), so a ready depends only on the room flag of the slice and the
+six-way client arbiter (+83 ps at the output), and the slice head enters the
+pipeline under the old conditions. A request is accepted when it enters the
+slice, and the slice is one queue, so acceptance order across clients is
+kept. A request that finds the slice empty and the pipeline open bypasses it,
+so the map-cache hit to NAND dispatch latency stays at 20 cycles (``make
+measure-latency``).
+
 Failing paths
 -------------
+
+The figures below are from the unit runs named in the tables above, after
+the fixes, and they are known issues. ``bft_cfg`` alone has no failing path
+left.
+
+In ``bft_mapc`` the way compare is one stage: the tag compare, the MSHR and
+write-back table match, the action select and the updates of the line flags
+and the MSHRs all follow from the registered operation in one cycle. The
+worst path runs from the operation register of the way stage through the
+compare and the MSHR choice into the pending flags of the tag block
+(-930 ps), and the MSHR valid, retry and free-count registers miss by up to
+637 ps. The fix is a second way-compare stage that registers the hit
+and match vectors, with a bypass of the line-flag and MSHR updates into the
+operation behind it. That changes the pipeline that the map-cache pipeline
+model checks, so the model must be brought along, and it is not made in this
+attempt.
 
 In ``bft_sched`` every source port (``hrd``, ``prg``, ``ers``, ``jop`` and
 ``gcr``) goes through admission (a 64-way pick of the die's admission flag),
@@ -171,18 +291,24 @@ the eight channel arbiters and the die-queue update in the same cycle, and
 the port ready is the arbiter grant. From a port input at 40% of the cycle the
 worst path reaches the admission registers of the die queues at -599 ps, and
 the readies (``prg_ready`` -464 ps, ``hrd_ready`` -436 ps) miss the 20% that
-the constraint leaves for a path from input to output. The fix needs a
-register slice on each source, and the port contract must then say that a
-transfer is accepted into the slice rather than into the die queue: the
-erase read fence (ordering rule 6) and first-in, first-out order per list are
-defined by acceptance, so entries in the slices must keep port order per die
-and ``hrd_space`` must count the slices. That change is not made yet.
+the constraint leaves for a path from input to output. The fix is a register
+slice on each source, so that each ready comes from a flop and a transfer is
+accepted into the slice rather than into the die queue. Two rules then
+change. For ``hrd`` a read held in the slice for a full die would stall every
+other die's reads, so ``hrd_space`` must become a credit: each die queue keeps
+one READ place and one free entry that only a host read may take, the bit of
+a die drops while a host read for it sits in the slice, and ``bft_cmd_in``
+offers a die again only once its previous read has left its own pipeline. An
+erase must wait in its slice while a host read for the same die is in the
+``hrd`` slice, to keep ordering rule 6. From the slice registers the path
+through admission, arbitration and the die-queue update still holds about
+1,630 ps of logic, so the admission pick must also move to the slice input
+(as a one-hot die). The change is not made in this attempt.
 
-In the whole design the worst path of ``bft_cmd_in`` (-486 ps) starts in
-``bft_mapc``: its ``host_map_ready`` arrives 1,636 ps after the clock edge and
-then passes the finish broadcast of ``bft_cmd_issue`` into the wait flags of
-the two wait queues. Registering the finish broadcast (one more cycle before a
-dependent command is released) and an earlier ``host_map_ready`` would each
-remove most of it. Neither is made yet. The failing paths of the other units
-are listed, worst first, in the summary that ``make synth`` prints.
-
+In the whole design the worst path of ``bft_cmd_in`` (-486 ps) started at
+``host_map_ready``, which now comes from a flop of the ``bft_mapc`` client
+slice. The rest of that path (the finish broadcast of ``bft_cmd_issue`` into
+the wait flags) took about 580 ps. The whole design has not been synthesized
+again since, so the new figure for it is not measured. ``bft_cmd_in`` alone is
+unchanged at +59 ps. The failing paths of the other units are listed, worst
+first, in the summary that ``make synth`` prints.

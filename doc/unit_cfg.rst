@@ -27,7 +27,11 @@ The unit is split into these modules:
    * - module
      - contents
    * - ``bft_cfg``
-     - queue, control, free-extent bitmap, release, snapshot loads, completions
+     - queue, control, release, snapshot loads, config record
+   * - ``bft_cfg_extents``
+     - free-extent bitmap, find of the lowest free group, extent takes
+   * - ``bft_cfg_cpl``
+     - completion slot and the second completion of a checkpoint
    * - ``bft_cfg_tables``
      - namespace table, extent RAMs, translation pipeline
    * - ``bft_cfg_clean``
@@ -51,7 +55,11 @@ each end of the range. A third copy of each bank serves the control side, the
 unmap sequencer and the snapshot port, in that order of priority, so none of
 them takes a read port from a translation, which has no backpressure. That
 makes six RAMs of 2,048 x 11 bits, and the three copies of a bank are always
-written together.
+written together. An extent write reaches the RAMs one cycle after the control
+side issues it, from one register per bank, because the write data of a bank
+fans out to 48 macros. Nothing reads an entry in the cycle after it is
+written: translations only read lists that a commit has published, and the
+walks never read back an entry they have just written.
 
 Outside a compaction (below), extent entries are only ever written where no
 namespace of either bank points, so they are written into both banks at once

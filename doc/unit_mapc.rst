@@ -49,8 +49,9 @@ miss costs the pipeline one slot at the way compare and one replay.
      - work
      - deepest logic
    * - arbitration
-     - picks one source, registers the operation
-     - 6-way round robin and a 7-way priority mux
+     - picks one source (internal, or the head of the client slice),
+       registers the operation
+     - 5-way priority mux
    * - tag read
      - reads the set's 8 tags (one 144-bit word)
      - RAM address
@@ -69,12 +70,22 @@ miss costs the pipeline one slot at the way compare and one replay.
      - row buffer write, result register
      - register
 
-The arbitration order is: write-response results, walker result, replays,
-walker steps, then the six clients in round robin. Internal sources
-are bounded by the misses that clients cause, so no client waits forever. A
-client request is taken only while at least as many MSHRs and list entries are
-free as client requests could still need them ahead of the way compare, so the
-way compare never finds the MSHRs full.
+The six clients are arbitrated round robin into a two-entry client slice
+(``bft_skid``), and a client's ready is its grant while the slice has room,
+so no ready waits for the stall chain of the pipeline. A request is accepted when it enters
+the slice. The slice is one queue, so requests reach the pipeline in
+acceptance order across all clients, and every ordering rule that is stated
+from acceptance still holds. A request that finds the slice empty and the
+pipeline able to take it goes straight on to the tag read, so the slice adds
+no latency.
+
+The arbitration order into the pipeline is: write-response results, walker
+result, replays, walker steps, then the head of the client slice. Internal
+sources are bounded by the misses that clients cause, so no client waits
+forever. The head of the slice enters only while at least as many MSHRs and
+list entries are free as client requests could still need them ahead of the
+way compare, so the way compare never finds the MSHRs full, and only while no
+CLEAN_ALL or INVAL_ALL walk holds the barrier.
 
 A result moves out of the result stage only when every consumer ready is
 high. Passes that produce no result (write-back rows of CLEAN and of the walk,
@@ -295,7 +306,10 @@ beats (16, two bursts) sit in separate buffers, but their bursts share one
 queue of 16, reserved at the way compare. That queue keeps a CLEAN and a later
 eviction of the same segment in the order they read the array, so DDR ends
 with the newer data. The copy engine has its own 8-row buffer and looks up
-one BUFRES slot a cycle on ``pv_rd``.
+one BUFRES slot a cycle on ``pv_rd``. A COPY row leaves the compute stage only
+once the result stage is free, like a row with a result, so every UPDATE
+result ahead of it has reached ``bft_wbuf`` before the first ``pv_rd`` of the
+row.
 
 ``bft_ddr_arb`` gives client i AXI ID i (``awsize`` = ``arsize`` = 5, INCR).
 Reads are granted round robin with several outstanding per client, and read

@@ -8,7 +8,7 @@ export REPO_DIR           := $(abspath $(SYN_DIR)/..)
 export VERILOG_FILES       = $(shell sed -e '/^+/d' -e '/bft_ram_1p.v/d' -e '/bft_ram_1r1w.v/d' \
                                $(REPO_DIR)/rtl/bft.f | sed 's|^|$(REPO_DIR)/|') \
                              $(REPO_DIR)/syn/asap7/bft_ram_1p.v $(REPO_DIR)/syn/asap7/bft_ram_1r1w.v
-export VERILOG_INCLUDE_DIRS = $(REPO_DIR)/rtl/include
+export VERILOG_INCLUDE_DIRS = $(shell sed -n 's|^+incdir+|$(REPO_DIR)/|p' $(REPO_DIR)/rtl/bft.f)
 export SDC_FILE            = $(REPO_DIR)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          = -noabc

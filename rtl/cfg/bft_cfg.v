@@ -113,8 +113,6 @@ module bft_cfg (
   localparam EXT_W = `BFT_EXTENT_W;
   localparam EXTENTS = `BFT_EXTENTS;
   localparam SHIFT = `BFT_EXTENT_SHIFT;
-  localparam GROUP = 64;
-  localparam GROUP_W = EXT_W - 6;
   localparam QUEUE_DEPTH = 4;
 
   // the old bank stays unchanged for this many cycles after a flip, for
@@ -257,18 +255,13 @@ module bft_cfg (
   reg gc_policy_reg;
 
   // extents
-  reg [EXTENTS-1:0] free_map_reg;
-  reg [EXT_W:0] free_count_reg;
   reg [EXT_W:0] used_reg;
   reg [EXT_W:0] taken_reg;
-  reg [GROUP-1:0] word_reg;
-  reg [GROUP_W-1:0] group_reg;
-
-  // checkpoint root tracking
-  reg root_wait_reg;
-  reg root_post_reg;
-  reg [15:0] root_seq_reg;
-  reg [31:0] root_info_reg;
+  wire [EXTENTS-1:0] free_map;
+  wire [EXT_W:0] free_count;
+  wire find_done;
+  wire [EXT_W-1:0] take_extent;
+  wire group_empty_next;
 
   // replay in progress
   reg rpl_active_reg;
@@ -278,8 +271,6 @@ module bft_cfg (
 
   // outputs
   reg cfgrec_valid_reg;
-  reg cfgc_valid_reg;
-  reg [`BFT_CFGC_W-1:0] cfgc_data_reg;
   reg smap_valid_reg;
   reg rpl_req_reg;
   reg ckpt_req_reg;
@@ -315,7 +306,7 @@ module bft_cfg (
 
   // capacity and extent checks
   wire over_capacity = (sum_reg > {2'b00, reg_user_capacity});
-  wire no_extents = (need_reg > {1'b0, free_count_reg});
+  wire no_extents = (need_reg > {1'b0, free_count});
   wire    [         EXT_W+1:0] room_need = {1'b0, used_reg} + need_reg +
       ((kind_reg == K_GROW) && relocate_reg ? {1'b0, q_count_reg} : {(EXT_W + 2) {1'b0}});
   wire no_room = (need_reg != {(EXT_W + 2) {1'b0}}) && (room_need > EXTENTS[EXT_W+1:0]);
@@ -324,40 +315,7 @@ module bft_cfg (
   wire [EXT_W:0] arg_extents = arg0_reg[31:SHIFT] + {{EXT_W{1'b0}}, |arg0_reg[SHIFT-1:0]};
   wire [EXT_W:0] size_extents = q_size_reg[31:SHIFT] + {{EXT_W{1'b0}}, |q_size_reg[SHIFT-1:0]};
 
-  // lowest set bit of the current group word
-  reg [5:0] pick;
-  integer b;
-  always @(*) begin
-    pick = 6'd0;
-    for (b = GROUP - 1; b >= 0; b = b - 1) begin
-      if (word_reg[b]) pick = b[5:0];
-    end
-  end
-
-  wire [EXT_W-1:0] pick_extent = {group_reg, pick};
-  wire [GROUP-1:0] word_left = word_reg & ~({{(GROUP - 1) {1'b0}}, 1'b1} << pick);
-  wire             last_extent = (taken_reg + 1'b1 == need_reg[EXT_W:0]);
-
-  // find-first over the free bitmap
-  wire             ffs_valid;
-  wire             ffs_found;
-  wire [EXT_W-1:0] ffs_index;
-
-  bft_ffs #(
-      .N    (EXTENTS),
-      .IDX_W(EXT_W),
-      .GROUP(GROUP)
-  ) u_find (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (state_reg == ST_FIND),
-      .in_vector(free_map_reg),
-      .out_valid(ffs_valid),
-      .out_found(ffs_found),
-      .out_index(ffs_index)
-  );
-
-  wire [GROUP_W-1:0] found_group = ffs_index[EXT_W-1:6];
+  wire last_extent = (taken_reg + 1'b1 == need_reg[EXT_W:0]);
 
   // map pages needed in the last extent: ceil(remaining units / 1,024)
   wire [10:0] last_pages = (arg0_reg[SHIFT-1:0] == 20'd0) ? 11'd1024 :
@@ -399,7 +357,7 @@ module bft_cfg (
   wire cld_is_gc = (cld_addr_reg == `BFT_CSNAP_GC);
   wire [EXT_W-1:0] cld_extent = cld_data_reg[EXT_W-1:0];
   wire ref_hit;
-  wire cld_take = (state_reg == ST_CLD) && cld_is_ext && ref_hit && free_map_reg[cld_extent];
+  wire cld_claim = (state_reg == ST_CLD) && cld_is_ext && ref_hit;
   wire [EXT_W:0] cld_ns_end = {1'b0, cld_data_reg[42:32]} + cld_data_reg[55:44];
 
   // clean marks
@@ -423,7 +381,7 @@ module bft_cfg (
       .load_mark(cld_data_reg[42:32]),
       .take_valid((state_reg == ST_DRAIN) || take_old),
       .take_ready(clean_take_ready),
-      .take_extent(take_old ? old_last_reg : pick_extent),
+      .take_extent(take_old ? old_last_reg : take_extent),
       .take_pages    ((take_old && grow_more) || (!take_old && !last_extent) ? 11'd1024 :
                        last_pages_reg),
       .idle(clean_idle),
@@ -437,6 +395,24 @@ module bft_cfg (
       .xfill_first(xfill_first),
       .xfill_end(xfill_end),
       .xfill_done(xfill_done)
+  );
+
+  // free extents
+  bft_cfg_extents u_extents (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear_all       ((state_reg == ST_RPL_REQ) && rpl_req_reg && rpl_req_ready),
+      .find_start      (state_reg == ST_FIND),
+      .find_done       (find_done),
+      .take            ((state_reg == ST_DRAIN) && clean_take_ready),
+      .take_extent     (take_extent),
+      .group_empty_next(group_empty_next),
+      .release_valid   (walk_data_reg && is_release),
+      .release_extent  (rd_extent),
+      .load_valid      (cld_claim),
+      .load_extent     (cld_extent),
+      .free_map        (free_map),
+      .free_count      (free_count)
   );
 
   // unmap sequencer
@@ -481,10 +457,28 @@ module bft_cfg (
       .release_ns   (release_ns)
   );
 
-  // completion slot: a pending checkpoint root goes ahead of the current operation
-  wire cfgc_free = !cfgc_valid_reg || cfgc_ready;
-  wire post_root = cfgc_free && root_post_reg;
-  wire post_op = cfgc_free && !root_post_reg && (state_reg == ST_DONE) && !replay_reg;
+  // completions
+  wire post_op;
+  wire root_busy;
+
+  bft_cfg_cpl u_cpl (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .op_done        ((state_reg == ST_DONE) && !replay_reg),
+      .op_info        (info_reg),
+      .op_status      (status_reg),
+      .op_code        (op_reg),
+      .op_seq         (seq_reg),
+      .post_op        (post_op),
+      .root_arm       ((state_reg == ST_CKPT_REQ) && ckpt_req_reg && ckpt_req_ready),
+      .root_seq       (seq_reg),
+      .ckpt_root_valid(ckpt_root_valid),
+      .ckpt_root_info (ckpt_root_info),
+      .root_busy      (root_busy),
+      .cfgc_valid     (cfgc_valid),
+      .cfgc_ready     (cfgc_ready),
+      .cfgc_data      (cfgc_data)
+  );
 
   // between operations: a release first, then replay work, then the queue
   wire at_rest = (state_reg == ST_IDLE) || ((state_reg == ST_RPL_WAIT) && !rpl_seen_reg &&
@@ -554,19 +548,13 @@ module bft_cfg (
       gc_high_reg      <= `BFT_GC_HIGH_RESET;
       gc_reserve_reg   <= `BFT_GC_RESERVE_RESET;
       gc_policy_reg    <= 1'b0;
-      free_map_reg     <= {EXTENTS{1'b1}};
-      free_count_reg   <= EXTENTS[EXT_W:0];
       used_reg         <= {(EXT_W + 1) {1'b0}};
       taken_reg        <= {(EXT_W + 1) {1'b0}};
-      word_reg         <= {GROUP{1'b0}};
-      group_reg        <= {GROUP_W{1'b0}};
       walk_data_reg    <= 1'b0;
       cfgrec_valid_reg <= 1'b0;
       smap_valid_reg   <= 1'b0;
       rpl_req_reg      <= 1'b0;
       ckpt_req_reg     <= 1'b0;
-      root_wait_reg    <= 1'b0;
-      root_seq_reg     <= 16'd0;
       rpl_active_reg   <= 1'b0;
       rpl_seen_reg     <= 1'b0;
       rpl_status_reg   <= `BFT_CFGS_OK;
@@ -581,12 +569,6 @@ module bft_cfg (
       unmap_event_reg  <= 1'b0;
       if (mapc_fatal) fatal_reg <= 1'b1;
       walk_data_reg <= 1'b0;
-
-      // a released extent arrives the cycle after its read
-      if (walk_data_reg && is_release) begin
-        free_map_reg[rd_extent] <= 1'b1;
-        free_count_reg <= free_count_reg + 1'b1;
-      end
 
       case (state_reg)
         ST_IDLE: begin
@@ -857,21 +839,14 @@ module bft_cfg (
         ST_FIND: state_reg <= ST_FIND_WAIT;
 
         ST_FIND_WAIT: begin
-          if (ffs_valid) begin
-            word_reg  <= free_map_reg[found_group*GROUP+:GROUP];
-            group_reg <= found_group;
-            state_reg <= ST_DRAIN;
-          end
+          if (find_done) state_reg <= ST_DRAIN;
         end
 
         ST_DRAIN: begin
           if (clean_take_ready) begin
-            free_map_reg[pick_extent] <= 1'b0;
-            free_count_reg <= free_count_reg - 1'b1;
-            word_reg <= word_left;
             taken_reg <= taken_reg + 1'b1;
             if (last_extent) state_reg <= ST_CLEAN;
-            else if (word_left == {GROUP{1'b0}}) state_reg <= ST_FIND;
+            else if (group_empty_next) state_reg <= ST_FIND;
           end
         end
 
@@ -935,13 +910,11 @@ module bft_cfg (
         end
 
         ST_CKPT_REQ: begin
-          if (!ckpt_req_reg && !root_wait_reg && !root_post_reg) begin
+          if (!ckpt_req_reg && !root_busy) begin
             ckpt_req_reg <= 1'b1;
           end
           if (ckpt_req_reg && ckpt_req_ready) begin
-            ckpt_req_reg  <= 1'b0;
-            root_wait_reg <= 1'b1;
-            root_seq_reg  <= seq_reg;
+            ckpt_req_reg <= 1'b0;
             if (ckpt_start_valid) begin
               target_reg <= ckpt_start_count;
               info_reg   <= ckpt_start_count;
@@ -967,8 +940,6 @@ module bft_cfg (
             rpl_req_reg    <= 1'b0;
             rpl_active_reg <= 1'b1;
             rpl_seq_reg    <= seq_reg;
-            free_map_reg   <= {EXTENTS{1'b1}};
-            free_count_reg <= EXTENTS[EXT_W:0];
             used_reg       <= {(EXT_W + 1) {1'b0}};
             total_size_reg <= 32'd0;
             state_reg      <= ST_RPL_WAIT;
@@ -1068,10 +1039,6 @@ module bft_cfg (
             total_size_reg <= total_size_reg + cld_data_reg[31:0];
           end
           if (cld_is_ns && (cld_ns_end > used_reg)) used_reg <= cld_ns_end;
-          if (cld_take) begin
-            free_map_reg[cld_extent] <= 1'b0;
-            free_count_reg <= free_count_reg - 1'b1;
-          end
           if (cld_is_gc) begin
             gc_low_reg     <= cld_data_reg[7:0];
             gc_high_reg    <= cld_data_reg[15:8];
@@ -1088,9 +1055,6 @@ module bft_cfg (
 
         default: state_reg <= ST_IDLE;
       endcase
-
-      // the root of a checkpoint round arrives long after its first completion
-      if (root_wait_reg && ckpt_root_valid) root_wait_reg <= 1'b0;
 
       // the end of a replay is a pulse, kept until the current work is done
       if (rpl_active_reg && rpl_done_valid && !((state_reg == ST_RPL_WAIT) && rpl_end)) begin
@@ -1118,40 +1082,6 @@ module bft_cfg (
       sync_age_reg <= sync_age_reg + 2'd1;
     end
   end
-
-  // second completion of a checkpoint
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      root_post_reg <= 1'b0;
-      root_info_reg <= 32'd0;
-    end else if (root_wait_reg && ckpt_root_valid) begin
-      root_post_reg <= 1'b1;
-      root_info_reg <= ckpt_root_info;
-    end else if (post_root) begin
-      root_post_reg <= 1'b0;
-    end
-  end
-
-  // completion register
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cfgc_valid_reg <= 1'b0;
-      cfgc_data_reg  <= {`BFT_CFGC_W{1'b0}};
-    end else if (post_root) begin
-      cfgc_valid_reg <= 1'b1;
-      cfgc_data_reg <= {
-        root_info_reg, 3'b000, 1'b1, `BFT_CFGS_OK, `BFT_CFGOP_CHECKPOINT, root_seq_reg
-      };
-    end else if (post_op) begin
-      cfgc_valid_reg <= 1'b1;
-      cfgc_data_reg  <= {info_reg, 3'b000, 1'b0, status_reg, op_reg, seq_reg};
-    end else if (cfgc_ready) begin
-      cfgc_valid_reg <= 1'b0;
-    end
-  end
-
-  assign cfgc_valid = cfgc_valid_reg;
-  assign cfgc_data  = cfgc_data_reg;
 
   // config record
   reg [30:0] rec_arg;
@@ -1261,7 +1191,7 @@ module bft_cfg (
   wire [EXT_W:0] drain_index = wr_index_reg + taken_reg;
   wire [EXT_W-1:0] ext_wr_index = drain_write ? drain_index[EXT_W-1:0] :
       (move_write ? walk_dest_reg[EXT_W-1:0] : cld_ext_offset[EXT_W-1:0]);
-  wire [EXT_W-1:0] ext_wr_extent = drain_write ? pick_extent :
+  wire [EXT_W-1:0] ext_wr_extent = drain_write ? take_extent :
       (move_write ? rd_extent : cld_extent);
 
   // snapshot reads
@@ -1350,11 +1280,12 @@ module bft_cfg (
       .mark_rd_mark  (mark_rd_mark)
   );
 
-  // argument 2 and the reserved descriptor bits are not used by any operation
-  // yet; the find always succeeds because the free count was checked first
+  // Argument 2 and the reserved descriptor bits are not used by any operation
+  // yet. The free bitmap is brought out of the extent pool for the bound
+  // checker only.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_signals = &{queue_data[`BFT_CFGD_ARG2], queue_data[31:29], queue_count,
-                          durable_gap[30:0], ffs_found, ffs_index[5:0],
+  wire unused_signals = &{free_map, queue_data[`BFT_CFGD_ARG2], queue_data[31:29], queue_count,
+                          durable_gap[30:0],
                           cld_data_reg[62:56], cld_data_reg[43], new_base_reg[EXT_W],
                           crep_data[63:58], q_size_reg[31], ns_end, walk_dest_reg[EXT_W],
                           drain_index[EXT_W]};

@@ -176,14 +176,16 @@ module bft_cfg_tables (
   assign unmap_pending = query_bank ? ns_unmap_reg[ENTRIES-1:NS] : ns_unmap_reg[NS-1:0];
   assign active_all = query_bank ? ns_active_reg[ENTRIES-1:NS] : ns_active_reg[NS-1:0];
 
-  // entry ownership, for the free map rebuilt by snapshot loads
+  // Entry ownership, for the free map rebuilt by snapshot loads. Loads run
+  // only with the banks in step (no sync pending, no build open), so bank 0
+  // stands for both and the bank select stays off these 32 comparators.
   reg [NS-1:0] ref_in;
   reg [EXT_W:0] ref_offset;
   integer r;
   always @(*) begin
     for (r = 0; r < NS; r = r + 1) begin
-      ref_offset = {1'b0, ref_index} - {1'b0, ns_base_reg[{query_bank, r[`BFT_NS_W-1:0]}]};
-      ref_in[r]  = (ref_offset < ns_count_reg[{query_bank, r[`BFT_NS_W-1:0]}]);
+      ref_offset = {1'b0, ref_index} - {1'b0, ns_base_reg[{1'b0, r[`BFT_NS_W-1:0]}]};
+      ref_in[r]  = (ref_offset < ns_count_reg[{1'b0, r[`BFT_NS_W-1:0]}]);
     end
   end
   assign ref_hit = |ref_in;
@@ -201,19 +203,56 @@ module bft_cfg_tables (
     ns_size_reg[snap_sel]
   };
 
-  // stage 0: namespace entry and extent addresses
+  // Stage 0: namespace entry and extent addresses. Each bank's RAMs get an
+  // address from that bank's own base, so the bank select waits for the RAM
+  // outputs and each address bit drives the macros of one bank only.
   wire [`BFT_NS_W:0] sel = {xlat_bank, xlat_ns};
-  wire [EXT_W-1:0] sel_base = ns_base_reg[sel];
-  wire [EXT_W-1:0] index_first = sel_base + xlat_lba_first[SHIFT+EXT_W-1:SHIFT];
-  wire [EXT_W-1:0] index_last = sel_base + xlat_lba_last[SHIFT+EXT_W-1:SHIFT];
+  wire [EXT_W-1:0] base_b0 = ns_base_reg[{1'b0, xlat_ns}];
+  wire [EXT_W-1:0] base_b1 = ns_base_reg[{1'b1, xlat_ns}];
+  wire [EXT_W-1:0] lba_first_hi = xlat_lba_first[SHIFT+EXT_W-1:SHIFT];
+  wire [EXT_W-1:0] lba_last_hi = xlat_lba_last[SHIFT+EXT_W-1:SHIFT];
+  wire [EXT_W-1:0] index_first_b0 = base_b0 + lba_first_hi;
+  wire [EXT_W-1:0] index_last_b0 = base_b0 + lba_last_hi;
+  wire [EXT_W-1:0] index_first_b1 = base_b1 + lba_first_hi;
+  wire [EXT_W-1:0] index_last_b1 = base_b1 + lba_last_hi;
 
   // extent RAMs: one copy per bank for each end of the range
   wire [EXT_W-1:0] ext_first_b0;
   wire [EXT_W-1:0] ext_last_b0;
   wire [EXT_W-1:0] ext_first_b1;
   wire [EXT_W-1:0] ext_last_b1;
-  wire wr_b0 = ext_wr_valid && ext_wr_banks[0];
-  wire wr_b1 = ext_wr_valid && ext_wr_banks[1];
+
+  // Extent writes reach the RAMs a cycle late, from one register per bank,
+  // because a write fans out to 48 macros. No reader needs an entry in the
+  // cycle after its write: translations read only lists that a commit has
+  // published, and the walks never read an entry they have just written.
+  reg wr_b0;
+  reg wr_b1;
+  reg [EXT_W-1:0] wr_index_b0_reg;
+  reg [EXT_W-1:0] wr_index_b1_reg;
+  reg [EXT_W-1:0] wr_extent_b0_reg;
+  reg [EXT_W-1:0] wr_extent_b1_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_b0 <= 1'b0;
+      wr_b1 <= 1'b0;
+    end else begin
+      wr_b0 <= ext_wr_valid && ext_wr_banks[0];
+      wr_b1 <= ext_wr_valid && ext_wr_banks[1];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ext_wr_valid && ext_wr_banks[0]) begin
+      wr_index_b0_reg  <= ext_wr_index;
+      wr_extent_b0_reg <= ext_wr_extent;
+    end
+    if (ext_wr_valid && ext_wr_banks[1]) begin
+      wr_index_b1_reg  <= ext_wr_index;
+      wr_extent_b1_reg <= ext_wr_extent;
+    end
+  end
 
   bft_ram_1r1w #(
       .WIDTH(EXT_W),
@@ -221,11 +260,11 @@ module bft_cfg_tables (
   ) u_ext_first_b0 (
       .clk    (clk),
       .rd_en  (xlat_valid),
-      .rd_addr(index_first),
+      .rd_addr(index_first_b0),
       .rd_data(ext_first_b0),
       .wr_en  (wr_b0),
-      .wr_addr(ext_wr_index),
-      .wr_data(ext_wr_extent)
+      .wr_addr(wr_index_b0_reg),
+      .wr_data(wr_extent_b0_reg)
   );
 
   bft_ram_1r1w #(
@@ -234,11 +273,11 @@ module bft_cfg_tables (
   ) u_ext_last_b0 (
       .clk    (clk),
       .rd_en  (xlat_valid),
-      .rd_addr(index_last),
+      .rd_addr(index_last_b0),
       .rd_data(ext_last_b0),
       .wr_en  (wr_b0),
-      .wr_addr(ext_wr_index),
-      .wr_data(ext_wr_extent)
+      .wr_addr(wr_index_b0_reg),
+      .wr_data(wr_extent_b0_reg)
   );
 
   bft_ram_1r1w #(
@@ -247,11 +286,11 @@ module bft_cfg_tables (
   ) u_ext_first_b1 (
       .clk    (clk),
       .rd_en  (xlat_valid),
-      .rd_addr(index_first),
+      .rd_addr(index_first_b1),
       .rd_data(ext_first_b1),
       .wr_en  (wr_b1),
-      .wr_addr(ext_wr_index),
-      .wr_data(ext_wr_extent)
+      .wr_addr(wr_index_b1_reg),
+      .wr_data(wr_extent_b1_reg)
   );
 
   bft_ram_1r1w #(
@@ -260,11 +299,11 @@ module bft_cfg_tables (
   ) u_ext_last_b1 (
       .clk    (clk),
       .rd_en  (xlat_valid),
-      .rd_addr(index_last),
+      .rd_addr(index_last_b1),
       .rd_data(ext_last_b1),
       .wr_en  (wr_b1),
-      .wr_addr(ext_wr_index),
-      .wr_data(ext_wr_extent)
+      .wr_addr(wr_index_b1_reg),
+      .wr_data(wr_extent_b1_reg)
   );
 
   // snapshot copies
@@ -281,8 +320,8 @@ module bft_cfg_tables (
       .rd_addr(snap_rd_index),
       .rd_data(snap_b0),
       .wr_en  (wr_b0),
-      .wr_addr(ext_wr_index),
-      .wr_data(ext_wr_extent)
+      .wr_addr(wr_index_b0_reg),
+      .wr_data(wr_extent_b0_reg)
   );
 
   bft_ram_1r1w #(
@@ -294,8 +333,8 @@ module bft_cfg_tables (
       .rd_addr(snap_rd_index),
       .rd_data(snap_b1),
       .wr_en  (wr_b1),
-      .wr_addr(ext_wr_index),
-      .wr_data(ext_wr_extent)
+      .wr_addr(wr_index_b1_reg),
+      .wr_data(wr_extent_b1_reg)
   );
 
   always @(posedge clk) begin

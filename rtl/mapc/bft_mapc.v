@@ -349,10 +349,21 @@ module bft_mapc (
   wire take_walk = s1_free && !done_valid && !walk_res_valid && !rep_valid && walk_op_valid;
   wire internal_req = done_valid || walk_res_valid || rep_valid || walk_op_valid;
 
+  // Client requests are accepted into a two-entry slice, in arbitration
+  // order, and enter the pipeline from there. The readies then come from
+  // flops, not from the stall chain of the pipeline, and acceptance order
+  // across clients is kept because the slice is one queue. A request that
+  // finds the slice empty and the pipeline open goes straight on, so the
+  // slice adds no latency.
+  wire slice_ready;
+  wire slice_valid;
+  wire [OW-1:0] slice_opb;
+  wire client_open = rst_n && run_reg && slice_ready;
+
   // every client operation ahead of the way compare may still need an MSHR and a list entry
   wire [1:0] client_need = 2'd1 + {1'b0, s1_valid_reg && s1_src_reg == `BFT_MAPC_SRC_CLIENT}
                          + {1'b0, s2_client};
-  wire client_open = rst_n && run_reg && !barrier && s1_free && !internal_req &&
+  wire client_enter = run_reg && !barrier && s1_free && !internal_req &&
       free_count >= {{(MW - 1) {1'b0}}, client_need} &&
       pool_count >= {{(`BFT_MAPC_POOL_W - 1) {1'b0}}, client_need};
 
@@ -370,7 +381,9 @@ module bft_mapc (
       .grant_valid(client_any)
   );
 
-  wire take_client = client_open && client_any;
+  wire client_accept = client_open && client_any;
+  wire client_bypass = client_enter && !slice_valid && client_accept;
+  wire take_client = (client_enter && slice_valid) || client_bypass;
   assign host_map_ready = client_open && client_grant[0];
   assign wbuf_map_ready = client_open && client_grant[1];
   assign trim_map_ready = client_open && client_grant[2];
@@ -386,7 +399,21 @@ module bft_mapc (
     end
   end
 
-  wire [`BFT_MOP_W-1:0] client_op = client_pick[`BFT_MAPC_OPB_OP];
+  bft_skid #(
+      .WIDTH(OW)
+  ) u_slice (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(client_accept && !client_bypass),
+      .s_ready(slice_ready),
+      .s_data (client_pick),
+      .m_valid(slice_valid),
+      .m_ready(client_enter),
+      .m_data (slice_opb)
+  );
+
+  wire [OW-1:0] client_head = slice_valid ? slice_opb : client_pick;
+  wire [`BFT_MOP_W-1:0] client_op = client_head[`BFT_MAPC_OPB_OP];
   wire client_global = client_op == `BFT_MOP_CLEAN_ALL || client_op == `BFT_MOP_INVAL_ALL;
   wire s0_take = take_done || take_wres || take_rep || take_walk || take_client;
 
@@ -416,7 +443,7 @@ module bft_mapc (
         s1_opb_reg <= {{(OW - 88 - 13) {1'b0}}, walk_set, 6'd0, 88'd0};
       end else begin
         s1_src_reg <= `BFT_MAPC_SRC_CLIENT;
-        s1_opb_reg <= client_pick;
+        s1_opb_reg <= client_head;
       end
     end
   end

@@ -228,8 +228,11 @@ module bft_mapc_data (
   reg                           s4_hrel_reg;
   reg  [                DW-1:0] s4_hold_reg;
 
+  // A COPY row also waits for the result stage to drain, so that every UPDATE
+  // result ahead of it has reached bft_wbuf before the copy engine asks for a
+  // previous value.
   wire                          s5_free;
-  wire                          s4_adv = s4_valid_reg && (!s4_res_reg || s5_free);
+  wire                          s4_adv = s4_valid_reg && (!(s4_res_reg || s4_cpush_reg) || s5_free);
   assign s4_free = !s4_valid_reg || s4_adv;
 
   always @(posedge clk) begin

@@ -6,7 +6,7 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang -I . bft_fifo.v bft_ffs.v bft_formal_ram_1r1w.v bft_cfg_tables.v bft_cfg_clean.v bft_cfg_snap.v bft_cfg_unmap.v bft_cfg.v bft_formal_cfg_epoch_prop.sv bft_formal_cfg_epoch.sv --top bft_formal_cfg_epoch
+read_slang -I . bft_fifo.v bft_ffs.v bft_formal_ram_1r1w.v bft_cfg_tables.v bft_cfg_clean.v bft_cfg_snap.v bft_cfg_unmap.v bft_cfg_extents.v bft_cfg_cpl.v bft_cfg.v bft_formal_cfg_epoch_prop.sv bft_formal_cfg_epoch.sv --top bft_formal_cfg_epoch
 prep -top bft_formal_cfg_epoch
 
 [files]
@@ -18,6 +18,8 @@ bft_formal_ram_1r1w.v
 ../../../rtl/cfg/bft_cfg_clean.v
 ../../../rtl/cfg/bft_cfg_snap.v
 ../../../rtl/cfg/bft_cfg_unmap.v
+../../../rtl/cfg/bft_cfg_extents.v
+../../../rtl/cfg/bft_cfg_cpl.v
 ../../../rtl/cfg/bft_cfg.v
 bft_formal_cfg_epoch_prop.sv
 bft_formal_cfg_epoch.sv

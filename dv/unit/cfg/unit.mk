@@ -3,7 +3,8 @@ CFG_BUILD := $(BUILD)/unit/cfg
 CFG_SEED  ?= 11
 CFG_SRCS  := rtl/common/bft_fifo.v rtl/common/bft_ffs.v rtl/common/bft_ram_1r1w.v \
              rtl/cfg/bft_cfg_tables.v rtl/cfg/bft_cfg_clean.v \
-             rtl/cfg/bft_cfg_snap.v rtl/cfg/bft_cfg_unmap.v rtl/cfg/bft_cfg.v
+             rtl/cfg/bft_cfg_snap.v rtl/cfg/bft_cfg_unmap.v rtl/cfg/bft_cfg_extents.v \
+             rtl/cfg/bft_cfg_cpl.v rtl/cfg/bft_cfg.v
 CFG_SVA   := dv/sva/bft_hs_check.sv dv/sva/bft_fifo_check.sv dv/sva/bft_cfg_check.sv \
              dv/sva/bft_csr_check.sv dv/sva/bft_trim_check.sv dv/sva/bft_common_bind.sv \
              dv/sva/bft_cfg_csr_trim_bind.sv dv/sva/bft_formal_cfg_check.sv \

@@ -8,7 +8,7 @@ MAPC_RTL := $(addprefix $(MAPC_ROOT)/, rtl/mapc/bft_mapc.v rtl/mapc/bft_mapc_way
 	rtl/mapc/bft_mapc_data.v rtl/mapc/bft_mapc_axi.v rtl/mapc/bft_mapc_tag.v \
 	rtl/ddr_arb/bft_ddr_arb.v \
 	rtl/common/bft_ram_1p.v rtl/common/bft_ram_1r1w.v rtl/common/bft_fifo.v rtl/common/bft_fifo_ram.v \
-	rtl/common/bft_rr_arb.v)
+	rtl/common/bft_rr_arb.v rtl/common/bft_skid.v)
 MAPC_SVA := $(addprefix $(MAPC_ROOT)/dv/sva/, bft_hs_check.sv bft_fifo_check.sv \
 	bft_mapc_check.sv bft_mapc_mshr_check.sv bft_ddr_arb_check.sv bft_common_bind.sv \
 	bft_mapc_bind.sv bft_mapc_replay_check.sv bft_mapc_replay_bind.sv \
