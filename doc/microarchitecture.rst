@@ -212,7 +212,7 @@ A slot's context on the CAS result is its slot number in ``ctx[11:0]`` and its
 flush generation in ``ctx[13:12]``. Bit 23 of the context marks a GC slot,
 whose buffer is not released on m_cpl, and for a GC slot ``wa_stream[0]``
 selects the cold (1) or hot (0) GC stream. A ``pv_rd`` answer includes every
-UPDATE result and trim drop taken up to and including the request cycle.
+UPDATE result and trim drop taken before the request cycle.
 
 Program path
 ------------
@@ -263,7 +263,9 @@ Program path
      - alloc to sbt, sbt to alloc
      - valid/ready then pulse
      - take a free superblock (cold selects a high erase count); got returns
-       it already erased
+       it already erased. A host or GC take is offered only while
+       ``take_ready`` is high, and withdrawn otherwise; only the map/journal
+       take waits in the handshake
    * - close
      - alloc to sbt
      - pulse
@@ -443,13 +445,29 @@ bundles below join it to the other units.
      - level
      - ``pace_allow`` lets a host unit take a slot; ``pace_spend`` (a pulse
        from the top, the ``wslot`` transfer) spends one credit.
-       ``pace_stop`` asks ``bft_alloc`` to pad partial groups
+       ``pace_stop`` (pacing has held the host back for 512 cycles) asks
+       ``bft_alloc`` to pad partial host groups once every admitted host
+       unit is placed
+   * - host deficit
+     - alloc to gc
+     - level
+     - ``host_need``: superblocks that admitted host units still have to
+       take; ``host_fit``: every host stream in use has room in its open
+       superblock for one more unit. ``hadm_valid`` and ``hadm_stream``
+       (the ``wsinit`` pulse and stream, cmd_in to alloc) count admissions
+   * - gc_pad
+     - gc to alloc
+     - level
+     - pad the partial GC groups: no victim relocates any more and one waits
+       for the flips of its last relocations
    * - pool floors
      - gc to sbt
      - level
      - ``take`` of a host context is granted only while the free count is
-       above ``floor_host``, a GC context above ``floor_gc``; the
-       map/journal context may take the last superblock
+       above ``floor_host`` (1), a GC context above ``floor_gc``
+       (``host_need``, plus 1 unless ``mj_parked`` says the map/journal
+       stream holds its next superblock); the map/journal context may take
+       the last superblock
    * - gc tuning
      - cfg to gc
      - level
@@ -524,7 +542,7 @@ these bundles.
    * - rcnt
      - jrnl to sbt
      - valid/ready
-     - add ``rcnt_add`` (20 bits) to the valid count of ``rcnt_sb``, for the
+     - add ``rcnt_add`` (22 bits) to the valid count of ``rcnt_sb``, for the
        count rebuild of the map scan
    * - cld
      - jrnl to cfg

@@ -177,6 +177,19 @@ Configuration
      - RW
      - 0
      - factory bad-block load
+   * - 0x068
+     - WL_CTRL
+     - 16, 15:0
+     - RW
+     - 0x00010040
+     - bit 16 enables static wear leveling, bits 15:0 are the erase-count
+       spread above which the coldest CLOSED superblock is relocated
+   * - 0x06C
+     - WL_RATE
+     - 23:0
+     - RW
+     - 262,144
+     - fewest cycles between two wear-leveling nominations
 
 A write to BAD_LOAD sends one bad-block update to the superblock table in the
 next cycle. The fields are the superblock in bits 9:0, the block index (die
@@ -265,6 +278,10 @@ register in the current cycle, which for a pulse source is normally 0.
      - UNMAP_DONE
      - pulse
      - a namespace unmap was released (counted by UNMAPS_DONE)
+   * - 10
+     - DRAIN_DONE
+     - pulse
+     - a die drain finished (DRAIN_STATUS done is set at the same time)
 
 Event counters
 --------------
@@ -381,6 +398,18 @@ Counters are read-only.
      - UNMAPS_DONE
      - namespace unmaps released: the removed range of a shrink or a delete
        is unmapped, its release record is durable and its extents are free
+   * - 0x500
+     - WL_MOVES
+     - superblocks taken by GC as wear-leveling victims
+   * - 0x508
+     - GROWN_BAD
+     - blocks marked bad after a program or an erase failure
+   * - 0x510
+     - DRAIN_UNITS
+     - units relocated by a die drain
+   * - 0x518
+     - SB_RETIRED
+     - superblocks retired because no good block was left
 
 Status
 ------
@@ -420,6 +449,25 @@ Status
      - MJ_DURABLE_POS
      - 31:0
      - map/journal stream position below which everything is programmed
+   * - 0x21C
+     - DRAIN_STATUS
+     - 31:16, 13:8, 1, 0
+     - superblocks still to visit (31:16), the die being or last drained
+       (13:8), done (1, set when a drain finishes and cleared when the next
+       one starts) and busy (0)
+   * - 0x220
+     - RETIRED_LO
+     - 31:0
+     - retired-die mask, dies 31 to 0
+   * - 0x224
+     - RETIRED_HI
+     - 31:0
+     - retired-die mask, dies 63 to 32
+   * - 0x228
+     - WL_SPREAD
+     - 15:0
+     - highest minus lowest erase count over the superblocks that are
+       neither reserved nor retired, from the last whole sweep pass
 
 All status registers are read-only and read 0 in the cycle after reset.
 

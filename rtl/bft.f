@@ -20,6 +20,7 @@ rtl/jrnl/bft_jrnl_rpl_snap.v
 rtl/jrnl/bft_jrnl_rpl_scan.v
 rtl/jrnl/bft_jrnl_replay.v
 rtl/jrnl/bft_jrnl_ckpt_dirty.v
+rtl/jrnl/bft_jrnl_ckpt_full.v
 rtl/jrnl/bft_jrnl_ckpt_pages.v
 rtl/jrnl/bft_jrnl_ckpt_ring.v
 rtl/jrnl/bft_jrnl_ckpt_snap.v
@@ -31,6 +32,8 @@ rtl/cfg/bft_cfg_tables.v
 rtl/cfg/bft_cfg_clean.v
 rtl/cfg/bft_cfg_snap.v
 rtl/cfg/bft_cfg_unmap.v
+rtl/cfg/bft_cfg_extents.v
+rtl/cfg/bft_cfg_cpl.v
 rtl/cfg/bft_cfg.v
 rtl/csr/bft_csr.v
 rtl/trim/bft_trim_fence.v
@@ -47,6 +50,7 @@ rtl/alloc/bft_alloc_issue.v
 rtl/alloc/bft_alloc_trk.v
 rtl/alloc/bft_alloc_look.v
 rtl/alloc/bft_alloc_pad.v
+rtl/alloc/bft_alloc_room.v
 rtl/alloc/bft_alloc.v
 rtl/cmd_in/bft_cmd_queue.v
 rtl/cmd_in/bft_cmd_trim.v
@@ -71,6 +75,7 @@ rtl/sched/bft_sched_status.v
 rtl/sched/bft_sched.v
 rtl/sbt/bft_sbt_table.v
 rtl/sbt/bft_sbt_bad.v
+rtl/sbt/bft_sbt_erase.v
 rtl/sbt/bft_sbt_pool.v
 rtl/sbt/bft_sbt_vix.v
 rtl/sbt/bft_sbt_gce.v
@@ -80,4 +85,6 @@ rtl/gc/bft_gc_scan.v
 rtl/gc/bft_gc_reloc.v
 rtl/gc/bft_gc_pace.v
 rtl/gc/bft_gc.v
+rtl/wl/bft_wl_retire.v
+rtl/wl/bft_wl.v
 rtl/top/bft_top.v

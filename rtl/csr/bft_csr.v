@@ -41,6 +41,9 @@ module bft_csr (
     output wire [              7:0] reg_map_share,
     output wire [             23:0] reg_ckpt_length,
     output wire [             30:0] reg_user_capacity,
+    output wire [             15:0] reg_wl_threshold,
+    output wire                     reg_wl_enable,
+    output wire [             23:0] reg_wl_rate,
 
     // config completions
     input  wire                   cfgc_valid,
@@ -90,7 +93,16 @@ module bft_csr (
     input wire [ `BFT_JRNL_EVT_W-1:0] jrnl_events,
     input wire [ `BFT_TRIM_EVT_W-1:0] trim_events,
     input wire [   `BFT_GC_EVT_W-1:0] gc_events,
-    input wire [  `BFT_CFG_EVT_W-1:0] cfg_events
+    input wire [  `BFT_CFG_EVT_W-1:0] cfg_events,
+
+    // wear leveling and die drain
+    input wire [             15:0] wl_spread,
+    input wire                     drain_busy,
+    input wire                     drain_done_flag,
+    input wire [   `BFT_DIE_W-1:0] drain_die,
+    input wire [             15:0] drain_left,
+    input wire [    `BFT_DIES-1:0] retired_mask,
+    input wire [`BFT_WL_EVT_W-1:0] wl_events
 );
 
   // register offsets
@@ -118,6 +130,8 @@ module bft_csr (
   localparam [11:0] A_CKPT_LENGTH = 12'h05C;
   localparam [11:0] A_USER_CAPACITY = 12'h060;
   localparam [11:0] A_BAD_LOAD = 12'h064;
+  localparam [11:0] A_WL_CTRL = 12'h068;
+  localparam [11:0] A_WL_RATE = 12'h06C;
   localparam [11:0] A_IRQ_STATUS = 12'h080;
   localparam [11:0] A_IRQ_MASK = 12'h084;
   localparam [11:0] A_IRQ_RAW = 12'h088;
@@ -128,6 +142,10 @@ module bft_csr (
   localparam [11:0] A_JRNL_APPEND = 12'h210;
   localparam [11:0] A_JRNL_DURABLE = 12'h214;
   localparam [11:0] A_MJ_DURABLE_POS = 12'h218;
+  localparam [11:0] A_DRAIN_STATUS = 12'h21C;
+  localparam [11:0] A_RETIRED_LO = 12'h220;
+  localparam [11:0] A_RETIRED_HI = 12'h224;
+  localparam [11:0] A_WL_SPREAD = 12'h228;
   localparam [11:0] A_DBG_SBT_CTRL = 12'h300;
   localparam [11:0] A_DBG_SBT_LO = 12'h304;
   localparam [11:0] A_DBG_SBT_HI = 12'h308;
@@ -139,7 +157,10 @@ module bft_csr (
   // counters sit at 0x100 + 8 * index
   localparam [3:0] A_CNT_PAGE = 4'h1;
   localparam COUNTERS = 32;
-  localparam IRQS = 10;
+  // wear-leveling counters sit at 0x500 + 8 * index
+  localparam [3:0] A_WL_CNT_PAGE = 4'h5;
+  localparam WL_COUNTERS = 4;
+  localparam IRQS = 11;
 
   localparam [31:0] ID_VALUE = 32'h4246_544C;
   localparam [31:0] VERSION_VALUE = 32'h0001_0000;
@@ -165,6 +186,8 @@ module bft_csr (
   localparam [7:0] R_MAP_SHARE = 8'd4;
   localparam [23:0] R_CKPT_LENGTH = 24'd65536;
   localparam [30:0] R_USER_CAPACITY = 31'h7800_0000;
+  localparam [15:0] R_WL_THRESHOLD = 16'd64;
+  localparam [23:0] R_WL_RATE = 24'd262144;
 
   // APB phases
   wire access = s_apb_psel && s_apb_penable;
@@ -195,6 +218,9 @@ module bft_csr (
   reg [30:0] user_capacity_reg;
   reg [31:0] bad_load_reg;
   reg bad_wr_valid_reg;
+  reg [15:0] wl_threshold_reg;
+  reg wl_enable_reg;
+  reg [23:0] wl_rate_reg;
 
   // geometry ranges
   wire dies_ok = (wdata >= 32'd1) && (wdata <= 32'd64);
@@ -233,6 +259,9 @@ module bft_csr (
       user_capacity_reg   <= R_USER_CAPACITY;
       bad_load_reg        <= 32'd0;
       bad_wr_valid_reg    <= 1'b0;
+      wl_threshold_reg    <= R_WL_THRESHOLD;
+      wl_enable_reg       <= 1'b1;
+      wl_rate_reg         <= R_WL_RATE;
     end else begin
       bad_wr_valid_reg <= 1'b0;
       if (wr_dies && dies_ok) geom_dies_reg <= wdata[6:0];
@@ -261,6 +290,11 @@ module bft_csr (
             bad_load_reg     <= wdata & 32'h80FF_03FF;
             bad_wr_valid_reg <= 1'b1;
           end
+          A_WL_CTRL: begin
+            wl_threshold_reg <= wdata[15:0];
+            wl_enable_reg    <= wdata[16];
+          end
+          A_WL_RATE:         wl_rate_reg <= wdata[23:0];
           default:           ;
         endcase
       end
@@ -287,6 +321,9 @@ module bft_csr (
   assign reg_map_share       = map_share_reg;
   assign reg_ckpt_length     = ckpt_length_reg;
   assign reg_user_capacity   = user_capacity_reg;
+  assign reg_wl_threshold    = wl_threshold_reg;
+  assign reg_wl_enable       = wl_enable_reg;
+  assign reg_wl_rate         = wl_rate_reg;
 
   assign bad_wr_valid        = bad_wr_valid_reg;
   assign bad_wr_sb           = bad_load_reg[9:0];
@@ -331,8 +368,9 @@ module bft_csr (
     cmd_events[`BFT_CEV_READ]
   };
 
-  // bits 2 to 9 of the interrupt sources are pulses
+  // bits 2 to 10 of the interrupt sources are pulses
   wire [IRQS-1:0] pulse_irq_next = {
+    wl_events[`BFT_LEV_DRAIN_DONE],
     cfg_events[`BFT_FEV_UNMAP_DONE],
     cfg_events[`BFT_FEV_COMMIT],
     jrnl_events[`BFT_JEV_REPLAY_DONE],
@@ -358,7 +396,8 @@ module bft_csr (
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_events = &{mapc_events[`BFT_MEV_AXI_ERROR], alloc_events[`BFT_AEV_SB_OPEN],
                          alloc_events[`BFT_AEV_SB_CLOSE], sbt_events[`BFT_BEV_SB_FREED],
-                         sbt_events[`BFT_BEV_ERASE_DONE], sbt_events[`BFT_BEV_BAD_MARK]};
+                         sbt_events[`BFT_BEV_ERASE_DONE], sbt_events[`BFT_BEV_BAD_MARK],
+                         sbt_events[`BFT_BEV_SB_RETIRED]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // event counters
@@ -384,11 +423,38 @@ module bft_csr (
     end
   end
 
-  wire [63:0] cnt_selected = counter_reg[cnt_index];
+  // wear-leveling counters
+  wire wl_cnt_hit = (s_apb_paddr[11:8] == A_WL_CNT_PAGE) && (s_apb_paddr[7:5] == 3'd0) &&
+                    (s_apb_paddr[1:0] == 2'b00);
+  wire wl_cnt_lo_read = apb_read && wl_cnt_hit && !s_apb_paddr[2];
+  wire [WL_COUNTERS-1:0] wl_event_next = {
+    wl_events[`BFT_LEV_SB_RETIRED],
+    wl_events[`BFT_LEV_DRAIN_UNIT],
+    wl_events[`BFT_LEV_GROWN_BAD],
+    wl_events[`BFT_LEV_WL_MOVE]
+  };
+  reg [WL_COUNTERS-1:0] wl_event_reg;
+  reg [63:0] wl_counter_reg[0:WL_COUNTERS-1];
+
+  integer w;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wl_event_reg <= {WL_COUNTERS{1'b0}};
+      for (w = 0; w < WL_COUNTERS; w = w + 1) wl_counter_reg[w] <= 64'd0;
+    end else begin
+      wl_event_reg <= wl_event_next;
+      for (w = 0; w < WL_COUNTERS; w = w + 1) begin
+        if (counter_clear) wl_counter_reg[w] <= 64'd0;
+        else if (wl_event_reg[w]) wl_counter_reg[w] <= wl_counter_reg[w] + 64'd1;
+      end
+    end
+  end
+
+  wire [63:0] cnt_selected = wl_cnt_hit ? wl_counter_reg[s_apb_paddr[4:3]] : counter_reg[cnt_index];
 
   always @(posedge clk) begin
     if (!rst_n) hi_shadow_reg <= 32'd0;
-    else if (cnt_lo_read) hi_shadow_reg <= cnt_selected[63:32];
+    else if (cnt_lo_read || wl_cnt_lo_read) hi_shadow_reg <= cnt_selected[63:32];
   end
 
   // fatal status
@@ -565,6 +631,13 @@ module bft_csr (
       A_JRNL_APPEND: s_apb_prdata = jrnl_append_count;
       A_JRNL_DURABLE: s_apb_prdata = jrnl_durable_count;
       A_MJ_DURABLE_POS: s_apb_prdata = mj_durable_pos;
+      A_WL_CTRL: s_apb_prdata = {15'd0, wl_enable_reg, wl_threshold_reg};
+      A_WL_RATE: s_apb_prdata = {8'd0, wl_rate_reg};
+      A_DRAIN_STATUS:
+      s_apb_prdata = {drain_left, 2'd0, drain_die, 6'd0, drain_done_flag, drain_busy};
+      A_RETIRED_LO: s_apb_prdata = retired_mask[31:0];
+      A_RETIRED_HI: s_apb_prdata = retired_mask[63:32];
+      A_WL_SPREAD: s_apb_prdata = {16'd0, wl_spread};
       A_DBG_SBT_CTRL:
       s_apb_prdata = {sbt_done_reg, sbt_busy_reg, {(30 - `BFT_SB_W) {1'b0}}, sbt_sb_reg};
       A_DBG_SBT_LO: s_apb_prdata = sbt_data_reg[31:0];
@@ -574,7 +647,7 @@ module bft_csr (
       A_CFGC_DATA_LO: s_apb_prdata = cfifo_valid ? cfifo_data[31:0] : 32'd0;
       A_CFGC_DATA_HI: s_apb_prdata = cfifo_valid ? cfifo_data[63:32] : 32'd0;
       default: begin
-        if (cnt_hit) begin
+        if (cnt_hit || wl_cnt_hit) begin
           s_apb_prdata = s_apb_paddr[2] ? hi_shadow_reg : cnt_selected[31:0];
         end else begin
           mapped = 1'b0;

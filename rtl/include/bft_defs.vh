@@ -52,7 +52,7 @@
 `define BFT_SB_W 10
 `define BFT_SBS 1024
 `define BFT_BADMAP_W 256
-`define BFT_VCOUNT_W 20
+`define BFT_VCOUNT_W 22
 `define BFT_ECOUNT_W 16
 
 // Open superblock streams of bft_alloc
@@ -184,6 +184,7 @@
 // Config snapshot and load addresses past the extent table
 `define BFT_CSNAP_UNMAP 12'd2080
 `define BFT_CSNAP_GC 12'd2112
+`define BFT_CSNAP_RETIRED 12'd2113
 
 // GC_TUNE reset values, in superblocks
 `define BFT_GC_LOW_RESET 8'd8
@@ -339,11 +340,12 @@
 `define BFT_JEV_CKPT_DONE 2
 `define BFT_JEV_REPLAY_DONE 3
 
-`define BFT_SBT_EVT_W 4
+`define BFT_SBT_EVT_W 5
 `define BFT_BEV_ERASE_FAIL 0
 `define BFT_BEV_SB_FREED 1
 `define BFT_BEV_ERASE_DONE 2
 `define BFT_BEV_BAD_MARK 3
+`define BFT_BEV_SB_RETIRED 4
 
 // Superblock-table count operations (wcnt_op) and take classes (take_class)
 `define BFT_WCO_W 3
@@ -376,6 +378,13 @@
 `define BFT_GEV_LOST 3
 `define BFT_GEV_PACE_STALL 4
 `define BFT_GEV_ERASE 5
+
+`define BFT_WL_EVT_W 5
+`define BFT_LEV_WL_MOVE 0
+`define BFT_LEV_GROWN_BAD 1
+`define BFT_LEV_DRAIN_UNIT 2
+`define BFT_LEV_SB_RETIRED 3
+`define BFT_LEV_DRAIN_DONE 4
 
 // Program group class at bft_sched
 `define BFT_PCLS_W 2

@@ -1,5 +1,6 @@
 // Bressay-FTL top level: unit instances and their interconnect only
 `include "bft_defs.vh"
+`include "bft_sbt_defs.vh"
 
 module bft_top (
     input wire clk,
@@ -498,6 +499,10 @@ module bft_top (
   wire                        rfence_done;
   wire                        pace_allow;
   wire                        pace_stop;
+  wire [                 4:0] host_need;
+  wire                        host_fit;
+  wire                        gc_pad;
+  wire                        mj_parked;
   wire [   `BFT_GC_EVT_W-1:0] gc_events;
   wire                        gc_ddr_ar_valid;
   wire                        gc_ddr_ar_ready;
@@ -523,6 +528,66 @@ module bft_top (
 
   // a host unit spends one pacing credit when it takes its write-buffer slot
   wire                        pace_spend = wslot_valid && wslot_ready;
+
+  // -------------------------------------------------------------------------
+  // Wear leveling and die drain
+  // -------------------------------------------------------------------------
+  wire [                15:0] reg_wl_threshold;
+  wire                        reg_wl_enable;
+  wire [                23:0] reg_wl_rate;
+  wire                        vic_req_named;
+  wire [       `BFT_SB_W-1:0] vic_req_sb;
+  wire                        vrel_valid;
+  wire                        vrel_ready;
+  wire [       `BFT_SB_W-1:0] vrel_sb;
+  wire                        swp_valid;
+  wire [       `BFT_SB_W-1:0] swp_sb;
+  wire [      `BFT_SBS_W-1:0] swp_state;
+  wire [   `BFT_ECOUNT_W-1:0] swp_ecount;
+  wire [                15:0] swp_close;
+  wire                        wlv_valid;
+  wire                        wlv_ready;
+  wire [       `BFT_SB_W-1:0] wlv_sb;
+  wire                        wlv_drain;
+  wire                        wlv_done;
+  wire                        wlv_taken;
+  wire                        drain_unit;
+  wire                        dret_valid;
+  wire [      `BFT_DIE_W-1:0] dret_die;
+  wire                        drain_busy;
+  wire                        drain_done;
+  wire                        drain_done_flag;
+  wire [      `BFT_DIE_W-1:0] drain_die;
+  wire [                15:0] drain_left;
+  wire [                15:0] wl_spread;
+  wire [       `BFT_DIES-1:0] cfg_retired_mask;
+  wire                        wl_ckpt_req;
+  wire [      `BFT_DIE_W-1:0] wl_ckpt_die;
+  wire                        wl_ckpt_done;
+  wire                        wl_ckpt_fail;
+  wire [   `BFT_WL_EVT_W-1:0] wl_events;
+  wire                        open_clear;
+  wire                        ret_chk_valid;
+  wire [                31:0] ret_chk_die;
+  wire                        ret_chk_done;
+  wire [                 3:0] ret_chk_status;
+  wire                        ret_commit;
+  wire                        ret_load_valid;
+  wire [       `BFT_DIES-1:0] ret_load_mask;
+
+  // DIE_RETIRE is not decoded by bft_cfg and the mask is not applied by bft_alloc yet, so no
+  // check, commit or drain starts and no superblock is waited for
+  assign ret_chk_valid  = 1'b0;
+  assign ret_chk_die    = 32'd0;
+  assign ret_commit     = 1'b0;
+  assign ret_load_valid = 1'b0;
+  assign ret_load_mask  = {`BFT_DIES{1'b0}};
+  assign dret_valid     = 1'b0;
+  assign dret_die       = {`BFT_DIE_W{1'b0}};
+  assign open_clear     = 1'b1;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire drain_unused = &{drain_done, wl_ckpt_fail, ret_chk_done, ret_chk_status};
+  /* verilator lint_on UNUSEDSIGNAL */
 
 
   // -------------------------------------------------------------------------
@@ -668,7 +733,17 @@ module bft_top (
       .jrnl_events        (jrnl_events),
       .trim_events        (trim_events),
       .gc_events          (gc_events),
-      .cfg_events         (cfg_events)
+      .cfg_events         (cfg_events),
+      .reg_wl_threshold   (reg_wl_threshold),
+      .reg_wl_enable      (reg_wl_enable),
+      .reg_wl_rate        (reg_wl_rate),
+      .wl_spread          (wl_spread),
+      .drain_busy         (drain_busy),
+      .drain_done_flag    (drain_done_flag),
+      .drain_die          (drain_die),
+      .drain_left         (drain_left),
+      .retired_mask       (cfg_retired_mask),
+      .wl_events          (wl_events)
   );
 
   bft_cfg u_cfg (
@@ -1019,6 +1094,12 @@ module bft_top (
       .smap_wr_slot     (smap_wr_slot),
       .flush_pad        (flush_pad),
       .pace_stop        (pace_stop),
+      .gc_pad           (gc_pad),
+      .hadm_valid       (wsinit_valid),
+      .hadm_stream      (wsinit_stream),
+      .host_need        (host_need),
+      .host_fit         (host_fit),
+      .mj_parked        (mj_parked),
       .jal_valid        (jal_valid),
       .jal_ready        (jal_ready),
       .jal_ref          (jal_ref),
@@ -1154,6 +1235,16 @@ module bft_top (
       .vic_req_ready  (vic_req_ready),
       .vic_req_policy (vic_req_policy),
       .vic_req_prio   (vic_req_prio),
+      .vic_req_named  (vic_req_named),
+      .vic_req_sb     (vic_req_sb),
+      .vrel_valid     (vrel_valid),
+      .vrel_ready     (vrel_ready),
+      .vrel_sb        (vrel_sb),
+      .swp_valid      (swp_valid),
+      .swp_sb         (swp_sb),
+      .swp_state      (swp_state),
+      .swp_ecount     (swp_ecount),
+      .swp_close      (swp_close),
       .vic_rsp_valid  (vic_rsp_valid),
       .vic_rsp_none   (vic_rsp_none),
       .vic_rsp_sb     (vic_rsp_sb),
@@ -1287,6 +1378,11 @@ module bft_top (
   bft_jrnl u_jrnl (
       .clk               (clk),
       .rst_n             (rst_n),
+      .wl_ckpt_req       (wl_ckpt_req),
+      .wl_ckpt_die       (wl_ckpt_die),
+      .wl_ckpt_done      (wl_ckpt_done),
+      .wl_ckpt_fail      (wl_ckpt_fail),
+      .root_retired      (cfg_retired_mask[3:0]),
       .reg_geom_dies     (reg_geom_dies),
       .reg_geom_planes   (reg_geom_planes),
       .reg_geom_pages    (reg_geom_pages),
@@ -1490,6 +1586,8 @@ module bft_top (
       .vic_req_ready     (vic_req_ready),
       .vic_req_policy    (vic_req_policy),
       .vic_req_prio      (vic_req_prio),
+      .vic_req_named     (vic_req_named),
+      .vic_req_sb        (vic_req_sb),
       .vic_rsp_valid     (vic_rsp_valid),
       .vic_rsp_none      (vic_rsp_none),
       .vic_rsp_sb        (vic_rsp_sb),
@@ -1499,6 +1597,17 @@ module bft_top (
       .vic_rsp_sum_pua   (vic_rsp_sum_pua),
       .vzero_valid       (vzero_valid),
       .vzero_sb          (vzero_sb),
+      .wlv_valid         (wlv_valid),
+      .wlv_ready         (wlv_ready),
+      .wlv_sb            (wlv_sb),
+      .wlv_drain         (wlv_drain),
+      .retired_mask      (cfg_retired_mask),
+      .wlv_done          (wlv_done),
+      .wlv_taken         (wlv_taken),
+      .drain_unit        (drain_unit),
+      .vrel_valid        (vrel_valid),
+      .vrel_ready        (vrel_ready),
+      .vrel_sb           (vrel_sb),
       .gce_valid         (gce_valid),
       .gce_ready         (gce_ready),
       .gce_sb            (gce_sb),
@@ -1574,7 +1683,60 @@ module bft_top (
       .pace_allow        (pace_allow),
       .pace_spend        (pace_spend),
       .pace_stop         (pace_stop),
+      .host_need         (host_need),
+      .host_fit          (host_fit),
+      .mj_parked         (mj_parked),
+      .gc_pad            (gc_pad),
       .gc_events         (gc_events)
+  );
+
+  bft_wl u_wl (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .reg_geom_dies    (reg_geom_dies),
+      .reg_geom_planes  (reg_geom_planes),
+      .reg_geom_blocks  (reg_geom_blocks),
+      .reg_geom_pages   (reg_geom_pages),
+      .reg_user_capacity(reg_user_capacity),
+      .reg_wl_threshold (reg_wl_threshold),
+      .reg_wl_enable    (reg_wl_enable),
+      .reg_wl_rate      (reg_wl_rate),
+      .cfg_io_enable    (cfg_io_enable),
+      .swp_valid        (swp_valid),
+      .swp_sb           (swp_sb),
+      .swp_state        (swp_state),
+      .swp_ecount       (swp_ecount),
+      .swp_close        (swp_close),
+      .grown_bad        (sbt_events[`BFT_BEV_BAD_MARK]),
+      .sb_retired       (sbt_events[`BFT_BEV_SB_RETIRED]),
+      .ret_chk_valid    (ret_chk_valid),
+      .ret_chk_die      (ret_chk_die),
+      .ret_chk_done     (ret_chk_done),
+      .ret_chk_status   (ret_chk_status),
+      .ret_commit       (ret_commit),
+      .ret_load_valid   (ret_load_valid),
+      .ret_load_mask    (ret_load_mask),
+      .retired_mask     (cfg_retired_mask),
+      .dret_valid       (dret_valid),
+      .dret_die         (dret_die),
+      .open_clear       (open_clear),
+      .drain_busy       (drain_busy),
+      .drain_done       (drain_done),
+      .wlv_valid        (wlv_valid),
+      .wlv_ready        (wlv_ready),
+      .wlv_sb           (wlv_sb),
+      .wlv_drain        (wlv_drain),
+      .wlv_done         (wlv_done),
+      .wlv_taken        (wlv_taken),
+      .drain_unit       (drain_unit),
+      .jdr_valid        (wl_ckpt_req),
+      .jdr_die          (wl_ckpt_die),
+      .jdr_done         (wl_ckpt_done),
+      .wl_spread        (wl_spread),
+      .drain_done_flag  (drain_done_flag),
+      .drain_die        (drain_die),
+      .drain_left       (drain_left),
+      .wl_events        (wl_events)
   );
 
   bft_ddr_arb u_ddr_arb (

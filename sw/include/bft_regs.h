@@ -103,13 +103,23 @@
     BFT_BAD_LOAD_INDEX_MASK) |                                                                   \
    ((bad) ? BFT_BAD_LOAD_BAD : 0u))
 
+/* Wear leveling */
+#define BFT_REG_WL_CTRL 0x068u
+#define BFT_REG_WL_CTRL_RESET 0x00010040u
+#define BFT_REG_WL_CTRL_MASK 0x0001FFFFu
+#define BFT_WL_CTRL_THRESHOLD_MASK 0x0000FFFFu
+#define BFT_WL_CTRL_ENABLE (1u << 16)
+#define BFT_REG_WL_RATE 0x06Cu
+#define BFT_REG_WL_RATE_RESET 0x00040000u
+#define BFT_REG_WL_RATE_MASK 0x00FFFFFFu
+
 /* Interrupts: irq = |(IRQ_STATUS & IRQ_MASK) */
 #define BFT_REG_IRQ_STATUS 0x080u
 #define BFT_REG_IRQ_MASK 0x084u
 #define BFT_REG_IRQ_RAW 0x088u
 #define BFT_REG_IRQ_STATUS_RESET 0x00000000u
 #define BFT_REG_IRQ_MASK_RESET 0x00000000u
-#define BFT_IRQ_ALL 0x000003FFu
+#define BFT_IRQ_ALL 0x000007FFu
 #define BFT_IRQ_CFGC (1u << 0)
 #define BFT_IRQ_FATAL (1u << 1)
 #define BFT_IRQ_DUP_TAG (1u << 2)
@@ -120,6 +130,7 @@
 #define BFT_IRQ_REPLAY_DONE (1u << 7)
 #define BFT_IRQ_CFG_COMMIT (1u << 8)
 #define BFT_IRQ_UNMAP_DONE (1u << 9)
+#define BFT_IRQ_DRAIN_DONE (1u << 10)
 
 /* Event counters: 64 bits, LO at the offset and HI at offset + 4; reading LO latches HI */
 #define BFT_REG_CNT_BASE 0x100u
@@ -156,6 +167,11 @@
 #define BFT_CNT_CFG_COMMITS 0x1F0u
 #define BFT_CNT_UNMAPS_DONE 0x1F8u
 #define BFT_CNT_COUNT 32u
+#define BFT_CNT_WL_MOVES 0x500u
+#define BFT_CNT_GROWN_BAD 0x508u
+#define BFT_CNT_DRAIN_UNITS 0x510u
+#define BFT_CNT_SB_RETIRED 0x518u
+#define BFT_CNT_WL_COUNT 4u
 #define BFT_CNT_LO(offset) (offset)
 #define BFT_CNT_HI(offset) ((offset) + 4u)
 
@@ -171,6 +187,15 @@
 #define BFT_REG_JRNL_APPEND 0x210u
 #define BFT_REG_JRNL_DURABLE 0x214u
 #define BFT_REG_MJ_DURABLE_POS 0x218u
+#define BFT_REG_DRAIN_STATUS 0x21Cu
+#define BFT_DRAIN_BUSY (1u << 0)
+#define BFT_DRAIN_DONE (1u << 1)
+#define BFT_DRAIN_DIE(status) (((status) >> 8) & 0x3Fu)
+#define BFT_DRAIN_LEFT(status) (((status) >> 16) & 0xFFFFu)
+#define BFT_REG_RETIRED_LO 0x220u
+#define BFT_REG_RETIRED_HI 0x224u
+#define BFT_REG_WL_SPREAD 0x228u
+#define BFT_REG_WL_SPREAD_MASK 0x0000FFFFu
 
 /* Debug window: superblock table entry */
 #define BFT_REG_DBG_SBT_CTRL 0x300u

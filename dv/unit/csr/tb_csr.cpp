@@ -53,6 +53,8 @@ const RegSpec kConfigRegs[] = {
      BFT_REG_USER_CAPACITY_MASK},
     {"BAD_LOAD", BFT_REG_BAD_LOAD, BFT_REG_BAD_LOAD_RESET, BFT_REG_BAD_LOAD_MASK},
     {"IRQ_MASK", BFT_REG_IRQ_MASK, BFT_REG_IRQ_MASK_RESET, BFT_IRQ_ALL},
+    {"WL_CTRL", BFT_REG_WL_CTRL, BFT_REG_WL_CTRL_RESET, BFT_REG_WL_CTRL_MASK},
+    {"WL_RATE", BFT_REG_WL_RATE, BFT_REG_WL_RATE_RESET, BFT_REG_WL_RATE_MASK},
 };
 
 const RegSpec kReadOnlyRegs[] = {
@@ -169,6 +171,13 @@ class Tb {
     dut->trim_events = 0;
     dut->gc_events = 0;
     dut->cfg_events = 0;
+    dut->wl_events = 0;
+    dut->wl_spread = 0;
+    dut->drain_busy = 0;
+    dut->drain_done_flag = 0;
+    dut->drain_die = 0;
+    dut->drain_left = 0;
+    dut->retired_mask = 0;
   }
 
   void reset(int cycles) {
@@ -429,11 +438,16 @@ void test_write_readback(uint64_t seed) {
   for (const RegSpec &r : kReadOnlyRegs) mapped.insert(r.offset);
   const uint32_t status_regs[] = {BFT_REG_CFG_EPOCH,    BFT_REG_IO_ENABLE,   BFT_REG_FREE_SBS,
                                   BFT_REG_LIVE_SLOTS,   BFT_REG_JRNL_APPEND, BFT_REG_JRNL_DURABLE,
-                                  BFT_REG_MJ_DURABLE_POS};
+                                  BFT_REG_MJ_DURABLE_POS, BFT_REG_DRAIN_STATUS, BFT_REG_RETIRED_LO,
+                                  BFT_REG_RETIRED_HI,     BFT_REG_WL_SPREAD};
   for (uint32_t a : status_regs) mapped.insert(a);
   for (uint32_t c : kCounters) {
     mapped.insert(BFT_CNT_LO(c));
     mapped.insert(BFT_CNT_HI(c));
+  }
+  for (uint32_t c = 0; c < BFT_CNT_WL_COUNT; c++) {
+    mapped.insert(BFT_CNT_LO(BFT_CNT_WL_MOVES + 8 * c));
+    mapped.insert(BFT_CNT_HI(BFT_CNT_WL_MOVES + 8 * c));
   }
 
   for (int round = 0; round < 20; round++) {
@@ -803,6 +817,69 @@ void test_reset_mid_traffic(uint64_t seed) {
 
 }  // namespace
 
+// wear-leveling status, counters and the drain interrupt
+void test_wear_leveling(uint64_t seed) {
+  Tb tb(seed);
+  tb.reset(2);
+  tb.expect(tb.rd(BFT_REG_WL_CTRL) == (BFT_WL_CTRL_ENABLE | 64u), "WL_CTRL reset");
+  tb.expect(tb.rd(BFT_REG_WL_RATE) == 262144u, "WL_RATE reset");
+  tb.expect(tb.dut->reg_wl_threshold == 64 && tb.dut->reg_wl_enable == 1 &&
+                tb.dut->reg_wl_rate == 262144,
+            "wear-leveling outputs after reset");
+  tb.wr(BFT_REG_WL_CTRL, 0x0000012Cu);
+  tb.wr(BFT_REG_WL_RATE, 0xFF001234u);
+  tb.expect(tb.dut->reg_wl_threshold == 300 && tb.dut->reg_wl_enable == 0 &&
+                tb.dut->reg_wl_rate == 0x001234,
+            "wear-leveling outputs after writes");
+
+  tb.dut->wl_spread = 0xBEEF;
+  tb.dut->drain_busy = 1;
+  tb.dut->drain_done_flag = 0;
+  tb.dut->drain_die = 37;
+  tb.dut->drain_left = 0x1234;
+  tb.dut->retired_mask = 0x8000002000000001ull;
+  tb.run(1);
+  tb.expect(tb.rd(BFT_REG_WL_SPREAD) == 0xBEEF, "WL_SPREAD");
+  uint32_t st = tb.rd(BFT_REG_DRAIN_STATUS);
+  tb.expect((st & BFT_DRAIN_BUSY) && !(st & BFT_DRAIN_DONE) && BFT_DRAIN_DIE(st) == 37 &&
+                BFT_DRAIN_LEFT(st) == 0x1234 && (st & 0xFCu) == 0 && (st & 0xC000u) == 0,
+            "DRAIN_STATUS " + Tb::hex(st));
+  tb.expect(tb.rd(BFT_REG_RETIRED_LO) == 0x00000001u, "RETIRED_LO");
+  tb.expect(tb.rd(BFT_REG_RETIRED_HI) == 0x80000020u, "RETIRED_HI");
+
+  // every event bit feeds its own counter, and DRAIN_DONE the interrupt only
+  const uint32_t counters[BFT_CNT_WL_COUNT] = {BFT_CNT_WL_MOVES, BFT_CNT_GROWN_BAD,
+                                               BFT_CNT_DRAIN_UNITS, BFT_CNT_SB_RETIRED};
+  uint64_t want[BFT_CNT_WL_COUNT] = {};
+  std::mt19937_64 rng(seed);
+  for (int i = 0; i < 400; i++) {
+    uint32_t v = uint32_t(rng()) & 0xF;
+    tb.dut->wl_events = v;
+    tb.step();
+    for (int c = 0; c < int(BFT_CNT_WL_COUNT); c++) want[c] += (v >> c) & 1;
+  }
+  tb.dut->wl_events = 0;
+  tb.run(3);
+  for (int c = 0; c < int(BFT_CNT_WL_COUNT); c++) {
+    uint32_t lo = tb.rd(BFT_CNT_LO(counters[c]));
+    uint32_t hi = tb.rd(BFT_CNT_HI(counters[c]));
+    tb.expect(((uint64_t(hi) << 32) | lo) == want[c], "counter " + Tb::hex(counters[c]));
+  }
+  tb.expect(tb.rd(BFT_REG_IRQ_STATUS) == 0, "no interrupt from counted events");
+  tb.wr(BFT_REG_IRQ_MASK, BFT_IRQ_DRAIN_DONE);
+  tb.dut->wl_events = 1u << 4;
+  tb.step();
+  tb.dut->wl_events = 0;
+  tb.run(2);
+  tb.expect(tb.rd(BFT_REG_IRQ_STATUS) == BFT_IRQ_DRAIN_DONE, "DRAIN_DONE status");
+  tb.expect(tb.irq_level(), "DRAIN_DONE irq");
+  tb.wr(BFT_REG_IRQ_STATUS, BFT_IRQ_DRAIN_DONE);
+  tb.expect(!tb.irq_level(), "DRAIN_DONE cleared");
+  tb.wr(BFT_REG_CONTROL, BFT_CONTROL_COUNTER_CLEAR);
+  for (uint32_t c : counters) tb.expect(tb.rd(BFT_CNT_LO(c)) == 0, "counter clear");
+  report("wear_leveling", tb);
+}
+
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   Verilated::threadContextp()->errorLimit(1000000);
@@ -820,6 +897,7 @@ int main(int argc, char **argv) {
   test_cfgc_fifo(seed + 7);
   test_bad_load(seed + 8);
   test_reset_mid_traffic(seed + 9);
+  test_wear_leveling(seed + 10);
   int failed = 0;
   for (const Result &r : results) failed += r.pass ? 0 : 1;
   printf("csr: %zu tests, %d failed\n", results.size(), failed);
