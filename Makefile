@@ -15,7 +15,7 @@ UNIT_MKS     := $(wildcard dv/unit/*/unit.mk)
 UNITS        := $(patsubst dv/unit/%/unit.mk,%,$(UNIT_MKS))
 
 .PHONY: all lint lint-verilator lint-slang elab test test-units model sim test-top measure \
-        synth pnr mutants formal clean help
+        synth pnr mutants formal coverage clean help
 
 all: lint elab test
 
@@ -63,9 +63,16 @@ synth:
 pnr:
 	bash syn/run_pnr.sh
 
-# The write-buffer and allocator share waits for a verdict on row 22, whose
-# testbench run did not finish; every other unit's share runs.
-MUTANT_PENDING_UNITS ?= wbuf alloc
+# Line and branch coverage of the passing top-level tests; COV_TESTS names a subset,
+# COV_BUILD=0 measures the harness already built
+COV_TESTS ?=
+COV_BUILD ?= 1
+coverage:
+	python3 scripts/coverage.py --sim-dir $(SIM_DIR)/cov --jobs 2 --tests "$(COV_TESTS)" \
+	  $(if $(filter 0,$(COV_BUILD)),--no-build,)
+
+# Units whose mutant share is not yet in CI (none)
+MUTANT_PENDING_UNITS ?=
 
 mutants:
 	python3 scripts/mutants.py run --jobs $(JOBS) --skip-units $(MUTANT_PENDING_UNITS)

@@ -182,7 +182,9 @@ yet. Rows DR-16 to DR-21 come from a second review of the plan.
      - Before the drain completes, every live map/journal-stream unit on the
        die is rewritten, a checkpoint round finishes, and the valid roots are
        placed on other dies.
-     - no test yet (DIE_RETIRE not built)
+     - top/dr20_retire_io, top/dr20_retire_victim, top/dr20_retire_root and
+       top/dr20_retire_cut, which fail because DIE_RETIRE is not decoded in
+       bft_cfg yet
    * - DR-21
      - A shrink inside one extent is recorded, then power is cut before the
        background unmap finishes. REPLAY restarts unmaps only for removed

@@ -130,10 +130,14 @@ released. If shrinks or deletes completed since the last format, it first
 waits until UNMAPS_DONE has counted every one, because their unmap runs in
 the background. It writes START to DBG_CLEAN and waits for DONE, so the DDR
 copy of the L2P is whole, then reads the L2P straight from the DDR model and
-every superblock entry through DBG_SBT. GC may still relocate while the host
-is idle, so an attempt during which the NAND model saw any operation is
-repeated, up to five times. It checks that
+every superblock entry through DBG_SBT, once before and once after the L2P,
+because a relocation group that flips between the two reads moves 16 counts
+from one superblock to another. GC may still relocate while the host is
+idle, so an attempt during which the NAND model saw any operation or a count
+changed is repeated, up to five times. If the last attempt still sees work,
+the audit fails and says so ahead of its findings. It checks that
 
+* no map entry points to a die whose DIE_RETIRE drain has completed,
 * every mapped entry points inside the data area to a NAND unit that holds its
   LBA's latest token, and no entry is BUFRES or LOST,
 * every LBA with data is mapped,
@@ -266,8 +270,7 @@ and the measurements) keep the defaults.
        still complete, NS_CREATE within the 50,000 cycles of a commit, and a
        FLUSH after a WRITE
    * - cfg_unsupported
-     - NS_RESIZE, NS_DELETE, GC_TUNE and DIE_RETIRE complete OK or
-       UNSUPPORTED
+     - NS_RESIZE, NS_DELETE and GC_TUNE complete OK or UNSUPPORTED
    * - checkpoint
      - CHECKPOINT completes OK, then its second completion and CKPT_DONE
    * - apb
@@ -362,8 +365,9 @@ and the measurements) keep the defaults.
      - every config status: BAD_OP (operations 0, 9, 255), BAD_ARG (create of
        an active namespace, size zero, STREAM_MAP stream 16 or superblock 4),
        NO_CAPACITY (create and grow), BAD_STATE (REPLAY with I/O enabled),
-       UNSUPPORTED (DIE_RETIRE), an error for resize and delete of an
-       inactive namespace and for bad GC_TUNE values; the epoch never moves
+       an error for resize and delete of an inactive namespace and for bad
+       GC_TUNE values; the epoch never moves (DIE_RETIRE statuses are in
+       wl_retire_errors)
    * - commit_busy
      - default NAND times, the small pool above filled once, GC_TUNE low 10,
        high 12, reserve 3 so GC, erases and pacing are active, QD 128 with
@@ -404,6 +408,48 @@ and the measurements) keep the defaults.
    * - powercut_rand_1, powercut_rand_2
      - ``--reconfig-every 30000`` with three power cuts 40,000 cycles apart,
        seeds 3 and 5
+   * - wl_static_skew
+     - the small pool with two pages per block (superblocks of 256 units),
+       namespace 1 of 0x600 units, the first 0x300 LBAs written once and
+       24,000 single-unit writes over the rest, WL_CTRL threshold 4 and
+       WL_RATE 20,000. Every 512 writes the erase counts
+       of the NAND model's own blocks (per superblock the highest over its
+       good blocks, leaving out superblock 0 and superblocks that hold
+       map/journal units) must span at most 8, the threshold plus a margin
+       of 4. The hottest superblock must reach 10 erases, so that a run
+       without wear leveling would fail, and WL_MOVES must rise
+   * - wl_grown_bad
+     - the small pool with GC, 70% writes, up to six PROGRAM_FAIL and four
+       ERASE_FAIL on random blocks (never block 0, at most one per
+       superblock), an audit after each of six phases and a READ of every
+       LBA at the end. GROWN_BAD rises by the number of distinct blocks
+       that failed, and PROGRAM_FAILS and ERASE_FAILS by the failures
+   * - wl_retire_errors
+     - DIE_RETIRE before REPLAY (BAD_STATE), of die 8 and 63 (BAD_ARG), with
+       the user capacity above what seven dies hold (NO_CAPACITY), then with
+       room for one retire: die 6 (OK), die 7 posted behind it (BUSY) and
+       die 6 again (BAD_STATE). The epoch and the RETIRED mask move only for
+       die 6
+   * - dr20_retire_io
+     - the small pool filled once, a CHECKPOINT round, DIE_RETIRE of die 5
+       under mixed traffic with GC. After the completion the RETIRED mask,
+       DRAIN_STATUS, the DRAIN_DONE interrupt and the audit (no entry on die
+       5) are checked, and no PROGRAM, ERASE or host READ may reach die 5.
+       Then every READ of die 5 fails in the NAND model, power is cut, and
+       REPLAY must rebuild without a format, with every LBA reading its
+       token and no media error
+   * - dr20_retire_victim
+     - DIE_RETIRE of the die (4 to 7) of the first GC relocation READ, posted
+       in the cycle that READ is seen, then traffic; the same checks after the
+       completion
+   * - dr20_retire_root
+     - DIE_RETIRE of the root candidate die that took the newest root, a
+       further CHECKPOINT round, then the die unreadable across a power cycle
+       as in dr20_retire_io
+   * - dr20_retire_cut
+     - power cut at a random point of a die 6 drain. After REPLAY either die
+       6 is in service and a new DIE_RETIRE completes, or it is retired and
+       the drain finishes; the audit and a READ of every LBA follow
    * - measure_hit_latency
      - the hit-to-dispatch figure below, failing past 24 cycles
 
@@ -524,10 +570,9 @@ Measured results
 ----------------
 
 The figures below were printed by the make target named in each row, on the
-small geometry with no backpressure, on the working tree of the last run
-(GC, the REPLAY rebuild and the remaining config operations under
-construction). The FLUSH and journal rows are from the previous RTL and were
-not run again.
+small geometry with no backpressure. Each was measured on the RTL of its own
+run, not all on this tree, and the FLUSH and journal rows come from RTL
+before GC and the REPLAY rebuild and were not run again.
 
 .. list-table::
    :header-rows: 1
@@ -580,10 +625,18 @@ not run again.
      - 1.211 and 1.422
      - reference for the WA target
      - measure-wa-greedy (model line)
-   * - WA of the block, greedy and cost-benefit
-     - not run: host writes still stall once the pool reaches its floors
+   * - WA of the block, greedy, over the second fill (whole run); 549,836
+       units programmed, of which 125,123 relocated, 10,824 padding, 1,133
+       journal and 7,252 checkpoint, summary and root
+     - 1.686 (1.356), 1.186 times the model's, so the target is missed; the
+       command of measure-wa-greedy run directly on an earlier build (6.6
+       million cycles)
      - at most 1.10 times the model's
-     - measure-wa-greedy, measure-wa-cb
+     - measure-wa-greedy
+   * - WA of the block, cost-benefit
+     - not run
+     - at most 1.10 times the model's
+     - measure-wa-cb
    * - translated commands and AXI read beats per cycle with GC active
      - not run, same reason
      - at most 4
@@ -594,10 +647,10 @@ not run again.
        reconfiguration (no rise); longest commit 29,378 cycles
      - 4,096 and 50,000 cycles
      - measure-reconfig
-   * - top-level tests (31 earlier, 26 new)
-     - 43 of 57 pass; the 14 in ``dv/tests/cases/top_known.list`` fail for
-       the reasons given there (GC at the pool floors, one count fault,
-       REPLAY cases)
+   * - top-level tests
+     - 48 of 64 pass; the 16 in ``dv/tests/cases/top_known.list`` fail for
+       the reasons given there (GC at the pool floors, GC that does not go
+       idle, DIE_RETIRE not decoded)
      - all
      - test-top
    * - model self-test (devices, reference model with epochs and rebase, GC
@@ -612,11 +665,112 @@ its first error, so most of the new tests end within one or two minutes of
 CPU; once their features work, the GC tests run about 10,000 host writes
 each and the power-cut tests one to three recoveries each.
 
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench with Verilator line coverage
+(``--coverage-line``), runs the top-level tests, merges the coverage files with
+``verilator_coverage`` and prints, per unit folder under ``rtl/`` and in total,
+the points hit, the points and the percentage. Verilator's line points include
+one point for each arm of every ``if``, ``else if``, ``else``, ``case`` item
+and ``?:``, so the figure covers branches as well as lines. A point counts as
+hit when any instance of its module hits it. Points in the bound checkers
+under ``dv/sva/`` are not counted, and the script's exclusion list is empty.
+The target fails when the total is below 90%, when a run does not pass, or
+when no figure is produced. Without ``COV_TESTS`` it runs every test of
+``dv/tests/cases/top.list`` not listed in ``dv/tests/known_failures.txt`` (47
+when this was measured). ``COV_BUILD=0`` measures the testbench already built.
+
+The figures below come from one run of ``make coverage COV_BUILD=0
+COV_TESTS="..."`` on a subset of 19 of those 47 tests, chosen to reach every
+unit in a short run: write_read, read_outcomes, trim_small, flush_durability,
+mixed70, errors, dup_tag, cfg_ops, cfg_unsupported, cfg_errors, checkpoint,
+apb, uncorrectable, bad_blocks, measure_hit_latency, gc_race,
+shrink_inflight, delete_inflight and dr02_ckpt_copy. The other 28 passing
+tests were not run, because the full list takes about an hour of CPU. The
+testbench was built before the last allocator and GC changes of this tree,
+and on that build gc_race failed its closing audit (GC relocation never
+stopped through six attempts). Its coverage file is still
+merged, and the target failed on that run as well as on the total. The total
+is 89.6%, below the 90% the requirements ask for.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - points hit
+     - points
+     - percent
+   * - alloc
+     - 465
+     - 511
+     - 91.0
+   * - cfg
+     - 363
+     - 441
+     - 82.3
+   * - cmd_in
+     - 419
+     - 426
+     - 98.4
+   * - common
+     - 94
+     - 96
+     - 97.9
+   * - csr
+     - 118
+     - 147
+     - 80.3
+   * - ddr_arb
+     - 31
+     - 37
+     - 83.8
+   * - gc
+     - 372
+     - 427
+     - 87.1
+   * - jrnl
+     - 1,085
+     - 1,231
+     - 88.1
+   * - mapc
+     - 519
+     - 555
+     - 93.5
+   * - sbt
+     - 438
+     - 497
+     - 88.1
+   * - sched
+     - 246
+     - 252
+     - 97.6
+   * - trim
+     - 104
+     - 105
+     - 99.0
+   * - wbuf
+     - 136
+     - 138
+     - 98.6
+   * - wl
+     - 68
+     - 115
+     - 59.1
+   * - total
+     - 4,458
+     - 4,978
+     - 89.6
+
+``rtl/top`` has no coverage point, because ``bft_top`` only connects the
+units. Every wear-leveling test is still a known failure, so no passing test
+exercises wl and its figure stays low.
+
 Planned tests
 -------------
 
-DIE_RETIRE is not being built, so its cases have no test yet. Each follows a
-design-review case whose rule the specification already carries.
+DR-19 has no top-level test yet. The DR-20 case and the GC victim case are
+dr20_retire_io, dr20_retire_root and dr20_retire_victim in the table above.
 
 .. list-table::
    :header-rows: 1
@@ -629,27 +783,13 @@ design-review case whose rule the specification already carries.
        power cut, REPLAY
      - the walk skips the erased position, reads the config record and every
        flushed write
-   * - DR-20
-     - checkpoint a cold range whose map pages land on die 37, DIE_RETIRE
-       die=37, power cycle with the die unreadable
-     - REPLAY reads every map page and root from other dies and loses nothing
-   * - requirements corner case
-     - DIE_RETIRE of a die that holds the current GC victim
-     - the victim is drained twice over, the second copy's CAS fails, and
-       the erase skips the retired die
 
 Findings
 --------
 
-Each row is a case where the block and the specification disagree, on the
-working tree of the last run (RTL under construction by the designers while
-these tests were written). The RTL was not changed by verification. Three
-earlier faults found by these tests are fixed and no longer listed: the write
-path stalling when the host stream opened its second superblock, a PROGRAM
-whose plane mask skips a bad plane carrying that plane's unfilled group slots
-as data (bad_blocks), and journal TRIM records covering from the row start to
-entry 63 (seen by the durability check in backpressure, overlap, trim_mix and
-reset).
+Each row is a case where the block and the specification disagree on the
+RTL of this tree, from the last run of each test. Faults found earlier by
+these tests and since fixed are not listed.
 
 .. list-table::
    :header-rows: 1
@@ -659,47 +799,32 @@ reset).
      - stimulus
      - expected
      - seen
-   * - gc_checkpoint, dr18_fail_queued
-     - 4 pages per block, GC_TUNE low 5 high 7 reserve 3, random
-       single-unit writes with CHECKPOINT rounds or a PROGRAM_FAIL
+   * - pool_exhausted, gc_program_fail, gc_checkpoint, dr01_pacing_stop,
+       dr18_fail_queued, commit_busy, wl_static_skew, wl_grown_bad
+     - 15 data superblocks, GC_TUNE reserve 1 to 3, random single-unit
+       writes with every stream open, with PROGRAM_FAIL, CHECKPOINT rounds,
+       commits or injected failures
      - GC keeps the pool above the host floor and every write completes
-     - host writes stall at FREE_SBS 3 (the reserve) while GC goes on
-       relocating (gc_checkpoint: 21 victims, 6,575 units relocated for
-       2,900 host units)
-   * - powercut_rand_1, powercut_rand_2
-     - random commits under mixed traffic, before any cut (a few thousand
-       cycles after a STREAM_MAP)
-     - no bound assertion fails
-     - ``a_old_bank_window`` in the config checker: a command is translated
-       with the old bank more than two cycles after a flip
-   * - gc_program_fail
-     - 15 data superblocks of 512 units, GC active, a PROGRAM_FAIL, random
-       writes with 1% FLUSH and no checkpoint round
-     - every journal unit since the last root stays on NAND
-     - journal units 0 to 24 are erased between two FLUSHes, so the flushed
-       state is no longer reachable by a replay
-   * - gc_race, gc_tune_traffic, dr05_held_relocation, dr17_reserve_streams
-     - 4 pages per block (512-unit superblocks), single-unit writes on one
-       stream
-     - writes go on (FREE_SBS 12, above GC_TUNE low)
-     - every run stalls after 1,044 units, about two superblocks of the
-       stream
-   * - reset, fatal
-     - power cut in mid-traffic, then REPLAY
-     - REPLAY completes (rebuild or format)
-     - no completion within 400,000 cycles on the working tree (the
-       committed RTL formats and passes)
-   * - pool_exhausted, dr01_pacing_stop
-     - free pool at its floors with every stream open, no FLUSH
-     - every write completes and the audit holds
-     - host writes stall (24,260 of 32,768 and 4,131 units) with the pool
-       below its floors, two victims taken and never erased, and NAND and
-       DDR idle
-   * - replay_cut, dr02_ckpt_copy, dr06_journal_fail_cut, dr12_resize_cut,
-       dr13_open_cut, dr14_root_fail, dr16_second_cut, dr21_shrink_grow,
-       ``--powercuts``
-     - power cut, then REPLAY
-     - the configuration and every flushed write come back
-     - on the committed RTL REPLAY formats the drive (the rebuild is not
-       built); on the working tree it does not complete within 400,000
-       cycles
+     - host writes stall at FREE_SBS 1 to 3 while GC keeps relocating
+       victims that hold 440 to 508 of 512 units, so each frees about what
+       its relocation consumes (dr01_pacing_stop: 5,531 units, 22 victims,
+       7,188 units relocated)
+   * - dr05_held_relocation
+     - one GC program held for 300,000 cycles
+     - host writes go on
+     - the held program keeps a host superblock from closing, its stream's
+       second P2L area stays busy, and the stream cannot open a third
+       superblock within the test's limit
+   * - gc_race, gc_tune_traffic
+     - GC active under host writes and trims, then the host idle and a
+       closing audit
+     - GC stops above GC_TUNE high, so the audit sees a quiet block
+     - NAND work never stops through six audit attempts, and the audit
+       fails with a note that the count comparison may be torn
+   * - wl_retire_errors, dr20_retire_io, dr20_retire_victim,
+       dr20_retire_root, dr20_retire_cut
+     - DIE_RETIRE before REPLAY, of a die beyond the geometry and of good
+       dies
+     - the statuses and the drain of the specification
+     - every DIE_RETIRE completes UNSUPPORTED, because the operation is not
+       decoded in bft_cfg

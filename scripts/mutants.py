@@ -6,6 +6,8 @@ operator of a fixed list that applies to it; new rows are appended to the
 table, existing rows are never changed.
 run: apply each active mutant to a copy of the repository and run its test;
 the mutant is killed when the test reports a failure or its watchdog fires.
+check: report every active row whose old text is not its file line, with the
+lines that hold that text now; --fix moves such a row to the nearest of them.
 """
 import argparse
 import concurrent.futures
@@ -116,7 +118,7 @@ def draw(args):
 def run_one(row, base):
     copy = os.path.join(base, row["id"])
     shutil.rmtree(copy, ignore_errors=True)
-    shutil.copytree(".", copy, ignore=shutil.ignore_patterns("build", ".git"))
+    shutil.copytree(".", copy, ignore=shutil.ignore_patterns("build", "build_*", ".git"))
     path = os.path.join(copy, row["file"])
     lines = open(path).read().split("\n")
     number = int(row["line"]) - 1
@@ -135,12 +137,14 @@ def run_one(row, base):
         return row, "FAIL wall-clock time-out, not a kill"
     shutil.rmtree(copy, ignore_errors=True)
     # a bound assertion stops the simulation before any RESULT line
-    if "Assertion failed" in output:
-        return row, f"PASS killed by an assertion in {row['test']}"
+    assertion = re.search(r"Assertion failed in (\S+)", output)
+    if assertion:
+        return row, f"PASS killed by an assertion in {row['test']} ({assertion.group(1)})"
     if "RESULT " not in output:
         return row, "FAIL did not build or ran no test"
-    if code != 0 or re.search(r"^RESULT \S+ FAIL", output, re.M):
-        return row, f"PASS killed by {row['test']}"
+    failure = re.search(r"^RESULT (\S+) FAIL", output, re.M)
+    if code != 0 or failure:
+        return row, f"PASS killed by {row['test']}" + (f" ({failure.group(1)})" if failure else "")
     return row, f"FAIL survived {row['test']}"
 
 
@@ -153,6 +157,35 @@ def listed_rows(path):
             if match:
                 ids.add(match.group(1))
     return ids
+
+
+def check(args):
+    bad = 0
+    rows = load_table()
+    for row in rows:
+        if row["active"] != "yes":
+            continue
+        if not os.path.exists(row["file"]):
+            print(f"row {row['id']}: {row['file']} is gone")
+            bad += 1
+            continue
+        lines = [text.strip() for text in open(row["file"]).read().split("\n")]
+        number = int(row["line"])
+        if number <= len(lines) and lines[number - 1] == row["old"]:
+            continue
+        now = [n for n, text in enumerate(lines, 1) if text == row["old"]]
+        if args.fix and now:
+            nearest = min(now, key=lambda n: abs(n - number))
+            print(f"row {row['id']}: {row['file']}:{number} moved to line {nearest}")
+            row["line"] = str(nearest)
+            continue
+        print(f"row {row['id']}: {row['file']}:{number} differs, the text is on line(s) "
+              f"{', '.join(str(n) for n in now) or 'none'}")
+        bad += 1
+    if args.fix:
+        save_table(rows)
+    print(f"mutants check: {bad} rows differ")
+    return 1 if bad else 0
 
 
 def run(args):
@@ -207,7 +240,11 @@ def main():
     parser_run.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser_run.add_argument("--skip-units", nargs="*", default=[])
     parser_run.add_argument("only", nargs="*")
+    parser_check = sub.add_parser("check")
+    parser_check.add_argument("--fix", action="store_true")
     args = parser.parse_args()
+    if args.command == "check":
+        return check(args)
     if args.command == "draw":
         args.test_for = TEST_FOR
         draw(args)

@@ -40,6 +40,9 @@ bool Env::audit(const std::string& label) {
       data_fault = true;
       msgs.push_back(m);
     };
+    // Counts are read before and after the map so that a relocation landing in between is seen as movement
+    std::vector<uint32_t> counts_before(geom.blocks, 0);
+    for (unsigned sb = 0; sb < geom.blocks; sb++) counts_before[sb] = fw.sb_entry(sb).valid;
     std::vector<uint64_t> refs(geom.blocks, 0);
     std::unordered_map<uint32_t, uint32_t> seen;  // PUA -> GMI
     std::set<std::pair<unsigned, uint32_t>> found;
@@ -79,6 +82,8 @@ bool Env::audit(const std::string& label) {
                        p.str().c_str()));
             continue;
           }
+          if ((retired_dies >> p.die) & 1)
+            fault(strf("ns %u lba 0x%x (GMI 0x%x) maps to %s on retired die %u", n, lba, gmi, p.str().c_str(), p.die));
           auto dup = seen.find(v);
           if (dup != seen.end()) {
             fault(strf("unit %s is referenced by GMI 0x%x and GMI 0x%x", p.str().c_str(), dup->second, gmi));
@@ -109,18 +114,24 @@ bool Env::audit(const std::string& label) {
     });
 
     // Valid counts against the references
+    bool counts_moved = false;
     for (unsigned sb = 0; sb < geom.blocks; sb++) {
       Firmware::SbEntry e = fw.sb_entry(sb);
+      counts_moved |= e.valid != counts_before[sb];
       if (e.valid != refs[sb])
         complain(strf("superblock %u valid count %u, map references %llu", sb, e.valid, (unsigned long long)refs[sb]));
     }
     mapped = seen.size();
     uint64_t ops1 = nand.stats.program_ops + nand.stats.erase_ops + nand.stats.read_ops;
-    bool moved = ops1 != ops0;
+    bool moved = ops1 != ops0 || counts_moved;
+    if (moved && attempt >= 5 && !msgs.empty())
+      msgs.insert(msgs.begin(), "background work (NAND operations or valid-count changes) never stopped through six "
+                                "audit attempts, so the count comparison below may be torn");
     if (msgs.empty() && !moved) break;
     if (attempt >= 5 || (!moved && (data_fault || attempt >= 3))) break;
     g_check.note(strf("%s: %s, audit repeated", where.c_str(),
-                      moved ? "NAND operations ran during the audit" : "valid counts differ while work may be pending"));
+                      moved ? "NAND operations or count changes ran during the audit"
+                            : "valid counts differ while work may be pending"));
     run(moved ? 20000 : 40000);
   }
   unsigned shown = 0;

@@ -106,7 +106,7 @@ CfgPtr Firmware::cfg_post(unsigned op, unsigned ns, uint32_t a0, uint32_t a1, ui
   if (op == kCfgStreamMap) c->expect = a0 < 16 && a1 < 4 ? kCfgsOk : kCfgsBadArg;
   if (op == kCfgGcTune) c->expect = a1 <= 1 && reserve < low && low < high ? kCfgsOk : kCfgsBadArg;
   if (op == kCfgCheckpoint) c->expect = kCfgsOk;
-  if (op == kCfgDieRetire) c->expect = kCfgsUnsupported;
+  if (op == kCfgDieRetire) c->expect = a0 >= env_.geom.dies ? kCfgsBadArg : RefModel::kUnspecified;
   if (op > kCfgReplay) c->expect = kCfgsBadOp;
   cfg_queue_.push_back(c);
   return c;
@@ -267,6 +267,7 @@ void Firmware::bring_up(bool create_ns, bool recover) {
 
   for (auto& b : env_.nand.factory_bad_list()) write(BFT_REG_BAD_LOAD, BFT_BAD_LOAD(b[2], b[0], b[1], 1));
 
+  if (before_replay) before_replay();
   g_check.note("sending REPLAY");
   env_.host.replay_sent = true;
   uint64_t c = cfg(kCfgReplay);

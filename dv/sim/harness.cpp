@@ -8,6 +8,11 @@
 #ifdef BFT_TRACE
 #include "verilated_fst_c.h"
 #endif
+#if VM_COVERAGE
+#include "verilated_cov.h"
+
+#include <string>
+#endif
 
 namespace bft {
 
@@ -121,6 +126,13 @@ Env::~Env() {
   }
 #endif
   top->final();
+#if VM_COVERAGE
+  // Each environment has its own context, so each writes its own file (name.0, name.1, ...)
+  // and a second environment in one run does not overwrite the first one's counts.
+  static unsigned coverage_index = 0;
+  ctx->coveragep()->write(Verilated::defaultContextp()->coverageFilename() + "." +
+                          std::to_string(coverage_index++));
+#endif
   top.reset();
   ctx.reset();
 }

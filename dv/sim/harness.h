@@ -205,6 +205,7 @@ class Firmware {
   std::vector<CfgPtr> cut_ops;    // accepted and not completed when power was cut
   std::vector<CfgPtr> done_ops;   // every completed operation of this run
   std::function<void(CfgOp&)> on_cfg_accept, on_cfg_done;
+  std::function<void()> before_replay;  // runs once the registers are set, before REPLAY is sent
   bool cfg_check = true;          // default for cfg() and cfg_send()
   uint64_t gc_tune_arg0 = 0, gc_tune_arg1 = 0;  // last GC_TUNE that completed OK
   uint64_t unmaps_expected = 0;  // shrinks and deletes completed OK since reset
@@ -317,6 +318,7 @@ class Env {
   uint32_t last_root_seq = 0;
   bool durability_enabled = true;
   std::map<std::pair<unsigned, unsigned>, unsigned> extent_map;  // learned (ns, extent) -> GMI extent
+  uint64_t retired_dies = 0;  // dies that no map entry may name once their drain completed
 
  private:
   void check_reset_quiet();

@@ -130,6 +130,7 @@ void ChannelCtrl::do_read(NandOp& op) {
                   op.pua.page >= g.pages;
   if (bad_addr) g_check.fail(strf("nand ch%u", channel_), "READ outside the geometry at " + op.pua.str());
   bool fail = d.kind == Data::kCorrupt || faults_.uncorrectable_at.count(op.pua.encode()) ||
+              ((faults_.unreadable_dies >> op.pua.die) & 1) ||
               (faults_.uncorrectable_rate > 0 && rng_.chance(faults_.uncorrectable_rate));
   op.status = fail ? kNsUncorrectable : kNsOk;
   if (fail) nand_.stats.uncorrectable++;

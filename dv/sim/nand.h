@@ -116,6 +116,7 @@ struct FaultPlan {
   double erase_fail_rate = 0;
   double uncorrectable_rate = 0;
   std::set<uint32_t> uncorrectable_at;  // PUAs
+  uint64_t unreadable_dies = 0;         // every READ of these dies is UNCORRECTABLE
   std::function<bool(const NandOp&, unsigned& plane)> program_hook;
   std::function<bool(const NandOp&, unsigned& plane)> erase_hook;
   // Extra cycles an operation takes, to hold one program or read in flight

@@ -402,7 +402,7 @@ void t_cfg_urgent(Env& e) {
 
 void t_unsupported(Env& e) {
   boot(e);
-  const unsigned ops[] = {kCfgNsResize, kCfgNsDelete, kCfgGcTune, kCfgDieRetire};
+  const unsigned ops[] = {kCfgNsResize, kCfgNsDelete, kCfgGcTune};
   e.fw.cfg_check = false;
   for (unsigned op : ops) {
     uint64_t c = e.fw.cfg(op, 1, op == kCfgGcTune ? 0x040C08 : 0x1000);
@@ -979,6 +979,7 @@ const std::vector<TestDef>& all_tests() {
   if (all.empty()) {
     all = tests;
     for (auto& t : more_tests()) all.push_back(t);
+    for (auto& t : wl_tests()) all.push_back(t);
   }
   return all;
 }

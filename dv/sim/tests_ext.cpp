@@ -72,6 +72,16 @@ bool gc_program(Env& e, const NandOp& op) {
   return false;
 }
 
+// Superblock table through the debug window, for stall reports: sb:state/valid/erases
+std::string sbt_dump(Env& e) {
+  std::string s = "\n  superblocks (state/valid/erases):";
+  for (unsigned sb = 1; sb < e.geom.blocks && sb < 64; sb++) {
+    Firmware::SbEntry x = e.fw.sb_entry(sb);
+    s += strf(" %u:%u/%u/%u", sb, x.state, x.valid, x.erases);
+  }
+  return s;
+}
+
 // Random single-unit writes over the namespace until `units` are submitted, with a stall watchdog
 void fill_random(Env& e, uint64_t units, Rng& rng, unsigned streams = 1, unsigned flush_pct = 0) {
   uint64_t n = 0, last_progress = e.cycle, last_units = e.host.stats.units_written;
@@ -99,7 +109,7 @@ void fill_random(Env& e, uint64_t units, Rng& rng, unsigned streams = 1, unsigne
                           (unsigned long long)e.fw.counter(BFT_CNT_GC_RELOCATED),
                           (unsigned long long)e.fw.counter(BFT_CNT_GC_ERASES),
                           (unsigned long long)e.fw.counter(BFT_CNT_PACE_STALLS)) +
-                     e.hang_report());
+                     e.hang_report() + sbt_dump(e));
   }
 }
 
@@ -564,7 +574,6 @@ void t_cfg_errors(Env& e) {
       {kCfgStreamMap, 0, 16, 0, kCfgsBadArg, "STREAM_MAP of stream 16"},
       {kCfgStreamMap, 0, 1, 4, kCfgsBadArg, "STREAM_MAP to open superblock 4"},
       {kCfgReplay, 0, 0, 0, kCfgsBadState, "REPLAY with I/O enabled"},
-      {kCfgDieRetire, 0, 7, 0, kCfgsUnsupported, "DIE_RETIRE, which is not built"},
   };
   for (auto& c : cases) {
     unsigned st = Firmware::cfgc_status(e.fw.cfg(c.op, c.ns, c.a0, c.a1));
@@ -804,8 +813,11 @@ void t_dr14_root_fail(Env& e) {
     }
     return false;
   };
+  // One cut only: every REPLAY closes with a round that may erase a root block itself
+  bool cut_armed = true;
   e.on_nand_op = [&](const NandOp& op, uint64_t now) {
-    if (op.kind == kNkErase && op.pua.block == 0 && !e.scheduled_cut()) {
+    if (op.kind == kNkErase && op.pua.block == 0 && cut_armed && !e.scheduled_cut()) {
+      cut_armed = false;
       e.schedule_cut(now + 1 + rng.below(e.opt.timing.t_erase));
       g_check.note("power cut scheduled during a root block erase");
     }
@@ -817,7 +829,8 @@ void t_dr14_root_fail(Env& e) {
       e.fw.cfg_wait(s);
       e.fw.cfg_wait(s, true, 3000000);
     }
-    if (!e.scheduled_cut()) g_check.note("no root erase in 8 rounds; cutting at the end");
+    if (cut_armed) g_check.note("no root erase in 8 rounds; cutting at the end");
+    cut_armed = false;
     e.schedule_cut(e.cycle + 1);
   });
   e.faults.program_hook = nullptr;

@@ -1,0 +1,657 @@
+// Top-level tests of wear leveling, grown bad blocks and DIE_RETIRE
+#include <algorithm>
+#include <map>
+#include <set>
+
+#include "bft_regs.h"
+#include "workload.h"
+
+namespace bft {
+
+namespace {
+
+void require(bool cond, const std::string& msg) {
+  if (!cond) throw TestFail(msg);
+}
+
+uint32_t reg(Env& e, uint32_t addr, const char* name) {
+  bool err = false;
+  uint32_t v = e.fw.read(addr, &err);
+  require(!err, strf("APB read of %s (0x%03x) returns an error: the register is missing", name, addr));
+  return v;
+}
+
+void reg_write(Env& e, uint32_t addr, uint32_t v, const char* name) {
+  bool err = false;
+  e.fw.write(addr, v, &err);
+  require(!err, strf("APB write of %s (0x%03x) returns an error", name, addr));
+}
+
+uint64_t counter(Env& e, uint32_t off, const char* name) {
+  uint32_t lo = reg(e, BFT_CNT_LO(off), name);
+  uint32_t hi = reg(e, BFT_CNT_HI(off), name);
+  return (uint64_t(hi) << 32) | lo;
+}
+
+uint64_t retired_mask(Env& e) {
+  return uint64_t(reg(e, BFT_REG_RETIRED_LO, "RETIRED_LO")) |
+         (uint64_t(reg(e, BFT_REG_RETIRED_HI, "RETIRED_HI")) << 32);
+}
+
+struct DrainStatus {
+  bool busy, done;
+  unsigned die, left;
+};
+
+DrainStatus drain_status(Env& e) {
+  uint32_t v = reg(e, BFT_REG_DRAIN_STATUS, "DRAIN_STATUS");
+  return {bool(v & 1), bool(v & 2), (v >> 8) & 0x3F, v >> 16};
+}
+
+// A geometry of 15 data superblocks of 512 units (128 with two pages), so GC runs after a few thousand writes
+void small_pool(Env& e, uint64_t ns_units, unsigned pages = 4) {
+  e.opt.blocks = 16;
+  e.geom.blocks = 16;
+  e.geom.pages = pages;
+  e.nand.set_geometry(e.geom);
+  e.opt.user_capacity = ns_units;
+  e.opt.ns_units = ns_units;
+}
+
+void gc_tune(Env& e, unsigned low, unsigned high, unsigned reserve) {
+  bool check = e.fw.cfg_check;
+  e.fw.cfg_check = false;
+  uint64_t c = e.fw.cfg(kCfgGcTune, 0, low | (high << 8) | (reserve << 16), 0);
+  e.fw.cfg_check = check;
+  require(Firmware::cfgc_status(c) == kCfgsOk, strf("GC_TUNE completed with status %u", Firmware::cfgc_status(c)));
+}
+
+bool gc_read(Env& e, const NandOp& op) {
+  return op.kind == kNkRead && !op.refs.empty() && !op.refs[0].first && e.ch[0]->is_gc_handle(op.refs[0].second);
+}
+
+bool host_read(Env& e, const NandOp& op) {
+  return op.kind == kNkRead && !op.refs.empty() && !op.refs[0].first && !e.ch[0]->is_gc_handle(op.refs[0].second);
+}
+
+// Superblock table through the debug window, for stall reports: sb:state/valid/erases
+std::string sbt_dump(Env& e) {
+  std::string s = "\n  superblocks (state/valid/erases):";
+  for (unsigned sb = 1; sb < e.geom.blocks && sb < 64; sb++) {
+    Firmware::SbEntry x = e.fw.sb_entry(sb);
+    s += strf(" %u:%u/%u/%u", sb, x.state, x.valid, x.erases);
+  }
+  return s;
+}
+
+// Status of a DIE_RETIRE: NO_CAPACITY when fewer than two dies would be left or the user capacity
+// exceeds the raw units of the dies left
+unsigned retire_expect(Env& e, unsigned die, uint64_t retired, bool drain_running) {
+  if (die >= e.geom.dies) return kCfgsBadArg;
+  if ((retired >> die) & 1) return kCfgsBadState;
+  unsigned left = e.geom.dies - unsigned(__builtin_popcountll(retired)) - 1;
+  uint64_t raw_left = uint64_t(left) * e.geom.planes * e.geom.blocks * e.geom.pages * 4;
+  if (left < 2 || e.opt.user_capacity > raw_left) return kCfgsNoCapacity;
+  return drain_running ? kCfgsBusy : kCfgsOk;
+}
+
+// One command of mixed traffic on namespace 1 when there is room: writes, reads, a few TRIMs and FLUSHes
+void traffic_step(Env& e, Rng& rng, unsigned write_pct = 50) {
+  if (e.host.pending() || e.host.in_flight() >= e.host.qd) return;
+  uint64_t size = e.ref.ns_size(1);
+  unsigned pick = unsigned(rng.below(100));
+  uint32_t n = 1 + uint32_t(rng.below(8));
+  uint32_t l = uint32_t(rng.below(size - n + 1));
+  if (pick < 3)
+    e.host.flush();
+  else if (pick < 5)
+    e.host.trim(1, l, n);
+  else if (pick < 5 + write_pct)
+    e.host.write(1, l, n, unsigned(rng.below(2)));
+  else
+    e.host.read(1, l, n);
+}
+
+// Traffic until pred holds, with the config completions polled and a host stall watchdog
+void traffic_until(Env& e, Rng& rng, const std::function<bool()>& pred, uint64_t limit, const std::string& what,
+                   unsigned write_pct = 50) {
+  uint64_t t0 = e.cycle, last_units = e.host.stats.units_written + e.host.stats.units_read, last_move = e.cycle;
+  while (!pred()) {
+    traffic_step(e, rng, write_pct);
+    e.tick();
+    if ((e.cycle & 63) == 0) e.fw.poll_completions();
+    uint64_t u = e.host.stats.units_written + e.host.stats.units_read;
+    if (u != last_units) {
+      last_units = u;
+      last_move = e.cycle;
+    }
+    if (e.cycle - last_move > 300000)
+      throw TestFail(strf("host traffic stalled for 300,000 cycles while waiting for %s (FREE_SBS %u)\n",
+                          what.c_str(), e.fw.read(BFT_REG_FREE_SBS)) +
+                     e.hang_report() + sbt_dump(e));
+    if (e.cycle - t0 > limit)
+      throw TestFail(strf("%s did not happen within %llu cycles of traffic", what.c_str(), (unsigned long long)limit));
+  }
+}
+
+// Writes of every LBA of namespace 1 once, in 16-unit commands, then FLUSH
+void fill_once(Env& e, uint32_t from, uint32_t to) {
+  for (uint32_t l = from; l < to; l += 16) {
+    while (e.host.pending() || e.host.in_flight() >= e.host.qd) e.tick();
+    e.host.write(1, l, std::min<uint32_t>(16, to - l));
+  }
+  auto f = e.host.flush();
+  e.wait_done(f, 2000000);
+}
+
+// Strict READ of every LBA of namespace 1 against the reference model
+void read_all(Env& e) {
+  uint64_t size = e.ref.ns_size(1);
+  for (uint32_t l = 0; l < size; l += 32) {
+    while (e.host.pending() || e.host.in_flight() >= e.host.qd) e.tick();
+    e.host.read(1, l, uint32_t(std::min<uint64_t>(32, size - l)));
+  }
+  e.drain(2000000);
+}
+
+// NAND operations on a retired die after its drain completed: none may be a host read, program or erase
+struct DieWatch {
+  uint64_t mask = 0;
+  uint64_t programs = 0, erases = 0, host_reads = 0;
+  std::string first;
+  void attach(Env& e) {
+    e.on_nand_op = [this, &e](const NandOp& op, uint64_t now) {
+      if (!((mask >> op.die) & 1)) return;
+      bool bad = false;
+      if (op.kind == kNkProgram) {
+        programs++;
+        bad = true;
+      } else if (op.kind == kNkErase) {
+        erases++;
+        bad = true;
+      } else if (host_read(e, op)) {
+        host_reads++;
+        bad = true;
+      }
+      if (bad && first.empty())
+        first = strf("%s at %s, cycle %llu", op.kind == kNkProgram ? "PROGRAM" : op.kind == kNkErase ? "ERASE" : "host READ",
+                     op.pua.str().c_str(), (unsigned long long)now);
+    };
+  }
+  void check(const std::string& where) const {
+    if (!first.empty())
+      g_check.fail(where, strf("%llu programs, %llu erases and %llu host reads reached a retired die after its drain; "
+                               "first: %s",
+                               (unsigned long long)programs, (unsigned long long)erases,
+                               (unsigned long long)host_reads, first.c_str()));
+  }
+};
+
+// Post DIE_RETIRE with the contract's expected status
+CfgPtr retire_post(Env& e, unsigned die, uint64_t retired, bool drain_running = false) {
+  CfgPtr c = e.fw.cfg_post(kCfgDieRetire, 0, die, 0, 0, true);
+  c->expect = retire_expect(e, die, retired, drain_running);
+  g_check.note(strf("DIE_RETIRE die %u posted, expected status %u", die, c->expect));
+  return c;
+}
+
+unsigned retire_now(Env& e, unsigned die, uint64_t retired) {
+  CfgPtr c = retire_post(e, die, retired);
+  e.run_until(
+      [&] {
+        if ((e.cycle & 63) == 0) e.fw.poll_completions();
+        return c->done;
+      },
+      4000000, strf("DIE_RETIRE of die %u to complete", die));
+  return c->status();
+}
+
+// After a completed drain of die: registers, interrupt, counter and the map
+void check_drained(Env& e, unsigned die, uint64_t units_before) {
+  uint64_t mask = retired_mask(e);
+  require((mask >> die) & 1, strf("RETIRED mask 0x%016llx lacks die %u after its DIE_RETIRE completed",
+                                  (unsigned long long)mask, die));
+  DrainStatus d = drain_status(e);
+  require(d.done && !d.busy && d.die == die && d.left == 0,
+          strf("DRAIN_STATUS busy %d done %d die %u left %u after the drain of die %u completed", d.busy, d.done, d.die,
+               d.left, die));
+  uint32_t irq = reg(e, BFT_REG_IRQ_STATUS, "IRQ_STATUS");
+  require(irq & BFT_IRQ_DRAIN_DONE, strf("IRQ_STATUS 0x%x lacks DRAIN_DONE after the drain completed", irq));
+  uint64_t moved = counter(e, BFT_CNT_DRAIN_UNITS, "DRAIN_UNITS") - units_before;
+  g_check.note(strf("drain of die %u moved %llu units", die, (unsigned long long)moved));
+  e.retired_dies |= 1ull << die;
+}
+
+// Erase count of each superblock from the NAND model's own blocks: the highest over its good blocks.
+// Superblock 0, superblocks with no good block and map/journal superblocks are left out, the last
+// because they leave the pool only through REPLAY. A map/journal superblock is one whose programmed
+// units are mostly taken from DDR; a data superblock takes only its summary units from there.
+struct Wear {
+  unsigned min = 0, max = 0, counted = 0;
+  int coldest = -1;
+};
+
+Wear nand_wear(Env& e) {
+  std::vector<unsigned> from_ddr(e.geom.blocks, 0), programmed(e.geom.blocks, 0);
+  e.nand.for_each_unit([&](const Pua& p, const Data& d) {
+    if (d.kind == Data::kErased || d.kind == Data::kNone) return;
+    programmed[p.block]++;
+    if (d.kind == Data::kBlob) from_ddr[p.block]++;
+  });
+  Wear w;
+  w.min = ~0u;
+  for (unsigned sb = 1; sb < e.geom.blocks; sb++) {
+    if (from_ddr[sb] * 2 > programmed[sb]) continue;
+    bool any = false;
+    unsigned erases = 0;
+    for (unsigned d = 0; d < e.geom.dies; d++) {
+      if ((e.retired_dies >> d) & 1) continue;
+      for (unsigned p = 0; p < e.geom.planes; p++) {
+        const Nand::Block* b = e.nand.find_block(d, p, sb);
+        if (b && (b->factory_bad || b->grown_bad)) continue;
+        any = true;
+        erases = std::max(erases, b ? b->erases : 0u);
+      }
+    }
+    if (!any) continue;
+    w.counted++;
+    if (erases < w.min) {
+      w.min = erases;
+      w.coldest = int(sb);
+    }
+    w.max = std::max(w.max, erases);
+  }
+  if (!w.counted) w.min = 0;
+  return w;
+}
+
+// ---------------------------------------------------------------------------
+// Static wear leveling
+// ---------------------------------------------------------------------------
+
+// A cold range written once and a hot range rewritten many times. Without wear leveling the cold
+// superblocks stay at their first erase count while the hot ones climb; with it the spread of the
+// NAND model's erase counts stays within the WL_CTRL threshold plus a margin of kMargin erases.
+// Two pages per block make superblocks of 256 units, so the hot ones climb fast.
+void t_wl_static_skew(Env& e) {
+  const unsigned kThreshold = 4, kMargin = 4, kRate = 20000;
+  small_pool(e, 0x600, 2);
+  boot(e);
+  gc_tune(e, 5, 7, 3);
+  uint32_t ctrl = reg(e, BFT_REG_WL_CTRL, "WL_CTRL");
+  require((ctrl & 0xFFFF) == 64 && ((ctrl >> 16) & 1), strf("WL_CTRL resets to 0x%08x, expected threshold 64 and "
+                                                             "enable",
+                                                             ctrl));
+  uint32_t rate = reg(e, BFT_REG_WL_RATE, "WL_RATE");
+  require((rate & 0xFFFFFF) == 262144, strf("WL_RATE resets to %u, expected 262,144", rate));
+  reg_write(e, BFT_REG_WL_CTRL, kThreshold | (1u << 16), "WL_CTRL");
+  reg_write(e, BFT_REG_WL_RATE, kRate, "WL_RATE");
+  require(reg(e, BFT_REG_WL_CTRL, "WL_CTRL") == (kThreshold | (1u << 16)), "WL_CTRL does not read back");
+
+  Rng rng(e.opt.seed);
+  e.host.qd = 48;
+  const uint32_t cold = 0x300, size = uint32_t(e.ref.ns_size(1));
+  fill_once(e, 0, cold);
+
+  // Hot rewrites, sampled every 512 units
+  unsigned worst = 0, samples = 0;
+  uint64_t units = 0, next_sample = 512, target = 24000;
+  uint64_t last_units = e.host.stats.units_written, last_move = e.cycle;
+  while (units < target) {
+    if (!e.host.pending() && e.host.in_flight() < e.host.qd) {
+      if (rng.percent(1))
+        e.host.flush();
+      else {
+        e.host.write(1, cold + uint32_t(rng.below(size - cold)), 1);
+        units++;
+      }
+    }
+    e.tick();
+    if (e.host.stats.units_written != last_units) {
+      last_units = e.host.stats.units_written;
+      last_move = e.cycle;
+    }
+    if (e.cycle - last_move > 300000)
+      throw TestFail(strf("hot writes stalled for 300,000 cycles after %llu units (FREE_SBS %u, WL_MOVES %llu)\n",
+                          (unsigned long long)units, e.fw.read(BFT_REG_FREE_SBS),
+                          (unsigned long long)counter(e, BFT_CNT_WL_MOVES, "WL_MOVES")) +
+                     e.hang_report() + sbt_dump(e));
+    if (units >= next_sample) {
+      next_sample += 512;
+      Wear w = nand_wear(e);
+      unsigned spread = w.max - w.min;
+      worst = std::max(worst, spread);
+      samples++;
+      if (spread > kThreshold + kMargin)
+        g_check.fail("wear", strf("after %llu hot units the erase counts span %u to %u (superblock %d coldest), "
+                                  "above threshold %u plus margin %u",
+                                  (unsigned long long)units, w.min, w.max, w.coldest, kThreshold, kMargin));
+      if (g_check.failed()) break;
+    }
+  }
+  e.drain(2000000);
+  Wear w = nand_wear(e);
+  uint64_t moves = counter(e, BFT_CNT_WL_MOVES, "WL_MOVES");
+  uint32_t reg_spread = reg(e, BFT_REG_WL_SPREAD, "WL_SPREAD") & 0xFFFF;
+  printf("MEASURE wear: erase counts %u to %u over %u superblocks, widest spread %u in %u samples, WL_MOVES %llu, "
+         "WL_SPREAD %u (threshold %u, margin %u)\n",
+         w.min, w.max, w.counted, worst, samples, (unsigned long long)moves, reg_spread, kThreshold, kMargin);
+  require(w.max >= kThreshold + kMargin + 2,
+          strf("the hot superblocks reached only %u erases, too few to tell wear leveling from none", w.max));
+  require(moves > 0, "WL_MOVES stayed at zero with the spread past the threshold");
+  require(w.max - w.min <= kThreshold + kMargin,
+          strf("erase counts span %u to %u at the end, above threshold %u plus margin %u", w.min, w.max, kThreshold,
+               kMargin));
+  read_all(e);
+  e.audit("end");
+}
+
+// ---------------------------------------------------------------------------
+// Grown bad blocks
+// ---------------------------------------------------------------------------
+
+// Program and erase failures on random blocks under mixed traffic with GC, at most one per
+// superblock and never on a root candidate. Every acknowledged write reads back, and GROWN_BAD
+// equals the distinct blocks that failed.
+void t_wl_grown_bad(Env& e) {
+  small_pool(e, 0xC00);
+  boot(e);
+  gc_tune(e, 5, 7, 3);
+  Rng rng(e.opt.seed), frng(e.opt.seed * 7 + 1);
+  e.host.qd = 48;
+  std::set<std::array<unsigned, 3>> failed;
+  std::set<unsigned> failed_sbs;
+  unsigned program_fails = 0, erase_fails = 0;
+  const unsigned kPrograms = 6, kErases = 4;
+  uint64_t grown0 = counter(e, BFT_CNT_GROWN_BAD, "GROWN_BAD");
+  auto pick = [&](const NandOp& op, unsigned& plane) {
+    if (op.pua.block == 0 || failed_sbs.count(op.pua.block)) return false;
+    std::vector<unsigned> planes;
+    for (unsigned p = 0; p < 4; p++)
+      if ((op.pmask >> p) & 1) planes.push_back(p);
+    if (planes.empty()) return false;
+    plane = planes[frng.below(planes.size())];
+    failed.insert({op.die, plane, op.pua.block});
+    failed_sbs.insert(op.pua.block);
+    return true;
+  };
+  e.faults.program_hook = [&](const NandOp& op, unsigned& plane) {
+    if (program_fails >= kPrograms || !frng.percent(2) || !pick(op, plane)) return false;
+    program_fails++;
+    g_check.note(strf("PROGRAM_FAIL injected at %s plane %u", op.pua.str().c_str(), plane));
+    return true;
+  };
+  e.faults.erase_hook = [&](const NandOp& op, unsigned& plane) {
+    if (erase_fails >= kErases || !frng.percent(10) || !pick(op, plane)) return false;
+    erase_fails++;
+    g_check.note(strf("ERASE_FAIL injected at %s plane %u", op.pua.str().c_str(), plane));
+    return true;
+  };
+  for (int phase = 0; phase < 6; phase++) {
+    uint64_t target = e.host.stats.units_written + e.ref.ns_size(1) / 2;
+    traffic_until(e, rng, [&] { return e.host.stats.units_written >= target; }, 6000000,
+                  strf("phase %d of the failure run", phase), 70);
+    e.audit(strf("phase %d", phase));
+    if (g_check.failed()) return;
+    uint64_t grown = counter(e, BFT_CNT_GROWN_BAD, "GROWN_BAD") - grown0;
+    require(grown == failed.size(), strf("after phase %d GROWN_BAD counts %llu blocks, %zu distinct blocks failed",
+                                         phase, (unsigned long long)grown, failed.size()));
+  }
+  e.faults.program_hook = nullptr;
+  e.faults.erase_hook = nullptr;
+  read_all(e);
+  e.audit("end");
+  uint64_t grown = counter(e, BFT_CNT_GROWN_BAD, "GROWN_BAD") - grown0;
+  printf("MEASURE grown bad: %u program and %u erase failures injected on %zu blocks, GROWN_BAD %llu, SB_RETIRED %llu\n",
+         program_fails, erase_fails, failed.size(), (unsigned long long)grown,
+         (unsigned long long)counter(e, BFT_CNT_SB_RETIRED, "SB_RETIRED"));
+  require(program_fails > 0 && erase_fails > 0,
+          strf("only %u program and %u erase failures were injected", program_fails, erase_fails));
+  require(grown == failed.size(), strf("GROWN_BAD counts %llu blocks, %zu distinct blocks failed",
+                                       (unsigned long long)grown, failed.size()));
+  require(e.fw.counter(BFT_CNT_PROGRAM_FAILS) == program_fails && e.fw.counter(BFT_CNT_ERASE_FAILS) == erase_fails,
+          "PROGRAM_FAILS or ERASE_FAILS differs from the failures injected");
+}
+
+// ---------------------------------------------------------------------------
+// DIE_RETIRE
+// ---------------------------------------------------------------------------
+
+// After a completed drain: the die is made unreadable, power is cut, and REPLAY must rebuild
+// everything from the other dies, with every flushed write read back and no host read of the die
+void dead_die_cycle(Env& e, unsigned die, DieWatch& watch, const std::string& label) {
+  auto f = e.host.flush();
+  e.wait_done(f, 2000000);
+  e.drain(2000000);
+  e.faults.unreadable_dies |= 1ull << die;
+  uint64_t media0 = e.host.stats.outcome[kRuMedia];
+  e.power_cut();
+  e.recover(label, false);
+  require(!g_check.failed(), "recovery check failed with the retired die unreadable");
+  uint64_t mask = retired_mask(e);
+  require((mask >> die) & 1, strf("RETIRED mask 0x%016llx lacks die %u after REPLAY", (unsigned long long)mask, die));
+  read_all(e);
+  require(e.host.stats.outcome[kRuMedia] == media0,
+          strf("%llu READ units returned MEDIA after REPLAY with retired die %u unreadable",
+               (unsigned long long)(e.host.stats.outcome[kRuMedia] - media0), die));
+  Rng rng(e.opt.seed + 99);
+  uint64_t target = e.host.stats.units_written + 2000;
+  traffic_until(e, rng, [&] { return e.host.stats.units_written >= target; }, 3000000, "traffic after REPLAY");
+  auto f2 = e.host.flush();
+  e.wait_done(f2, 2000000);
+  e.audit(label + " end");
+  watch.check(label);
+}
+
+// DIE_RETIRE of die 5 under mixed traffic with GC; the die is then unreadable across a power cycle (DR-20)
+void t_dr20_retire_io(Env& e) {
+  const unsigned die = 5;
+  small_pool(e, 0xC00);
+  boot(e);
+  gc_tune(e, 5, 7, 3);
+  Rng rng(e.opt.seed);
+  e.host.qd = 48;
+  fill_once(e, 0, uint32_t(e.ref.ns_size(1)));
+  uint64_t units0 = counter(e, BFT_CNT_DRAIN_UNITS, "DRAIN_UNITS");
+  // Map pages on the die: a checkpoint round before the retire
+  uint16_t s = e.fw.cfg_send(kCfgCheckpoint);
+  e.fw.cfg_wait(s, true, 3000000);
+  CfgPtr c = retire_post(e, die, 0);
+  traffic_until(e, rng, [&] { return c->done; }, 6000000, "the DIE_RETIRE completion");
+  require(c->status() == kCfgsOk, strf("DIE_RETIRE of die %u completed with status %u", die, c->status()));
+  g_check.note(strf("DIE_RETIRE took %llu cycles under traffic", (unsigned long long)(c->t_done - c->t_accept)));
+  check_drained(e, die, units0);
+  DieWatch watch;
+  watch.mask = 1ull << die;
+  watch.attach(e);
+  uint64_t target = e.host.stats.units_written + 2000;
+  traffic_until(e, rng, [&] { return e.host.stats.units_written >= target; }, 3000000, "traffic after the drain");
+  e.audit("after the drain");
+  dead_die_cycle(e, die, watch, "dead die");
+}
+
+// DIE_RETIRE of the die that holds the superblock GC is copying: it is drained twice over, and the
+// victim's erase skips the retired die
+void t_dr20_retire_victim(Env& e) {
+  small_pool(e, 0xC00);
+  boot(e);
+  gc_tune(e, 5, 7, 3);
+  Rng rng(e.opt.seed);
+  e.host.qd = 48;
+  int victim = -1;
+  unsigned die = 0;
+  CfgPtr c;
+  uint64_t units0 = counter(e, BFT_CNT_DRAIN_UNITS, "DRAIN_UNITS");
+  e.on_nand_op = [&](const NandOp& op, uint64_t) {
+    if (victim >= 0 || !gc_read(e, op) || op.die < 4) return;
+    victim = int(op.pua.block);
+    die = op.die;
+    c = retire_post(e, die, 0);
+    g_check.note(strf("GC reads victim superblock %d on die %u; DIE_RETIRE of that die posted", victim, die));
+  };
+  traffic_until(e, rng, [&] { return victim >= 0; }, 6000000, "a GC relocation read", 90);
+  traffic_until(e, rng, [&] { return c->done; }, 6000000, "the DIE_RETIRE completion");
+  e.on_nand_op = nullptr;
+  require(c->status() == kCfgsOk, strf("DIE_RETIRE of die %u completed with status %u", die, c->status()));
+  check_drained(e, die, units0);
+  DieWatch watch;
+  watch.mask = 1ull << die;
+  watch.attach(e);
+  uint64_t target = e.host.stats.units_written + 3000;
+  traffic_until(e, rng, [&] { return e.host.stats.units_written >= target; }, 4000000, "traffic after the drain", 90);
+  e.drain(2000000);
+  e.audit("end");
+  watch.check("victim die");
+  read_all(e);
+}
+
+// DIE_RETIRE of the root candidate die that holds the newest root; the die is then unreadable
+// across a power cycle and REPLAY must find a valid root elsewhere
+void t_dr20_retire_root(Env& e) {
+  small_pool(e, 0xC00);
+  boot(e);
+  Rng rng(e.opt.seed);
+  e.host.qd = 48;
+  int root_die = -1;
+  e.on_nand_op = [&](const NandOp& op, uint64_t) {
+    if (op.kind == kNkProgram && op.pua.block == 0 && op.die < 4) root_die = int(op.die);
+  };
+  fill_once(e, 0, uint32_t(e.ref.ns_size(1)));
+  uint16_t s = e.fw.cfg_send(kCfgCheckpoint);
+  e.fw.cfg_wait(s, true, 3000000);
+  require(root_die >= 0, "no root was programmed by the checkpoint round");
+  e.on_nand_op = nullptr;
+  unsigned die = unsigned(root_die);
+  g_check.note(strf("newest root on die %u", die));
+  uint64_t units0 = counter(e, BFT_CNT_DRAIN_UNITS, "DRAIN_UNITS");
+  CfgPtr c = retire_post(e, die, 0);
+  traffic_until(e, rng, [&] { return c->done; }, 6000000, "the DIE_RETIRE completion");
+  require(c->status() == kCfgsOk, strf("DIE_RETIRE of die %u completed with status %u", die, c->status()));
+  check_drained(e, die, units0);
+  DieWatch watch;
+  watch.mask = 1ull << die;
+  watch.attach(e);
+  // A further round must place its root on the other candidates
+  s = e.fw.cfg_send(kCfgCheckpoint);
+  e.fw.cfg_wait(s, true, 3000000);
+  dead_die_cycle(e, die, watch, "dead root die");
+}
+
+// Power cut while the drain runs. REPLAY must give the old configuration (die in service, a new
+// DIE_RETIRE completes) or the new one (die retired and its drain finished), never data loss.
+void t_dr20_retire_cut(Env& e) {
+  const unsigned die = 6;
+  small_pool(e, 0xC00);
+  boot(e);
+  gc_tune(e, 5, 7, 3);
+  Rng rng(e.opt.seed);
+  e.host.qd = 48;
+  fill_once(e, 0, uint32_t(e.ref.ns_size(1)));
+  CfgPtr c = retire_post(e, die, 0);
+  bool cut = false;
+  try {
+    traffic_until(
+        e, rng,
+        [&] {
+          if (c->done) return true;
+          if (!c->accepted || (e.cycle & 255)) return false;
+          DrainStatus d = drain_status(e);
+          if (d.busy && !e.scheduled_cut()) {
+            e.schedule_cut(e.cycle + 1 + rng.below(40000));
+            g_check.note(strf("drain of die %u busy with %u superblocks to go; power cut scheduled", die, d.left));
+          }
+          return false;
+        },
+        6000000, "a power cut during the drain");
+  } catch (PowerCutNow&) {
+    cut = true;
+  }
+  require(cut, c->done ? strf("the drain completed (status %u) before the cut fired", c->status())
+                       : std::string("the drain never showed DRAIN_STATUS busy"));
+  e.power_cut();
+  e.recover("drain cut", false);
+  uint64_t mask = retired_mask(e);
+  bool took_new = (mask >> die) & 1;
+  g_check.note(strf("after REPLAY die %u is %s", die, took_new ? "retired" : "in service"));
+  if (took_new) {
+    traffic_until(e, rng, [&] { return drain_status(e).done; }, 6000000, "the drain to finish after REPLAY");
+    e.retired_dies |= 1ull << die;
+  } else {
+    uint64_t units0 = counter(e, BFT_CNT_DRAIN_UNITS, "DRAIN_UNITS");
+    CfgPtr again = retire_post(e, die, 0);
+    traffic_until(e, rng, [&] { return again->done; }, 6000000, "the second DIE_RETIRE completion");
+    require(again->status() == kCfgsOk, strf("DIE_RETIRE after REPLAY completed with status %u", again->status()));
+    check_drained(e, die, units0);
+  }
+  e.drain(2000000);
+  e.audit("end");
+  read_all(e);
+}
+
+// Every error status of DIE_RETIRE, with the configuration unchanged
+void t_wl_retire_errors(Env& e) {
+  small_pool(e, 0xC00);
+  // Capacity above what seven dies hold, so any single retire is refused
+  e.opt.user_capacity = 7 * 4 * 16 * 4 * 4 + 0x100;
+  auto expect = [&](const char* what, unsigned st, unsigned want) {
+    if (st != want) g_check.fail("cfg", strf("%s completed with status %u, expected %u", what, st, want));
+  };
+  e.fw.before_replay = [&] {
+    bool check = e.fw.cfg_check;
+    e.fw.cfg_check = false;
+    expect("DIE_RETIRE before REPLAY", Firmware::cfgc_status(e.fw.cfg(kCfgDieRetire, 0, 3)), kCfgsBadState);
+    e.fw.cfg_check = check;
+  };
+  boot(e);
+  e.fw.before_replay = nullptr;
+  e.fw.cfg_check = false;
+  uint32_t epoch0 = e.fw.read(BFT_REG_CFG_EPOCH);
+  expect("DIE_RETIRE of die 8 of 8", Firmware::cfgc_status(e.fw.cfg(kCfgDieRetire, 0, 8)), kCfgsBadArg);
+  expect("DIE_RETIRE of die 63", Firmware::cfgc_status(e.fw.cfg(kCfgDieRetire, 0, 63)), kCfgsBadArg);
+  expect("DIE_RETIRE with the user capacity above seven dies",
+         Firmware::cfgc_status(e.fw.cfg(kCfgDieRetire, 0, 2)), kCfgsNoCapacity);
+  require(e.fw.read(BFT_REG_CFG_EPOCH) == epoch0, "a refused DIE_RETIRE advanced the epoch");
+  require(retired_mask(e) == 0, "a refused DIE_RETIRE set the RETIRED mask");
+
+  // Room for one retire, then the die again, a second drain while one runs
+  e.opt.user_capacity = 0xC00;
+  reg_write(e, BFT_REG_USER_CAPACITY, uint32_t(e.opt.user_capacity), "USER_CAPACITY");
+  fill_once(e, 0, 0xC00);
+  CfgPtr first = retire_post(e, 6, 0);
+  CfgPtr second = retire_post(e, 7, 0, true);
+  e.run_until(
+      [&] {
+        if ((e.cycle & 63) == 0) e.fw.poll_completions();
+        return first->done && second->done;
+      },
+      4000000, "two DIE_RETIREs to complete");
+  expect("DIE_RETIRE of die 6", first->status(), kCfgsOk);
+  expect("DIE_RETIRE of die 7 while die 6 drains", second->status(), kCfgsBusy);
+  expect("DIE_RETIRE of die 6 again", Firmware::cfgc_status(e.fw.cfg(kCfgDieRetire, 0, 6)), kCfgsBadState);
+  uint64_t mask = retired_mask(e);
+  require(mask == (1ull << 6), strf("RETIRED mask 0x%016llx, expected die 6 only", (unsigned long long)mask));
+  e.retired_dies = mask;
+  read_all(e);
+  e.audit("end");
+}
+
+}  // namespace
+
+const std::vector<TestDef>& wl_tests() {
+  static const std::vector<TestDef> tests = {
+      {"wl_static_skew", "hot and cold ranges: NAND erase-count spread within WL_CTRL threshold + 4, WL_MOVES rises",
+       t_wl_static_skew},
+      {"wl_grown_bad", "random program and erase failures under traffic: data intact, GROWN_BAD = failed blocks",
+       t_wl_grown_bad},
+      {"wl_retire_errors", "DIE_RETIRE BAD_STATE, BAD_ARG, NO_CAPACITY and BUSY, configuration unchanged",
+       t_wl_retire_errors},
+      {"dr20_retire_io", "DIE_RETIRE under traffic, then the die unreadable across a power cycle", t_dr20_retire_io},
+      {"dr20_retire_victim", "DIE_RETIRE of the die that holds the current GC victim", t_dr20_retire_victim},
+      {"dr20_retire_root", "DIE_RETIRE of the root die, then the die unreadable across a power cycle",
+       t_dr20_retire_root},
+      {"dr20_retire_cut", "power cut during the drain: old or new configuration, no loss", t_dr20_retire_cut},
+  };
+  return tests;
+}
+
+}  // namespace bft

@@ -39,6 +39,8 @@ checkpoints. It moves addresses and buffer handles, never data.
         bft_gc: victims from bft_sbt, summary reads and relocation reads through
         bft_sched, GC lookups and CAS through bft_mapc, GC slots from bft_wbuf
         bft_ddr_arb merges bft_mapc, bft_alloc, bft_gc and bft_jrnl onto m_axi
+        bft_wl: erase counts from the bft_sbt age sweep, wear-leveling and drain
+        victims named to bft_gc, the retired-die mask
 ```
 
 ## Features
@@ -87,6 +89,10 @@ checkpoints. It moves addresses and buffer handles, never data.
   shrink or a delete is unmapped in the background through the trim engine,
   after every older command, and its extents are freed once that unmap is
   durable. CHECKPOINT reports its start and its root.
+- Static wear leveling from a tap on the superblock table's age sweep: when
+  the erase-count spread passes a threshold, the coldest CLOSED superblock is
+  named to GC as a victim, at a register-set rate. Grown bad blocks and
+  retired superblocks are counted.
 - APB registers, 64-bit event counters, interrupts and a debug window used by
   the testbench audit. The register header is `sw/include/bft_regs.h`.
 
@@ -147,48 +153,47 @@ target named in each row.
 | translated mixed 70/30 commands, same conditions | 1.44 cycles each | at most 4 | `make measure-mixed` |
 | sequential 4 KiB READs in one granule, QD 64 | 1.00 cycle each | at most 4 | `make measure-read` |
 | s_cmd to map-cache request of a READ | 6 cycles | about 6 | `make unit-cmd_in` |
-| map cache at 90% hits, 220-cycle DDR, reads only | 0.81 operations a cycle | at least 0.25 | `make unit-mapc` |
-| map cache at 90% hits, 220-cycle DDR, UPDATE and CAS only | 0.71 operations a cycle | at least 0.5 | `make unit-mapc` |
+| map cache at 90% hits, 220-cycle DDR, reads only | 0.83 operations a cycle | at least 0.25 | `make unit-mapc` |
+| map cache at 90% hits, 220-cycle DDR, UPDATE and CAS only | 0.70 operations a cycle | at least 0.5 | `make unit-mapc` |
 | victim selection, idle index | 15 cycles | bounded | `make unit-sbt` |
 | summary overhead, small geometry | 0.84% of programmed units | none | `make unit-wbuf_alloc` |
 | FLUSH after 64 random writes, median | 18,403 cycles | none | `make measure-flush` |
 | journal bytes per host unit, FLUSH every 256 commands | 21.3 | none | `make measure-journal` |
-| REPLAY rebuild, small geometry (34 extents, 125 journal units) | about 4.5 to 5.3 million cycles | none | `make unit-jrnl` |
+| REPLAY rebuild, small geometry (34 extents, 136 journal units) | 3.59 million cycles | none | `make unit-jrnl` |
 | GC model WA, randwrite, 2 fills, seed 11, greedy | 1.211 | reference | `make measure-wa-greedy` |
 | block WA, greedy and cost-benefit | not measured: the runs did not reach the end of two fills in the time given | at most 1.10 x model | `make measure-wa-greedy`, `measure-wa-cb` |
 | p99.9 latency rise during a commit, longest commit, mixed 70/30 | p99.9 36,237 cycles for commands accepted during commits against 98,756 in the same run without reconfiguration, so no rise; longest commit 29,378 cycles | at most 4,096 and 50,000 cycles | `make measure-reconfig` |
-| synthesis, whole design at 575 MHz, slow corner | 757,888 cells, 651 macros, 378,084 um2, worst slack -2,396 ps | slack 0 | `make synth` |
+| synthesis, whole design at 575 MHz, slow corner | 1,103,534 cells, 722 macros, 460,288 um2, worst slack -2,091 ps | slack 0 | `make synth` |
 
-The synthesis row comes from a run before the GC engine was added, and
-`doc/synthesis.rst` has the per-unit figures. The formal proofs (`make
+The synthesis row comes from a run with the GC engine, before the timing
+fixes in `doc/synthesis.rst`, which has the per-unit figures before and after. The formal proofs (`make
 formal`) pass: the relocation compare-and-swap on the map cache's data path,
 bounded at depth 8, and the epoch commit of `bft_cfg` by k-induction
 (`doc/formal.rst`).
 
-Test status (`make test`): every unit testbench passes. Of the 57 top-level
-tests, the 14 listed in `dv/tests/cases/top_known.list` are known to fail, for
+Test status (`make test`): every unit testbench passes. Of the 64 top-level
+tests, the 16 listed in `dv/tests/cases/top_known.list` are known to fail, for
 the reasons given there and below, and the others pass. The Murphi models (`make model`,
-outside CI) run clean, each in under four minutes. Of the 30 mutants, every
-row but 22 has a verdict from a `make mutants` run (two proved equivalent by
-`make mutants-eqv`, one waived in `dv/mutants/waivers.md`).
+outside CI) run clean, each in under four minutes. Every one of the 30 mutants
+has a verdict from a `make mutants` run (two proved equivalent by
+`make mutants-eqv`, one waived in `dv/mutants/waivers.md`), and every unit's
+share is in CI.
 
 ## Known issues
 
 | item | reason |
 | --- | --- |
-| wear leveling, grown-bad-block retirement and DIE_RETIRE are not built | there is no `bft_wl`; DIE_RETIRE completes UNSUPPORTED |
-| GC does not keep host writes going at the pool floors | top tests `pool_exhausted`, `gc_program_fail`, `gc_checkpoint`, `gc_tune_traffic`, `dr01_pacing_stop`, `dr05_held_relocation`, `dr18_fail_queued` and `commit_busy` stall with the pool at its floors. Victims keep counts that only host writes waiting for a refused host take would drop, so the pacing does not yet hold host units to PUAs already reserved (ordering rule for pacing in `doc/microarchitecture.rst`) |
-| valid count above its references after GC | top test `dr17_reserve_streams` ends with a superblock count 16 above its map references; the fault is not found |
-| WA target not measured | the WA runs depend on GC keeping host writes going |
-| REPLAY: cuts during REPLAY, a failed root candidate, random cuts | top tests `replay_cut`, `dr14_root_fail` and `powercut_rand_2` (the superblock-table checker `a_count_in_table` fails after a REPLAY), `dr16_second_cut` (REPLAY formats after a second cut before the post-REPLAY root) and `powercut_rand_1`, where after the fourth random cut a flushed write reads ZERO, so REPLAY can still lose flushed data |
+| DIE_RETIRE is not built | `bft_wl` has the drain walk, the checks and the retired-die mask, and `bft_gc` and `bft_sbt` the named drain victim, its die filter and its release, but `bft_cfg` does not decode the operation yet and `bft_alloc` does not apply the mask when a superblock opens, so DIE_RETIRE completes UNSUPPORTED (`doc/unit_wl.rst`, What is built) |
+| GC does not keep host writes going at the pool floors | pacing now admits a host unit only while the superblocks owed to admitted units are covered, or while every host stream in use has room (`doc/unit_gc.rst`, Pacing). `pool_exhausted` completes its writes but its closing audit finds a valid count below its map references. `gc_program_fail`, `gc_checkpoint`, `gc_tune_traffic`, `dr01_pacing_stop` and `dr18_fail_queued` still stall at the reserve once GC has compacted every victim, `dr05_held_relocation` stalls while a held program keeps a host superblock from closing, and `commit_busy` stalls with one free superblock (`dv/tests/known_failures.txt` has each reason) |
+| GC does not go idle after the host stops | in top tests `gc_race` and `gc_tune_traffic` GC keeps relocating after the host is idle, so the closing audit, which reads the valid counts before and after the map, never finds a quiet point; GC also takes victims with 496 to 508 of 512 units valid, which free almost nothing |
+| WA target missed | the command of `make measure-wa-greedy`, run directly, gives block WA 1.686 over the second fill against the model's 1.422, 1.186 times the model where the target is 1.10; `measure-wa-cb` was not run |
+| full checkpoint round for DIE_RETIRE | built in `bft_jrnl` (`wl_ckpt_req`, `wl_ckpt_done`) and wired to `bft_wl`, but no test drives it yet |
 | REPLAY loads closed superblocks without their summaries | the SBT snapshot has no room for them, so GC relocates every closed superblock found by REPLAY with a map scan |
-| map/journal superblocks are reclaimed only by REPLAY | a closed map/journal superblock is kept out of the victim index (state MAPJ) because it holds live journal units and checkpoint pages, and the rewrite of the oldest one's live pages is not built, so each one stays out of the pool until the next REPLAY |
-| valid count is 20 bits | the default geometry's superblock holds 2,359,296 units; `bft_sbt` follows `BFT_VCOUNT_W` and passes its tests at 22 bits, but the width is still 20, so counts saturate on the default geometry |
+| map/journal superblocks are reclaimed only by REPLAY | a closed map/journal superblock is kept out of the victim index (state MAPJ) because it holds live journal units and checkpoint pages, and the rewrite of the oldest one's live pages is not built, so each one stays out of the pool until the next REPLAY, whose closing round rewrites every checkpointed page |
 | free pool hands out low-erase superblocks only until GC erases | the high bitmap fills only from GC erases above the mean |
-| timing at 575 MHz | `make synth` shows negative slack in `bft_cfg` (-2,396 ps), `bft_wbuf` (-2,156), `bft_mapc` (-1,042), `bft_alloc` (-945), `bft_sched` (-599 alone), `bft_cmd_in` (-486 in the top) and smaller misses in `bft_jrnl` and `bft_trim`; only the `bft_cmd_in` read dispatch has been fixed so far |
-| coverage and `make pnr` are not run | they wait for every unit, `bft_wl` included |
+| timing at 575 MHz | the whole design (`make synth`, run before the fixes in `doc/synthesis.rst`) has a worst slack of -2,091 ps, with failing paths in `bft_wbuf` (-2,091), `bft_cfg` (-1,919), `bft_mapc` (-854), `bft_cmd_in` (-748), `bft_jrnl` (-597), `bft_sched` (-566), `bft_gc` (-554), `bft_alloc` (-481), `bft_trim` (-442) and `bft_sbt` (-145). After a second attempt, unit runs give `bft_cfg` +68 ps, `bft_wbuf` -994 ps (the `pv_rd_value` output and the bank addresses of the flip and `pv_rd` reads) and `bft_mapc` -930 ps (its one-stage way compare); `bft_sched` stays at -599 ps alone and needs a slice on each source and a credit for `hrd_space`. `bft_jrnl`, `bft_gc`, `bft_alloc`, `bft_trim` and `bft_sbt` have had one attempt, and the whole design has not been synthesized again since the fixes |
+| coverage below target and not in CI; `make pnr` not run | `make coverage` gives 89.6% of line and branch points on a subset of 19 top tests, below the 90% target, on a build before the last allocator and GC changes (`doc/verification.rst`, Coverage); the test plan's cover points are not collected, and the full list takes about an hour, so coverage is not in CI. Layout has not been run |
 | map-cache fill row check (model rule 21) is not reached in simulation | the unit testbench's DDR model returns one ID's reads in order, so a fill never lands while passes on its victim are stalled; the pipeline model checks the rule |
 | mutant 5 waived | reset value that is never read; its bounded proof did not finish |
-| mutant row 22 has no verdict | with the reset fault in the map/journal position logic of `bft_alloc`, the write-buffer testbench still runs past the script's 30-minute limit although it now stops at its first failure, so the write-buffer and allocator share stays out of CI |
-| files past the 600-line guide | `bft_alloc.v` (1,349 lines, about a third of them logic) and `bft_cfg.v` (1,363 lines) |
+| files past the 600-line guide | `bft_alloc.v` (1,401 lines, about a third of them logic) and `bft_cfg.v` (1,294 lines, its operation state machine, which the epoch proof and its checkers follow state by state) |
 | config table compaction and unmap waits cost queue time | a create or grow that finds no room at the top of the packed extent table packs it first (about 4,096 cycles); an NS_RESIZE or NS_DELETE behind an unreleased shrink of its namespace waits at the head of the config queue |
