@@ -15,8 +15,8 @@ The unit is split into four modules:
    * - module
      - contents
    * - ``bft_sched``
-     - source decode, admission, one enqueue per channel per cycle, group
-       table read port, event counters
+     - source decode and slices, admission, one enqueue per channel per
+       cycle, group table read port, event counters
    * - ``bft_sched_dieq``
      - one die queue (64 instances): lists, slot allocation, running and
        suspended operation, phase timer, shares, next action
@@ -51,34 +51,60 @@ lists threaded through the slots:
    * - erase (one slot, no list)
      - ``ers``, ``jop`` ERASE
 
-Every list is first in, first out, so reads leave in acceptance order and
-programs of one class never overtake each other, which keeps in-order
-programming within a block. A die holds at most one queued erase.
+Every list is first in, first out, so the reads of one source leave in
+acceptance order and programs of one class never overtake each other, which
+keeps in-order programming within a block. Work of two sources for one die
+can enter the queue in either order. A die holds at most one queued erase.
 
-Admission is decided one cycle ahead and registered, so ``hrd_space`` is a
-register and every ``*_ready`` is a short path from the registered admission
-bit of the addressed die:
+Sources and admission
+---------------------
+
+Each of the five inputs is taken into its own two-entry slice, so every
+``*_ready`` is a flop and only says that the slice has room. The slice keeps
+the decoded list, the payload and the die as two one-hots (channel and die
+within the channel). The head of each slice asks for its die, and each channel
+takes one enqueue a cycle, chosen round robin among the slice heads that
+address it and whose die admits the work. The winner is registered and
+written into the die queue and the payload RAM in the next cycle. A die that
+takes an enqueue in a cycle has admission flags that do not count it yet, so
+it is closed to every source for that cycle, and a die takes at most one
+enqueue every two cycles.
+
+Admission is registered in the die queue from the state after this cycle's
+enqueue and dispatch. While a host read can still be admitted (fewer than 12
+reads queued and a slot free), one slot and one read place are kept for it:
 
 .. list-table::
    :header-rows: 1
 
    * - work
      - admitted when
-   * - read
+   * - host read
      - fewer than 12 reads queued and a slot free
+   * - GC or journal read
+     - fewer than 11 reads queued and a slot free beyond the host one
    * - host or GC program
-     - fewer than 10 host and GC programs queued, and a slot free beyond one
-       kept for map/journal and erase work while the die holds none
+     - fewer than 10 host and GC programs queued, and a slot free beyond the
+       host one and one kept for map/journal and erase work while the die
+       holds none
    * - map/journal program
-     - a slot free
+     - a slot free beyond the host one
    * - erase
-     - a slot free and no erase queued
+     - a slot free beyond the host one and no erase queued
 
 Reads therefore can never take the last four slots, and host and GC programs
-can never lock out the journal. Each input is accepted or refused by the die
-it addresses. A refused input keeps its valid up and the other inputs go on,
-and a channel takes one enqueue a cycle, chosen round robin among the inputs
-that address it. A full queue on one die never blocks another die.
+can never lock out the journal. A slice head whose die does not admit it
+waits, and so does the rest of that source, while the other sources go on. A
+full queue on one die never blocks another source.
+
+``hrd_space`` is a credit of one host read per die. Bit d is the host read
+admission of die d, cleared while a host read for die d sits in the ``hrd``
+slice or is being written into the queue. The sender may present a read for
+die d only while bit d is set. Because every other source leaves the kept slot
+and read place alone, a set bit stays set until a host read for the die is
+taken, and that read is always admitted, so a host read never stalls the reads
+of other dies in the slice. ``bft_cmd_in`` leaves a die out of its choice
+while a read for it is in its last two stages.
 
 Choosing the next action
 ------------------------
@@ -122,11 +148,14 @@ suspended, and the time a program or erase has been passed over.
 Read fence
 ----------
 
-An erase never leaves before a read queued ahead of it on its die (ordering
-rule 6 of the architecture). When an erase is queued, the die counts the reads
-in its read list, and each read dispatch takes one off. The erase is
-dispatchable only when the count is zero. Reads queued after the erase may
-still pass it.
+An erase never leaves before a read accepted ahead of it on its die (ordering
+rule 6 of the architecture). An erase at the head of its slice waits while a
+read for the same die sits in the ``hrd`` or ``gcr`` slice or, for an erase
+from ``ers``, in the ``jop`` slice, so every older read is in the queue before
+the erase. A read accepted in the same cycle as an erase counts as the older
+one. When an erase is queued, the die counts the reads in its read list, and
+each read dispatch takes one off. The erase is dispatchable only when the
+count is zero. Reads queued after the erase may still pass it.
 
 Running, suspended and status
 -----------------------------
@@ -214,18 +243,20 @@ backlog of up to 31 and pulses once a cycle until it drains.
 Reset
 -----
 
-The synchronous reset clears every die queue and channel. All inputs are
-refused while ``rst_n`` is low, including its first cycle. The admission
-registers come up from reset closed and open one cycle later, so a read
-presented in the first cycle after reset is taken in the second.
+The synchronous reset clears every die queue, slice and channel. All inputs
+are refused while ``rst_n`` is low, including its first cycle. The admission
+registers come up from reset closed and open one cycle later, so
+``hrd_space`` is clear in the first cycle after reset and the other inputs
+are taken into their slices from that cycle.
 
 Latency
 -------
 
-A host read to an idle die is accepted in cycle 0, written into the queue at
-the end of that cycle, chosen by the die in cycle 1, picked and read from the
-payload RAM in cycle 2, written to the output register at the end of cycle 3
-and valid on ``m_nand`` in cycle 4. The budget is 5 cycles.
+A host read to an idle die is accepted into the slice in cycle 0, wins its
+channel in cycle 1, is written into the queue at the end of cycle 2, chosen by
+the die in cycle 3, picked and read from the payload RAM in cycle 4, written to
+the output register at the end of cycle 5 and valid on ``m_nand`` in cycle 6.
+The budget is 7 cycles.
 
 Checks
 ------
@@ -236,18 +267,20 @@ statuses leave on the port of their class, beat framing per channel (headers
 only between operations, the DATA beat count and LAST), that no READ,
 PROGRAM or ERASE header goes to a die with an operation out unless a
 SUSPEND is outstanding, the read fence, at most one queued erase per die and
-the urgent suspend bound.
+the urgent suspend bound. The fence model counts every read and erase from
+its acceptance on the port, several per die and cycle.
 
 Testbench
 ---------
 
 ``dv/unit/sched`` holds a C++ Verilator testbench run with ``make
 unit-sched``, built with assertions on and run from random initial state.
-It drives the five inputs, models the NAND channel per die (timing, suspend
+It drives the five inputs (a host read only while the ``hrd_space`` bit of
+its die is set), models the NAND channel per die (timing, suspend
 and resume, reads and urgent programs inside a suspension, a fault plan for
 error statuses), answers ``gt_rd`` from a fixed function of group and index,
 and checks every dispatch against a scoreboard: kind, plane mask, PUA, op id,
-every data reference, FIFO order per die and list, no erase ahead of an
+every data reference, FIFO order per die, list and source, no erase ahead of an
 older read, and one status per operation on the right port with the NAND's
 status, die and plane.
 
@@ -281,8 +314,9 @@ status, die and plane.
      - reads then an erase with ``reg_starve_limit`` at 0, from ``hrd``,
        ``gcr``, ``ers`` and ``jop``
    * - full_die
-     - 12 reads and 4 programs fill die 0 behind a long program; more work
-       for die 0 is refused while reads run on other dies
+     - 12 reads and 4 programs fill die 0 behind a long program;
+       ``hrd_space[0]`` stays clear and a further program waits in its slice
+       while reads run on other dies
    * - nstat_errors
      - error statuses of every class, and the program sink held shut while
        reads complete on the other channels
@@ -301,9 +335,9 @@ Results at seed 11 (also run with seeds 1 to 3):
    * - test
      - result
    * - idle_latency
-     - PASS, 4 cycles from ``hrd`` acceptance to the header on ``m_nand``
+     - PASS, 6 cycles from ``hrd`` acceptance to the header on ``m_nand``
    * - ordering
-     - PASS, 31,520 operations
+     - PASS, 32,936 operations
    * - reads_first, suspend_resume, starvation, erase_fence,
        reset_midtraffic
      - PASS
@@ -312,11 +346,11 @@ Results at seed 11 (also run with seeds 1 to 3):
    * - share
      - PASS, 42 host and 14 GC grants with a share of 3
    * - full_die
-     - PASS, 2,732 reads on other dies while die 0 was full
+     - PASS, 2,678 reads on other dies while die 0 was full
    * - nstat_errors
-     - PASS, 3,353 error statuses, 1,615 reads past a held sink
+     - PASS, 3,368 error statuses, 1,679 reads past a held sink
    * - backpressure
-     - PASS, 24,936 operations
+     - PASS, 26,653 operations
 
 The share test covers host against GC only. The map share uses the same
 logic with its own credit and has no directed test yet.

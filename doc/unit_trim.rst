@@ -74,8 +74,12 @@ older command. ``bft_trim_fence`` keeps one bit per tag, set when s_cmd
 accepts a command with that tag and cleared when m_cpl carries its
 completion: a DONE record that is not DUP_TAG, or the READ_UNIT record flagged
 last. A DONE with DUP_TAG belongs to the refused copy and leaves the command
-in flight alone. When a piece with ``nsq_fence`` is taken, the set in flight
-(less a completion in the same cycle) is copied, completions clear the copy,
+in flight alone. Both handshakes are registered with their tags before the
+tag decode, because the block's readies settle late in the cycle, so the set
+follows the ports one cycle later. When a piece with ``nsq_fence`` is taken,
+the set in flight together with the registered acceptance and less the
+registered completion is copied, which covers every command accepted before
+the piece, completions clear the copy,
 and the piece issues no segment until the copy is empty, which an OR tree of
 two registered stages reports no earlier than four cycles after the copy. A
 command has had its last map operation accepted by the time it completes, so
@@ -86,7 +90,8 @@ reach the removed range.
 Issue and the row buffer
 ------------------------
 
-Operations are issued one a cycle into an output register. Each one first
+Operations are issued one a cycle into a two-entry output slice, so
+``trim_map_ready`` ends at the slice. Each one first
 reserves a place in the 16-row buffer for every row result it will return,
 which is the number of 8-entry rows between its first and last entry (one to
 eight). An operation is issued only while the rows held plus the rows reserved
@@ -97,25 +102,27 @@ in any order.
 
 A result is taken in every cycle in which ``mres_valid`` is high for client
 TRIM, because ``bft_mapc`` raises ``mres_valid`` only in the cycle that its
-result moves. Each row is packed into the buffer as one entry per masked old
-value: a NAND value becomes a decrement of its block field, which is the
+result moves. The result stream arrives late in the cycle, so a row is packed
+and registered in the cycle it is taken and enters the buffer, releases its
+reservation and counts against its range in the next. Each row is packed as
+one entry per masked old value: a NAND value becomes a decrement of its block field, which is the
 superblock, and BUFRES(s) becomes a drop of slot s. UNMAPPED and LOST values
 need nothing, and entries outside ``mres_row_mask`` are ignored.
 
 Drain and completion
 --------------------
 
-The head row gives up one decrement or drop a cycle, into the ``tcnt`` or
-``tdrop`` output register, so with both readies high the engine delivers one
-a cycle. The drain never stalls the result stream, only the issue of further
+The head row gives up one decrement or drop a cycle, into the two-entry
+``tcnt`` or ``tdrop`` output slice, so with both readies high the engine
+delivers one a cycle, and the readies end at the slices. The drain never stalls the result stream, only the issue of further
 operations once the buffer is full of reservations.
 
 Each range keeps a count of operations in flight and a flag set when its last
 segment has been issued. The row that carries ``mres_last`` of the range's
 last outstanding operation is marked final when it enters the buffer. When
-that row leaves the buffer, the drain pauses until the output registers have
-handed over every entry, and ``trdone`` (or ``nsdone`` for id 8) pulses in the
-next cycle. So the done pulse comes at least two cycles after the last row
+that row leaves the buffer, the drain pauses until both output slices are
+empty, and ``trdone`` (or ``nsdone`` for id 8) pulses in the
+next cycle. So the done pulse comes at least three cycles after the last row
 result of the range, after the journal has taken that row, and after every
 decrement and drop of the range has been accepted.
 
@@ -170,6 +177,6 @@ piece issues nothing while its fence holds.
      - a whole extent as one fenced piece, a 65,536-unit host range and a
        second piece, both generators busy
 
-At seed 11 all seven tests pass, and also at seeds 1 to 4. ns_fence finishes 40 pieces, 27 of which
+At seed 11 all seven tests pass, and also at seeds 1 to 4. ns_fence finishes 40 pieces, 29 of which
 waited for older commands, and drain_rate delivers 1.000 decrements a cycle.
 With the fence forced open, ns_fence fails at its first fenced piece.

@@ -326,26 +326,30 @@ module bft_sched_check (
   endgenerate
 
   // -------------------------------------------------------------------------
-  // Read fence: an erase leaves only after every read queued before it. An erase is
-  // counted from its acceptance to its header on the port, so a die can have one queued
-  // and one picked but still waiting for the port.
+  // Read fence: an erase leaves only after every read accepted before it on its die. An
+  // erase is counted from its acceptance to its header on the port, so a die can have
+  // erases in the source slices, one queued and one picked but still waiting for the port.
   // -------------------------------------------------------------------------
+  localparam FENCES = 8;
+
   logic [4:0] reads_queued[DIES];
-  logic [4:0] fence[DIES][2];
-  logic [1:0] erases[DIES];
-  logic [DIES-1:0] read_in;
+  logic [4:0] fence[DIES][FENCES];
+  logic [3:0] erases[DIES];
+  logic [1:0] read_in[DIES];
   logic [DIES-1:0] erase_in;
   logic [DIES-1:0] read_out;
   logic [DIES-1:0] erase_out;
 
+  // Reads of several sources can be accepted for one die in a cycle. A read and an erase
+  // accepted in the same cycle count the read as the older one.
   always_comb begin
-    read_in   = '0;
+    for (int d = 0; d < DIES; d++) read_in[d] = 2'd0;
     erase_in  = '0;
     read_out  = '0;
     erase_out = '0;
-    if (hrd_valid && hrd_ready) read_in[hrd_pua[`BFT_PUA_DIE]] = 1'b1;
-    if (gcr_valid && gcr_ready) read_in[gcr_pua[`BFT_PUA_DIE]] = 1'b1;
-    if (jop_valid && jop_ready && jop_kind == `BFT_NK_READ) read_in[jop_pua[`BFT_PUA_DIE]] = 1'b1;
+    if (hrd_valid && hrd_ready) read_in[hrd_pua[`BFT_PUA_DIE]] += 2'd1;
+    if (gcr_valid && gcr_ready) read_in[gcr_pua[`BFT_PUA_DIE]] += 2'd1;
+    if (jop_valid && jop_ready && jop_kind == `BFT_NK_READ) read_in[jop_pua[`BFT_PUA_DIE]] += 2'd1;
     if (jop_valid && jop_ready && jop_kind == `BFT_NK_ERASE) erase_in[jop_pua[`BFT_PUA_DIE]] = 1'b1;
     if (ers_valid && ers_ready) erase_in[ers_die] = 1'b1;
     for (int c = 0; c < CH; c++) begin
@@ -358,31 +362,36 @@ module bft_sched_check (
     less_one = (dec && v != 5'd0) ? v - 5'd1 : v;
   endfunction
 
+  logic [DIES-1:0] erase_two_in;
+  always_comb begin
+    erase_two_in = '0;
+    if (ers_valid && ers_ready && jop_valid && jop_ready && jop_kind == `BFT_NK_ERASE &&
+        ers_die == jop_pua[`BFT_PUA_DIE])
+      erase_two_in[ers_die] = 1'b1;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int d = 0; d < DIES; d++) begin
         reads_queued[d] <= 5'd0;
-        fence[d][0] <= 5'd0;
-        fence[d][1] <= 5'd0;
-        erases[d] <= 2'd0;
+        for (int f = 0; f < FENCES; f++) fence[d][f] <= 5'd0;
+        erases[d] <= 4'd0;
       end
     end else begin
       for (int d = 0; d < DIES; d++) begin
-        automatic logic [4:0] f0 = less_one(fence[d][0], read_out[d]);
-        automatic logic [4:0] f1 = less_one(fence[d][1], read_out[d]);
-        automatic logic [4:0] ahead = reads_queued[d] - 5'(read_out[d]);
-        reads_queued[d] <= reads_queued[d] + 5'(read_in[d]) - 5'(read_out[d]);
+        automatic logic [4:0] next_fence[FENCES];
+        automatic logic [3:0] left = erases[d] - 4'(erase_out[d]);
+        automatic logic [4:0] ahead = reads_queued[d] + 5'(read_in[d]) - 5'(read_out[d]);
+        reads_queued[d] <= ahead;
+        for (int f = 0; f < FENCES; f++) next_fence[f] = less_one(fence[d][f], read_out[d]);
         if (erase_out[d]) begin
-          f0 = f1;
-          f1 = 5'd0;
+          for (int f = 0; f < FENCES - 1; f++) next_fence[f] = next_fence[f+1];
+          next_fence[FENCES-1] = 5'd0;
         end
-        if (erase_in[d]) begin
-          if (erases[d] - 2'(erase_out[d]) == 2'd0) f0 = ahead;
-          else f1 = ahead;
-        end
-        fence[d][0] <= f0;
-        fence[d][1] <= f1;
-        erases[d]   <= erases[d] + 2'(erase_in[d]) - 2'(erase_out[d]);
+        if (erase_in[d] && left < 4'(FENCES)) next_fence[left] = ahead;
+        if (erase_two_in[d] && left + 4'd1 < 4'(FENCES)) next_fence[left+1] = ahead;
+        for (int f = 0; f < FENCES; f++) fence[d][f] <= next_fence[f];
+        erases[d] <= left + 4'(erase_in[d]) + 4'(erase_two_in[d]);
       end
     end
   end
@@ -393,10 +402,7 @@ module bft_sched_check (
       a_erase_fence :
       assert property (@(posedge clk) disable iff (!rst_n) erase_out[gd] |-> fence[gd][0] == 5'd0);
       a_erase_count :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          erase_in[gd] |-> erases[gd] - 2'(erase_out[gd]) < 2'd2);
-      a_one_enqueue :
-      assert property (@(posedge clk) disable iff (!rst_n) !(read_in[gd] && erase_in[gd]));
+      assert property (@(posedge clk) disable iff (!rst_n) erases[gd] <= 4'(FENCES - 2));
       a_urgent_suspends :
       assert property (@(posedge clk) disable iff (!rst_n)
           die_urgent_suspends[gd*4+:4] <= reg_urgent_suspends);

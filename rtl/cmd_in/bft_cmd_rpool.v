@@ -335,6 +335,7 @@ module bft_cmd_rpool (
   reg               s1_valid_reg;
   reg  [     D-1:0] s1_grant_reg;
   reg               p1_valid_reg;
+  reg  [     D-1:0] p1_grant_reg;
   reg  [   P_W-1:0] p1_index_reg;
   reg  [  FG_W-1:0] p1_gen_reg;
   reg  [  FG_W-1:0] fence_gen_reg;
@@ -351,7 +352,10 @@ module bft_cmd_rpool (
   // so the arbiter and the head multiplexer never share a cycle with the RAM
   // address. A die in S1 is kept out of the choice until its head is reloaded.
   wire [     D-1:0] in_s1 = s1_valid_reg ? s1_grant_reg : {D{1'b0}};
-  wire [     D-1:0] candidates = nonempty & hrd_space & ~held_reg & ~in_s1;
+  // hrd_space is a credit for one read, so a die is offered again only once its
+  // previous read has left on hrd
+  wire [     D-1:0] in_p1 = p1_valid_reg ? p1_grant_reg : {D{1'b0}};
+  wire [     D-1:0] candidates = nonempty & hrd_space & ~held_reg & ~in_s1 & ~in_p1;
   wire [     D-1:0] grant;
   wire              grant_any;
   wire              pick = s1_valid_reg && (!p1_valid_reg || hrd_ready);
@@ -483,6 +487,7 @@ module bft_cmd_rpool (
 
   always @(posedge clk) begin
     if (pick) begin
+      p1_grant_reg <= s1_grant_reg;
       p1_index_reg <= pick_index;
       p1_gen_reg   <= pick_gen;
     end

@@ -181,69 +181,190 @@ module bft_sched (
   end
 
   // -------------------------------------------------------------------------
-  // Admission and per-channel enqueue arbitration
+  // Source slices
   // -------------------------------------------------------------------------
-  wire [DIES-1:0] adm_read;
-  wire [DIES-1:0] adm_hg;
-  wire [DIES-1:0] adm_me;
-  wire [DIES-1:0] adm_erase;
+  // Each source is taken into a two-entry slice, so every ready is a flop and the
+  // admission below starts from registers. The die is kept as a channel one-hot and a
+  // one-hot of the die within its channel, which shortens the admission pick.
+  localparam SLW = PW + KW + 1 + 3 + 8 + 8;
+  localparam SL_LIST = PW;
+  localparam SL_URGENT = PW + KW;
+  localparam SL_LOCAL = PW + KW + 1;
+  localparam SL_LOCAL_HOT = PW + KW + 4;
+  localparam SL_CHAN_HOT = PW + KW + 12;
 
-  reg [SRCS-1:0] src_adm;
-  integer s;
-  always @(*) begin
-    for (s = 0; s < SRCS; s = s + 1) begin
-      case (src_list[s])
-        `BFT_SQ_READ:  src_adm[s] = adm_read[src_die[s]];
-        `BFT_SQ_MJ:    src_adm[s] = adm_me[src_die[s]];
-        `BFT_SQ_ERASE: src_adm[s] = adm_erase[src_die[s]];
-        default:       src_adm[s] = adm_hg[src_die[s]];
-      endcase
-    end
-  end
+  reg  [     SRCS-1:0] src_pop;
+  wire [     SRCS-1:0] src_ready;
+  wire [     SRCS-1:0] head_valid;
+  wire [ SRCS*SLW-1:0] head_data;
+  // dies with a read in each slice; the program and erase slices never hold one
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SRCS*DIES-1:0] read_dies;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  reg  [SRCS-1:0] enq_request [0:CH-1];
-  wire [SRCS-1:0] enq_grant   [0:CH-1];
-  wire [CH-1:0]   enq_any;
-  integer c;
-  always @(*) begin
-    for (c = 0; c < CH; c = c + 1) begin
-      for (s = 0; s < SRCS; s = s + 1) begin
-        enq_request[c][s] = port_open && src_valid[s] && src_adm[s] && (src_die[s][2:0] == c[2:0]);
+  function [DIES-1:0] die_vector;
+    input [SLW-1:0] word;
+    integer j;
+    integer k;
+    begin
+      die_vector = {DIES{1'b0}};
+      for (j = 0; j < 8; j = j + 1) begin
+        for (k = 0; k < CH; k = k + 1) begin
+          die_vector[j*CH+k] = word[SL_LOCAL_HOT+j] && word[SL_CHAN_HOT+k];
+        end
       end
     end
-  end
+  endfunction
 
-  reg [SRCS-1:0] src_ready;
-  always @(*) begin
-    src_ready = {SRCS{1'b0}};
-    for (c = 0; c < CH; c = c + 1) src_ready = src_ready | enq_grant[c];
-  end
+  genvar gs;
+  generate
+    for (gs = 0; gs < SRCS; gs = gs + 1) begin : g_src
+      reg head_valid_reg;
+      reg [SLW-1:0] head_data_reg;
+      reg skid_valid_reg;
+      reg [SLW-1:0] skid_data_reg;
+      wire [7:0] chan_hot = 8'd1 << src_die[gs][2:0];
+      wire [7:0] local_hot = 8'd1 << src_die[gs][5:3];
+      wire [SLW-1:0] word = {
+        chan_hot, local_hot, src_die[gs][5:3], src_urgent[gs], src_list[gs], src_payload[gs]
+      };
+      wire take = src_valid[gs] && src_ready[gs];
+      wire head_free = !head_valid_reg || src_pop[gs];
+      wire head_read = head_valid_reg && (head_data_reg[SL_LIST+:KW] == `BFT_SQ_READ);
+      wire skid_read = skid_valid_reg && (skid_data_reg[SL_LIST+:KW] == `BFT_SQ_READ);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          head_valid_reg <= 1'b0;
+          skid_valid_reg <= 1'b0;
+        end else if (head_free) begin
+          head_valid_reg <= skid_valid_reg || take;
+          skid_valid_reg <= 1'b0;
+        end else if (take) begin
+          skid_valid_reg <= 1'b1;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (head_free) head_data_reg <= skid_valid_reg ? skid_data_reg : word;
+        if (!head_free && take) skid_data_reg <= word;
+      end
+
+      assign src_ready[gs] = port_open && !skid_valid_reg;
+      assign head_valid[gs] = head_valid_reg;
+      assign head_data[gs*SLW+:SLW] = head_data_reg;
+      wire [DIES-1:0] head_dies = die_vector(head_data_reg);
+      wire [DIES-1:0] skid_dies = die_vector(skid_data_reg);
+      assign read_dies[gs*DIES+:DIES] = ({DIES{head_read}} & head_dies) |
+                                        ({DIES{skid_read}} & skid_dies);
+    end
+  endgenerate
 
   assign hrd_ready = src_ready[SRC_HRD];
   assign prg_ready = src_ready[SRC_PRG];
   assign ers_ready = src_ready[SRC_ERS];
   assign jop_ready = src_ready[SRC_JOP];
   assign gcr_ready = src_ready[SRC_GCR];
-  assign hrd_space = adm_read;
+
+  // -------------------------------------------------------------------------
+  // Admission and per-channel enqueue arbitration
+  // -------------------------------------------------------------------------
+  wire    [DIES-1:0] adm_host;
+  wire    [DIES-1:0] adm_read;
+  wire    [DIES-1:0] adm_hg;
+  wire    [DIES-1:0] adm_me;
+  wire    [DIES-1:0] adm_erase;
+
+  // registered enqueues, one per channel, written into the die queues a cycle later
+  reg     [  CH-1:0] enq_valid_reg;
+  reg     [  CH-1:0] enq_host_reg;
+  reg     [     2:0] enq_local_reg    [0:CH-1];
+  reg     [     7:0] enq_local_hot_reg[0:CH-1];
+  reg     [  KW-1:0] enq_list_reg     [0:CH-1];
+  reg     [  CH-1:0] enq_urgent_reg;
+  reg     [  PW-1:0] enq_payload_reg  [0:CH-1];
+
+  // A die that takes an enqueue this cycle has admission flags that do not count it yet,
+  // so it is closed to every source for that cycle.
+  reg     [DIES-1:0] enq_landing;
+  reg     [DIES-1:0] host_landing;
+  integer            c;
+  integer            n;
+  always @(*) begin
+    for (n = 0; n < 8; n = n + 1) begin
+      for (c = 0; c < CH; c = c + 1) begin
+        enq_landing[n*CH+c]  = enq_valid_reg[c] && enq_local_hot_reg[c][n];
+        host_landing[n*CH+c] = enq_valid_reg[c] && enq_host_reg[c] && enq_local_hot_reg[c][n];
+      end
+    end
+  end
+
+  // reads still in a slice, which an erase for the same die must not pass
+  wire [DIES-1:0] hrd_held = read_dies[SRC_HRD*DIES+:DIES];
+  wire [DIES-1:0] gcr_held = read_dies[SRC_GCR*DIES+:DIES];
+  wire [DIES-1:0] jop_held = read_dies[SRC_JOP*DIES+:DIES];
+
+  // A set bit is a credit for one host read. It drops while a host read for the die is in
+  // the slice or landing, and the die queue keeps a slot and a read place for it.
+  assign hrd_space = adm_host & ~hrd_held & ~host_landing;
+
+  reg     [DIES-1:0] src_open   [0:SRCS-1];
+  reg     [SRCS-1:0] enq_request[  0:CH-1];
+  wire    [SRCS-1:0] enq_grant  [  0:CH-1];
+  wire    [  CH-1:0] enq_any;
+  reg     [     7:0] open_local;
+  integer            s;
+  always @(*) begin
+    for (s = 0; s < SRCS; s = s + 1) begin
+      case (head_data[s*SLW+SL_LIST+:KW])
+        `BFT_SQ_READ: src_open[s] = (s == SRC_HRD) ? adm_host : adm_read;
+        `BFT_SQ_MJ: src_open[s] = adm_me;
+        `BFT_SQ_ERASE:
+        src_open[s] = adm_erase & ~hrd_held & ~gcr_held &
+                                     ((s == SRC_JOP) ? {DIES{1'b1}} : ~jop_held);
+        default: src_open[s] = adm_hg;
+      endcase
+      src_open[s] = src_open[s] & ~enq_landing;
+    end
+    for (c = 0; c < CH; c = c + 1) begin
+      for (s = 0; s < SRCS; s = s + 1) begin
+        for (n = 0; n < 8; n = n + 1) open_local[n] = src_open[s][n*CH+c];
+        enq_request[c][s] = head_valid[s] && head_data[s*SLW+SL_CHAN_HOT+c] &&
+                            |(open_local & head_data[s*SLW+SL_LOCAL_HOT+:8]);
+      end
+    end
+  end
+
+  always @(*) begin
+    src_pop = {SRCS{1'b0}};
+    for (c = 0; c < CH; c = c + 1) src_pop = src_pop | enq_grant[c];
+  end
 
   // winner of each channel
-  reg [`BFT_DIE_W-1:0] enq_die    [0:CH-1];
-  reg [        KW-1:0] enq_list   [0:CH-1];
-  reg [        CH-1:0] enq_urgent;
-  reg [        PW-1:0] enq_payload[0:CH-1];
+  reg [SLW-1:0] enq_word[0:CH-1];
   always @(*) begin
     for (c = 0; c < CH; c = c + 1) begin
-      enq_die[c]     = {`BFT_DIE_W{1'b0}};
-      enq_list[c]    = `BFT_SQ_READ;
-      enq_urgent[c]  = 1'b0;
-      enq_payload[c] = {PW{1'b0}};
+      enq_word[c] = {SLW{1'b0}};
       for (s = 0; s < SRCS; s = s + 1) begin
-        if (enq_grant[c][s]) begin
-          enq_die[c]     = src_die[s];
-          enq_list[c]    = src_list[s];
-          enq_urgent[c]  = src_urgent[s];
-          enq_payload[c] = src_payload[s];
-        end
+        if (enq_grant[c][s]) enq_word[c] = enq_word[c] | head_data[s*SLW+:SLW];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) enq_valid_reg <= {CH{1'b0}};
+    else enq_valid_reg <= enq_any;
+  end
+
+  always @(posedge clk) begin
+    for (c = 0; c < CH; c = c + 1) begin
+      if (enq_any[c]) begin
+        enq_host_reg[c]      <= enq_grant[c][SRC_HRD];
+        enq_local_reg[c]     <= enq_word[c][SL_LOCAL+:3];
+        enq_local_hot_reg[c] <= enq_word[c][SL_LOCAL_HOT+:8];
+        enq_list_reg[c]      <= enq_word[c][SL_LIST+:KW];
+        enq_urgent_reg[c]    <= enq_word[c][SL_URGENT];
+        enq_payload_reg[c]   <= enq_word[c][PW-1:0];
       end
     end
   end
@@ -307,10 +428,11 @@ module bft_sched (
           .reg_host_share      (reg_host_share),
           .reg_map_share       (reg_map_share),
           .mj_urgent           (mj_urgent),
-          .enq_valid           (enq_any[CHN] && (enq_die[CHN] == gd[`BFT_DIE_W-1:0])),
-          .enq_list            (enq_list[CHN]),
-          .enq_urgent          (enq_urgent[CHN]),
+          .enq_valid           (enq_valid_reg[CHN] && enq_local_hot_reg[CHN][LOCAL]),
+          .enq_list            (enq_list_reg[CHN]),
+          .enq_urgent          (enq_urgent_reg[CHN]),
           .enq_slot            (enq_slot[gd*SW+:SW]),
+          .adm_host            (adm_host[gd]),
           .adm_read            (adm_read[gd]),
           .adm_hg              (adm_hg[gd]),
           .adm_me              (adm_me[gd]),
@@ -358,7 +480,7 @@ module bft_sched (
           local_ok[j]          = dec_ok[j*CH+gc];
           local_kind[j*KW+:KW] = dec_kind[(j*CH+gc)*KW+:KW];
           local_slot[j*SW+:SW] = dec_slot[(j*CH+gc)*SW+:SW];
-          if (enq_die[gc][5:3] == j[2:0]) slot_for_enq = enq_slot[(j*CH+gc)*SW+:SW];
+          if (enq_local_hot_reg[gc][j]) slot_for_enq = enq_slot[(j*CH+gc)*SW+:SW];
         end
       end
 
@@ -378,9 +500,9 @@ module bft_sched (
       ) u_chan (
           .clk        (clk),
           .rst_n      (rst_n),
-          .enq_valid  (enq_any[gc]),
-          .enq_addr   ({enq_die[gc][5:3], slot_for_enq}),
-          .enq_payload(enq_payload[gc]),
+          .enq_valid  (enq_valid_reg[gc]),
+          .enq_addr   ({enq_local_reg[gc], slot_for_enq}),
+          .enq_payload(enq_payload_reg[gc]),
           .dec_ok     (local_ok),
           .dec_kind   (local_kind),
           .dec_slot   (local_slot),

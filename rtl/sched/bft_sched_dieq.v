@@ -21,6 +21,7 @@ module bft_sched_dieq (
     input  wire [`BFT_SQ_KIND_W-1:0] enq_list,
     input  wire                      enq_urgent,
     output wire [`BFT_SQ_SLOT_W-1:0] enq_slot,
+    output wire                      adm_host,
     output wire                      adm_read,
     output wire                      adm_hg,
     output wire                      adm_me,
@@ -60,6 +61,7 @@ module bft_sched_dieq (
   reg [SW-1:0] tail_reg[0:LISTS-1];
   reg [4:0] count_reg[0:LISTS-1];
   reg [SW-1:0] alloc_slot_reg;
+  reg adm_host_reg;
   reg adm_read_reg;
   reg adm_hg_reg;
   reg adm_me_reg;
@@ -299,10 +301,16 @@ module bft_sched_dieq (
   wire [4:0] hg_next = count_next[L_HOST] + count_next[L_GC];
   wire me_empty_next = (count_next[L_MJ] == 5'd0) && !erase_valid_next;
 
+  // While a host read may still be admitted, one slot and one read place stay free for
+  // it, so a host read that holds a credit is never refused by the die.
+  wire host_next = (count_next[L_READ] < `BFT_SQ_READ_MAX) && (free_next != 5'd0);
+  wire [4:0] keep_next = {4'd0, host_next};
+
   always @(posedge clk) begin
     if (!rst_n) begin
       slot_valid_reg <= {SLOTS{1'b0}};
       alloc_slot_reg <= {SW{1'b0}};
+      adm_host_reg   <= 1'b0;
       adm_read_reg   <= 1'b0;
       adm_hg_reg     <= 1'b0;
       adm_me_reg     <= 1'b0;
@@ -310,10 +318,12 @@ module bft_sched_dieq (
     end else begin
       slot_valid_reg <= slot_valid_next;
       alloc_slot_reg <= alloc_next;
-      adm_read_reg   <= (count_next[L_READ] < `BFT_SQ_READ_MAX) && (free_next != 5'd0);
-      adm_hg_reg     <= (hg_next < `BFT_SQ_HG_MAX) && (free_next > (me_empty_next ? 5'd1 : 5'd0));
-      adm_me_reg     <= free_next != 5'd0;
-      adm_erase_reg  <= (free_next != 5'd0) && !erase_valid_next;
+      adm_host_reg <= host_next;
+      adm_read_reg <= (count_next[L_READ] < `BFT_SQ_READ_MAX - 1) && (free_next > keep_next);
+      adm_hg_reg     <= (hg_next < `BFT_SQ_HG_MAX) &&
+                        (free_next > keep_next + (me_empty_next ? 5'd1 : 5'd0));
+      adm_me_reg <= free_next > keep_next;
+      adm_erase_reg <= (free_next > keep_next) && !erase_valid_next;
     end
   end
 
@@ -322,6 +332,7 @@ module bft_sched_dieq (
   end
 
   assign enq_slot  = alloc_slot_reg;
+  assign adm_host  = adm_host_reg;
   assign adm_read  = adm_read_reg;
   assign adm_hg    = adm_hg_reg;
   assign adm_me    = adm_me_reg;

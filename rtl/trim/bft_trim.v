@@ -149,12 +149,11 @@ module bft_trim (
   wire [   ROW_CNT_W:0] credit_need = {1'b0, buf_count} + {1'b0, reserved_reg} + {2'b00, seg_rows};
   wire                  credit_ok = (credit_need <= ROW_DEPTH[ROW_CNT_W:0]);
 
-  reg                   map_valid_reg;
-  reg  [`BFT_GMI_W-1:0] map_gmi_reg;
-  reg  [           5:0] map_last_reg;
-  reg  [      ID_W-1:0] map_id_reg;
+  wire                  map_free;
+  wire [`BFT_GMI_W-1:0] map_gmi;
+  wire [           5:0] map_last;
+  wire [      ID_W-1:0] map_id;
 
-  wire                  map_free = !map_valid_reg || trim_map_ready;
   wire                  issue = (host_can || ns_can) && map_free && credit_ok;
   wire                  issue_host = issue && !use_ns;
   wire                  issue_ns = issue && use_ns;
@@ -168,10 +167,16 @@ module bft_trim (
   reg [OUT_W-1:0] outstanding_reg[0:IDS-1];
   reg [IDS-1:0] issued_all_reg;
 
-  wire             take = mres_valid && trim_mres_ready && (mres_client == `BFT_MCL_TRIM) &&
-                          (mres_op == `BFT_MOP_UNMAP);
-  wire [ID_W-1:0] take_id = mres_ctx[ID_W-1:0];
-  wire             take_final = mres_last && issued_all_reg[take_id] &&
+  // A row result is packed and registered in the cycle it arrives and counted in the next,
+  // because the result stream comes late in the cycle from the map cache.
+  wire             mres_take = mres_valid && trim_mres_ready && (mres_client == `BFT_MCL_TRIM) &&
+                               (mres_op == `BFT_MOP_UNMAP);
+  reg take_reg;
+  reg [ID_W-1:0] take_id_reg;
+  reg take_last_reg;
+  wire take = take_reg;
+  wire [ID_W-1:0] take_id = take_id_reg;
+  wire             take_final = take_last_reg && issued_all_reg[take_id] &&
                                 (outstanding_reg[take_id] == {{(OUT_W - 1) {1'b0}}, 1'b1});
 
   always @(posedge clk) begin
@@ -237,21 +242,19 @@ module bft_trim (
       .clear    (fence_clear)
   );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      map_valid_reg <= 1'b0;
-      map_gmi_reg   <= {`BFT_GMI_W{1'b0}};
-      map_last_reg  <= 6'd0;
-      map_id_reg    <= {ID_W{1'b0}};
-    end else if (issue) begin
-      map_valid_reg <= 1'b1;
-      map_gmi_reg   <= cur_gmi;
-      map_last_reg  <= seg_last;
-      map_id_reg    <= cur_id;
-    end else if (trim_map_ready) begin
-      map_valid_reg <= 1'b0;
-    end
-  end
+  // operations leave through a two-entry slice, so the map-cache ready ends there
+  bft_skid #(
+      .WIDTH(`BFT_GMI_W + 6 + ID_W)
+  ) u_map (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(issue),
+      .s_ready(map_free),
+      .s_data ({cur_gmi, seg_last, cur_id}),
+      .m_valid(trim_map_valid),
+      .m_ready(trim_map_ready),
+      .m_data ({map_gmi, map_last, map_id})
+  );
 
   integer k;
   always @(posedge clk) begin
@@ -260,9 +263,9 @@ module bft_trim (
       for (k = 0; k < IDS; k = k + 1) outstanding_reg[k] <= {OUT_W{1'b0}};
     end else begin
       for (k = 0; k < IDS; k = k + 1) begin
-        if (issue && (cur_id == k[ID_W-1:0]) && !(take && mres_last && (take_id == k[ID_W-1:0])))
+        if (issue && (cur_id == k[ID_W-1:0]) && !(take && take_last_reg && (take_id == k[ID_W-1:0])))
           outstanding_reg[k] <= outstanding_reg[k] + 1'b1;
-        else if (!(issue && (cur_id == k[ID_W-1:0])) && take && mres_last &&
+        else if (!(issue && (cur_id == k[ID_W-1:0])) && take && take_last_reg &&
                  (take_id == k[ID_W-1:0]))
           outstanding_reg[k] <= outstanding_reg[k] - 1'b1;
       end
@@ -279,12 +282,11 @@ module bft_trim (
                          (take ? {{(ROW_CNT_W - 1) {1'b0}}, 1'b1} : {ROW_CNT_W{1'b0}});
   end
 
-  assign trim_map_valid  = map_valid_reg;
   assign trim_map_op     = `BFT_MOP_UNMAP;
-  assign trim_map_gmi    = map_gmi_reg;
-  assign trim_map_value  = {{(`BFT_PUA_W - 6) {1'b0}}, map_last_reg};
+  assign trim_map_gmi    = map_gmi;
+  assign trim_map_value  = {{(`BFT_PUA_W - 6) {1'b0}}, map_last};
   assign trim_map_expect = {`BFT_PUA_W{1'b0}};
-  assign trim_map_ctx    = {{(`BFT_MCTX_W - ID_W) {1'b0}}, map_id_reg};
+  assign trim_map_ctx    = {{(`BFT_MCTX_W - ID_W) {1'b0}}, map_id};
   assign trim_mres_ready = rst_n;
 
   // pack each row result
@@ -305,6 +307,27 @@ module bft_trim (
     end
   end
 
+  reg [       ROWS-1:0] take_pending_reg;
+  reg [       ROWS-1:0] take_bufres_reg;
+  reg [ROWS*ROW_HI-1:0] take_hi_reg;
+  reg [     ROWS*2-1:0] take_lo_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) take_reg <= 1'b0;
+    else take_reg <= mres_take;
+  end
+
+  always @(posedge clk) begin
+    if (mres_take) begin
+      take_id_reg      <= mres_ctx[ID_W-1:0];
+      take_last_reg    <= mres_last;
+      take_pending_reg <= pack_pending;
+      take_bufres_reg  <= pack_bufres;
+      take_hi_reg      <= pack_hi;
+      take_lo_reg      <= pack_lo;
+    end
+  end
+
   wire               buf_ready;
   wire               head_valid;
   wire [ENTRY_W-1:0] head;
@@ -318,7 +341,7 @@ module bft_trim (
       .rst_n  (rst_n),
       .s_valid(take),
       .s_ready(buf_ready),
-      .s_data ({take_final, take_id, pack_pending, pack_bufres, pack_hi, pack_lo}),
+      .s_data ({take_final, take_id, take_pending_reg, take_bufres_reg, take_hi_reg, take_lo_reg}),
       .m_valid(head_valid),
       .m_ready(head_pop),
       .m_data (head),
@@ -338,10 +361,6 @@ module bft_trim (
   reg     [       ID_W-1:0] done_id_reg;
   reg                       trdone_reg;
   reg     [  HOST_ID_W-1:0] trdone_id_reg;
-  reg                       tcnt_valid_reg;
-  reg     [  `BFT_SB_W-1:0] tcnt_sb_reg;
-  reg                       tdrop_valid_reg;
-  reg     [`BFT_SLOT_W-1:0] tdrop_slot_reg;
 
   wire    [       ROWS-1:0] left = head_pending & ~done_mask_reg;
   reg     [            2:0] sel;
@@ -357,13 +376,13 @@ module bft_trim (
   wire sel_bufres = head_bufres[sel];
   wire [ROW_HI-1:0] sel_hi = head_hi[sel*ROW_HI+:ROW_HI];
   wire [1:0] sel_lo = head_lo[sel*2+:2];
-  wire tcnt_free = !tcnt_valid_reg || tcnt_ready;
-  wire tdrop_free = !tdrop_valid_reg || tdrop_ready;
+  wire tcnt_free;
+  wire tdrop_free;
   wire drain_on = head_valid && !done_wait_reg;
   wire emit = drain_on && (left != {ROWS{1'b0}}) && (sel_bufres ? tdrop_free : tcnt_free);
   wire [ROWS-1:0] left_after = left & ~(emit ? sel_bit : {ROWS{1'b0}});
   assign head_pop = drain_on && (left_after == {ROWS{1'b0}});
-  wire done_fire = done_wait_reg && tcnt_free && tdrop_free;
+  wire done_fire = done_wait_reg && !tcnt_valid && !tdrop_valid;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -392,32 +411,34 @@ module bft_trim (
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      tcnt_valid_reg  <= 1'b0;
-      tcnt_sb_reg     <= {`BFT_SB_W{1'b0}};
-      tdrop_valid_reg <= 1'b0;
-      tdrop_slot_reg  <= {`BFT_SLOT_W{1'b0}};
-    end else begin
-      if (emit && !sel_bufres) begin
-        tcnt_valid_reg <= 1'b1;
-        tcnt_sb_reg    <= sel_hi;
-      end else if (tcnt_ready) begin
-        tcnt_valid_reg <= 1'b0;
-      end
-      if (emit && sel_bufres) begin
-        tdrop_valid_reg <= 1'b1;
-        tdrop_slot_reg  <= {sel_hi, sel_lo};
-      end else if (tdrop_ready) begin
-        tdrop_valid_reg <= 1'b0;
-      end
-    end
-  end
+  // Decrements and drops leave through two-entry slices, so the drain sees only flops and
+  // the readies of the count and slot units end at the slices.
+  bft_skid #(
+      .WIDTH(`BFT_SB_W)
+  ) u_tcnt (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(emit && !sel_bufres),
+      .s_ready(tcnt_free),
+      .s_data (sel_hi),
+      .m_valid(tcnt_valid),
+      .m_ready(tcnt_ready),
+      .m_data (tcnt_sb)
+  );
 
-  assign tcnt_valid   = tcnt_valid_reg;
-  assign tcnt_sb      = tcnt_sb_reg;
-  assign tdrop_valid  = tdrop_valid_reg;
-  assign tdrop_slot   = tdrop_slot_reg;
+  bft_skid #(
+      .WIDTH(`BFT_SLOT_W)
+  ) u_tdrop (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(emit && sel_bufres),
+      .s_ready(tdrop_free),
+      .s_data ({sel_hi, sel_lo}),
+      .m_valid(tdrop_valid),
+      .m_ready(tdrop_ready),
+      .m_data (tdrop_slot)
+  );
+
   assign trdone_valid = trdone_reg;
   assign trdone_id    = trdone_id_reg;
   assign nsdone_valid = nsdone_reg;
@@ -426,7 +447,7 @@ module bft_trim (
   reg segment_event_reg;
   always @(posedge clk) begin
     if (!rst_n) segment_event_reg <= 1'b0;
-    else segment_event_reg <= map_valid_reg && trim_map_ready;
+    else segment_event_reg <= trim_map_valid && trim_map_ready;
   end
 
   assign trim_events = {trdone_reg, segment_event_reg};

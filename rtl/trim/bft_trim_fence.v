@@ -33,10 +33,35 @@ module bft_trim_fence (
        ((cpl_type == `BFT_CPLT_UNIT) && cpl_data[`BFT_CPL_LAST]));
   wire [`BFT_TAG_W-1:0] finish_tag = cpl_data[`BFT_CPL_TAG];
 
+  // The handshakes are registered before the tag decode, because the block's readies
+  // settle late in the cycle. A start copies the set as it will be after the registered
+  // acceptance, so it still covers every command accepted before it.
+  reg accept_reg;
+  reg finish_reg;
+  reg [`BFT_TAG_W-1:0] accept_tag_reg;
+  reg [`BFT_TAG_W-1:0] finish_tag_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      accept_reg <= 1'b0;
+      finish_reg <= 1'b0;
+    end else begin
+      accept_reg <= accept;
+      finish_reg <= finish;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (accept) accept_tag_reg <= cmd_tag;
+    if (finish) finish_tag_reg <= finish_tag;
+  end
+
   reg [TAGS-1:0] inflight_reg;
   reg [TAGS-1:0] older_reg;
-  wire [TAGS-1:0] finish_mask = finish ? ({{(TAGS - 1) {1'b0}}, 1'b1} << finish_tag) : {TAGS{1'b0}};
-  wire [TAGS-1:0] accept_mask = accept ? ({{(TAGS - 1) {1'b0}}, 1'b1} << cmd_tag) : {TAGS{1'b0}};
+  wire [TAGS-1:0] finish_mask = finish_reg ? ({{(TAGS - 1) {1'b0}}, 1'b1} << finish_tag_reg) :
+                                             {TAGS{1'b0}};
+  wire [TAGS-1:0] accept_mask = accept_reg ? ({{(TAGS - 1) {1'b0}}, 1'b1} << accept_tag_reg) :
+                                             {TAGS{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -44,7 +69,7 @@ module bft_trim_fence (
       older_reg    <= {TAGS{1'b0}};
     end else begin
       inflight_reg <= (inflight_reg & ~finish_mask) | accept_mask;
-      if (start) older_reg <= inflight_reg & ~finish_mask;
+      if (start) older_reg <= (inflight_reg | accept_mask) & ~finish_mask;
       else older_reg <= older_reg & ~finish_mask;
     end
   end

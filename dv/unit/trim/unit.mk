@@ -1,7 +1,7 @@
 # Trim engine testbench
 TRIM_BUILD := $(BUILD)/unit/trim
 TRIM_SEED  ?= 11
-TRIM_SRCS  := rtl/common/bft_fifo.v rtl/trim/bft_trim_fence.v rtl/trim/bft_trim.v
+TRIM_SRCS  := rtl/common/bft_fifo.v rtl/common/bft_skid.v rtl/trim/bft_trim_fence.v rtl/trim/bft_trim.v
 TRIM_SVA   := dv/sva/bft_hs_check.sv dv/sva/bft_fifo_check.sv dv/sva/bft_cfg_check.sv \
               dv/sva/bft_csr_check.sv dv/sva/bft_trim_check.sv dv/sva/bft_common_bind.sv \
               dv/sva/bft_cfg_csr_trim_bind.sv

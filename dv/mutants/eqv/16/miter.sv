@@ -24,6 +24,7 @@ module miter (
 );
 
   wire [`BFT_SQ_SLOT_W-1:0] gold_enq_slot, gate_enq_slot;
+  wire gold_adm_host, gate_adm_host;
   wire gold_adm_read, gate_adm_read;
   wire gold_adm_hg, gate_adm_hg;
   wire gold_adm_me, gate_adm_me;
@@ -50,6 +51,7 @@ module miter (
       .enq_list            (enq_list),
       .enq_urgent          (enq_urgent),
       .enq_slot            (gold_enq_slot),
+      .adm_host            (gold_adm_host),
       .adm_read            (gold_adm_read),
       .adm_hg              (gold_adm_hg),
       .adm_me              (gold_adm_me),
@@ -83,6 +85,7 @@ module miter (
       .enq_list            (enq_list),
       .enq_urgent          (enq_urgent),
       .enq_slot            (gate_enq_slot),
+      .adm_host            (gate_adm_host),
       .adm_read            (gate_adm_read),
       .adm_hg              (gate_adm_hg),
       .adm_me              (gate_adm_me),
@@ -110,7 +113,8 @@ module miter (
   // the channel arbiter grants only a die whose decision is still good
   always @(*) if (reset_seen) assume (!pick || gold_dec_ok);
 
-  wire same = gold_enq_slot == gate_enq_slot && gold_adm_read == gate_adm_read &&
+  wire same = gold_enq_slot == gate_enq_slot && gold_adm_host == gate_adm_host &&
+      gold_adm_read == gate_adm_read &&
       gold_adm_hg == gate_adm_hg && gold_adm_me == gate_adm_me &&
       gold_adm_erase == gate_adm_erase && gold_dec_ok == gate_dec_ok &&
       gold_dec_kind == gate_dec_kind && gold_dec_slot == gate_dec_slot &&
@@ -141,6 +145,7 @@ module miter (
       gold.slot_valid_reg == gate.slot_valid_reg &&
       gold.slot_urgent_reg == gate.slot_urgent_reg &&
       gold.alloc_slot_reg == gate.alloc_slot_reg &&
+      gold.adm_host_reg == gate.adm_host_reg &&
       gold.adm_read_reg == gate.adm_read_reg &&
       gold.adm_hg_reg == gate.adm_hg_reg &&
       gold.adm_me_reg == gate.adm_me_reg &&
