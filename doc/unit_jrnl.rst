@@ -45,7 +45,10 @@ The unit is split into these modules:
      - dirty bitmap of map page groups (RAM), marks, scan, format clear
    * - bft_jrnl_ckpt_full
      - marks of every group that the live directory names, before a full
-       round
+       round, or of the groups with a page in one superblock, before a
+       reclaim
+   * - bft_jrnl_reclaim
+     - queue of closed map/journal superblocks, reclaim request and release
    * - bft_jrnl_ckpt_pages
      - bitmap scan, COPY operations, staging groups
    * - bft_jrnl_ckpt_ring
@@ -193,10 +196,15 @@ that the record leaves. A force is held until the collector can act on it, and t
 
 A forced close sets flag bit 0 of the unit header. ``mj_urgent`` is high from
 the cycle after the forced unit (or the urgent target) closes until it
-retires. ``bft_alloc`` then pads and issues the stream's partial group, and
-``bft_sched`` treats queued map/journal groups as urgent. With an idle die and
-tPROG 8,000, a FLUSH is durable within 9,424 cycles of the pulse (measured
-9,049).
+retires, and ``bft_sched`` treats queued map/journal groups as urgent while it
+is high. ``mj_pad`` goes to the ``mj_urgent`` input of ``bft_alloc``, which
+pads and issues the stream's partial group while it is high. It is high only
+until the urgent target has its position, because the target is then in an
+issued group, and padding the group of every later unit while the target
+programs would spend a whole program group on each unit. During a round the
+checkpoint pages arrive one by one, so most of the stream would be padding.
+With an idle die and tPROG 8,000, a FLUSH is durable within 9,424 cycles of
+the pulse (measured 9,048).
 
 Checkpoint rounds
 -----------------
@@ -283,7 +291,79 @@ candidate on the requested die or on a die set in ``root_retired``.
 ``wl_ckpt_done`` pulses on the second root, or on a first root that failed,
 with ``wl_ckpt_fail`` set in that case. The request is held until done and
 then dropped for at least one cycle. No test drives a full round yet, neither
-the unit testbench nor a top-level test, so this path has only been linted.
+the unit testbench nor a top-level test. The marking walk and the two rounds
+are shared with the reclaim below, which the mj_reclaim test drives.
+
+Map/journal reclaim
+^^^^^^^^^^^^^^^^^^^
+
+Every superblock that the map/journal stream fills is closed by ``bft_alloc``
+as a map/journal superblock, which ``bft_sbt`` keeps in state MAPJ, outside
+the victim index, because roots and the journal may still need it. We reclaim
+these superblocks in normal operation, oldest first, so that the stream does
+not eat the free pool. ``bft_jrnl_reclaim`` watches the closes on their way to
+``bft_sbt`` (``mjc_valid`` with ``mjc_mj`` set) and keeps the superblocks in
+close order in a 32-entry queue. While more than ``MJ_RECLAIM`` of them are
+not yet being reclaimed, it asks for a marking walk of the oldest such one, X.
+
+The walk starts when no REPLAY, no drain request and no other walk is running
+(a drain goes first). It may overlap a round. It is the marking walk of a full
+round with a different mark condition: a group is marked when one of its 16
+directory words has block field X (``pua[23:14]``) and a page field other than
+4,095, and group 0 of an extent is marked as well when the extent's index word
+(its directory unit) lies in X, so the round writes that directory unit again.
+When the walk ends, X takes a stamp, the number of rounds started so far (one
+more if a round starts in that very cycle). X is released once two rounds
+started after the walk have written their roots. Any round counts, whether a
+CHECKPOINT, a length-triggered round or a drain round, so a CHECKPOINT stream
+from firmware does the reclaim work and never delays it. While a walked
+superblock waits and no CHECKPOINT is pending, the unit starts rounds of its
+own. These are ordinary rounds: no config completion, ``BFT_JEV_CKPT_DONE`` on
+each root, and the length trigger counts from their CKPT_START.
+
+The walk of the next superblock starts as soon as the previous walk ends, so
+with rounds back to back each reclaim costs about one round. When the head of
+the queue has two roots after its walk, it leaves the queue and goes to
+``bft_sbt`` on ``mjrel``, which makes it CLOSED with count 0, and GC erases
+it. A round that ends without a root (FATAL) drops every walk, and the walks
+start over from the head. REPLAY empties the queue when its request is taken,
+because its closing round rewrites every checkpointed page and ``bft_sbt``
+loads every MAPJ superblock as CLOSED anyway. A close that finds the queue full
+is dropped, and that superblock stays MAPJ until the next REPLAY.
+
+The rule that verification checks is this: with I/O enabled, the host idle
+and CHECKPOINT rounds running, the number of superblocks in state MAPJ falls
+to at most ``MJ_RECLAIM``, and a power cut at any point followed by REPLAY
+recovers every flushed write. The count falls by about one per round, and the
+rounds themselves fill the stream only slowly (a round writes its dirty
+groups, two index units, four snapshot units and its journal).
+
+For example, with ``MJ_RECLAIM`` = 2 and MAPJ superblocks 5, 9 and 12 closed
+in that order, superblock 5 is reclaimed. If only extent 3 has pages in 5, in
+groups 7 and 40, and the directory unit of extent 0 also sits in 5, the walk
+marks groups 7 and 40 of extent 3 and group 0 of extent 0. Say the walk ends
+while round 20 runs, so 5 takes stamp 20. Round 21, a CHECKPOINT, writes those
+48 pages, the directory units of extents 0 and 3 and both index units, and
+once the root of round 22 is written, 5 goes to ``bft_sbt``.
+
+Why it is safe. REPLAY needs, from the root it takes, the root's CKPT_START
+unit and the journal that the walk reads from it, the index units, the
+directory units and map pages that they name, and the snapshot units. The
+walk only moves forward, from the superblock of the CKPT_START unit to the
+successors named by NEXT_MAP_SB. Until the release X is untouched, so a cut
+before it leaves REPLAY everything it needs, whichever root it takes.
+The first counted round starts after X closed, so its CKPT_START unit, its
+journal and every unit it writes lie in later superblocks. A directory word
+only leaves X, when a round rewrites its page, and never enters it again, so
+every word that still names X when the first round writes its directory units
+already named X when the walk read it. Its group was marked, and either this
+round or a round that ran during the walk rewrote it. The same holds for the
+directory units through the group 0 marks, and every round writes both index
+units and both snapshots. The first root therefore names nothing in X, and
+neither does the second. Once the second root is written, REPLAY takes it or
+a later root, and the older of the two valid roots on the candidates is the
+first reclaim root, so even a REPLAY that falls back to the older root needs
+nothing in X. GC erases X only after that.
 
 Dirty bitmap
 ------------
@@ -450,9 +530,9 @@ the candidate states are unknown.
 Replay time
 ^^^^^^^^^^^
 
-On the small geometry the unit testbench measured 3.59 million cycles for a
-REPLAY with 34 covered extents (a capacity of two extents), 880 map pages,
-136 journal units and two extents with entries (``make unit-jrnl``, test
+On the small geometry the unit testbench measured 3.97 million cycles for a
+REPLAY with 34 covered extents (a capacity of two extents), 832 map pages,
+43 journal units and two extents with entries (``make unit-jrnl``, test
 replay_rebuild_cut_s181, NAND reads of 40 to 440 cycles). The testbench's
 config snapshot has random namespaces that use most of the 34 extents, so
 most of that time is the UNMAPPED fill of their map pages at about one beat
@@ -521,10 +601,9 @@ responses follow address order, which two 32-entry owner queues record.
 What is not built
 -----------------
 
-* Reclaiming the oldest map superblock by rewriting its live pages in the
-  next round. An ordinary round writes only dirty groups, so a closed
-  map/journal superblock stays out of the pool until the next REPLAY (or a
-  full round followed by a REPLAY).
+* A reclaim needs its walk and two rounds, and walks run one at a time. A
+  stream that fills superblocks faster than that (many FLUSHes during long
+  rounds) keeps more than ``MJ_RECLAIM`` of them until it slows down.
 * The SBT snapshot carries no bad-block maps and no summary flags, so REPLAY
   loads every closed superblock with ``sld_sum_ok`` low and BAD_BLOCK records
   of the walk change nothing. Factory bad blocks come from the APB load.
@@ -601,6 +680,11 @@ Ports
      - in
      - 
      - positions and durable prefix from bft_alloc
+   * - mj_pad
+     - out
+     - 1
+     - pad the partial map/journal group: the urgent unit has no position
+       yet, or a round waits for its last units
    * - mj_urgent
      - out
      - 1
@@ -653,6 +737,19 @@ Ports
      - in
      - 4
      - root candidates on retired dies, never a root target
+   * - reg_mj_reclaim
+     - in
+     - 4
+     - closed map/journal superblocks kept before the oldest is reclaimed
+   * - mjc_valid, mjc_mj, mjc_sb
+     - in
+     - 1, 1, 10
+     - the closes of ``bft_alloc`` as ``bft_sbt`` receives them
+       (``close_valid``, ``close_mj``, ``close_sb``)
+   * - mjrel_valid, mjrel_ready, mjrel_sb
+     - out, in, out
+     - 1, 1, 10
+     - release of a reclaimed map/journal superblock to ``bft_sbt``
    * - fmt_start, fmt_done
      - 
      - 1
@@ -736,7 +833,10 @@ Assertions
   retired;
 * fill requests held until taken, a non-empty range inside one extent, one
   at a time, one ``xfill_done`` per request, ``fill_done`` a single pulse, and
-  every fill address 1 KiB-aligned and inside the pages of its request.
+  every fill address 1 KiB-aligned and inside the pages of its request;
+* a release held until taken and raised only after two rounds in a row
+  ended with a root, and a cover point for a close dropped by a full
+  reclaim queue.
 
 Testbench
 ---------
@@ -882,6 +982,14 @@ Run it with ``make unit-jrnl``. It builds with ``--assert``,
    * - xfill_rate
      - a whole-extent fill beside one map set every 4 cycles: record rate
        0.25 and a result backlog of at most 8 over the fill
+   * - mj_reclaim
+     - 8 pages a block, ``MJ_RECLAIM`` 1 and length-started rounds under
+       traffic. The stream model closes each superblock it leaves and erases
+       a released one on NAND at once, so anything still needed in it is
+       lost. Releases must name the oldest closed superblock. Two cuts at
+       random points after three releases each, each followed by a REPLAY
+       checked as in replay_rebuild, then with the length trigger off the
+       closed superblocks must fall to at most 1, then recovery
 
 Round lengths measured (cycles from the CHECKPOINT handshake to the root
 report, with the model's partial-group timeout of 6,000 cycles and tPROG of
@@ -895,18 +1003,20 @@ report, with the model's partial-group timeout of 6,000 cycles and tPROG of
      - cycles
    * - ckpt_round_s91, first round
      - up to 20 of 128
-     - 116,335
+     - 38,645
    * - ckpt_stream
      - 51 of 128
-     - 148,417
+     - 107,595
    * - ckpt_alternation, longest round
      - up to 8 of 64
-     - 88,941
+     - 34,706
 
 Most of a round is program time. Each staging group waits for its program
 group and its durability before it is reused, and the round ends with three
-waits for the stream (pages, index units, then the root), each of which may
-include a partial-group timeout.
+waits for the stream (pages, index units, then the root). At each wait, and
+while staging is nearly full, the round asks ``bft_alloc`` to pad the partial
+group (``mj_pad``), but only once no checkpoint unit was handed over for 64
+cycles, so the pad request does not cost a group per page.
 
 Rule 7 also follows from the order of the round: the forced journal unit is
 handed over long before the index units, and the root waits for those to be

@@ -21,6 +21,7 @@ rtl/jrnl/bft_jrnl_rpl_scan.v
 rtl/jrnl/bft_jrnl_replay.v
 rtl/jrnl/bft_jrnl_ckpt_dirty.v
 rtl/jrnl/bft_jrnl_ckpt_full.v
+rtl/jrnl/bft_jrnl_reclaim.v
 rtl/jrnl/bft_jrnl_ckpt_pages.v
 rtl/jrnl/bft_jrnl_ckpt_ring.v
 rtl/jrnl/bft_jrnl_ckpt_snap.v

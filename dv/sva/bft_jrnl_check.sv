@@ -56,6 +56,12 @@ module bft_jrnl_check #(
     input wire                  ckpt_req_ready,
     input wire                  wl_ckpt_req,
     input wire                  wl_ckpt_done,
+    input wire                  mjrel_valid,
+    input wire                  mjrel_ready,
+    input wire [ `BFT_SB_W-1:0] mjrel_sb,
+    input wire                  round_end,
+    input wire                  round_ok,
+    input wire                  reclaim_overflow,
     input wire [           3:0] root_avoid,
     input wire                  peek_valid,
     input wire                  pages_scan_valid,
@@ -402,6 +408,22 @@ module bft_jrnl_check #(
   a_root_avoided :
   assert property (@(posedge clk) disable iff (!rst_n)
       $rose(jop_valid) && jop_kind == `BFT_NK_PROGRAM |-> !root_avoid[jop_pua[27:26]]);
+
+  // reclaims: a release only after two roots in a row, held until taken
+  reg [1:0] ok_run_reg;
+  always @(posedge clk) begin
+    if (!rst_n) ok_run_reg <= 2'd0;
+    else if (round_end && !round_ok) ok_run_reg <= 2'd0;
+    else if (round_end && ok_run_reg != 2'd3) ok_run_reg <= ok_run_reg + 2'd1;
+  end
+  a_mjrel_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mjrel_valid && !mjrel_ready |=> mjrel_valid && $stable(mjrel_sb));
+  a_mjrel_after_roots :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(mjrel_valid) |-> ok_run_reg >= 2'd2);
+  // a full queue drops the close, which only delays that superblock to the next REPLAY
+  c_reclaim_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) reclaim_overflow);
 
   // the count rebuild and a round never scan the bitmap together
   a_peek_alone :

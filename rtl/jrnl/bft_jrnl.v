@@ -23,6 +23,7 @@ module bft_jrnl (
     input wire [27:0] reg_ckpt_base,
     input wire [23:0] reg_ckpt_length,
     input wire [30:0] reg_user_capacity,
+    input wire [ 3:0] reg_mj_reclaim,
 
     // map results
     input  wire                        mres_valid,
@@ -70,6 +71,7 @@ module bft_jrnl (
     output wire [              7:0] jal_id,
     output wire                     jal_urgent,
     output wire                     mj_urgent,
+    output wire                     mj_pad,
     input  wire                     jpos_valid,
     input  wire [              7:0] jpos_id,
     input  wire [             31:0] jpos_pos,
@@ -109,6 +111,15 @@ module bft_jrnl (
     output wire                  wl_ckpt_done,
     output wire                  wl_ckpt_fail,
     input  wire [           3:0] root_retired,
+
+    // map/journal closes seen on their way to bft_sbt, and the release of a
+    // reclaimed map/journal superblock
+    input  wire                 mjc_valid,
+    input  wire                 mjc_mj,
+    input  wire [`BFT_SB_W-1:0] mjc_sb,
+    output wire                 mjrel_valid,
+    input  wire                 mjrel_ready,
+    output wire [`BFT_SB_W-1:0] mjrel_sb,
 
     // superblock table format
     output wire fmt_start,
@@ -261,6 +272,7 @@ module bft_jrnl (
   wire                       ckpt_busy;
   wire                       ckpt_pad_request;
   wire                       units_urgent;
+  wire                       units_pad;
 
   wire                       ckrec_valid;
   wire                       ckrec_ready;
@@ -362,6 +374,19 @@ module bft_jrnl (
   wire                       load_mark_valid;
   wire                       marks_settled;
   wire                       full_mark_start;
+  wire                       full_mark_reclaim;
+  wire                       reclaim_req;
+  wire [      `BFT_SB_W-1:0] reclaim_sb;
+  wire                       reclaim_rounds;
+  wire                       reclaim_walk;
+  wire                       round_begin;
+  wire                       round_end;
+  wire                       round_ok;
+  // queue depth and drops are watched by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                5:0] reclaim_waiting;
+  wire                       reclaim_overflow;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                       full_mark_done;
   wire                       full_busy;
   wire                       full_mark_valid;
@@ -528,6 +553,7 @@ module bft_jrnl (
       .jal_id          (u_jal_id),
       .jal_urgent      (u_jal_urgent),
       .mj_urgent       (units_urgent),
+      .mj_pad          (units_pad),
       .jpos_valid      (jpos_valid),
       .jpos_id         (jpos_id),
       .jpos_pos        (jpos_pos),
@@ -894,6 +920,8 @@ module bft_jrnl (
       .reg_ckpt_base(reg_ckpt_base),
       .extents      (covered_extents),
       .start        (full_mark_start),
+      .reclaim      (full_mark_reclaim),
+      .target       (reclaim_sb),
       .done         (full_mark_done),
       .busy         (full_busy),
       .ar_valid     (full_ar_valid),
@@ -907,6 +935,30 @@ module bft_jrnl (
       .mark_room    (mark_room),
       .mark_other   (mark_valid)
   );
+  // closed map/journal superblocks waiting for a reclaim
+  bft_jrnl_reclaim u_reclaim (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .reg_mj_reclaim(reg_mj_reclaim),
+      .clear         (rpl_req_valid && rpl_req_ready),
+      .close_valid   (mjc_valid),
+      .close_mj      (mjc_mj),
+      .close_sb      (mjc_sb),
+      .req           (reclaim_req),
+      .target        (reclaim_sb),
+      .walk_start    (full_mark_start && full_mark_reclaim),
+      .walk_done     (full_mark_done && reclaim_walk),
+      .rounds_wanted (reclaim_rounds),
+      .round_begin   (round_begin),
+      .round_end     (round_end),
+      .round_ok      (round_ok),
+      .rel_valid     (mjrel_valid),
+      .rel_ready     (mjrel_ready),
+      .rel_sb        (mjrel_sb),
+      .waiting       (reclaim_waiting),
+      .overflow      (reclaim_overflow)
+  );
+
   assign snap_ar_ready   = snapping && m_ddr_ar_ready;
   assign scan_ar_ready   = scanning && m_ddr_ar_ready;
   assign srch_ar_ready   = searching && m_ddr_ar_ready;
@@ -949,9 +1001,16 @@ module bft_jrnl (
       .full_req(wl_ckpt_req),
       .root_avoid(root_avoid),
       .full_mark_start(full_mark_start),
+      .full_mark_reclaim(full_mark_reclaim),
       .full_mark_done(full_mark_done),
       .full_done(wl_ckpt_done),
       .full_fail(wl_ckpt_fail),
+      .reclaim_req(reclaim_req),
+      .reclaim_rounds(reclaim_rounds),
+      .reclaim_walk(reclaim_walk),
+      .round_begin(round_begin),
+      .round_end(round_end),
+      .round_ok(round_ok),
       .ckpt_req_valid(ckpt_req_valid),
       .ckpt_req_ready(ckpt_req_ready),
       .ckpt_start_valid(ckpt_start_valid),
@@ -1313,5 +1372,6 @@ module bft_jrnl (
   // forced journal units and the tail of a checkpoint round both need their
   // partial map/journal group padded and issued
   assign mj_urgent = units_urgent || ckpt_pad_request;
+  assign mj_pad = units_pad || ckpt_pad_request;
 
 endmodule

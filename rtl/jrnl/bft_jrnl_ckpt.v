@@ -35,12 +35,21 @@ module bft_jrnl_ckpt (
 
     // full rounds: marks of every named page first, then two rounds whose
     // roots avoid the candidates in root_avoid
-    input  wire        full_req,
-    input  wire [ 3:0] root_avoid,
-    output reg         full_mark_start,
-    input  wire        full_mark_done,
-    output reg         full_done,
-    output reg         full_fail,
+    input  wire       full_req,
+    input  wire [3:0] root_avoid,
+    output reg        full_mark_start,
+    output reg        full_mark_reclaim,
+    input  wire       full_mark_done,
+    output reg        full_done,
+    output reg        full_fail,
+
+    // reclaim walks of closed map/journal superblocks, and rounds for them
+    input  wire        reclaim_req,
+    input  wire        reclaim_rounds,
+    output reg         reclaim_walk,
+    output wire        round_begin,
+    output reg         round_end,
+    output reg         round_ok,
     input  wire        peek_valid,
     output wire        peek_ready,
     input  wire [10:0] peek_row,
@@ -550,10 +559,19 @@ module bft_jrnl_ckpt (
 
   wire start_fmt = (state_reg == ST_IDLE) && fmt_pending_reg;
   wire start_req = (state_reg == ST_IDLE) && !fmt_pending_reg && ckpt_req_valid && ckpt_req_ready;
+  wire walk_open = formatted_reg && !rpl_active && !fmt_pending_reg;
+  wire full_open = walk_open && (state_reg == ST_IDLE);
   wire        start_full = (state_reg == ST_IDLE) && !fmt_pending_reg && !ckpt_req_valid &&
                            !rpl_active && full_pend_reg;
   wire        start_auto = (state_reg == ST_IDLE) && !fmt_pending_reg && !ckpt_req_valid &&
-                           !rpl_active && formatted_reg && length_hit_reg && !full_pend_reg;
+                           !rpl_active && formatted_reg && (length_hit_reg || reclaim_rounds) &&
+                           !full_pend_reg;
+
+  // A reclaim walk may run during a round, so it only waits for a drain, which
+  // goes first, and for the walker.
+  wire start_walk = walk_open && reclaim_req && !full_req && (full_state_reg != FS_MARK) &&
+                    !reclaim_walk && !full_mark_start;
+  assign round_begin = (state_reg == ST_IDLE) && (start_req || start_full || start_auto) && !start_fmt;
 
   assign ckpt_req_ready = rst_n && (state_reg == ST_IDLE) && !rpl_active && !fmt_pending_reg;
   assign ckrec_valid = (state_reg == ST_RECORD);
@@ -566,8 +584,16 @@ module bft_jrnl_ckpt (
   // The round waits for its staged units to become durable at the end of the
   // page phase, before the root and when staging is nearly full. Their last
   // group may be partial, so ask the allocator to pad it out rather than wait
-  // for the partial-group timeout.
-  assign pad_request    = !ring_idle && ((state_reg == ST_INDEX_WAIT) ||
+  // for the partial-group timeout. The request waits until no unit was handed
+  // over for 64 cycles, because the allocator pads its group on every unit
+  // that arrives while we ask, which would cost a whole group per page.
+  reg [6:0] handoff_quiet_reg;
+  always @(posedge clk) begin
+    if (!rst_n || (jal_valid && jal_ready)) handoff_quiet_reg <= 7'd0;
+    else if (!handoff_quiet_reg[6]) handoff_quiet_reg <= handoff_quiet_reg + 7'd1;
+  end
+
+  assign pad_request    = !ring_idle && handoff_quiet_reg[6] && ((state_reg == ST_INDEX_WAIT) ||
       ((state_reg == ST_PAGES) && pages_done && snaps_in && captured_reg) ||
       (ring_held >= 8'd48));
 
@@ -609,18 +635,33 @@ module bft_jrnl_ckpt (
       full_pend_reg     <= 1'b0;
       round_full_reg    <= 1'b0;
       full_mark_start   <= 1'b0;
+      full_mark_reclaim <= 1'b0;
       full_done         <= 1'b0;
       full_fail         <= 1'b0;
+      reclaim_walk      <= 1'b0;
+      round_end         <= 1'b0;
+      round_ok          <= 1'b0;
     end else begin
       full_mark_start <= 1'b0;
       full_done       <= 1'b0;
+      round_end       <= 1'b0;
+
+      // reclaim walks
+      if (start_walk) begin
+        full_mark_start   <= 1'b1;
+        full_mark_reclaim <= 1'b1;
+        reclaim_walk      <= 1'b1;
+      end else if (full_mark_done) begin
+        reclaim_walk <= 1'b0;
+      end
 
       // full round requests
       case (full_state_reg)
         FS_IDLE: begin
-          if (full_req && formatted_reg && !rpl_active && (state_reg == ST_IDLE) && !fmt_pending_reg) begin
-            full_mark_start <= 1'b1;
-            full_state_reg  <= FS_MARK;
+          if (full_open && full_req && !reclaim_walk && !full_mark_start) begin
+            full_mark_start   <= 1'b1;
+            full_mark_reclaim <= 1'b0;
+            full_state_reg    <= FS_MARK;
           end
         end
         FS_MARK: begin
@@ -708,6 +749,8 @@ module bft_jrnl_ckpt (
         end
         ST_NOFMT: begin
           if (start_durable) begin
+            round_end       <= !fmt_round_reg;
+            round_ok        <= 1'b0;
             ckpt_root_valid <= requested_reg;
             ckpt_root_info  <= {`BFT_CFGS_BAD_STATE, 28'd0};
             state_reg       <= ST_IDLE;
@@ -745,6 +788,8 @@ module bft_jrnl_ckpt (
             first_root_valid  <= fmt_round_reg;
             first_root_status <= root_status;
             root_event        <= (root_status == `BFT_CFGS_OK);
+            round_end         <= !fmt_round_reg;
+            round_ok          <= (root_status == `BFT_CFGS_OK);
             last_root_reg     <= ckpt_start_count;
             // the second round moves the older root off the avoided candidates too
             if (round_full_reg) begin

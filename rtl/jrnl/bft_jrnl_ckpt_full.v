@@ -1,12 +1,14 @@
-// Marks for a full checkpoint round
+// Marks for a full or a reclaim checkpoint round
 //
-// A full round rewrites every map page that the live directory names, not
-// only the groups dirtied since the previous round, so that no older
-// map/journal superblock stays referenced. Before such a round we read the
-// index word of every covered extent and, for an extent with a directory
-// unit, its directory one map page group (two beats) at a time, and mark each
-// group that names a page. The marks join the dirty bitmap through the mark
-// queue, in cycles where the collector has no mark of its own.
+// A full round rewrites every map page that the live directory names, and a
+// reclaim round every page that lies in one map/journal superblock, so that
+// the superblock stays unreferenced. Before such a round we read the index
+// word of every covered extent and, for an extent with a directory unit, its
+// directory one map page group (two beats) at a time, and mark each group
+// that names a page (full) or a page in the target (reclaim). A reclaim also
+// marks group 0 of an extent whose directory unit sits in the target, so the
+// round writes that directory unit again. The marks join the dirty bitmap
+// through the mark queue, in cycles where the collector has no mark of its own.
 `include "bft_defs.vh"
 
 module bft_jrnl_ckpt_full (
@@ -15,9 +17,11 @@ module bft_jrnl_ckpt_full (
     input wire [27:0] reg_ckpt_base,
     input wire [11:0] extents,
 
-    input  wire start,
-    output reg  done,
-    output wire busy,
+    input  wire                 start,
+    input  wire                 reclaim,
+    input  wire [`BFT_SB_W-1:0] target,
+    output reg                  done,
+    output wire                 busy,
 
     // DDR reads of index and directory beats
     output wire                       ar_valid,
@@ -47,13 +51,16 @@ module bft_jrnl_ckpt_full (
   localparam [2:0] S_GDATA1 = 3'd6;
   localparam [2:0] S_MARK = 3'd7;
 
-  reg  [ 2:0] state_reg;
-  reg  [11:0] extent_reg;
-  reg  [ 5:0] group_reg;
-  reg         named_reg;
+  reg  [          2:0] state_reg;
+  reg  [         11:0] extent_reg;
+  reg  [          5:0] group_reg;
+  reg                  named_reg;
+  reg                  reclaim_reg;
+  reg  [`BFT_SB_W-1:0] target_reg;
+  reg                  dir_hit_reg;
 
-  wire [27:0] index_page = reg_ckpt_base + INDEX_OFF + {27'd0, extent_reg[10]};
-  wire [27:0] dir_page = reg_ckpt_base + DIR_OFF + {16'd0, extent_reg};
+  wire [         27:0] index_page = reg_ckpt_base + INDEX_OFF + {27'd0, extent_reg[10]};
+  wire [         27:0] dir_page = reg_ckpt_base + DIR_OFF + {16'd0, extent_reg};
 
   assign busy = (state_reg != S_IDLE);
   assign ar_valid = (state_reg == S_IASK) || (state_reg == S_GASK);
@@ -71,24 +78,46 @@ module bft_jrnl_ckpt_full (
     for (i = 0; i < 8; i = i + 1) if (extent_reg[2:0] == i[2:0]) index_word = r_data[32*i+:32];
   end
 
+  // a word names a page of the target unless its page field is the special 4,095
+  function automatic in_target;
+    input [23:2] word;
+    input [`BFT_SB_W-1:0] sb;
+    begin
+      in_target = (word[`BFT_PUA_BLOCK] == sb) && !(&word[`BFT_PUA_PAGE]);
+    end
+  endfunction
+
+  reg [7:0] word_hit;
+  integer w;
+  always @(*) begin
+    for (w = 0; w < 8; w = w + 1) word_hit[w] = in_target(r_data[32*w+2+:22], target_reg);
+  end
+
   // a beat names a page unless all eight words are UNMAPPED
-  wire beat_named = !(&r_data);
+  wire beat_named = reclaim_reg ? (|word_hit) : !(&r_data);
+  wire dir_hit = reclaim_reg && in_target(index_word[23:2], target_reg);
+  wire group_forced = dir_hit_reg && (group_reg == 6'd0);
   wire group_last = (group_reg == 6'd63);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg  <= S_IDLE;
-      extent_reg <= 12'd0;
-      group_reg  <= 6'd0;
-      named_reg  <= 1'b0;
-      done       <= 1'b0;
+      state_reg   <= S_IDLE;
+      extent_reg  <= 12'd0;
+      group_reg   <= 6'd0;
+      named_reg   <= 1'b0;
+      reclaim_reg <= 1'b0;
+      target_reg  <= {`BFT_SB_W{1'b0}};
+      dir_hit_reg <= 1'b0;
+      done        <= 1'b0;
     end else begin
       done <= 1'b0;
       case (state_reg)
         S_IDLE: begin
           if (start) begin
-            extent_reg <= 12'd0;
-            state_reg  <= S_EXTENT;
+            extent_reg  <= 12'd0;
+            reclaim_reg <= reclaim;
+            target_reg  <= target;
+            state_reg   <= S_EXTENT;
           end
         end
         S_EXTENT: begin
@@ -104,7 +133,8 @@ module bft_jrnl_ckpt_full (
         end
         S_IDATA: begin
           if (r_valid) begin
-            group_reg <= 6'd0;
+            group_reg   <= 6'd0;
+            dir_hit_reg <= dir_hit;
             if (index_word == UNMAPPED) begin
               extent_reg <= extent_reg + 12'd1;
               state_reg  <= S_EXTENT;
@@ -124,7 +154,7 @@ module bft_jrnl_ckpt_full (
         end
         S_GDATA1: begin
           if (r_valid) begin
-            if (named_reg || beat_named) begin
+            if (named_reg || beat_named || group_forced) begin
               state_reg <= S_MARK;
             end else if (group_last) begin
               extent_reg <= extent_reg + 12'd1;

@@ -33,6 +33,7 @@ module bft_jrnl_units #(
     output reg  [              7:0] jal_id,
     output reg                      jal_urgent,
     output wire                     mj_urgent,
+    output wire                     mj_pad,
     input  wire                     jpos_valid,
     input  wire [              7:0] jpos_id,
     input  wire [             31:0] jpos_pos,
@@ -181,5 +182,10 @@ module bft_jrnl_units #(
   end
 
   assign mj_urgent = urgent_reg;
+
+  // The allocator pads its partial group only until the urgent unit has its
+  // position. Past that, padding every later unit's group would cost a whole
+  // group per unit while the urgent unit is still being programmed.
+  assign mj_pad = urgent_reg && !pos_known_reg[target_ptr_reg[RING_W-1:0]];
 
 endmodule

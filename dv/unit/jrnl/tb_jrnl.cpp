@@ -160,6 +160,19 @@ class Bench {
   bool generate = true;
   bool side_records = true;
   bool next_sb_records = true;
+  bool mj_closes = false;
+  int mj_released_ = 0;
+  std::deque<uint32_t> mjc_q_;
+  std::deque<uint32_t> mj_closed_;
+  void SetMjReclaim(uint32_t n) { dut_->reg_mj_reclaim = n; }
+  size_t mj_closed() const { return mj_closed_.size(); }
+  size_t stream_size() const { return stream_.size(); }
+  std::string stream_mix() const {
+    size_t n[4] = {0, 0, 0, 0};
+    for (const auto& p : stream_) ++n[p.kind & 3];
+    return "journal=" + std::to_string(n[0]) + " pad=" + std::to_string(n[1]) + " other=" + std::to_string(n[2]) +
+           " ckpt=" + std::to_string(n[3]);
+  }
   bool next_sb_force_ = false;
   int force_after_ = 0;
   bool allow_replay_map = false;
@@ -222,6 +235,8 @@ class Bench {
 
   void ClearModels() {
     results_.clear();
+    mjc_q_.clear();
+    mj_closed_.clear();
     cfg_q_.clear();
     arec_q_.clear();
     srec_q_.clear();
@@ -633,6 +648,11 @@ class Bench {
     dut_->wl_ckpt_req = 0;
     dut_->wl_ckpt_die = 0;
     dut_->root_retired = 0;
+    dut_->reg_mj_reclaim = 2;
+    dut_->mjc_valid = 0;
+    dut_->mjc_mj = 0;
+    dut_->mjc_sb = 0;
+    dut_->mjrel_ready = 1;
     dut_->fmt_done = 0;
     dut_->m_ddr_ar_ready = 0;
     dut_->m_ddr_r_valid = 0;
@@ -673,6 +693,10 @@ class Bench {
     force_next_ = false;
 
     dut_->jal_ready = run && Chance(k_.p_jal_ready);
+    dut_->mjc_valid = run && !mjc_q_.empty();
+    dut_->mjc_mj = 1;
+    dut_->mjc_sb = mjc_q_.empty() ? static_cast<uint32_t>(rng_() % 1024) : mjc_q_.front();
+    dut_->mjrel_ready = run && Chance(0.5);
     // As bft_ddr_arb: an address is taken only with its first beat offered and
     // no other burst open, and beats go only to the open burst.
     aw_ready_want_ = run && aw_q_.empty() && Chance(k_.p_aw_ready);
@@ -781,6 +805,22 @@ class Bench {
       if (id < 128) ++jal_count_;
     }
     if (dut_->jpos_valid) jpos_q_.pop_front();
+
+    // map/journal closes and releases: a release names the oldest closed
+    // superblock, which is then erased on NAND
+    if (dut_->mjc_valid) {
+      mj_closed_.push_back(mjc_q_.front());
+      mjc_q_.pop_front();
+    }
+    if (dut_->mjrel_valid && dut_->mjrel_ready && dut_->rst_n) {
+      uint32_t sb = dut_->mjrel_sb;
+      if (mj_closed_.empty() || mj_closed_.front() != sb)
+        Fail("release of superblock " + std::to_string(sb) + ", not the oldest closed one");
+      if (!mj_closed_.empty()) mj_closed_.pop_front();
+      uint64_t first = static_cast<uint64_t>(sb - 1) * StripeUnits();
+      for (uint64_t u = first; u < first + StripeUnits(); ++u) nand_.erase(u);
+      ++mj_released_;
+    }
 
     // DDR writes
     if (dut_->m_ddr_aw_valid && dut_->m_ddr_aw_ready) {
@@ -1032,8 +1072,9 @@ class Bench {
   // Allocator and scheduler model of the map/journal stream
   // -------------------------------------------------------------------------
   void Allocator() {
-    // a group goes out when full, when urgent or a reissue waits, or on timeout
-    bool urgent = dut_->mj_urgent || pend_reissue_ > 0;
+    // a group goes out when full, when padding is asked or a reissue waits, or on timeout
+    bool urgent = dut_->mj_pad || pend_reissue_ > 0;
+    if (dut_->mj_pad && !dut_->mj_urgent) Fail("mj_pad without mj_urgent");
     if (!pend_.empty() &&
         (static_cast<int>(pend_.size()) >= k_.group_units || urgent ||
          cycle_ - pend_since_ > k_.group_timeout)) {
@@ -1128,6 +1169,8 @@ class Bench {
   // current one, as the NEXT_MAP_SB record does.
   void NameNextSuperblock(uint64_t pos) {
     uint64_t g = pos_base_ + pos;
+    // the stream leaves a superblock: bft_alloc closes it as a map/journal superblock
+    if (mj_closes && pos > 0 && g % StripeUnits() == 0) mjc_q_.push_back(static_cast<uint32_t>(g / StripeUnits()));
     if (g % StripeUnits() != 0 || !next_sb_records) return;
     uint64_t next_sb = 2 + g / StripeUnits();
     arec_q_.push_back((static_cast<uint64_t>(kRtNextMapSb) << 58) | next_sb);
@@ -2031,6 +2074,60 @@ void TestCkptReset(uint64_t seed) {
   FinishRecover("ckpt_reset", b, "cuts=2");
 }
 
+// Closed map/journal superblocks beyond MJ_RECLAIM are reclaimed oldest first
+// and erased on release. Cuts at random points, each followed by a REPLAY that
+// must rebuild from what NAND still holds, then recovery.
+void TestMjReclaim(uint64_t seed) {
+  Knobs k;
+  k.p_result = 0.3;
+  k.p_cfg = 0.00002;
+  k.p_arec = 0.0005;
+  k.p_srec = 0.0005;
+  Bench b("mj_reclaim", seed, k, g_argc, g_argv);
+  b.Reset(4);
+  b.SetGeomPages(8);
+  b.mj_closes = true;
+  b.SetMjReclaim(1);
+  std::mt19937_64 rng(seed);
+  std::string extra;
+  size_t most_closed = 0;
+  if (FormatWithModel(b, 1, 12)) {
+    b.SetCheckpointLength(4000);
+    for (int cut = 0; cut < 2 && !b.failed(); ++cut) {
+      int want = b.mj_released_ + 3;
+      uint64_t end = b.cycle() + 4000000;
+      while (!b.failed() && b.cycle() < end && b.mj_released_ < want) {
+        b.Cycle();
+        if (b.cycle() % 20000 == 0) {
+          if (b.cycle() % 100000 == 0) b.PickHotGroups(12);
+          if (std::getenv("JRNL_MJ_DEBUG"))
+            std::printf("mj: cycle=%llu positions=%zu closed=%zu released=%d roots=%d %s\n",
+                        static_cast<unsigned long long>(b.cycle()), b.stream_size(), b.mj_closed(),
+                        b.mj_released_, b.roots_done(), b.stream_mix().c_str());
+        }
+        most_closed = std::max(most_closed, b.mj_closed());
+      }
+      if (!b.failed() && b.mj_released_ < want)
+        b.Fail("only " + std::to_string(b.mj_released_) + " map/journal superblocks released");
+      uint64_t at = rng() % 150000;
+      for (uint64_t i = 0; i < at && !b.failed(); ++i) b.Cycle();
+      CutAndRebuild(b, 1u << 20);
+      b.SetCheckpointLength(4000);
+    }
+  }
+  // the register bound once the rounds have caught up: one closed superblock
+  // plus the one whose reclaim may be running
+  if (!b.failed()) {
+    b.SetCheckpointLength(0);
+    uint64_t end = b.cycle() + 2000000;
+    while (!b.failed() && b.cycle() < end && b.mj_closed() > 1) b.Cycle();
+    if (!b.failed() && b.mj_closed() > 1)
+      b.Fail(std::to_string(b.mj_closed()) + " closed map/journal superblocks left, register 1");
+  }
+  extra = "released=" + std::to_string(b.mj_released_) + " most_closed=" + std::to_string(most_closed);
+  FinishRecover("mj_reclaim", b, extra);
+}
+
 // Map page fills under journal traffic and a checkpoint round, then recovery
 void TestXfill(uint64_t seed) {
   Knobs k;
@@ -2207,6 +2304,7 @@ int main(int argc, char** argv) {
   if (want("ckpt_single_root")) TestCkptSingleRoot(125);
   if (want("ckpt_reset")) TestCkptReset(131);
   if (want("xfill")) TestXfill(141);
+  if (want("mj_reclaim")) TestMjReclaim(191);
   if (want("xfill_rate")) TestXfillRate(151);
 
   std::printf("jrnl unit tests: %s\n", g_fail ? "FAIL" : "PASS");

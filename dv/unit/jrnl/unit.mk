@@ -5,7 +5,7 @@ JRNL_SRCS  := rtl/common/bft_fifo.v rtl/common/bft_ram_1p.v rtl/common/bft_ram_1
               rtl/jrnl/bft_jrnl_rpl_roots.v rtl/jrnl/bft_jrnl_rpl_load.v \
               rtl/jrnl/bft_jrnl_rpl_walk.v rtl/jrnl/bft_jrnl_rpl_snap.v \
               rtl/jrnl/bft_jrnl_rpl_scan.v rtl/jrnl/bft_jrnl_replay.v \
-              rtl/jrnl/bft_jrnl_ckpt_dirty.v rtl/jrnl/bft_jrnl_ckpt_full.v \
+              rtl/jrnl/bft_jrnl_ckpt_dirty.v rtl/jrnl/bft_jrnl_ckpt_full.v rtl/jrnl/bft_jrnl_reclaim.v \
               rtl/jrnl/bft_jrnl_ckpt_pages.v \
               rtl/jrnl/bft_jrnl_ckpt_ring.v rtl/jrnl/bft_jrnl_ckpt_snap.v \
               rtl/jrnl/bft_jrnl_ckpt_root.v rtl/jrnl/bft_jrnl_ckpt.v rtl/jrnl/bft_jrnl.v
