@@ -114,8 +114,9 @@ the type.
      - 57:54 operation, 53:46 new epoch, 45:41 namespace, 40:31 low 10 bits of
        the operation's sequence number, 30:0 argument (the size for NS_CREATE
        and NS_RESIZE, 0 for NS_DELETE, {policy, reserve, high, low} in 24:0
-       for GC_TUNE, otherwise {arg0[3:0], arg1[1:0]}). An NS_RESIZE to a
-       smaller size and an NS_DELETE leave [new size, old size) unmapping.
+       for GC_TUNE, the die in 5:0 for DIE_RETIRE, otherwise {arg0[3:0],
+       arg1[1:0]}). An NS_RESIZE to a smaller size and an NS_DELETE leave
+       [new size, old size) unmapping.
        Operation 9 releases the unmapping range of the namespace: it carries
        the current epoch (no flip), sequence 0 and the size kept (0 after a
        delete), and is appended only once the unmap records of the range

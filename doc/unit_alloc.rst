@@ -175,7 +175,9 @@ one a cycle, and then issued. Padding starts:
 * when a group has been partial for ``reg_group_timeout`` cycles, counted from
   its first unit (0 turns the timeout off).
 * while ``mj_urgent`` is high, for the partial map/journal group, which is also
-  marked urgent. A group with a ``jal_urgent`` unit or a recovery copy is
+  marked urgent. ``bft_top`` drives this input from ``mj_pad`` of
+  ``bft_jrnl``, which is high only until the forced unit has its position, so
+  checkpoint pages that follow it fill their groups. A group with a ``jal_urgent`` unit or a recovery copy is
   urgent too.
 
 Each pad unit raises ``alloc_events[PAD_UNIT]`` for one cycle.
@@ -287,6 +289,19 @@ record only when it is full, every group of it has returned and
 queued at the last release, so nothing flips into a closed superblock from a
 program still on the die and ``bft_sbt`` sees every FLIP into the superblock
 before its close.
+
+Retired dies
+------------
+
+The opener leaves the planes of every die in ``retired_mask`` out of the
+layout. Once the open has committed it marks those planes bad on ``badmark``,
+lowest die and plane first, and pulses ``retire_mark`` with each accepted mark.
+A failed block of the walker goes ahead of these marks, but an opener mark that
+is already offered keeps the port until it is taken. When the mask changes,
+every host or GC context that is not closed is padded to its close, and
+``open_clear`` stays low until those contexts have finished and the table has
+seen the close of every data superblock that was busy at the change. A mask
+that is not zero at reset counts as a change.
 
 Map/journal positions
 ---------------------

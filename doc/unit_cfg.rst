@@ -207,9 +207,13 @@ Operations
        ``rpl_done``; OK sets ``cfg_io_enable``
      - 0
    * - DIE_RETIRE
-     - none
-     - UNSUPPORTED
-     - 0
+     - I/O enabled (else BAD_STATE), then the check of ``bft_wl``
+       (``ret_chk``), then BUSY while the previous DIE_RETIRE has not posted
+       its completion
+     - commits, pulses ``ret_commit`` and ``dret`` in the cycle after the
+       flip, and leaves the unit once the record is durable; the completion
+       is posted from its own slot when ``drain_done`` has also come
+     - new epoch
    * - any other code, including 9
      - none
      - BAD_OP
@@ -268,8 +272,8 @@ commit (not of a replayed record).
    * - 30:0
      - NS_CREATE and NS_RESIZE: new size in LBAs. NS_DELETE: 0. GC_TUNE: low
        in 7:0, high in 15:8, reserve in 23:16, policy in 24. STREAM_MAP:
-       stream in 5:2, slot in 1:0. Release: the size the namespace keeps (0
-       after a delete)
+       stream in 5:2, slot in 1:0. DIE_RETIRE: the die in 5:0. Release: the
+       size the namespace keeps (0 after a delete)
 
 The record carries no extent numbers, because replay repeats the
 lowest-free-first choice. An NS_RESIZE record with a size below the size the
@@ -285,6 +289,56 @@ CHECKPOINT and the root information. Only one root can be outstanding, so a
 second CHECKPOINT waits before its request until the first one's root has been
 posted. A pending second completion goes to ``cfgc`` ahead of the current
 operation's completion.
+
+DIE_RETIRE
+----------
+
+The checks of a DIE_RETIRE need the retired-die mask and a capacity product
+that ``bft_wl`` keeps, so after the I/O check we pulse ``ret_chk_valid`` with
+argument 0 in ``ret_chk_die`` and wait for ``ret_chk_done`` (at most 29 cycles
+later). A status other than OK completes the operation with that status. An OK
+commits like a GC_TUNE: the record carries the die, and in the cycle after the
+flip ``ret_commit`` sets the die in the mask of ``bft_wl`` and ``dret_valid``
+starts its drain, both with ``dret_die``. A replayed DIE_RETIRE record skips
+the check and pulses ``ret_commit`` alone, because the drain of a replayed
+retire is restarted by ``bft_wl`` when REPLAY completes.
+
+The drain runs for a long time, so the operation does not hold the queue for
+it. Once the record is durable the unit goes back to idle without a
+completion and the retire slot of ``bft_cfg_cpl`` takes over. It posts the
+completion (OK, the new epoch as information, second flag clear) when it has
+seen both the durable record and ``drain_done``, ahead of the current
+operation's completion but after a pending checkpoint root. While the slot is
+busy a further DIE_RETIRE that passes the check of ``bft_wl`` completes BUSY,
+so there is one retire completion at a time. A fatal error while the record is
+not yet durable completes the retire with FATAL and clears the slot.
+
+.. list-table:: DIE_RETIRE ports
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - meaning
+   * - ``ret_chk_valid``, ``ret_chk_die``
+     - out
+     - check request, one cycle, and the die as given in argument 0
+   * - ``ret_chk_done``, ``ret_chk_status``
+     - in
+     - the answer, one cycle
+   * - ``ret_commit``, ``dret_valid``, ``dret_die``
+     - out
+     - pulses in the cycle after the flip (``dret_valid`` not for a replayed
+       record) and the die
+   * - ``ret_load_valid``, ``ret_load_mask``
+     - out
+     - pulse in the cycle after a snapshot load of address 2,113, and the
+       mask it loads
+   * - ``retired_mask``
+     - in
+     - the current mask, answered at snapshot address 2,113
+   * - ``drain_done``
+     - in
+     - the drain has finished
 
 Unmap and release
 -----------------
@@ -368,7 +422,8 @@ namespace entry when ``bft_jrnl`` accepts the request.
      - in
      - 0 to 31 namespace entry, 32 + *i* extent entry *i* with the clean mark
        of extent *i*, 2,080 + *n* unmapping end of namespace *n*, 2,112 GC
-       tuning, in the layout of the snapshot port below
+       tuning, 2,113 retired-die mask, in the layout of the snapshot port
+       below
    * - ``cld_data``
      - in
      - the 64-bit entry
@@ -511,10 +566,12 @@ answered exactly once.
    * - 2,112
      - GC tuning: 7:0 low, 15:8 high, 23:16 reserve, 24 policy, other bits
        zero
+   * - 2,113
+     - retired-die mask, bit *d* for die *d*
    * - any other address
      - zero
 
-A namespace, unmapping end or GC tuning entry is answered from flops in the
+A namespace, unmapping end, GC tuning or retired-mask entry is answered from flops in the
 cycle after the request. An extent entry reads the snapshot copy of the extent
 RAM and the mark RAM together, once the extent read port is free of the
 control side and the sequencer and the mark RAM is free of the fill queue and
@@ -656,8 +713,17 @@ and committed GC tuning that always satisfies its checks.
        GC tuning and marks, replayed create, grow, shrink, release, GC_TUNE
        and STREAM_MAP records, then the restarted unmaps and new operations
        on the rebuilt free bitmap
+   * - die_retire
+     - DIE_RETIRE before REPLAY and with every check status of a responder
+       in the role of ``bft_wl``, a retire whose drain is held while a second
+       retire (BUSY), the same die again (BAD_STATE), a GC_TUNE and a create
+       commit behind it, a retire with a slow journal, then the mask loaded
+       from a snapshot and a replayed DIE_RETIRE record that starts no drain.
+       The retire completion must follow both the durable record and
+       ``drain_done``, and the retired-mask snapshot entry is requested at
+       random throughout
 
-At seed 11 all twenty-one tests pass, and also at seeds 1 to 4.
+At seed 11 all twenty-two tests pass.
 create_capacity_default makes 1,925 fills, clean_marks makes 26 fills of
 16,655 pages, snapshot_port answers 27,751 requests beside 141,016 checked
 translations with the longest wait 2,047 cycles (the sweep),

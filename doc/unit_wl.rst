@@ -30,6 +30,10 @@ Interfaces
      - pulse
      - a block was marked bad after a program or erase failure; a superblock
        was retired for too few good blocks
+   * - ``retire_mark``
+     - pulse
+     - ``bft_alloc`` handed the table a mark of a retired plane, so the
+       ``grown_bad`` pulse of the next cycle is not counted
    * - ``ret_chk``
      - pulse, then done pulse
      - ``bft_cfg`` asks whether a DIE_RETIRE of die ``ret_chk_die`` may
@@ -111,6 +115,22 @@ The free pool already hands out low erase counts to host streams and high
 ones to the cold GC stream, so the cold data we move lands on worn
 superblocks and the superblock we empty goes back to the pool for hot data.
 
+Retired dies in the allocator and the table
+--------------------------------------------
+
+``bft_alloc`` leaves the planes of every die in the mask out when a superblock
+opens, so no group is ever built there. Once the open has committed, its opener
+marks those planes bad in the table one at a time (BAD_BLOCK records are
+journaled for them as for any mark), so the summary walk of ``bft_gc`` and the
+erase see the layout that was used, also after REPLAY. These marks raise
+``retire_mark`` and are not counted in GROWN_BAD. A host or GC superblock that
+is open when the mask changes is padded to its close, ahead of other
+placements, and ``open_clear`` is low until all of them have closed. This
+costs up to one superblock of padding per open stream, but the drain then
+finishes without host traffic. The erase of ``bft_sbt`` never erases a block
+on a retired die, whatever the bad map says, because a superblock that was
+closed before the commit still has good blocks there.
+
 Grown bad blocks
 ----------------
 
@@ -139,8 +159,9 @@ the row at the pointer we decide from its state:
        the drain of this superblock is done, and stays when ``bft_sbt``
        refused it (pending flips), so the next pass tries again
    * - OPEN
-     - wait while ``open_clear`` is low, because a superblock opened before
-       the commit can still hold units on the die; skip once it is high
+     - wait while ``open_clear`` is low, because a superblock that was open
+       at the commit holds units on the die until it closes; skip once it is
+       high, because every superblock opened since leaves the die out
    * - VICTIM
      - wait, because GC is relocating it in full and will erase it
    * - FREE, ERASING, RESERVED, RETIRED
@@ -192,18 +213,20 @@ most 196,608.
 What is built
 -------------
 
-Static wear leveling, the GROWN_BAD and SB_RETIRED counters, the registers
-and the DRAIN_DONE interrupt are built and wired. The drain walk, the check
-module and the restart after REPLAY are built in ``bft_wl``, and ``bft_gc``
-and ``bft_sbt`` carry the named victim, the die filter and the release, but
-DIE_RETIRE is not yet decoded by ``bft_cfg`` (it still completes
-UNSUPPORTED), so ``bft_top`` ties the check, commit and load inputs to zero
-and no drain can start. Two more pieces are missing before it can be turned
-on. ``bft_alloc`` must apply the mask when a superblock opens and mark those
-planes bad, so the summary walker and the erase see the layout that was
-used, and must report ``open_clear``, which ``bft_top`` ties high for now.
-The erase walk of ``bft_sbt`` must skip retired dies. The map/journal part
-(``jdr``) is built in ``bft_jrnl`` and wired.
+Everything on this page is built and wired: static wear leveling, the
+counters, the registers and the DRAIN_DONE interrupt, the DIE_RETIRE decode
+and commit in ``bft_cfg`` with the mask in the config snapshot and record, the
+drain walk, the checks and the restart after REPLAY, the named victim, die
+filter and release in ``bft_gc`` and ``bft_sbt``, the mask in ``bft_alloc``
+and in the erase of ``bft_sbt``, and the map/journal part (``jdr``) in
+``bft_jrnl``.
+
+A drain victim relocates only the units on one die, so its relocation reads
+queue on that die and come back one at a time. ``bft_gc`` therefore pads its
+partial GC groups only once every outstanding relocation of a waiting victim
+has been placed. Before that rule a group was padded for nearly every unit a
+drain moved, and the pool ran dry half way through a drain with no host
+traffic.
 
 Verification
 ------------
@@ -214,7 +237,7 @@ pick, the gap rule and the rate limit on every nomination, a missing
 nomination within 40 cycles of being due, the drain pointer and
 ``drain_left`` after every step, refused and taken drain victims, VICTIM and
 OPEN rows that hold the pointer, the map/journal handshake, the event
-counts, a reset in the middle of a drain followed by a drain in the first
+counts (a bad mark of a retired plane must not count in GROWN_BAD), a reset in the middle of a drain followed by a drain in the first
 cycle after it, and the restart after REPLAY. ``tb_wl_retire`` checks 300
 DIE_RETIRE checks over five geometries, with random masks, capacities and
 drain states, against the rules computed directly, and the mask after
@@ -222,9 +245,18 @@ commits, snapshot loads and reset. Both pass (6 and 1 tests). The bound
 checker ``bft_wl_check`` holds the one-request rule, the map/journal
 handshake and the pulses.
 
-At the top level the wear-leveling tests wl_static_skew and wl_grown_bad
-(``make test-top``) do not reach their checks yet: host writes stall at the
+At the top level the DIE_RETIRE tests are wl_retire_errors and the four
+dr20_retire tests (``make test-top``). wl_retire_errors passes, with every
+error status and a drain without host traffic that takes about 150,000 cycles
+from the DIE_RETIRE to its completion. In dr20_retire_io, dr20_retire_victim
+and dr20_retire_root the DIE_RETIRE completes OK under traffic after 410,000
+to 540,000 cycles and the drained die holds nothing, but the host then stops
+at the pool floors (FREE_SBS 2), because every drained superblock keeps 444
+valid units, which fill the data positions of a superblock laid out on seven
+dies, so relocating such a victim frees nothing. dr20_retire_cut recovers the new configuration after a cut in
+the middle of the drain and restarts the drain, which stops at the floors the
+same way. The wear-leveling tests wl_static_skew and wl_grown_bad do not reach
+their checks yet: host writes stall at the
 pool floors (FREE_SBS 2) before the hot superblocks wear, which is the open
 GC fault listed in the README, and a wear-leveling victim is held back while
-GC runs, so WL_MOVES stays at zero in those runs. The drain cannot be run at
-the top level until DIE_RETIRE is decoded.
+GC runs, so WL_MOVES stays at zero in those runs.

@@ -1,5 +1,5 @@
 // Config unit rules: epoch and bank flips, translation latency, old-bank use,
-// extent accounting, fills, snapshot, unmaps, loads and GC tuning
+// extent accounting, fills, snapshot, unmaps, loads, GC tuning and DIE_RETIRE
 module bft_cfg_check #(
     parameter EPOCH_W = 8
 ) (
@@ -46,7 +46,13 @@ module bft_cfg_check #(
     input wire               cld_done,
     input wire [        7:0] gc_low,
     input wire [        7:0] gc_high,
-    input wire [        7:0] gc_reserve
+    input wire [        7:0] gc_reserve,
+    input wire               ret_chk_valid,
+    input wire               ret_chk_done,
+    input wire               ret_commit,
+    input wire               dret_valid,
+    input wire               retire_flip,
+    input wire               retire_busy
 );
 
   wire rec_fire = cfgrec_valid && cfgrec_ready;
@@ -201,5 +207,27 @@ module bft_cfg_check #(
   a_gc_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       (gc_reserve < gc_low) && (gc_low < gc_high));
+
+  // DIE_RETIRE: one check at a time, answered before the next; the mask and the drain move
+  // only in the cycle after the flip of a retire, and a drain starts only with a free slot
+  reg chk_open_reg;
+  always @(posedge clk) begin
+    if (!rst_n) chk_open_reg <= 1'b0;
+    else if (ret_chk_valid) chk_open_reg <= 1'b1;
+    else if (ret_chk_done) chk_open_reg <= 1'b0;
+  end
+
+  a_ret_chk_one :
+  assert property (@(posedge clk) disable iff (!rst_n) ret_chk_valid |-> !chk_open_reg);
+  a_ret_chk_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) ret_chk_valid |=> !ret_chk_valid);
+  a_ret_commit_flip :
+  assert property (@(posedge clk) disable iff (!rst_n) ret_commit |-> $past(retire_flip));
+  a_ret_flip_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) retire_flip |=> ret_commit);
+  a_dret_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) dret_valid |-> ret_commit);
+  a_dret_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) dret_valid |-> retire_busy);
 
 endmodule

@@ -46,7 +46,13 @@ bind bft_cfg bft_cfg_check #(
     .cld_done      (cld_done),
     .gc_low        (gc_low),
     .gc_high       (gc_high),
-    .gc_reserve    (gc_reserve)
+    .gc_reserve    (gc_reserve),
+    .ret_chk_valid (ret_chk_valid),
+    .ret_chk_done  (ret_chk_done),
+    .ret_commit    (ret_commit),
+    .dret_valid    (dret_valid),
+    .retire_flip   (flip && is_retire),
+    .retire_busy   (retire_busy)
 );
 
 bind bft_cfg bft_hs_check #(

@@ -20,7 +20,7 @@ bind bft_cfg bft_formal_cfg_check u_formal_cfg_check (
     .state          (state_reg),
     .release_path   (release_path_reg),
     .replay_flip    (replay_flip),
-    .post_op        (post_op),
+    .post_op        (op_leave),
     .sync_pending   (sync_pending_reg),
     .build_valid    (build_valid),
     .build_banks    (build_banks)

@@ -39,6 +39,11 @@ module bft_alloc (
     input  wire                        flush_pad,
     input  wire                        pace_stop,
     input  wire                        gc_pad,
+    // retired dies: left out of every open from now on, and the data superblocks open at a
+    // change are padded to their close
+    input  wire [       `BFT_DIES-1:0] retired_mask,
+    output wire                        open_clear,
+    output wire                        retire_mark,
     // host units admitted (the wsinit pulse) and the superblocks they still have to take
     input  wire                        hadm_valid,
     input  wire [   `BFT_STREAM_W-1:0] hadm_stream,
@@ -297,6 +302,16 @@ module bft_alloc (
     end
   endfunction
 
+  // bad marks of the status walker and of the opener
+  wire                       walk_mark_valid;
+  wire                       walk_mark_ready;
+  wire    [   `BFT_SB_W-1:0] walk_mark_sb;
+  wire    [             7:0] walk_mark_index;
+  wire                       open_mark_valid;
+  wire                       open_mark_ready;
+  wire    [   `BFT_SB_W-1:0] open_mark_sb;
+  wire    [             7:0] open_mark_index;
+
   // failed block reported by the status walker
   wire                       bad_valid;
   wire    [   `BFT_SB_W-1:0] bad_sb;
@@ -352,6 +367,8 @@ module bft_alloc (
   wire                        p2l_room;
   wire                        pad_any;
   wire    [   `BFT_OSB_W-1:0] pad_osb;
+  wire                        pad_any_group;
+  wire    [   `BFT_OSB_W-1:0] pad_osb_group;
   reg     [   `BFT_OSB_W-1:0] sum_osb;
 
   integer                     sum_pick;
@@ -857,10 +874,10 @@ module bft_alloc (
       .mjfail_pos     (walk_mjfail_pos),
       .mjfail_copies  (walk_mjfail_copies),
       .mjfail_orig    (walk_mjfail_orig),
-      .badmark_valid  (badmark_valid),
-      .badmark_ready  (badmark_ready),
-      .badmark_sb     (badmark_sb),
-      .badmark_index  (badmark_index),
+      .badmark_valid  (walk_mark_valid),
+      .badmark_ready  (walk_mark_ready),
+      .badmark_sb     (walk_mark_sb),
+      .badmark_index  (walk_mark_index),
       .release_valid  (release_valid),
       .release_group  (release_group),
       .release_tracker(release_tracker),
@@ -1034,6 +1051,7 @@ module bft_alloc (
       .reg_geom_dies     (reg_geom_dies),
       .reg_geom_planes   (reg_geom_planes),
       .reg_geom_pages    (reg_geom_pages),
+      .retired_mask      (retired_mask),
       .open_request      (open_request & area_free),
       .tracker_free      (trk_free_found),
       .next_record       (mj_is_open),
@@ -1059,8 +1077,84 @@ module bft_alloc (
       .commit_first_die  (commit_first_die),
       .commit_first_pmask(commit_first_pmask),
       .commit_empty      (commit_empty),
-      .commit_data_units (commit_data_units)
+      .commit_data_units (commit_data_units),
+      .mark_valid        (open_mark_valid),
+      .mark_ready        (open_mark_ready),
+      .mark_sb           (open_mark_sb),
+      .mark_index        (open_mark_index)
   );
+
+  // Bad marks: a failed block first, then the retired planes of a new superblock. An opener
+  // mark already offered keeps the port until it is taken, so the payload holds under a stall.
+  reg  open_mark_hold_reg;
+  wire open_mark_sel = open_mark_valid && (!walk_mark_valid || open_mark_hold_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) open_mark_hold_reg <= 1'b0;
+    else open_mark_hold_reg <= open_mark_sel && !badmark_ready;
+  end
+
+  assign walk_mark_ready = badmark_ready && !open_mark_sel;
+  assign open_mark_ready = badmark_ready && open_mark_sel;
+  assign badmark_valid   = walk_mark_valid || open_mark_valid;
+  assign badmark_sb      = open_mark_sel ? open_mark_sb : walk_mark_sb;
+  assign badmark_index   = open_mark_sel ? open_mark_index : walk_mark_index;
+  assign retire_mark     = open_mark_valid && open_mark_ready;
+
+  // A data superblock open when the retired mask changes may hold units on the new die. It is
+  // padded to its close, so the drain can take it as CLOSED even when no traffic comes.
+  reg     [ `BFT_DIES-1:0] retired_seen_reg;
+  reg     [      OSBS-1:0] finish_reg;
+  wire                     retired_change = retired_mask != retired_seen_reg;
+  wire    [      OSBS-1:0] finish_pad = finish_reg & osb_ready & osb_data_ok;
+  reg     [`BFT_OSB_W-1:0] finish_osb;
+
+  integer                  finish_pick;
+  always @(*) begin
+    finish_osb = {`BFT_OSB_W{1'b0}};
+    for (finish_pick = OSBS - 1; finish_pick >= 0; finish_pick = finish_pick - 1) begin
+      if (finish_pad[finish_pick]) finish_osb = finish_pick[`BFT_OSB_W-1:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      retired_seen_reg <= {`BFT_DIES{1'b0}};
+      finish_reg       <= {OSBS{1'b0}};
+    end else begin
+      retired_seen_reg <= retired_mask;
+      for (osb = 0; osb < OSBS; osb = osb + 1) begin
+        if (retired_change && (osb < MJ_INDEX) && (osb_state_reg[osb] != OS_CLOSED))
+          finish_reg[osb] <= 1'b1;
+        else if (osb_state_reg[osb] == OS_CLOSED) finish_reg[osb] <= 1'b0;
+      end
+    end
+  end
+
+  // The context closes at its last placement but the table row stays OPEN until the close, so
+  // open_clear also waits for the close of every data area busy at the change.
+  reg  [2*OSBS-1:0] finish_area_reg;
+  wire [2*OSBS-1:0] close_hit = close_valid ? ({{(2 * OSBS - 1) {1'b0}}, 1'b1} << close_area) : {(2 * OSBS) {1'b0}};
+  wire [2*OSBS-1:0] commit_hit = commit_valid ? ({{(2 * OSBS - 1) {1'b0}}, 1'b1} << commit_area) : {(2 * OSBS) {1'b0}};
+
+  integer area;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      finish_area_reg <= {(2 * OSBS) {1'b0}};
+    end else begin
+      for (area = 0; area < 2 * OSBS; area = area + 1) begin
+        if (close_hit[area]) finish_area_reg[area] <= 1'b0;
+        else if ((area < 2 * MJ_INDEX) && ((retired_change && area_busy_reg[area]) ||
+                 (commit_hit[area] && (retired_change || finish_reg[area/2]))))
+          finish_area_reg[area] <= 1'b1;
+      end
+    end
+  end
+
+  assign open_clear = (finish_reg == {OSBS{1'b0}}) && (finish_area_reg == {(2 * OSBS) {1'b0}}) &&
+      !retired_change;
+  assign pad_any    = pad_any_group || (finish_pad != {OSBS{1'b0}});
+  assign pad_osb    = pad_any_group ? pad_osb_group : finish_osb;
 
   // -------------------------------------------------------------------------
   // Lookahead
@@ -1135,8 +1229,8 @@ module bft_alloc (
       .go               (go && !sel_mark),
       .go_osb           (sel_osb),
       .go_completes     (cur_completes),
-      .pad_any          (pad_any),
-      .pad_osb          (pad_osb)
+      .pad_any          (pad_any_group),
+      .pad_osb          (pad_osb_group)
   );
 
   // -------------------------------------------------------------------------

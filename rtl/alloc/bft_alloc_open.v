@@ -1,4 +1,7 @@
-// Superblock opener: takes a free superblock, loads its bad map, sizes it and logs the open record
+// Superblock opener: takes a free superblock, loads its bad map, sizes it and logs the open record.
+// The planes of retired dies are left out of the layout, and once the open has committed they are
+// marked bad in the table one by one, so the summary walk and the erase of bft_sbt see the layout
+// we used.
 `include "bft_defs.vh"
 
 module bft_alloc_open (
@@ -8,6 +11,7 @@ module bft_alloc_open (
     input  wire [              6:0] reg_geom_dies,
     input  wire [              2:0] reg_geom_planes,
     input  wire [             11:0] reg_geom_pages,
+    input  wire [    `BFT_DIES-1:0] retired_mask,
     input  wire [              7:0] open_request,
     input  wire                     tracker_free,
     input  wire                     next_record,
@@ -33,7 +37,11 @@ module bft_alloc_open (
     output reg  [   `BFT_DIE_W-1:0] commit_first_die,
     output reg  [  `BFT_PLANES-1:0] commit_first_pmask,
     output reg                      commit_empty,
-    output reg  [             23:0] commit_data_units
+    output reg  [             23:0] commit_data_units,
+    output wire                     mark_valid,
+    input  wire                     mark_ready,
+    output wire [    `BFT_SB_W-1:0] mark_sb,
+    output wire [              7:0] mark_index
 );
 
   localparam ST_IDLE = 4'd0;
@@ -46,6 +54,7 @@ module bft_alloc_open (
   localparam ST_COUNT = 4'd7;
   localparam ST_MULTIPLY = 4'd8;
   localparam ST_NEXT = 4'd9;
+  localparam ST_MARK = 4'd10;
 
   reg     [              3:0] state_reg;
   reg     [   `BFT_OSB_W-1:0] osb_reg;
@@ -60,6 +69,9 @@ module bft_alloc_open (
   reg     [             11:0] multiplier_reg;
   reg     [             23:0] units_reg;
   reg                         next_rec_reg;
+  reg     [`BFT_BADMAP_W-1:0] marks_reg;
+  reg                         marks_any_reg;
+  reg     [   `BFT_DIE_W-1:0] mark_die_reg;
   wire                        take_mj = (take_class == `BFT_TKC_MJ);
 
   // map/journal first, then GC, then the lowest host stream
@@ -81,25 +93,36 @@ module bft_alloc_open (
     else pick = pick_low;
   end
 
-  // good planes within the programmed geometry
+  // good planes within the programmed geometry, off the retired dies
   reg [`BFT_BADMAP_W-1:0] good_next;
+  reg [`BFT_BADMAP_W-1:0] marks_next;
 
   integer die;
   integer plane;
   always @(*) begin
     for (die = 0; die < `BFT_DIES; die = die + 1) begin
       for (plane = 0; plane < `BFT_PLANES; plane = plane + 1) begin
-        good_next[die*4+plane] = !badrd_map[die*4+plane] && (die < reg_geom_dies) && (plane < reg_geom_planes);
+        marks_next[die*4+plane] = !badrd_map[die*4+plane] && (die < reg_geom_dies) &&
+            (plane < reg_geom_planes) && retired_mask[die];
+        good_next[die*4+plane] = !badrd_map[die*4+plane] && (die < reg_geom_dies) &&
+            (plane < reg_geom_planes) && !retired_mask[die];
       end
     end
   end
 
+  // marks of one die at a time, lowest plane first
+  wire [`BFT_PLANES-1:0] mark_planes = marks_reg[mark_die_reg*4+:4];
+  wire [`BFT_PLANE_W-1:0] mark_plane = mark_planes[0] ? 2'd0 : mark_planes[1] ? 2'd1 :
+      mark_planes[2] ? 2'd2 : 2'd3;
+  wire mark_fire = (state_reg == ST_MARK) && (mark_planes != 4'd0) && mark_ready;
+  wire mark_die_end = ({1'b0, mark_die_reg} + 7'd1) >= reg_geom_dies;
+
   // Good planes are counted 16 map bits a cycle and the unit total is built
   // by shift and add over the page count, which costs about 30 cycles an open
   // and keeps a multiplier off the path.
-  reg     [4:0] chunk_planes;
+  reg [4:0] chunk_planes;
 
-  integer       bit_index;
+  integer bit_index;
   always @(*) begin
     chunk_planes = 5'd0;
     for (bit_index = 0; bit_index < 16; bit_index = bit_index + 1) begin
@@ -156,14 +179,17 @@ module bft_alloc_open (
         ST_RECORD: begin
           if (rec_ready) begin
             commit_valid <= !next_rec_reg;
-            state_reg    <= next_rec_reg ? ST_NEXT : ST_IDLE;
+            state_reg    <= next_rec_reg ? ST_NEXT : (marks_any_reg ? ST_MARK : ST_IDLE);
           end
         end
         ST_NEXT: begin
           if (rec_ready) begin
             commit_valid <= 1'b1;
-            state_reg    <= ST_IDLE;
+            state_reg    <= marks_any_reg ? ST_MARK : ST_IDLE;
           end
+        end
+        ST_MARK: begin
+          if ((mark_planes == 4'd0) && mark_die_end) state_reg <= ST_IDLE;
         end
         default:  state_reg <= ST_IDLE;
       endcase
@@ -181,7 +207,10 @@ module bft_alloc_open (
       if (got_valid) sb_reg <= got_sb;
     end
     if (state_reg == ST_MAP) begin
-      good_reg <= good_next;
+      good_reg      <= good_next;
+      marks_reg     <= marks_next;
+      marks_any_reg <= |marks_next;
+      mark_die_reg  <= {`BFT_DIE_W{1'b0}};
       for (die_index = 0; die_index < `BFT_DIES; die_index = die_index + 1) begin
         gdie_reg[die_index] <= |good_next[die_index*4+:4];
       end
@@ -196,6 +225,10 @@ module bft_alloc_open (
         multiplier_reg   <= reg_geom_pages;
         units_reg        <= 24'd0;
       end
+    end
+    if (state_reg == ST_MARK) begin
+      if (mark_fire) marks_reg[{mark_die_reg, mark_plane}] <= 1'b0;
+      else if ((mark_planes == 4'd0) && !mark_die_end) mark_die_reg <= mark_die_reg + 1'b1;
     end
     if (state_reg == ST_MULTIPLY) begin
       units_reg        <= units_sum;
@@ -231,6 +264,9 @@ module bft_alloc_open (
     else take_class = `BFT_TKC_HOST;
   end
   assign badrd_valid = (state_reg == ST_BADRD);
+  assign mark_valid = (state_reg == ST_MARK) && (mark_planes != 4'd0);
+  assign mark_sb = sb_reg;
+  assign mark_index = {mark_die_reg, mark_plane};
   assign badrd_sb = sb_reg;
   // A successor of the map/journal stream is named by NEXT_MAP_SB after
   // its SB_OPEN.

@@ -107,6 +107,19 @@ module bft_cfg (
     output wire        csnap_done,
     output wire [63:0] csnap_data,
 
+    // DIE_RETIRE: check and mask in bft_wl, the drain's end
+    output wire                  ret_chk_valid,
+    output wire [          31:0] ret_chk_die,
+    input  wire                  ret_chk_done,
+    input  wire [           3:0] ret_chk_status,
+    output wire                  ret_commit,
+    output wire                  dret_valid,
+    output wire [`BFT_DIE_W-1:0] dret_die,
+    output wire                  ret_load_valid,
+    output wire [ `BFT_DIES-1:0] ret_load_mask,
+    input  wire [ `BFT_DIES-1:0] retired_mask,
+    input  wire                  drain_done,
+
     output wire [`BFT_CFG_EVT_W-1:0] cfg_events
 );
 
@@ -158,6 +171,8 @@ module bft_cfg (
   localparam [5:0] ST_PACK_END = 6'd36;
   localparam [5:0] ST_COPYBACK = 6'd37;
   localparam [5:0] ST_COPYBACK_END = 6'd38;
+  localparam [5:0] ST_RET_CHECK = 6'd39;
+  localparam [5:0] ST_RET_WAIT = 6'd40;
 
   // kinds of namespace change
   localparam [2:0] K_NONE = 3'd0;
@@ -277,12 +292,15 @@ module bft_cfg (
   reg cld_done_reg;
   reg commit_event_reg;
   reg unmap_event_reg;
+  reg ret_commit_reg;
+  reg dret_valid_reg;
 
   wire [7:0] q_op = queue_data[`BFT_CFGD_OP];
   reg release_path_reg;
   wire is_release = release_path_reg;
   wire is_gc = (op_reg == `BFT_CFGOP_GC_TUNE);
   wire is_smap = (op_reg == `BFT_CFGOP_STREAM_MAP);
+  wire is_retire = (op_reg == `BFT_CFGOP_DIE_RETIRE);
   wire fatal_now = fatal_reg || mapc_fatal;
   wire io_ok = io_enable_reg || replay_reg;
 
@@ -355,6 +373,7 @@ module bft_cfg (
   wire cld_is_ext = !cld_is_ns && !cld_ext_offset[11];
   wire cld_is_end = (cld_addr_reg[11:5] == UNMAP_BASE[11:5]);
   wire cld_is_gc = (cld_addr_reg == `BFT_CSNAP_GC);
+  wire cld_is_retired = (cld_addr_reg == `BFT_CSNAP_RETIRED);
   wire [EXT_W-1:0] cld_extent = cld_data_reg[EXT_W-1:0];
   wire ref_hit;
   wire cld_claim = (state_reg == ST_CLD) && cld_is_ext && ref_hit;
@@ -460,6 +479,12 @@ module bft_cfg (
   // completions
   wire post_op;
   wire root_busy;
+  wire retire_busy;
+  wire retire_arm = flip && is_retire && !replay_reg;
+  wire retire_durable = (state_reg == ST_DURABLE) && durable && is_retire;
+  wire retire_cancel = (state_reg == ST_DURABLE) && !durable && fatal_now && is_retire;
+  // the end of an operation in the unit: its completion, or a retire leaving for its drain
+  wire op_leave = post_op || retire_durable;
 
   bft_cfg_cpl u_cpl (
       .clk            (clk),
@@ -475,6 +500,13 @@ module bft_cfg (
       .ckpt_root_valid(ckpt_root_valid),
       .ckpt_root_info (ckpt_root_info),
       .root_busy      (root_busy),
+      .retire_arm     (retire_arm),
+      .retire_seq     (seq_reg),
+      .retire_info    ({{(32 - `BFT_EPOCH_W) {1'b0}}, epoch_next}),
+      .retire_durable (retire_durable),
+      .retire_cancel  (retire_cancel),
+      .drain_done     (drain_done),
+      .retire_busy    (retire_busy),
       .cfgc_valid     (cfgc_valid),
       .cfgc_ready     (cfgc_ready),
       .cfgc_data      (cfgc_data)
@@ -562,11 +594,15 @@ module bft_cfg (
       cld_done_reg     <= 1'b0;
       commit_event_reg <= 1'b0;
       unmap_event_reg  <= 1'b0;
+      ret_commit_reg   <= 1'b0;
+      dret_valid_reg   <= 1'b0;
     end else begin
       smap_valid_reg   <= 1'b0;
       cld_done_reg     <= 1'b0;
       commit_event_reg <= 1'b0;
       unmap_event_reg  <= 1'b0;
+      ret_commit_reg   <= 1'b0;
+      dret_valid_reg   <= 1'b0;
       if (mapc_fatal) fatal_reg <= 1'b1;
       walk_data_reg <= 1'b0;
 
@@ -713,11 +749,31 @@ module bft_cfg (
                 if (io_enable_reg || replay_reg) status_reg <= `BFT_CFGS_BAD_STATE;
                 else state_reg <= ST_RPL_REQ;
               end
+              // a replayed retire was checked when it was first committed
               `BFT_CFGOP_DIE_RETIRE: begin
-                status_reg <= `BFT_CFGS_UNSUPPORTED;
+                if (replay_reg) state_reg <= ST_SYNC;
+                else if (!io_enable_reg) status_reg <= `BFT_CFGS_BAD_STATE;
+                else state_reg <= ST_RET_CHECK;
               end
               default: status_reg <= `BFT_CFGS_BAD_OP;
             endcase
+          end
+        end
+
+        ST_RET_CHECK: state_reg <= ST_RET_WAIT;
+
+        // the retire completion of the previous drain still to be posted counts as a drain
+        ST_RET_WAIT: begin
+          if (ret_chk_done) begin
+            if (ret_chk_status != `BFT_CFGS_OK) begin
+              status_reg <= ret_chk_status;
+              state_reg  <= ST_DONE;
+            end else if (retire_busy) begin
+              status_reg <= `BFT_CFGS_BUSY;
+              state_reg  <= ST_DONE;
+            end else begin
+              state_reg <= ST_SYNC;
+            end
           end
         end
 
@@ -871,6 +927,10 @@ module bft_cfg (
             commit_event_reg <= !replay_reg;
             if (kind_reg != K_NONE) total_size_reg <= sum_reg[31:0];
             if (is_smap) smap_valid_reg <= 1'b1;
+            if (is_retire) begin
+              ret_commit_reg <= 1'b1;
+              dret_valid_reg <= !replay_reg;
+            end
             if (is_gc) begin
               gc_low_reg     <= arg0_reg[7:0];
               gc_high_reg    <= arg0_reg[15:8];
@@ -900,9 +960,11 @@ module bft_cfg (
           state_reg  <= ST_DURABLE;
         end
 
+        // a retire posts its completion when the drain is done as well
         ST_DURABLE: begin
           if (durable) begin
-            state_reg <= compact_reg ? ST_COPYBACK : ST_DONE;
+            if (is_retire) state_reg <= ST_IDLE;
+            else state_reg <= compact_reg ? ST_COPYBACK : ST_DONE;
           end else if (fatal_now) begin
             status_reg <= `BFT_CFGS_FATAL;
             state_reg  <= ST_DONE;
@@ -1091,6 +1153,7 @@ module bft_cfg (
       `BFT_CFGOP_NS_DELETE: rec_arg = 31'd0;
       `BFT_CFGOP_GC_TUNE: rec_arg = {6'd0, arg1_reg[0], arg0_reg[23:0]};
       `BFT_CFGOP_UNMAPPED: rec_arg = q_active_reg ? q_size_reg[30:0] : 31'd0;
+      `BFT_CFGOP_DIE_RETIRE: rec_arg = {25'd0, arg0_reg[`BFT_DIE_W-1:0]};
       default: rec_arg = {25'd0, arg0_reg[3:0], arg1_reg[1:0]};
     endcase
   end
@@ -1119,6 +1182,14 @@ module bft_cfg (
   assign cld_done = cld_done_reg;
 
   assign cfg_events = {unmap_event_reg, commit_event_reg};
+
+  assign ret_chk_valid = (state_reg == ST_RET_CHECK);
+  assign ret_chk_die = arg0_reg;
+  assign ret_commit = ret_commit_reg;
+  assign dret_valid = dret_valid_reg;
+  assign dret_die = arg0_reg[`BFT_DIE_W-1:0];
+  assign ret_load_valid = (state_reg == ST_CLD) && cld_is_retired;
+  assign ret_load_mask = cld_data_reg[`BFT_DIES-1:0];
 
 
   // namespace entry writes
@@ -1270,6 +1341,7 @@ module bft_cfg (
       .ns_entry      (snap_ns_entry),
       .ns_end        (snap_ns_end),
       .gc_entry      ({39'd0, gc_policy_reg, gc_reserve_reg, gc_high_reg, gc_low_reg}),
+      .retired_entry (retired_mask),
       .ext_free      (snap_ext_free),
       .ext_rd_en     (snap_req_en),
       .ext_rd_index  (snap_req_index),
@@ -1281,10 +1353,10 @@ module bft_cfg (
   );
 
   // Argument 2 and the reserved descriptor bits are not used by any operation
-  // yet. The free bitmap is brought out of the extent pool for the bound
-  // checker only.
+  // yet. The free bitmap and the end of an operation are brought out for the
+  // bound checkers only.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_signals = &{free_map, queue_data[`BFT_CFGD_ARG2], queue_data[31:29], queue_count,
+  wire unused_signals = &{free_map, op_leave, queue_data[`BFT_CFGD_ARG2], queue_data[31:29], queue_count,
                           durable_gap[30:0],
                           cld_data_reg[62:56], cld_data_reg[43], new_base_reg[EXT_W],
                           crep_data[63:58], q_size_reg[31], ns_end, walk_dest_reg[EXT_W],

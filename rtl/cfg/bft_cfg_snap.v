@@ -1,5 +1,5 @@
-// Config snapshot port. A request for a namespace entry, an unmapping end or
-// the GC_TUNE values is answered from flops of the active bank. A request for
+// Config snapshot port. A request for a namespace entry, an unmapping end,
+// the GC_TUNE values or the retired-die mask is answered from flops of the active bank. A request for
 // an extent table entry reads the snapshot copy of the extent RAM together
 // with the clean mark of the extent with the same number, once the extent read
 // port and the mark RAM are free. After each answer we wait for valid to drop,
@@ -20,6 +20,7 @@ module bft_cfg_snap (
     input  wire [         63:0] ns_entry,
     input  wire [         31:0] ns_end,
     input  wire [         63:0] gc_entry,
+    input  wire [`BFT_DIES-1:0] retired_entry,
 
     // extent table entry of the active bank, data the cycle after the read
     input  wire                     ext_free,
@@ -53,12 +54,14 @@ module bft_cfg_snap (
   localparam [11:0] UNMAP_BASE = `BFT_CSNAP_UNMAP;
   wire is_end = (csnap_addr[11:5] == UNMAP_BASE[11:5]);
   wire is_gc = (csnap_addr == `BFT_CSNAP_GC);
+  wire is_retired = (csnap_addr == `BFT_CSNAP_RETIRED);
   reg [63:0] flop_answer;
 
   always @(*) begin
     if (is_ns) flop_answer = ns_entry;
     else if (is_end) flop_answer = {32'd0, ns_end};
     else if (is_gc) flop_answer = gc_entry;
+    else if (is_retired) flop_answer = retired_entry;
     else flop_answer = 64'd0;
   end
 

@@ -29,6 +29,7 @@ module bft_wl (
     input  wire [             15:0] swp_close,
     // grown bad blocks and retired superblocks
     input  wire                     grown_bad,
+    input  wire                     retire_mark,
     input  wire                     sb_retired,
     // die drain
     // DIE_RETIRE: checks, commit and snapshot load from bft_cfg, then the drain
@@ -363,13 +364,21 @@ module bft_wl (
   // Events
   // -------------------------------------------------------------------------
   reg [`BFT_WL_EVT_W-1:0] events_reg;
+  reg                     retire_mark_reg;
+
+  // The table marks a block one cycle after it takes the mark, and the planes of a retired die
+  // that a new superblock leaves out are not grown bad blocks.
+  always @(posedge clk) begin
+    if (!rst_n) retire_mark_reg <= 1'b0;
+    else retire_mark_reg <= retire_mark;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       events_reg <= {`BFT_WL_EVT_W{1'b0}};
     end else begin
       events_reg[`BFT_LEV_WL_MOVE]    <= req_back && !req_drain_reg && wlv_taken;
-      events_reg[`BFT_LEV_GROWN_BAD]  <= grown_bad;
+      events_reg[`BFT_LEV_GROWN_BAD]  <= grown_bad && !retire_mark_reg;
       events_reg[`BFT_LEV_DRAIN_UNIT] <= drain_unit;
       events_reg[`BFT_LEV_SB_RETIRED] <= sb_retired;
       events_reg[`BFT_LEV_DRAIN_DONE] <= done_pulse_reg;

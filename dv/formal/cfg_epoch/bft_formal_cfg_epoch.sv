@@ -35,7 +35,11 @@ module bft_formal_cfg_epoch (
     input wire                    nsq_ready,
     input wire                    nsdone_valid,
     input wire                    csnap_valid,
-    input wire [            11:0] csnap_addr
+    input wire [            11:0] csnap_addr,
+    input wire                    ret_chk_done,
+    input wire [             3:0] ret_chk_status,
+    input wire [ `BFT_DIES-1:0]   retired_mask,
+    input wire                    drain_done
 );
 
   // reset in the first cycle
@@ -114,6 +118,17 @@ module bft_formal_cfg_epoch (
       .csnap_addr        (csnap_addr),
       .csnap_done        (),
       .csnap_data        (),
+      .ret_chk_valid     (),
+      .ret_chk_die       (),
+      .ret_chk_done      (ret_chk_done),
+      .ret_chk_status    (ret_chk_status),
+      .ret_commit        (),
+      .dret_valid        (),
+      .dret_die          (),
+      .ret_load_valid    (),
+      .ret_load_mask     (),
+      .retired_mask      (retired_mask),
+      .drain_done        (drain_done),
       .cfg_events        ()
   );
 

@@ -105,7 +105,7 @@ bind bft_cfg bft_formal_cfg_epoch_prop u_formal_prop (
     .state       (state_reg),
     .release_path(release_path_reg),
     .replay      (replay_reg),
-    .post_op     (post_op),
+    .post_op     (op_leave),
     .build_valid (build_valid),
     .build_banks (build_banks)
 );

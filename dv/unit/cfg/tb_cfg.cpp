@@ -44,6 +44,7 @@ constexpr int kRecConfig = 6;
 constexpr int kPagesPerExtent = 1024;
 constexpr uint32_t kSnapUnmap = 2080;
 constexpr uint32_t kSnapGc = 2112;
+constexpr uint32_t kSnapRetired = 2113;
 
 struct Namespace {
   bool active = false;
@@ -99,6 +100,9 @@ struct Completion {
   uint32_t info;
   bool check_info;
   bool needs_durable;  // target known only at the commit or checkpoint start
+  bool deferred = false;  // a DIE_RETIRE, completed when durable and drained
+  uint32_t target = 0;
+  bool target_known = false;
 };
 
 struct Commit {
@@ -109,6 +113,8 @@ struct Commit {
   uint8_t slot;
   uint16_t seq;
   std::vector<std::pair<int, int>> pages;  // extent, map pages its namespace needs
+  bool retire = false;
+  uint32_t die = 0;
 };
 
 struct XlatCheck {
@@ -182,6 +188,14 @@ class Model {
   uint32_t capacity = 0x78000000u;
   uint64_t compactions = 0;
 
+  // DIE_RETIRE: what the check in bft_wl answers, the drain and the completion slot
+  int dies = 8;
+  uint64_t ret_mask = 0;
+  uint64_t nocap_mask = 0;
+  bool drain_run = false;
+  bool retire_wait = false;
+  uint8_t chk_status = CS_OK;
+
   Model() { reset(); }
 
   void reset() {
@@ -192,6 +206,9 @@ class Model {
     io_enable = false;
     fatal = false;
     epoch = 0;
+    ret_mask = 0;
+    drain_run = false;
+    retire_wait = false;
   }
 
   int take_free() {
@@ -313,6 +330,14 @@ class Model {
         arg = ((d.arg0 & 15u) << 2) | (d.arg1 & 3u);
         break;
       }
+      case OP_DIE_RETIRE: {
+        // checked by bft_wl before the commit, so only its effect is modelled here
+        m.retire = true;
+        m.die = d.arg0 & 63u;
+        ret_mask |= 1ull << m.die;
+        arg = d.arg0 & 63u;
+        break;
+      }
       default:
         status = CS_BAD_OP;
         return false;
@@ -365,9 +390,29 @@ class Model {
           if (replay_status == CS_OK) io_enable = true;
         }
         break;
-      case OP_DIE_RETIRE:
-        c.status = CS_UNSUPPORTED;
+      case OP_DIE_RETIRE: {
+        if (!io_enable) {
+          c.status = CS_BAD_STATE;
+          break;
+        }
+        uint32_t die = d.arg0;
+        if (die >= uint32_t(dies)) chk_status = CS_BAD_ARG;
+        else if ((ret_mask >> die) & 1) chk_status = CS_BAD_STATE;
+        else if ((nocap_mask >> die) & 1) chk_status = CS_NO_CAPACITY;
+        else if (drain_run) chk_status = CS_BUSY;
+        else chk_status = CS_OK;
+        c.status = (chk_status == CS_OK && retire_wait) ? uint8_t(CS_BUSY) : chk_status;
+        if (c.status != CS_OK) break;
+        Commit m{0, nullptr, false, 0, 0, d.seq, {}};
+        uint8_t st;
+        apply(d, true, st, m);
+        commits.push_back(m);
+        c.info = epoch;
+        c.deferred = true;
+        drain_run = true;
+        retire_wait = true;
         break;
+      }
       default:
         c.status = CS_BAD_OP;
         break;
@@ -545,13 +590,22 @@ class Tb {
     release_hold = false;
     load_valid = false;
     load_open = false;
+    chk_pending = false;
+    ret_due = ~0ull;
+    ret_load_due = ~0ull;
+    mask_now = 0;
+    mask_before = 0;
+    drain_started = false;
+    drained = false;
+    retire_target_pending = false;
+    retires.clear();
     clear_marks();
     set_counts(append);
   }
 
   bool idle() const {
     return to_send.empty() && !sending && accepted.empty() && expected.empty() && commits.empty() &&
-           seconds.empty() && ckpt_state == 0 && !fill_open && loads_left.empty() && !load_valid &&
+           seconds.empty() && retires.empty() && !chk_pending && ckpt_state == 0 && !fill_open && loads_left.empty() && !load_valid &&
            !load_open && replay_flips.empty();
   }
 
@@ -715,6 +769,31 @@ class Tb {
   uint32_t rel_target = 0;
   bool release_hold = false;
 
+  // DIE_RETIRE: check responder, commit pulses, drain and the deferred completion
+  bool chk_pending = false;
+  uint64_t chk_due = 0;
+  uint64_t ret_due = ~0ull;
+  bool ret_live = false;
+  uint32_t ret_die = 0;
+  uint64_t ret_load_due = ~0ull;
+  uint64_t ret_load_mask = 0;
+  uint64_t mask_now = 0;
+  uint64_t mask_before = 0;
+  uint64_t mask_at = 0;
+  bool drain_started = false;
+  uint64_t drain_due = 0;
+  bool drained = false;
+  bool retire_target_pending = false;
+  std::deque<Completion> retires;
+
+ public:
+  bool drain_allow = true;
+  uint64_t retire_completions = 0;
+  uint64_t ret_commits = 0;
+  uint64_t ret_loads = 0;
+  uint64_t mask() const { return mask_now; }
+
+ private:
   // replay engine port
   std::deque<Load> loads_left;
   bool load_valid = false;
@@ -751,6 +830,10 @@ class Tb {
     dut->nsq_ready = 0;
     dut->nsdone_valid = 0;
     dut->xlat_old_wait = 0;
+    dut->ret_chk_done = 0;
+    dut->ret_chk_status = 0;
+    dut->retired_mask = 0;
+    dut->drain_done = 0;
   }
 
   void tick_raw() {
@@ -796,6 +879,14 @@ class Tb {
     dut->ckpt_root_valid = root_now;
     dut->ckpt_root_info = 0xA5000000u | root_seq;
 
+    // DIE_RETIRE check answer and the end of the drain
+    bool chk_now = chk_pending && cycle >= chk_due;
+    dut->ret_chk_done = chk_now;
+    dut->ret_chk_status = chk_now ? model.chk_status : uint8_t(range(0, 15));
+    bool drain_now = drain_started && drain_allow && cycle >= drain_due;
+    dut->drain_done = drain_now;
+    dut->retired_mask = mask_now;
+
     // fill responder: one fill at a time, done after a random latency
     bool fill_done_now = fill_open && cycle >= fill_due;
     dut->xfill_ready = !fill_open && coin(p_fill_ready);
@@ -828,11 +919,12 @@ class Tb {
     if (!cs_valid && cs_gap == 0 && coin(p_csnap)) {
       cs_valid = true;
       cs_since = cycle;
-      uint32_t k = range(0, 23);
+      uint32_t k = range(0, 24);
       if (k < 7) cs_addr = range(0, 31);
       else if (k < 19) cs_addr = 32 + range(0, kExtents - 1);
       else if (k < 21) cs_addr = kSnapUnmap + range(0, 31);
       else if (k < 22) cs_addr = kSnapGc;
+      else if (k < 23) cs_addr = kSnapRetired;
       else cs_addr = range(32 + kExtents, 4095);
     }
     if (cs_gap > 0) cs_gap--;
@@ -875,6 +967,7 @@ class Tb {
     dut->eval();
 
     sample(xv, xb, ns, first, last, start_now, root_now, ckpt_fire);
+    sample_retire(chk_now, drain_now);
     sample_clean(fill_done_now);
     sample_unmap(nsdone_now);
     sample_loads();
@@ -942,6 +1035,11 @@ class Tb {
         smap_expect_cycle = cycle;
         smap_stream = rf.first.stream;
         smap_slot = rf.first.slot;
+      }
+      if (rf.first.retire) {
+        ret_due = cycle;
+        ret_live = false;
+        ret_die = rf.first.die;
       }
       replay_flips.pop_front();
       while (!pending_release_configs.empty()) pending_release_configs.pop_front();
@@ -1020,6 +1118,16 @@ class Tb {
       rel_target = append;
       rel_target_pending = false;
     }
+    if (retire_target_pending) {
+      for (auto &r : retires) {
+        if (!r.target_known) {
+          r.target = append;
+          r.target_known = true;
+          break;
+        }
+      }
+      retire_target_pending = false;
+    }
 
     // config record: a release record of the finished unmap, or the next commit
     if (dut->cfgrec_valid) {
@@ -1062,6 +1170,12 @@ class Tb {
             smap_stream = m.stream;
             smap_slot = m.slot;
           }
+          if (m.retire) {
+            ret_due = cycle + 1;
+            ret_live = true;
+            ret_die = m.die;
+            retire_target_pending = true;
+          }
           commits.pop_front();
           commits_seen++;
           append_next += 1;
@@ -1095,7 +1209,8 @@ class Tb {
         Desc d = accepted.front();
         accepted.pop_front();
         Completion c = model.process(d, commits, replay_status);
-        expected.push_back(c);
+        if (c.deferred) retires.push_back(c);
+        else expected.push_back(c);
       }
     }
 
@@ -1151,6 +1266,54 @@ class Tb {
 
   bool rel_target_pending = false;
   int rel_ns = -1;
+
+  void set_mask(uint64_t m) {
+    mask_before = mask_now;
+    mask_now = m;
+    mask_at = cycle;
+  }
+
+  void sample_retire(bool chk_now, bool drain_now) {
+    if (dut->ret_chk_valid) {
+      if (chk_pending) fail("second DIE_RETIRE check while one is open");
+      if (dut->ret_chk_die >= uint32_t(model.dies) && model.chk_status != CS_BAD_ARG)
+        fail("DIE_RETIRE check of an unexpected die");
+      chk_pending = true;
+      chk_due = cycle + range(1, 30);
+    }
+    if (chk_now) chk_pending = false;
+
+    bool due = cycle == ret_due;
+    if (bool(dut->ret_commit) != due) fail("ret_commit timing");
+    if (due) {
+      if (dut->dret_die != ret_die) fail("dret_die differs from the committed die");
+      if (bool(dut->dret_valid) != ret_live) fail("dret_valid on a replayed retire, or missing");
+      set_mask(mask_now | (1ull << ret_die));
+      ret_commits++;
+      if (ret_live) {
+        drain_started = true;
+        drain_due = cycle + range(5, 3000);
+      }
+      ret_due = ~0ull;
+    } else if (dut->dret_valid) {
+      fail("dret_valid without a commit");
+    }
+
+    bool load_due = cycle == ret_load_due;
+    if (bool(dut->ret_load_valid) != load_due) fail("ret_load_valid timing");
+    if (load_due) {
+      if (dut->ret_load_mask != ret_load_mask) fail("ret_load_mask differs from the snapshot");
+      set_mask(ret_load_mask);
+      ret_loads++;
+      ret_load_due = ~0ull;
+    }
+
+    if (drain_now) {
+      drain_started = false;
+      drained = true;
+      model.drain_run = false;
+    }
+  }
 
   void check_release_record(uint64_t rec) {
     if (rel_expect < 0) {
@@ -1226,6 +1389,10 @@ class Tb {
         load_valid = false;
         load_open = !load_cur.crep;
         loads++;
+        if (!load_cur.crep && load_cur.addr == kSnapRetired) {
+          ret_load_due = cycle + 1;
+          ret_load_mask = load_cur.data;
+        }
         if (!load_cur.crep && load_cur.addr >= 32 && load_cur.addr < 32u + kExtents) {
           int i = int(load_cur.addr - 32);
           mark[i] = int((load_cur.data >> 32) & 0x7FF);
@@ -1330,6 +1497,15 @@ class Tb {
       fail("config snapshot of an unmapping end differs");
       return;
     }
+    if (addr == kSnapRetired) {
+      bool recent = cycle - mask_at < 4;
+      if (v != mask_now && !(recent && v == mask_before)) {
+        snprintf(buf, sizeof buf, "config snapshot of the retired mask is %016llx, expected %016llx",
+                 (unsigned long long)v, (unsigned long long)mask_now);
+        fail(buf);
+      }
+      return;
+    }
     if (addr == kSnapGc) {
       for (const Config *c : views) {
         const Gc &g = c->gc;
@@ -1392,6 +1568,26 @@ class Tb {
         return;
       }
       seconds.pop_front();
+      completions++;
+      return;
+    }
+    if (op == OP_DIE_RETIRE && !retires.empty() && retires.front().seq == seq &&
+        (expected.empty() || expected.front().seq != seq)) {
+      const Completion &r = retires.front();
+      if (status != CS_OK || info != r.info) {
+        snprintf(buf, sizeof buf, "retire completion %016llx, expected status 0 info %u",
+                 (unsigned long long)v, r.info);
+        fail(buf);
+      } else if (!drained) {
+        fail("retire completion before the drain was done");
+      } else if (!r.target_known || int32_t(durable_prev - r.target) < 0) {
+        fail("retire completion before its record was durable");
+      }
+      retires.pop_front();
+      drained = false;
+      model.retire_wait = false;
+      retire_completions++;
+      statuses_seen[status & 15]++;
       completions++;
       return;
     }
@@ -1820,6 +2016,72 @@ void test_errors(uint64_t seed) {
   report("errors", tb, extra);
 }
 
+// DIE_RETIRE: the check statuses, a commit that leaves the queue while its drain runs, the
+// completion once durable and drained, the mask in the snapshot, and both replay paths
+void test_die_retire(uint64_t seed) {
+  Tb tb(seed);
+  tb.reset(3);
+  tb.op(OP_DIE_RETIRE, 0, 3);  // before REPLAY
+  tb.op(OP_REPLAY, 0, 0);
+  tb.run_until_idle(4000);
+  tb.model.nocap_mask = 1ull << 2;
+  tb.op(OP_DIE_RETIRE, 0, 8);
+  tb.op(OP_DIE_RETIRE, 0, 0xFFFFFFFFu);
+  tb.op(OP_DIE_RETIRE, 0, 2);
+  tb.run_until_idle(20000);
+
+  // the queue moves on while the drain of die 5 runs
+  tb.drain_allow = false;
+  tb.op(OP_DIE_RETIRE, 0, 5);
+  tb.op(OP_DIE_RETIRE, 0, 6);
+  tb.op(OP_DIE_RETIRE, 0, 5);
+  tb.gc_tune(10, 20, 4, 1);
+  tb.op(OP_NS_CREATE, 4, 5000);
+  tb.run(60000);
+  if (tb.ok() && tb.retire_completions != 0) tb.fail("retire completed while its drain ran");
+  tb.drain_allow = true;
+  tb.run_until_idle(60000);
+  if (tb.ok() && tb.mask() != (1ull << 5)) tb.fail("retired mask is not die 5 after the drain");
+
+  // a second retire with the journal slow, then the mask reads back in the snapshot
+  tb.p_durable = 0.01;
+  tb.op(OP_DIE_RETIRE, 0, 0);
+  tb.run_until_idle(400000);
+  tb.p_durable = 0.3;
+  tb.run(4000);
+
+  // replay: the mask from the snapshot, then a replayed DIE_RETIRE record starts no drain
+  tb.reset(3);
+  tb.rpl_hold = true;
+  tb.op(OP_REPLAY, 0, 0);
+  tb.run(20);
+  Config empty;
+  tb.load(kSnapRetired, 0x8000000000000011ull, 9);
+  tb.load(kSnapGc, 8u | (16u << 8) | (2u << 16), 9);
+  empty.gc = {8, 16, 2, 0};
+  tb.run_until_loaded(10000);
+  tb.expect_snapshot(empty, 9);
+  tb.model.ret_mask = 0x8000000000000011ull;
+  Desc d1{OP_DIE_RETIRE, 0x21, 0, 6, 0, 0};
+  tb.replay_record(tb.expect_replay(d1, 10));
+  tb.run_until_loaded(20000);
+  tb.rpl_hold = false;
+  tb.run_until_idle(20000);
+  if (tb.ok() && tb.mask() != 0x8000000000000051ull) tb.fail("retired mask after replay differs");
+  tb.op(OP_DIE_RETIRE, 0, 6);  // retired by the replayed record
+  tb.op(OP_DIE_RETIRE, 0, 7);
+  tb.run_until_idle(100000);
+  char extra[160];
+  snprintf(extra, sizeof extra, "%llu retire commits, %llu completions, %llu mask loads, BUSY %u BAD_STATE %u",
+           (unsigned long long)tb.ret_commits, (unsigned long long)tb.retire_completions,
+           (unsigned long long)tb.ret_loads, unsigned(tb.statuses_seen[CS_BUSY]),
+           unsigned(tb.statuses_seen[CS_BAD_STATE]));
+  if (tb.ok() && (tb.ret_commits != 4 || tb.retire_completions != 3 || tb.ret_loads != 1 ||
+                  tb.statuses_seen[CS_BUSY] != 1))
+    tb.fail(std::string("retire counts: ") + extra);
+  report("die_retire", tb, extra);
+}
+
 // GC_TUNE commits with its record and changes the outputs at the flip
 void test_gc_tune(uint64_t seed) {
   Tb tb(seed);
@@ -2024,6 +2286,7 @@ int main(int argc, char **argv) {
   test_queue_backpressure(seed + 19);
   test_replay_ports(seed + 20);
   test_compaction(seed + 21);
+  test_die_retire(seed + 22);
 
   int failed = 0;
   for (const Result &r : results) failed += r.pass ? 0 : 1;

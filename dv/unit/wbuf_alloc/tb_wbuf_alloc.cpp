@@ -89,6 +89,9 @@ struct Cfg {
   double sumfail = 0.0;      // program failure per group holding summary units
   int b_delay = 20;          // largest DDR write response delay
   int b_err_at = -1;         // DDR write response, counted from zero, that carries an error
+  uint64_t retired = 0;      // retired-die mask from reset
+  uint64_t retire_more = 0;  // dies added to the mask once writes_left reaches retire_at
+  int retire_at = -1;
 };
 
 struct GcSlot {
@@ -216,6 +219,13 @@ struct Env {
   int events_pad = 0, events_open = 0, events_close = 0, events_fail = 0;
   int flips_ok_ev = 0, flips_dead_ev = 0;
   bool drive_traffic = true;
+  // retired dies
+  uint64_t mask = 0, mask_seen = 0;
+  bool mask_changed = false;
+  std::map<int, uint64_t> sb_mask;          // mask the opener used for each superblock
+  std::deque<std::pair<int, int>> open_marks;  // marks of retired planes, in opener order
+  std::set<int> finish_sbs;                 // data superblocks open at the last mask change
+  int retire_marks = 0;
 };
 
 static Env* e;
@@ -252,10 +262,14 @@ static void init_env(const Cfg& c) {
     e->bad[sb] = b;
   }
   if (c.hold_pool) e->pool.clear();
+  // a mask from reset is a change from zero for the allocator, as a mask loaded at start is
+  e->mask = c.retired;
 }
 
 static bool good_plane(int sb, int d, int p) {
-  return d < e->c.dies && p < e->c.planes && !e->bad[sb][d * 4 + p];
+  auto it = e->sb_mask.find(sb);
+  bool retired = it != e->sb_mask.end() && (it->second >> d & 1);
+  return d < e->c.dies && p < e->c.planes && !e->bad[sb][d * 4 + p] && !retired;
 }
 
 // ---------------------------------------------------------------------------
@@ -276,6 +290,8 @@ static void drive() {
   m.flush_pulse = false;
   dut->pace_stop = m.pace_stop;
   dut->mj_urgent = m.mj_urgent;
+  if (m.c.retire_more && m.writes_left <= m.c.retire_at) m.mask |= m.c.retire_more;
+  dut->retired_mask = m.mask;
 
   // slot requests and inits
   dut->wslot_ready = m.drive_traffic && m.writes_left > 0 && rdy();
@@ -675,6 +691,27 @@ static void check_close(int sb) {
 
 static void sample() {
   Env& m = *e;
+  // retired dies: the opener takes the mask in the cycle after its bad map read, and the
+  // data superblocks open at a change hold open_clear low until they have closed
+  if (m.badrd_pending >= 0) {
+    int sb = m.badrd_pending;
+    m.sb_mask[sb] = m.mask;
+    // the planes of retired dies are marked bad after the open, lowest die and plane first
+    for (int d = 0; d < m.c.dies; d++)
+      for (int p = 0; p < m.c.planes; p++)
+        if ((m.mask >> d & 1) && !m.bad[sb][d * 4 + p]) m.open_marks.push_back({sb, d * 4 + p});
+  }
+  if (m.mask != m.mask_seen) {
+    CHECK(!dut->open_clear, "open_clear high in the cycle of a mask change");
+    for (int sb : m.open_records)
+      if (!m.closed.count(sb) && m.sb_area.count(sb) && m.sb_area[sb] / 2 < 6)
+        m.finish_sbs.insert(sb);
+    m.mask_seen = m.mask;
+    m.mask_changed = true;
+  }
+  if (!m.finish_sbs.empty())
+    CHECK(!dut->open_clear, "open_clear high with sb %d still open", *m.finish_sbs.begin());
+  if (!m.mask_changed) CHECK(dut->open_clear, "open_clear low without a mask change");
   // slots
   if (dut->wslot_valid && dut->wslot_ready) {
     uint32_t s = dut->wslot_id;
@@ -811,12 +848,20 @@ static void sample() {
             m.sb_groups[sb], want * m.c.pages);
     }
     m.closed.insert(sb);
+    m.finish_sbs.erase(sb);
   }
+  // a mark is the next failed block or the next retired plane of the opener
   if (dut->badmark_valid && dut->badmark_ready) {
-    CHECK(!m.badmarks.empty() && m.badmarks.front().first == int(dut->badmark_sb) &&
-              m.badmarks.front().second == int(dut->badmark_index),
-          "badmark %d/%d", int(dut->badmark_sb), int(dut->badmark_index));
-    if (!m.badmarks.empty()) m.badmarks.pop_front();
+    std::pair<int, int> mark{int(dut->badmark_sb), int(dut->badmark_index)};
+    bool walk = !m.badmarks.empty() && m.badmarks.front() == mark;
+    bool open = !walk && !m.open_marks.empty() && m.open_marks.front() == mark;
+    CHECK(walk || open, "badmark %d/%d", mark.first, mark.second);
+    CHECK(bool(dut->retire_mark) == open, "retire_mark %d on badmark %d/%d",
+          int(dut->retire_mark), mark.first, mark.second);
+    if (walk) m.badmarks.pop_front();
+    if (open) m.open_marks.pop_front(), m.retire_marks++;
+  } else {
+    CHECK(!dut->retire_mark, "retire_mark without a mark");
   }
   // scheduler
   if (dut->prg_valid && dut->prg_ready) {
@@ -1081,6 +1126,8 @@ static bool drain_and_audit(uint64_t limit) {
   CHECK(m.flips_counted == m.cas_ok + m.cas_dead, "%d FLIPs for %d flip CASes", m.flips_counted,
         m.cas_ok + m.cas_dead);
   CHECK(m.gprio_want.empty(), "%zu data program failures without gprio", m.gprio_want.size());
+  CHECK(m.badmarks.empty() && m.open_marks.empty(), "%zu failed blocks and %zu retired planes "
+        "not marked", m.badmarks.size(), m.open_marks.size());
   return !failed;
 }
 
@@ -1515,6 +1562,43 @@ static bool test_ddr_error() {
   return ok && !failed;
 }
 
+// Retired dies: two dies in the mask from reset and a third added half way (mode 0) or once
+// the traffic has drained (mode 1). Programs stay off the dies each superblock left out, the
+// opener marks their planes bad, and the data superblocks open at the change are padded to
+// their close even when no traffic comes.
+static bool test_retire(int mode) {
+  Cfg c;
+  c.writes = 3000;
+  c.gmis = 400;
+  c.pool = 200;
+  c.ready = 0.7;
+  c.pfail = 0.05;
+  c.jal = 200;
+  c.gc_units = 300;
+  c.retired = (1u << 2) | (1u << 5);
+  if (mode == 0) c.retire_more = 1u << 6, c.retire_at = 1500;
+  start(c, 1515 + mode);
+  Env& m = *e;
+  bool ok = drain_and_audit(900000);
+  if (mode == 1 && ok) {
+    m.mask |= 1u << 6;
+    uint64_t t0 = cyc;
+    cycle();
+    while ((!m.finish_sbs.empty() || !m.groups.empty() || !dut->open_clear) &&
+           cyc - t0 < 200000 && !failed)
+      cycle();
+    CHECK(m.mask_changed, "mask change not seen");
+    ok = drain_and_audit(300000);
+  }
+  CHECK(m.finish_sbs.empty(), "%zu superblocks open at the mask change never closed",
+        m.finish_sbs.size());
+  CHECK(dut->open_clear, "open_clear low after every superblock closed");
+  CHECK(m.retire_marks > 0, "no retired plane marked");
+  printf("  retire_%d: %d retired planes marked, %d opens, %zu closed\n", mode, m.retire_marks,
+         int(m.open_records.size()), m.closed.size());
+  return ok && !failed;
+}
+
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   Verilated::randReset(2);
@@ -1547,6 +1631,8 @@ int main(int argc, char** argv) {
       {"summary_fail", test_summary_fail},
       {"ddr_write_error", test_ddr_error},
       {"flush_lapses", test_flush_lapses},
+      {"retire_midway", [] { return test_retire(0); }},
+      {"retire_idle", [] { return test_retire(1); }},
   };
   const char* only = argc > 1 && argv[argc - 1][0] != '+' ? argv[argc - 1] : nullptr;
   for (auto& t : tests) {

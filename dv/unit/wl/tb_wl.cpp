@@ -156,6 +156,7 @@ class Tb {
   uint64_t expect_events[5] = {0, 0, 0, 0, 0};
   uint64_t nominations = 0;
   uint64_t drain_requests = 0;
+  uint64_t retire_marks = 0;
   uint64_t last_nominate = 0;
   uint64_t last_rate = 0;
   bool nominated_once = false;
@@ -183,6 +184,7 @@ class Tb {
   void clear_inputs() {
     dut->swp_valid = 0;
     dut->grown_bad = 0;
+    dut->retire_mark = 0;
     dut->sb_retired = 0;
     dut->dret_valid = 0;
     dut->wlv_ready = 0;
@@ -253,7 +255,15 @@ class Tb {
       dut->sb_retired = 1;
       expect_events[kEvRetired]++;
     }
+    // a retired-plane mark: the table's bad-mark pulse of the next cycle is not counted
+    bool retire_mark = chance(0.02);
+    dut->retire_mark = retire_mark;
     for (int c = 0; c < 4; c++) {
+      if (c == 1 && retire_mark) {
+        dut->retire_mark = 0;
+        dut->grown_bad = 1;
+        retire_marks++;
+      }
       if (c == 2 && pending_done == 0) {
         dut->wlv_done = 1;
         dut->wlv_taken = pending_taken;
@@ -283,6 +293,7 @@ class Tb {
         dut->grown_bad = 0;
         dut->sb_retired = 0;
       }
+      if (c == 1) dut->grown_bad = 0;
     }
     if (pending_done > 0) pending_done--;
     model.apply(dut->reg_wl_threshold);
