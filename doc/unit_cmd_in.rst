@@ -243,13 +243,13 @@ A round-robin choice among dies with a waiting read and ``hrd_space`` set
 names one die (stage S0), and the next cycle pops the head of its list and
 reads the entry (stage S1), so a full die never blocks another. The arbiter
 and the head multiplexer sit in different cycles to meet the clock. A die is
-left out of the choice while it is in S1 and until its list head has been
-reloaded from the link RAM, so each die gives at most one read every three
-cycles, while the pool as a whole can give one read a cycle.
+left out of the choice while it is in S1, while its read waits on ``hrd``
+and until its list head has been reloaded from the link RAM, because
+``hrd_space`` is a credit for one read and drops only once that read has been
+taken. The pool as a whole can give one read a cycle.
 ``hrd_opid`` is ``{HOST_READ, pool index}``. A popped read is presented on
-``hrd`` the next cycle and, like any valid, stays until it is taken. Should
-its die lose space in the meantime, the other dies wait behind it until the
-space comes back. The
+``hrd`` the next cycle and, like any valid, stays until it is taken. Its die
+keeps its credit until then, so the read never waits for space. The
 ``hrst`` status makes a NAND record (OK) or a MEDIA record (anything else) and
 frees the entry.
 

@@ -33,12 +33,57 @@ The unit is split into five modules:
 Victims
 -------
 
-GC runs while the free count is below the low watermark and stops once it is
-above high, and only once I/O is enabled (``cfg_io_enable``). Before REPLAY
-completes the valid counts are still being rebuilt, and a superblock would
-look empty. While it runs and a context is idle, it sends ``vic_req`` with the
-committed policy and ``vic_req_prio`` set, so superblocks queued for priority
-GC come first. ``vic_rsp_none`` backs requests off for 1,024 cycles.
+GC runs while the spendable count (see Pacing) is below the low watermark and
+stops once it is above high, and only once I/O is enabled (``cfg_io_enable``).
+Before REPLAY completes the valid counts are still being rebuilt, and a
+superblock would look empty. While it runs and a context is idle, it sends
+``vic_req`` with the committed policy and ``vic_req_prio`` set, so superblocks
+queued for priority GC come first.
+
+Every request carries ``vic_req_gain``, the least number of units of the
+nominal superblock capacity that a victim must free. It is a share of the
+capacity plus the summary units (one a page), which are part of the nominal
+capacity but never hold data:
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - share
+     - gain on 512 units (4 pages)
+   * - normal
+     - a sixteenth
+     - 36
+   * - host let in and silent for 4,096 cycles
+     - a half
+     - 260
+   * - pacing holds the host back for 512 cycles with the pool at or below
+       the GC floor plus one
+     - a sixty-fourth
+     - 12
+
+The victim index answers none when the lowest count of the best bucket leaves
+less than that gain. Priority and named victims skip the check, because a failed
+superblock or a drain must be emptied whatever it holds. A victim that frees a
+few units costs nearly a whole superblock of GC stream and the padding of its
+last group, so GC would otherwise keep moving full superblocks after the host
+stops, and never reach a quiet point. A cost-benefit request that is turned
+down is asked again at once as greedy, because the cost-benefit ranking can
+put a fuller bucket first. A greedy answer of none backs requests off for
+1,024 cycles, so GC idles and looks again once host writes or trims have
+lowered some counts. The half share lets GC come to rest soon after the host
+stops, so the closing audit of a test finds a quiet point, while a host that
+is held at the floor still gets every victim that frees a few units.
+
+Near the GC floor we start at most one victim with units to move. While the
+other context holds such a victim and the pool is fewer than three
+superblocks above the GC floor, the free context asks with a gain of the whole
+capacity and without priority, so the victim index offers only a superblock
+of its lowest count class (below 8 valid units with 512-unit superblocks).
+Both victims could otherwise wait for a GC stream superblock that the pool no
+longer has, with an empty superblock queued behind them that needs no stream
+room at all. A turned-down request of this
+kind backs off like any other but does not mark GC as starved.
 
 There are two victim contexts, one per half of the GC staging area, so one
 victim can read its summary while the other is being scanned or waits for its
@@ -158,13 +203,20 @@ Pacing
 
 Pacing works on the free count less ``host_need``, the superblocks that host
 units already admitted still have to take (see the host deficit in the
-allocator document). We call it the spendable count. A unit is admitted only
+allocator document), plus one while the map/journal stream holds its next
+superblock (``mj_parked``). We call it the spendable count. The parked
+superblock is the map/journal reserve, and it counts inside the GC_TUNE
+reserve whether it is still in the pool or already taken, so taking it does
+not raise the reserve by one. A unit is admitted only
 while the spendable count is above the reserve, or while ``host_fit`` says
 that every host stream in use has room for it in its open superblock, so an
 admitted unit never waits for a superblock that GC must free first. The
 watermarks are kept above the floors: the reserve is at least 2, low at least
 reserve + 2 and high at least low + 1. GC runs while the spendable count is
-below low and stops once it is above high.
+below low and stops once it is above high. Both sides look at the same count,
+so the host can never be held at the reserve while GC rests on a raw pool
+above high. A host stream that owes a superblock but sends nothing more keeps
+GC running only while victims pass the gain check.
 
 .. list-table::
    :header-rows: 1
@@ -180,7 +232,7 @@ below low and stops once it is above high.
        no victim earning the host runs, since nothing could earn credits
    * - at or below reserve
      - only units that fit in the open host superblocks (``host_fit``), on
-       credits as above. Otherwise stopped
+       credits as above. Otherwise stopped, unless GC is starved (below)
 
 The earn rate is set when a victim is chosen. Its valid fraction f, in
 sixteenths of the nominal superblock capacity, is found by four
@@ -188,6 +240,15 @@ compare-and-subtract steps, and a constant table gives (16 - f - 1/2) / (f +
 1/2) host units per relocated unit, in sixteenths, at most 255. A victim at
 one quarter valid earns about 2.6 host units per relocated unit. Credits
 reset to zero above low. ``pace_spend`` is the ``wslot`` transfer.
+
+GC is starved when a greedy request found no victim that passes the gain
+check and no victim of its own is in flight. The room GC could free is then
+locked in open superblocks, mostly the host streams' own, and only host writes
+that fill them and let them close can bring it out. So while GC is starved
+the host runs as long as the pool holds at least two superblocks above the GC
+floor (see below), which still leaves one for a GC stream once a closed
+superblock is worth moving. The first
+victim GC takes ends the starved state and puts the reserve back.
 
 A unit that fits in the room of its open superblock takes nothing from the
 pool, and it lowers the counts of the victims it overwrites. Without it, a
@@ -285,14 +346,25 @@ Results
        a busy die) at cycle 729,507, before the pool runs low
      - ``make measure-wa``
    * - pool_exhausted (tR 500, tPROG 800, tBERS 2,000)
-     - every one of the 32,768 host writes completes at the pool floors, then
-       the closing audit fails on a valid count below its map references
-       (see Limits)
+     - passes: every one of the 32,768 host writes completes at the pool
+       floors and the closing audit is clean at cycle 1,309,173 (14,101
+       mapped units)
      - ``make test-top``
-   * - gc_program_fail, gc_checkpoint, gc_tune_traffic, dr01_pacing_stop,
-       dr18_fail_queued
-     - fail: host writes stall at the reserve once every victim is compacted
-       (see Limits)
+   * - gc_race (seed 31), gc_tune_traffic (seed 34)
+     - pass: GC comes to rest after the host stops and the closing audit
+       finds a quiet point
+     - ``make test-top``
+   * - dr01_pacing_stop (seed 35)
+     - fails: host writes stall at the reserve after 7,588 units while the
+       open superblocks hold the dead units (see Limits)
+     - ``make test-top``
+   * - gc_program_fail (seed 32), gc_checkpoint (seed 33),
+       dr18_fail_queued (seed 38)
+     - pass
+     - ``make test-top``
+   * - wl_grown_bad (seed 62)
+     - fails: background work never stops through the six attempts of the
+       phase 1 audit (cycle 520,231)
      - ``make test-top``
 
 These are single runs of the tests with the listed options, not the whole
@@ -305,16 +377,29 @@ A GC read moves one unit, so relocation on the small geometry is bounded by
 8 dies / tR. At the default tR of 2,000 cycles a victim with 1,000 valid units
 takes about 250,000 cycles to empty.
 
-On the 15-superblock test geometry, once GC has compacted every closed
-superblock the pool settles at the reserve. Victims then hold 440 to 508 of
-508 units, so GC frees about what its relocations use, and the host stays
-stopped as soon as one host stream in use runs short of room. We do not yet
-turn such victims down, so GC also keeps running after the host drains.
+On the 15-superblock test geometry every superblock held out of the pool
+costs the data superblocks 508 units of room. The map/journal stream holds
+its open superblock, its parked successor and up to ``MJ_RECLAIM`` closed
+ones (reset 1), and the parked successor counts inside the reserve. With a
+reclaim limit of 2 and the successor outside the reserve, gc_program_fail
+(seed 32) left the pool at 2 with two MAPJ superblocks and every closed data
+superblock at 478 to 508 valid, so the host never ran again.
+
+With four host streams on the 15-superblock geometry (dr01_pacing_stop), the
+open host superblocks can hold most of the dead units. In one run they held 33
+to 176 valid units each while every closed superblock held 487 to 508, so the
+pool sat at the reserve. GC then moves victims that free only a few
+units (the sixty-fourth share) and the host waits for about a superblock of
+such gains. Only the stream that is short of room needs a superblock, but
+pacing stops every stream.
 
 ``host_fit`` only knows that some stream is short of room, not which stream
 the next command uses, because ``pace_allow`` is one level for every stream.
-A per-stream allow at the head of the ``bft_cmd_in`` write queue would let the
-streams with room go on. A stream used for the first time at the reserve gets
+A per-stream allow at the head of the ``bft_cmd_in`` write queue would not
+help much, because that queue is in order. With four streams in use the head
+reaches a command of the short stream after a few commands, and from then on
+every stream waits behind it as before. Letting the other streams pass would
+take a queue per stream. A stream used for the first time at the reserve gets
 its superblock from the GC reserve.
 
 A DDR read error on the scan is not reported. The words of that beat are

@@ -5,6 +5,8 @@ bind bft_gc bft_gc_check u_gc_check (
     .rst_n        (rst_n),
     .io_enable    (cfg_io_enable),
     .vic_req_valid(vic_req_valid),
+    .vic_req_ready(vic_req_ready),
+    .vic_req_gain (vic_req_gain),
     .gst_ready    (gst_ready),
     .gc_mres_ready(gc_mres_ready),
     .rfence_req   (rfence_req),

@@ -4,6 +4,8 @@ module bft_gc_check (
     input wire       rst_n,
     input wire       io_enable,
     input wire       vic_req_valid,
+    input wire       vic_req_ready,
+    input wire [21:0] vic_req_gain,
     input wire       gst_ready,
     input wire       gc_mres_ready,
     input wire       rfence_req,
@@ -43,6 +45,12 @@ module bft_gc_check (
   assert property (@(posedge clk) disable iff (!rst_n) vic_req_valid && !$past(
       vic_req_valid
   ) |-> io_enable);
+
+  // the gain asked of a victim holds until the request is taken
+  a_req_gain_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) vic_req_valid && !vic_req_ready |=> $stable(
+      vic_req_gain
+  ));
 
   a_fence_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) rfence_req |=> !rfence_req);

@@ -74,12 +74,16 @@ module bft_sbt_check (
     input wire                    dbg_sbt_done,
     input wire                    ssnap_valid,
     input wire [   `BFT_SB_W-1:0] ssnap_sb,
-    input wire                    ssnap_done
+    input wire                    ssnap_done,
+    input wire                    mjrel_valid,
+    input wire                    mjrel_ready,
+    input wire [   `BFT_SB_W-1:0] mjrel_sb
 );
 
   // table operation codes and states, as in the unit's local definitions
   localparam [3:0] OP_INC = 4'd0;
   localparam [3:0] OP_DEC = 4'd1;
+  localparam [3:0] OP_CLOSE = 4'd2;
   localparam [3:0] OP_ERASED = 4'd4;
   localparam [3:0] OP_FLIP = 4'd7;
   localparam [3:0] OP_LAND = 4'd8;
@@ -90,6 +94,7 @@ module bft_sbt_check (
   localparam [3:0] ST_OPEN = 4'd2;
   localparam [3:0] ST_CLOSED = 4'd3;
   localparam [3:0] ST_VICTIM = 4'd6;
+  localparam [3:0] ST_MAPJ = 4'd7;
 
   wire [21:0] old_count = res_old[21:0];
   wire [ 3:0] old_state = res_old[25:22];
@@ -317,5 +322,16 @@ module bft_sbt_check (
   assert property (@(posedge clk) disable iff (!rst_n) dbg_sbt_valid |-> !dbg_open_reg);
   a_dbg_asked :
   assert property (@(posedge clk) disable iff (!rst_n) dbg_sbt_done |-> dbg_open_reg);
+
+  // map/journal release: held until taken, and it finds a MAPJ row with no count two
+  // cycles later, at the table result
+  a_mjrel_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mjrel_valid && !mjrel_ready |=> mjrel_valid && $stable(mjrel_sb));
+
+  a_mjrel_mapj :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mjrel_valid && mjrel_ready |-> ##2 res_valid && res_op == OP_CLOSE &&
+      res_sb == $past(mjrel_sb, 2) && res_old[25:22] == ST_MAPJ && old_count == 22'd0);
 
 endmodule

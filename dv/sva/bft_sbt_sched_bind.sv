@@ -72,7 +72,10 @@ bind bft_sbt bft_sbt_check u_sbt_check (
     .dbg_sbt_done   (dbg_sbt_done),
     .ssnap_valid    (ssnap_valid),
     .ssnap_sb       (ssnap_sb),
-    .ssnap_done     (ssnap_done)
+    .ssnap_done     (ssnap_done),
+    .mjrel_valid    (mjrel_valid),
+    .mjrel_ready    (mjrel_ready),
+    .mjrel_sb       (mjrel_sb)
 );
 
 bind bft_sched bft_sched_check u_sched_check (

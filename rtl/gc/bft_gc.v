@@ -32,6 +32,7 @@ module bft_gc (
     output wire                       vic_req_prio,
     output wire                       vic_req_named,
     output wire [      `BFT_SB_W-1:0] vic_req_sb,
+    output wire [  `BFT_VCOUNT_W-1:0] vic_req_gain,
     input  wire                       vic_rsp_valid,
     input  wire                       vic_rsp_none,
     input  wire [      `BFT_SB_W-1:0] vic_rsp_sb,
@@ -216,7 +217,10 @@ module bft_gc (
   wire [1:0] scan_grant = scan_free ? (in_scanq[0] ? 2'b01 : {in_scanq[1], 1'b0}) : 2'b00;
   wire fence_free = !(|in_fence);
   wire [1:0] fence_grant = fence_free ? (in_fenceq[0] ? 2'b01 : {in_fenceq[1], 1'b0}) : 2'b00;
-  wire erase_pick = in_erase[0] ? 1'b0 : 1'b1;
+  // An offered erase keeps its context until taken, even if the other one reaches V_ERASE
+  reg erase_hold_reg;
+  reg erase_held_reg;
+  wire erase_pick = erase_hold_reg ? erase_held_reg : (in_erase[0] ? 1'b0 : 1'b1);
 
   // -------------------------------------------------------------------------
   // Victim requests
@@ -224,10 +228,27 @@ module bft_gc (
   reg req_valid_reg;
   reg rsp_wait_reg;
   reg [9:0] backoff_reg;
+  // a cost-benefit request turned down for gain is asked again at once as greedy
+  reg greedy_reg;
+  reg rsp_greedy_reg;
+  // no closed superblock passes the gain check
+  reg starved_reg;
+  wire [`BFT_VCOUNT_W-1:0] min_gain;
+  reg [`BFT_VCOUNT_W-1:0] req_gain_reg;
+  reg req_zero_reg;
+  reg rsp_zero_reg;
+  wire gc_room_two;
 
   wire req_fire = vic_req_valid && vic_req_ready;
   wire got_victim = vic_rsp_valid && !vic_rsp_none;
   wire target = !in_idle[0];
+
+  // Near the GC floor a second victim with units to move is not started, since both could
+  // wait for a GC stream superblock that the pool no longer has. The free context then asks
+  // with a gain of the whole capacity, which only the lowest count class passes, so an empty
+  // superblock can still reach its erase.
+  wire other_moving = !in_idle[!target] && !zero_vec[!target];
+  wire zero_only = other_moving && !gc_room_two;
 
   // -------------------------------------------------------------------------
   // Named victims of bft_wl: one at a time, sent on the next victim request
@@ -260,6 +281,7 @@ module bft_gc (
       named_live_reg <= 1'b0;
       named_sent_reg <= 1'b0;
       rsp_named_reg  <= 1'b0;
+      rsp_greedy_reg <= 1'b0;
       wlv_done_reg   <= 1'b0;
       wlv_taken_reg  <= 1'b0;
     end else begin
@@ -273,6 +295,7 @@ module bft_gc (
       end
       if (req_fire && req_named_reg) named_sent_reg <= 1'b1;
       if (req_fire) rsp_named_reg <= req_named_reg;
+      if (req_fire) rsp_greedy_reg <= !vic_req_policy;
     end
   end
 
@@ -289,8 +312,9 @@ module bft_gc (
   assign vrel_sb        = sb_reg[release_pick];
 
   assign vic_req_valid  = req_valid_reg;
-  assign vic_req_policy = gc_policy;
-  assign vic_req_prio   = 1'b1;
+  assign vic_req_policy = gc_policy && !greedy_reg;
+  assign vic_req_gain   = req_gain_reg;
+  assign vic_req_prio   = !req_zero_reg;
   assign vic_req_named  = req_named_reg;
   assign vic_req_sb     = req_sb_reg;
 
@@ -300,6 +324,10 @@ module bft_gc (
       req_named_reg <= 1'b0;
       rsp_wait_reg  <= 1'b0;
       backoff_reg   <= 10'd0;
+      greedy_reg    <= 1'b0;
+      starved_reg   <= 1'b0;
+      req_zero_reg  <= 1'b0;
+      rsp_zero_reg  <= 1'b0;
     end else begin
       if (req_fire) begin
         req_valid_reg <= 1'b0;
@@ -308,10 +336,21 @@ module bft_gc (
         req_valid_reg <= 1'b1;
         req_named_reg <= named_want;
         req_sb_reg    <= named_sb_reg;
+        req_gain_reg  <= zero_only ? {`BFT_VCOUNT_W{1'b1}} : min_gain;
+        req_zero_reg  <= zero_only && !named_want;
       end
       if (req_fire) rsp_wait_reg <= 1'b1;
+      if (req_fire) rsp_zero_reg <= req_zero_reg;
       else if (vic_rsp_valid) rsp_wait_reg <= 1'b0;
-      if (vic_rsp_valid && vic_rsp_none && !rsp_named_reg) backoff_reg <= BACKOFF;
+      if (vic_rsp_valid && vic_rsp_none && !rsp_named_reg && !rsp_greedy_reg) begin
+        greedy_reg <= 1'b1;
+      end else if (vic_rsp_valid) begin
+        greedy_reg <= 1'b0;
+      end
+      if (vic_rsp_valid && vic_rsp_none && !rsp_named_reg && rsp_greedy_reg && !rsp_zero_reg)
+        starved_reg <= 1'b1;
+      else if (got_victim || !gc_run) starved_reg <= 1'b0;
+      if (vic_rsp_valid && vic_rsp_none && !rsp_named_reg && rsp_greedy_reg) backoff_reg <= BACKOFF;
       else if (backoff_reg != 10'd0) backoff_reg <= backoff_reg - 1'b1;
     end
   end
@@ -448,6 +487,7 @@ module bft_gc (
   wire                     live_victim;
   wire                     done_valid;
   wire                     done_victim;
+  wire                     done_placed;
   wire                     placed_valid;
   wire                     placed_victim;
   wire                     ev_cas_fail;
@@ -507,6 +547,7 @@ module bft_gc (
       .gcnt_sb         (gcnt_sb),
       .done_valid      (done_valid),
       .done_victim     (done_victim),
+      .done_placed     (done_placed),
       .placed_valid    (placed_valid),
       .placed_victim   (placed_victim),
       .ev_cas_fail     (ev_cas_fail),
@@ -579,6 +620,16 @@ module bft_gc (
     else rfence_req_reg <= |fence_grant;
   end
 
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      erase_hold_reg <= 1'b0;
+      erase_held_reg <= 1'b0;
+    end else begin
+      erase_hold_reg <= gce_valid && !gce_ready;
+      erase_held_reg <= erase_pick;
+    end
+  end
+
   assign rfence_req = rfence_req_reg;
   assign gce_valid  = |in_erase;
   assign gce_sb     = sb_reg[erase_pick];
@@ -597,6 +648,8 @@ module bft_gc (
   wire [1:0] lk_down;
   wire [1:0] rl_up;
   wire [1:0] rl_down;
+  wire [1:0] held_up;
+  wire [1:0] held_down;
 
   genvar g;
   generate
@@ -609,6 +662,8 @@ module bft_gc (
       assign lk_down[g]      = lk_done_valid && (lk_done_victim == g);
       assign rl_up[g]        = live_valid && (live_victim == g);
       assign rl_down[g]      = done_valid && (done_victim == g);
+      assign held_up[g]      = placed_valid && (placed_victim == g);
+      assign held_down[g]    = done_valid && done_placed && (done_victim == g);
     end
   endgenerate
 
@@ -722,8 +777,23 @@ module bft_gc (
   // Only once no victim relocates any more, and after a while, so that a group the next victim
   // would fill is not padded between two victims
   wire [1:0] waiting;
-  assign waiting[0] = (state_reg[0] == V_DRAIN) && (rl_cnt_reg[0] != 10'd0);
-  assign waiting[1] = (state_reg[1] == V_DRAIN) && (rl_cnt_reg[1] != 10'd0);
+  // A relocation still being read is not waiting in a group yet. A drain reads from one die
+  // only, so padding before its reads are back would pad a group for every unit.
+  reg [9:0] held_cnt_reg[0:1];
+  integer h;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (h = 0; h < 2; h = h + 1) held_cnt_reg[h] <= 10'd0;
+    end else begin
+      for (h = 0; h < 2; h = h + 1)
+      held_cnt_reg[h] <= held_cnt_reg[h] + {9'd0, held_up[h]} - {9'd0, held_down[h]};
+    end
+  end
+
+  assign waiting[0] = (state_reg[0] == V_DRAIN) && (rl_cnt_reg[0] != 10'd0) &&
+      (rl_cnt_reg[0] == held_cnt_reg[0]);
+  assign waiting[1] = (state_reg[1] == V_DRAIN) && (rl_cnt_reg[1] != 10'd0) &&
+      (rl_cnt_reg[1] == held_cnt_reg[1]);
 
   reg [8:0] pad_wait_reg;
   always @(posedge clk) begin
@@ -752,12 +822,15 @@ module bft_gc (
       .placed_valid   (placed_valid),
       .placed_victim  (placed_victim),
       .gc_idle        (earning == 2'b00),
+      .gc_starved     (starved_reg && (earning == 2'b00)),
       .pace_spend     (pace_spend),
       .pace_allow     (pace_allow),
       .pace_stop      (pace_stop),
       .floor_host     (floor_host),
       .floor_gc       (floor_gc),
       .gc_run         (gc_run),
+      .gc_room_two    (gc_room_two),
+      .min_gain       (min_gain),
       .ev_stall       (ev_stall)
   );
 

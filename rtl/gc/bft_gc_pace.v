@@ -8,36 +8,42 @@
 `include "bft_defs.vh"
 
 module bft_gc_pace (
-    input  wire               clk,
-    input  wire               rst_n,
-    input  wire [        6:0] reg_geom_dies,
-    input  wire [        2:0] reg_geom_planes,
-    input  wire [       11:0] reg_geom_pages,
-    input  wire [        7:0] gc_low,
-    input  wire [        7:0] gc_high,
-    input  wire [        7:0] gc_reserve,
-    input  wire [`BFT_SB_W:0] sbt_free_count,
-    input  wire [        4:0] host_need,
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire [              6:0] reg_geom_dies,
+    input  wire [              2:0] reg_geom_planes,
+    input  wire [             11:0] reg_geom_pages,
+    input  wire [              7:0] gc_low,
+    input  wire [              7:0] gc_high,
+    input  wire [              7:0] gc_reserve,
+    input  wire [      `BFT_SB_W:0] sbt_free_count,
+    input  wire [              4:0] host_need,
     // every host stream in use has room for one more unit in its open superblock
-    input  wire               host_fit,
+    input  wire                     host_fit,
     // the map/journal stream holds its next superblock already
-    input  wire               mj_parked,
+    input  wire                     mj_parked,
     // victim selection, for the earn rate
-    input  wire               vic_valid,
-    input  wire               vic_slot,
-    input  wire [       23:0] vic_count,
+    input  wire                     vic_valid,
+    input  wire                     vic_slot,
+    input  wire [             23:0] vic_count,
     // relocated units and host spending
-    input  wire               placed_valid,
-    input  wire               placed_victim,
+    input  wire                     placed_valid,
+    input  wire                     placed_victim,
     // no victim in flight, so nothing can earn credits
-    input  wire               gc_idle,
-    input  wire               pace_spend,
-    output wire               pace_allow,
-    output wire               pace_stop,
-    output wire [`BFT_SB_W:0] floor_host,
-    output wire [`BFT_SB_W:0] floor_gc,
-    output wire               gc_run,
-    output reg                ev_stall
+    input  wire                     gc_idle,
+    // GC found no victim worth relocating
+    input  wire                     gc_starved,
+    input  wire                     pace_spend,
+    output wire                     pace_allow,
+    output wire                     pace_stop,
+    output wire [      `BFT_SB_W:0] floor_host,
+    output wire [      `BFT_SB_W:0] floor_gc,
+    output wire                     gc_run,
+    // the pool can still give each GC stream its next superblock and leave one over
+    output wire                     gc_room_two,
+    // least number of units an ordinary victim must free
+    output wire [`BFT_VCOUNT_W-1:0] min_gain,
+    output reg                      ev_stall
 );
 
   // Host takes only serve units already admitted, and stop at one free superblock, which is
@@ -77,16 +83,20 @@ module bft_gc_pace (
 
   reg above_low_reg;
   reg above_reserve_reg;
+  reg above_floor_reg;
+  reg room_two_reg;
   reg run_reg;
 
-  // free count less what the host still owes
+  // Free count less what the host still owes. A successor that the map/journal stream already
+  // holds is its reserve, which counts inside the GC_TUNE reserve as if it were still free.
   reg [11:0] free_count;
   wire [11:0] pool_count = {1'b0, sbt_free_count};
+  wire [11:0] held_count = pool_count + {11'd0, mj_parked};
   wire [11:0] owed_count = {7'd0, host_need};
 
   always @(posedge clk) begin
     if (!rst_n) free_count <= 12'd0;
-    else if (pool_count > owed_count) free_count <= pool_count - owed_count;
+    else if (held_count > owed_count) free_count <= held_count - owed_count;
     else free_count <= 12'd0;
   end
 
@@ -98,20 +108,26 @@ module bft_gc_pace (
     if (!rst_n) begin
       above_low_reg     <= 1'b0;
       above_reserve_reg <= 1'b0;
+      above_floor_reg   <= 1'b0;
+      room_two_reg      <= 1'b0;
       run_reg           <= 1'b0;
     end else begin
       above_low_reg     <= free_count >= low_count;
       above_reserve_reg <= free_count > reserve_count;
-      // Stop on the pool itself: units owed by an idle host stream never arrive, and GC
-      // would otherwise keep compacting nearly full victims for them.
-      if (pool_count > high_count) run_reg <= 1'b0;
+      above_floor_reg   <= pool_count > {{(11 - `BFT_SB_W) {1'b0}}, floor_gc_reg} + 12'd1;
+      room_two_reg      <= pool_count > {{(11 - `BFT_SB_W) {1'b0}}, floor_gc_reg} + 12'd2;
+      // Both on the spendable count, so GC never rests while the host waits at the reserve.
+      // Victims that would free less than min_gain are turned down, so GC does not compact
+      // nearly full superblocks for units that an idle stream only might still owe.
+      if (free_count > high_count) run_reg <= 1'b0;
       else if (free_count < low_count) run_reg <= 1'b1;
     end
   end
 
-  assign gc_run     = run_reg;
-  assign floor_gc   = floor_gc_reg;
-  assign floor_host = FLOOR_HOST;
+  assign gc_run      = run_reg;
+  assign gc_room_two = room_two_reg;
+  assign floor_gc    = floor_gc_reg;
+  assign floor_host  = FLOOR_HOST;
 
   // -------------------------------------------------------------------------
   // Nominal superblock capacity, recomputed by shift and add every 16 cycles
@@ -134,6 +150,38 @@ module bft_gc_pace (
       if (mul_step_reg == 4'd15) capacity_reg <= {mul_acc_reg[21:0], 2'b00};
     end
   end
+
+  // A victim must free a sixteenth of the nominal capacity (32 units of a 512-unit
+  // superblock). Relocating one that frees less costs about a superblock of GC stream for
+  // little more than the padding of its last group. Once the host has been let in and sent
+  // nothing for a while, only victims that free half a superblock are worth the work, so GC
+  // comes to rest soon after the host stops.
+  localparam IDLE_W = 13;
+  reg [ IDLE_W-1:0] idle_reg;
+  reg [STALL_W-1:0] stall_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || pace_spend || !pace_allow) idle_reg <= {IDLE_W{1'b0}};
+    else if (!idle_reg[IDLE_W-1]) idle_reg <= idle_reg + 1'b1;
+  end
+
+  // When pacing holds the host back even at the GC floor, a sixty-fourth will do, because then
+  // only GC can bring room back. The summary units (one a page) are part of the nominal
+  // capacity but never hold data, so they are added on top.
+  wire [23:0] gain_share = idle_reg[IDLE_W-1] ? {1'b0, capacity_reg[23:1]} :
+                           (stall_reg[STALL_W-1] && !above_floor_reg) ? {6'd0, capacity_reg[23:6]} :
+                           {4'd0, capacity_reg[23:4]};
+  // the capacity fits the count width, so the top bits are zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [23:0] gain_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (!rst_n) gain_reg <= 24'd0;
+    else gain_reg <= gain_share + {12'd0, reg_geom_pages};
+  end
+
+  assign min_gain = gain_reg[`BFT_VCOUNT_W-1:0];
 
   always @(posedge clk) begin
     if (mul_step_reg == 4'd15) begin
@@ -228,14 +276,16 @@ module bft_gc_pace (
   // relocating there is nothing to earn credits from, and holding the host back would stop it
   // for good. A unit that finds room in its stream's open superblock takes nothing from the
   // pool and lowers the counts of the victims, so it is let in on credits even at the reserve.
+  // While GC finds no victim worth moving, the room it could free is locked in open superblocks,
+  // and only host writes that fill them and let them close can bring it out. The host then runs
+  // until one superblock is left above the GC floor, so GC still has one for its stream once a
+  // closed superblock is worth moving.
   assign pace_allow = rst_n && (above_low_reg ||
-      ((above_reserve_reg || host_fit) && (credit_ok || gc_idle)));
+      ((above_reserve_reg || host_fit || (gc_starved && above_floor_reg)) && (credit_ok || gc_idle)));
 
   // Once pacing has held the host back for a while, bft_alloc pads the partial host groups as
   // soon as every admitted unit is placed. Units waiting in a partial group would otherwise
   // keep the counts of the victims whose relocations earn the credits.
-  reg [STALL_W-1:0] stall_reg;
-
   always @(posedge clk) begin
     if (!rst_n) stall_reg <= {STALL_W{1'b0}};
     else if (pace_allow) stall_reg <= {STALL_W{1'b0}};

@@ -66,6 +66,7 @@ module bft_gc_reloc (
     // resolution and events
     output reg                      done_valid,
     output reg                      done_victim,
+    output reg                      done_placed,
     output wire                     placed_valid,
     output wire                     placed_victim,
     output reg                      ev_cas_fail,
@@ -385,6 +386,7 @@ module bft_gc_reloc (
       ev_lost     <= c_lost_reg && c_ok_reg;
     end
     done_victim <= c_victim;
+    done_placed <= c_slot_reg;
   end
 
   // LOST entries take one count from the victim

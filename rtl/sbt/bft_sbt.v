@@ -20,6 +20,7 @@ module bft_sbt #(
     input  wire [               2:0] reg_geom_planes,
     input  wire [              10:0] reg_geom_blocks,
     input  wire [              11:0] reg_geom_pages,
+    input  wire [     `BFT_DIES-1:0] retired_mask,
     input  wire                      wcnt_valid,
     output wire                      wcnt_ready,
     input  wire [     `BFT_SB_W-1:0] wcnt_sb,
@@ -76,9 +77,14 @@ module bft_sbt #(
     // wear leveling and die drain: a named victim, its release, the sweep tap
     input  wire                      vic_req_named,
     input  wire [     `BFT_SB_W-1:0] vic_req_sb,
+    input  wire [ `BFT_VCOUNT_W-1:0] vic_req_gain,
     input  wire                      vrel_valid,
     output wire                      vrel_ready,
     input  wire [     `BFT_SB_W-1:0] vrel_sb,
+    // a reclaimed map/journal superblock, released to GC with no count
+    input  wire                      mjrel_valid,
+    output wire                      mjrel_ready,
+    input  wire [     `BFT_SB_W-1:0] mjrel_sb,
     output wire                      swp_valid,
     output wire [     `BFT_SB_W-1:0] swp_sb,
     output wire [    `BFT_SBS_W-1:0] swp_state,
@@ -271,7 +277,8 @@ module bft_sbt #(
   wire sweep_force = sweep_due_reg && (&sweep_wait_reg);
   // a released drain victim goes ahead of the count ports
   wire sel_rel = free_slot && vrel_valid && !sweep_force;
-  wire count_slot = free_slot && !sweep_force && !sel_rel;
+  wire sel_mjrel = free_slot && mjrel_valid && !vrel_valid && !sweep_force;
+  wire count_slot = free_slot && !sweep_force && !sel_rel && !sel_mjrel;
   wire [3:0] count_grant;
   wire count_any;
 
@@ -291,8 +298,9 @@ module bft_sbt #(
   assign rcnt_ready = count_grant[2] && count_slot;
   assign gcnt_ready = count_grant[3] && count_slot;
   assign sld_ready  = sld_slot;
-  wire sel_sweep = free_slot && sweep_due_reg && !count_any && !sel_rel;
-  assign vrel_ready = sel_rel;
+  wire sel_sweep = free_slot && sweep_due_reg && !count_any && !sel_rel && !sel_mjrel;
+  assign vrel_ready  = sel_rel;
+  assign mjrel_ready = sel_mjrel;
 
   always @(posedge clk) begin
     if (!rst_n || fmt_apply) begin
@@ -367,6 +375,12 @@ module bft_sbt #(
       op_code                = `BFT_STO_CLOSE;
       op_sb                  = vrel_sb;
       op_arg[`BFT_STA_KEEP]  = 1'b1;
+      op_arg[`BFT_STA_STATE] = `BFT_SBS_CLOSED;
+    end else if (sel_mjrel) begin
+      // a map/journal superblock never carries a count, so the close leaves it at zero
+      op_code                = `BFT_STO_CLOSE;
+      op_sb                  = mjrel_sb;
+      op_arg[`BFT_STA_TIME]  = close_time_reg;
       op_arg[`BFT_STA_STATE] = `BFT_SBS_CLOSED;
     end else if (count_any && count_grant[0]) begin
       op_code = wcnt_code;
@@ -455,6 +469,7 @@ module bft_sbt #(
       .vic_req_prio   (vic_req_prio),
       .vic_req_named  (vic_req_named),
       .vic_req_sb     (vic_req_sb),
+      .vic_req_gain   (vic_req_gain),
       .vic_rsp_valid  (vic_rsp_valid),
       .vic_rsp_none   (vic_rsp_none),
       .vic_rsp_sb     (vic_rsp_sb),
@@ -638,6 +653,7 @@ module bft_sbt #(
       .rst_n        (rst_n),
       .geom_dies    (reg_geom_dies),
       .geom_planes  (reg_geom_planes),
+      .retired_mask (retired_mask),
       .geom_blocks  (reg_geom_blocks),
       .enable       (counts_open),
       .fmt_apply    (fmt_apply),
@@ -706,6 +722,7 @@ module bft_sbt #(
       .rst_n        (rst_n),
       .geom_dies    (reg_geom_dies),
       .geom_planes  (reg_geom_planes),
+      .retired_mask (retired_mask),
       .enable       (counts_open),
       .quiet        (gce_quiet),
       .gce_valid    (gce_valid),

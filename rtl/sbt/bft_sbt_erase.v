@@ -1,6 +1,7 @@
 // Erase of one superblock, shared by the free pool (unclean superblocks) and the GC erase.
 // The bad map is read, every die with a good plane gets one erase of its good planes, and
-// failures mark the block bad. The table then counts the erase (FINAL_OP) or retires a
+// failures mark the block bad. A retired die is never erased, because its drain may still be
+// reading it and afterwards nothing is placed on it. The table then counts the erase (FINAL_OP) or retires a
 // superblock with no good block left, and an erase is journalled with SB_ERASE before done.
 `include "bft_defs.vh"
 `include "bft_sbt_defs.vh"
@@ -13,6 +14,7 @@ module bft_sbt_erase #(
     input  wire                     rst_n,
     input  wire [              6:0] geom_dies,
     input  wire [              2:0] geom_planes,
+    input  wire [    `BFT_DIES-1:0] retired_mask,
     input  wire                     start_valid,
     input  wire [    `BFT_SB_W-1:0] start_sb,
     output wire                     done_valid,
@@ -87,7 +89,8 @@ module bft_sbt_erase #(
     endcase
   end
 
-  wire [3:0] walk_mask = ~walk_map_reg[3:0] & plane_mask;
+  wire walk_retired = retired_mask[walk_die_reg[`BFT_DIE_W-1:0]];
+  wire [3:0] walk_mask = ~walk_map_reg[3:0] & plane_mask & {4{!walk_retired}};
   wire [2:0] walk_planes = {2'd0, walk_mask[0]} + {2'd0, walk_mask[1]} + {2'd0, walk_mask[2]} +
                            {2'd0, walk_mask[3]};
   wire walk_end = walk_die_reg >= geom_dies;

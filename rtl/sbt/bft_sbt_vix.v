@@ -45,6 +45,8 @@ module bft_sbt_vix (
     input  wire                     vic_req_prio,
     input  wire                     vic_req_named,
     input  wire [    `BFT_SB_W-1:0] vic_req_sb,
+    // an ordinary victim must free at least this many units of the nominal capacity
+    input  wire [`BFT_VCOUNT_W-1:0] vic_req_gain,
     output wire                     vic_rsp_valid,
     output wire                     vic_rsp_none,
     output wire [    `BFT_SB_W-1:0] vic_rsp_sb,
@@ -363,6 +365,8 @@ module bft_sbt_vix (
   reg                         rsp_none_reg;
   reg     [    `BFT_SB_W-1:0] rsp_sb_reg;
   reg     [`BFT_VCOUNT_W-1:0] rsp_count_reg;
+  reg     [`BFT_VCOUNT_W-1:0] limit_reg;
+  reg     [`BFT_VCOUNT_W-1:0] class_low_reg;
   reg                         rsp_cold_reg;
   reg                         rsp_sum_ok_reg;
   reg     [   `BFT_PUA_W-1:0] rsp_sum_pua_reg;
@@ -420,6 +424,18 @@ module bft_sbt_vix (
       .out_index(sb_index)
   );
 
+  // Lowest count of the chosen bucket, for the gain check. It is taken while the row is read
+  // and compared when the row arrives, so the check costs no cycle.
+  wire [`BFT_VB_W-1:0] loc_class = loc_reg[LW-1:2];
+  wire [`BFT_VCOUNT_W-1:0] class_base = (loc_class < 7'd8) ? {{(`BFT_VCOUNT_W - 3) {1'b0}}, loc_class[2:0]} :
+      {{(`BFT_VCOUNT_W - `BFT_VB_W) {1'b0}}, loc_class - 7'd7};
+  wire [4:0] class_shift = (loc_class < 7'd8) ? shift_reg - 5'd3 : shift_reg;
+  wire no_gain = class_low_reg > limit_reg;
+
+  always @(posedge clk) begin
+    class_low_reg <= class_base << class_shift;
+  end
+
   assign sel_read = (sel_state_reg == V_READ) && !eng_write;
   assign sel_loc  = loc_reg;
 
@@ -447,10 +463,12 @@ module bft_sbt_vix (
       case (sel_state_reg)
         V_IDLE: begin
           if (vic_req_valid && vic_req_ready) begin
-            policy_reg    <= vic_req_policy;
-            prio_reg      <= vic_req_prio;
-            named_reg     <= vic_req_named;
-            named_sb_reg  <= vic_req_sb;
+            policy_reg <= vic_req_policy;
+            prio_reg <= vic_req_prio;
+            named_reg <= vic_req_named;
+            named_sb_reg <= vic_req_sb;
+            limit_reg     <= ({{(24 - `BFT_VCOUNT_W) {1'b0}}, vic_req_gain} >= cap_reg) ? {`BFT_VCOUNT_W{1'b0}} :
+                             cap_reg[`BFT_VCOUNT_W-1:0] - vic_req_gain;
             sel_state_reg <= V_DRAIN;
           end
         end
@@ -500,8 +518,13 @@ module bft_sbt_vix (
         end
         V_READ:  if (sel_read) sel_state_reg <= V_RDATA;
         V_RDATA: begin
-          row_reg       <= row_now;
-          sel_state_reg <= V_FFS;
+          row_reg <= row_now;
+          if (no_gain) begin
+            rsp_none_reg  <= 1'b1;
+            sel_state_reg <= V_RSP;
+          end else begin
+            sel_state_reg <= V_FFS;
+          end
         end
         V_FFS:   sel_state_reg <= V_FFSWAIT;
         V_FFSWAIT: begin

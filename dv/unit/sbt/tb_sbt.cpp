@@ -22,7 +22,7 @@ namespace {
 constexpr int kSbs = 1024;
 // states, record types and status codes of the specification
 constexpr unsigned kFree = 0, kErasing = 1, kOpen = 2, kClosed = 3, kReserved = 4, kRetired = 5,
-                   kVictim = 6;
+                   kVictim = 6, kMapj = 7;
 constexpr unsigned kRtSbErase = 4, kRtBadBlock = 5;
 constexpr unsigned kNsOk = 0, kNsEraseFail = 2;
 constexpr unsigned kOicErase = 2;
@@ -253,7 +253,11 @@ class Env {
   bool close_now = false;
   unsigned close_sb = 0;
   bool close_sum_ok = false;
+  bool close_mj = false;
   uint32_t close_sum_pua = 0;
+  // releases of map/journal superblocks, valid held until ready
+  std::deque<unsigned> mjrelq;
+  unsigned mjrel_taken = 0;
   bool fmt_now = false;
   bool fmt_done_seen = false;
   bool dbg_now = false;
@@ -273,6 +277,8 @@ class Env {
   // victim requests and answers
   bool vic_on = false;
   bool vic_policy = false, vic_prio = false;
+  // least gain asked of an ordinary victim, 0 for none
+  uint32_t vic_gain = 0;
   bool vic_policy_cur = false;
   uint64_t vic_accepted_at = 0;
   std::vector<VicRsp> vic_rsps;
@@ -358,7 +364,7 @@ class Env {
     top->close_valid = close_now;
     top->close_sb = close_sb;
     top->close_sum_ok = close_sum_ok;
-    top->close_mj = 0;
+    top->close_mj = close_mj;
     top->close_sum_pua = close_sum_pua;
     top->badrd_valid = badrd_now;
     top->badrd_sb = badrd_sb;
@@ -389,8 +395,13 @@ class Env {
     top->vic_req_prio = vic_prio;
     top->vic_req_named = 0;
     top->vic_req_sb = 0;
+    top->vic_req_gain = vic_gain;
+    top->retired_mask = 0;
     top->vrel_valid = 0;
     top->vrel_sb = 0;
+    bool mv = !mjrelq.empty() && !in_reset;
+    top->mjrel_valid = mv;
+    top->mjrel_sb = mv ? mjrelq.front() : unsigned(rng() % kSbs);
     top->gce_valid = gce_on && !in_reset;
     top->gce_sb = gce_sb;
     top->gprio_valid = gprio_now;
@@ -420,6 +431,7 @@ class Env {
     if (snap_gap > 0) snap_gap--;
     top->ssnap_valid = snap_valid && !in_reset;
     top->ssnap_sb = snap_valid ? snap_sb : unsigned(rng() % kSbs);
+    top->retired_mask = retired;
     top->clk = 0;
     top->eval();
 
@@ -436,6 +448,7 @@ class Env {
     bool wf = wv && top->wcnt_ready, tf = tv && top->tcnt_ready;
     bool gf = gv && top->gcnt_ready, rf = rv && top->rcnt_ready;
     bool lf = lv && top->sld_ready;
+    bool mjrel_f = mv && top->mjrel_ready;
     bool take_f = top->take_valid && top->take_ready;
     bool got_f = top->got_valid;
     unsigned got_sb = top->got_sb;
@@ -503,6 +516,16 @@ class Env {
     if (lf) {
       load(ldq.front());
       ldq.pop_front();
+    }
+    if (mjrel_f) {
+      // a release makes the map/journal superblock an ordinary closed one, summary cleared
+      unsigned sb = mjrelq.front();
+      mjrelq.pop_front();
+      m.state[sb] = kClosed;
+      m.sum_ok[sb] = false;
+      m.sum_pua[sb] = 0;
+      m.close_at[sb] = now() / kTick * kTick;
+      mjrel_taken++;
     }
     if (take_f) take_on = false;
     if (got_f) on_got(got_sb);
@@ -611,12 +634,13 @@ class Env {
     else m.free.erase(l.sb);
   }
 
-  void close(unsigned sb, bool ok = false, uint32_t pua = 0) {
+  void close(unsigned sb, bool ok = false, uint32_t pua = 0, bool mj = false) {
     close_now = true;
     close_sb = sb;
     close_sum_ok = ok;
     close_sum_pua = pua;
-    m.state[sb] = kClosed;
+    close_mj = mj;
+    m.state[sb] = mj ? kMapj : kClosed;
     m.sum_ok[sb] = ok;
     m.sum_pua[sb] = pua;
     // the close time is the prescaler's count at the close, in whole ticks
@@ -629,6 +653,8 @@ class Env {
   // erases the model expects, per superblock being erased
   std::map<unsigned, std::map<unsigned, unsigned>> erase_expect;
   std::map<unsigned, unsigned> erase_good;
+  // dies in the retired mask, never erased
+  uint64_t retired = 0;
 
   void on_erase(Erase e) {
     unsigned sb = e.block;
@@ -647,7 +673,7 @@ class Env {
       erase_good[sb] = 0;
       for (unsigned d = 0; d < m.g.dies; d++) {
         unsigned mask = m.good_mask(sb, d);
-        if (mask) ex[d] = mask;
+        if (mask && !((retired >> d) & 1)) ex[d] = mask;
       }
     }
     auto& ex = erase_expect[sb];
@@ -1212,6 +1238,60 @@ void test_victim_greedy() {
                                (unsigned long long)e.vic_lat_min, (unsigned long long)e.vic_lat_max));
 }
 
+// Gain check: the best bucket's lowest count must leave the asked gain of the nominal capacity
+// (2,048 here, classes of 16 above 16 and class 127 from 1,920), or the answer is none and
+// nothing changes
+void test_victim_gain() {
+  Geometry g;
+  Env e(g, 53);
+  e.format();
+  const unsigned counts[] = {2000, 1990, 1950};
+  open_with_counts(e, 4, [&](unsigned sb) { return counts[sb - 1]; });
+  for (unsigned sb = 1; sb < 4; sb++) e.close(sb, true, 0x20000000u + sb);
+  e.run(20);
+  auto refused = [&](bool cb, const char* what) {
+    e.vic_on = true;
+    e.vic_policy = cb;
+    e.vic_prio = false;
+    size_t before = e.vic_rsps.size();
+    if (!e.wait([&] { return e.vic_rsps.size() > before; }, 2000)) fail(strf("%s: never answered", what));
+    else if (!e.vic_rsps.back().none) fail(strf("%s: victim %u chosen", what, e.vic_rsps.back().sb));
+  };
+  unsigned refusals = 0, chosen = 0;
+  // class 127 starts at 1,920: a gain of 129 refuses it, 128 does not
+  e.vic_gain = 129;
+  refused(false, "greedy, gain 129");
+  refused(true, "cost-benefit, gain 129");
+  refusals += 2;
+  e.vic_gain = 128;
+  VicRsp r = e.victim(false);
+  if (!r.none) chosen++;
+  // a superblock at 1,800 (class 119, from 1,792) passes a gain of 256 and fails 257
+  e.ldq.push_back({10, kOpen, 0, false, false, 0});
+  e.rq.push_back({10, 100, 1800});
+  e.drain_counts();
+  e.close(10, true, 0x20000010u);
+  e.run(20);
+  e.vic_gain = 257;
+  refused(false, "greedy, gain 257");
+  refusals++;
+  e.vic_gain = 256;
+  r = e.victim(false);
+  if (!r.none) chosen++;
+  if (!r.none && r.sb != 10) fail(strf("victim %u, expected 10", r.sb));
+  // no gain asked: the rest are chosen
+  e.vic_gain = 0;
+  while (g_fail.empty()) {
+    r = e.victim(false);
+    if (r.none) break;
+    chosen++;
+  }
+  e.run(10);
+  e.audit("victim_gain");
+  e.check_vzero("victim_gain");
+  report("victim_gain", strf("(%u refusals, %u victims)", refusals, chosen));
+}
+
 void test_victim_cost_benefit() {
   Geometry g;
   Env e(g, 37);
@@ -1406,6 +1486,59 @@ void test_gc_erase() {
   size_t before = e.got.size();
   if (!e.wait([&] { return e.got.size() > before; }, 20000)) fail("take after GC erase did not finish");
   report("gc_erase", strf("(%u freed, %zu erases, %u ERASE_DONE)", freed, erases, e.events[2]));
+}
+
+// retired dies: neither the erase of a take nor a GC erase touches them, and a superblock whose
+// only good blocks lie on a retired die is retired by its erase
+void test_retired_dies() {
+  Geometry g;
+  g.blocks = 20;
+  g.dies = 6;
+  g.planes = 3;
+  Env e(g, 71);
+  for (unsigned d = 0; d < g.dies; d++)
+    for (unsigned p = 0; p < g.planes; p++)
+      if (d != 2) e.factory_bad(7, d * 4 + p, true);
+  e.format();
+  e.retired = (1ull << 2) | (1ull << 5);
+  e.ers_stall = 10;
+  e.est_delay = 10;
+  while (e.top->sbt_free_count != 0 && g_fail.empty()) {
+    e.take_on = true;
+    size_t before = e.got.size();
+    if (!e.wait([&] { return e.got.size() > before; }, 20000)) fail("take did not finish");
+  }
+  if (std::find(e.got.begin(), e.got.end(), 7u) != e.got.end())
+    fail("superblock with good blocks on a retired die only handed out");
+  e.m.state[7] = kRetired;
+  e.m.unclean[7] = false;
+  e.m.free.erase(7);
+  std::vector<unsigned> sbs = e.got;
+  for (unsigned sb : sbs) e.rq.push_back({sb, 50, 2});
+  e.drain_counts();
+  for (unsigned sb : sbs) e.close(sb, true, sb * 4);
+  e.run(10);
+  unsigned v[2];
+  for (int i = 0; i < 2; i++) {
+    VicRsp r = e.victim(false);
+    v[i] = r.sb;
+    for (int k = 0; k < 2; k++) {
+      (k == 1 ? e.gq : e.tq).push_back({r.sb, kDec});
+      e.pending_dec[r.sb]++;
+    }
+  }
+  e.drain_counts();
+  e.check_vzero("retired vzero");
+  e.gc_erase(v[0]);
+  e.gc_erase(v[1]);
+  e.run(20);
+  unsigned on_retired = 0;
+  for (const auto& x : e.ers_log)
+    if ((e.retired >> x.die) & 1) on_retired++;
+  if (on_retired) fail(strf("%u erases on a retired die", on_retired));
+  e.audit("retired_dies");
+  e.check_records("retired_dies");
+  report("retired_dies", strf("(%zu erases, none on dies 2 and 5)", e.ers_log.size()));
 }
 
 // a superblock loses every block in a GC erase and is retired
@@ -1769,6 +1902,72 @@ void test_mixed() {
 
 }  // namespace
 
+// Map/journal superblocks close as MAPJ, stay out of the victim index, and a release
+// turns them into closed superblocks with no count that GC takes and erases
+void test_mj_release() {
+  Geometry g;
+  g.blocks = 24;
+  Env e(g, 71);
+  e.format();
+  std::vector<unsigned> sbs;
+  for (int i = 0; i < 6; i++) {
+    e.take_on = true;
+    e.take_class = kMj;
+    size_t before = e.got.size();
+    if (!e.wait([&] { return e.got.size() > before; }, 20000)) fail("take did not finish");
+  }
+  sbs = e.got;
+  // two data superblocks with counts, closed normally
+  std::vector<unsigned> data;
+  for (int i = 0; i < 2; i++) {
+    e.take_on = true;
+    e.take_class = kHost;
+    size_t before = e.got.size();
+    if (!e.wait([&] { return e.got.size() > before; }, 20000)) fail("take did not finish");
+    data.push_back(e.got.back());
+  }
+  for (unsigned sb : data) e.rq.push_back({sb, 100, 40});
+  e.drain_counts();
+  for (unsigned sb : sbs) e.close(sb, true, 0x100 + sb, true);
+  for (unsigned sb : data) e.close(sb, true, 0x200 + sb);
+  e.run(20);
+  e.audit("mj_release closed");
+  // only the data superblocks are victims while the map/journal ones are MAPJ
+  for (int i = 0; i < 2 && g_fail.empty(); i++) {
+    VicRsp r = e.victim(false);
+    if (r.none || std::find(data.begin(), data.end(), r.sb) == data.end())
+      fail(strf("victim %u with MAPJ superblocks only", r.sb));
+  }
+  VicRsp none = e.victim(false);
+  if (!none.none) fail(strf("victim %u chosen from MAPJ superblocks", none.sb));
+  // release four of them, two back to back, beside count traffic on the data superblocks
+  for (int k = 0; k < 4; k++) e.mjrelq.push_back(sbs[k]);
+  for (int k = 0; k < 20; k++) e.wq.push_back({data[k & 1], kDec});
+  for (unsigned sb : data) e.pending_dec[sb] += 10;
+  if (!e.wait([&] { return e.mjrelq.empty(); }, 2000)) fail("release not taken");
+  e.drain_counts();
+  e.audit("mj_release released");
+  // the released ones are chosen with a count of zero, the others stay MAPJ
+  std::set<unsigned> chosen;
+  for (int k = 0; k < 4 && g_fail.empty(); k++) {
+    VicRsp r = e.victim(false);
+    if (r.none || r.count != 0) fail(strf("released superblock not chosen at zero (%u)", r.sb));
+    chosen.insert(r.sb);
+  }
+  for (int k = 0; k < 4; k++)
+    if (!chosen.count(sbs[k])) fail(strf("released superblock %u not chosen", sbs[k]));
+  VicRsp left = e.victim(false);
+  if (!left.none) fail(strf("victim %u after every released superblock", left.sb));
+  e.run(10);
+  e.check_vzero("mj_release");
+  unsigned freed0 = e.events[1];
+  for (int k = 0; k < 4; k++) e.gc_erase(sbs[k]);
+  e.run(20);
+  e.audit("mj_release erased");
+  e.check_records("mj_release");
+  report("mj_release", strf("(%u released, %u freed)", e.mjrel_taken, e.events[1] - freed0));
+}
+
 int main(int argc, char** argv) {
   g_argc = argc;
   g_argv = argv;
@@ -1786,11 +1985,13 @@ int main(int argc, char** argv) {
   if (want("snapshot_port")) test_snapshot_port();
   if (want("victim_greedy")) test_victim_greedy();
   if (want("victim_cost_benefit")) test_victim_cost_benefit();
+  if (want("victim_gain")) test_victim_gain();
   if (want("victim_moving")) test_victim_moving();
   if (want("pending_flips")) test_pending_flips();
   if (want("priority")) test_priority();
   if (want("gc_erase")) test_gc_erase();
   if (want("gc_retire")) test_gc_retire();
+  if (want("retired_dies")) test_retired_dies();
   if (want("take_beside_gc_erase")) test_take_beside_gc_erase();
   if (want("floors")) test_floors();
   if (want("sld_rcnt")) test_sld_rcnt();
@@ -1798,5 +1999,6 @@ int main(int argc, char** argv) {
   if (want("reset_victims")) test_reset_victims();
   if (want("index_burst")) test_index_burst();
   if (want("mixed")) test_mixed();
+  if (want("mj_release")) test_mj_release();
   return g_failed_tests ? 1 : 0;
 }
