@@ -295,7 +295,7 @@ Config operations
    * - 5
      - DIE_RETIRE
      - arg0 = die
-     - no, completes UNSUPPORTED
+     - yes
    * - 6
      - STREAM_MAP
      - arg0 = stream 0 to 15, arg1 = host open superblock 0 to 3
@@ -314,8 +314,7 @@ read over APB, and raises the config interrupt: bits 15:0 sequence, 23:16
 operation, 27:24 status, 28 set on the second completion of a CHECKPOINT,
 63:32 information (the new epoch, or the root information). Statuses are 0 OK,
 1 BAD_OP, 2 BAD_ARG, 3 NO_CAPACITY, 4 UNSUPPORTED, 5 BAD_STATE, 6 FATAL,
-7 BUSY. Code 9 and codes above 8 complete BAD_OP, and DIE_RETIRE completes
-UNSUPPORTED.
+7 BUSY. Code 9 and codes above 8 complete BAD_OP.
 
 An operation that changes the configuration commits at an epoch boundary.
 Commands accepted in the cycle after the commit see the new configuration, and
@@ -361,6 +360,43 @@ GC_TUNE sets the free-superblock levels at which GC starts (low) and stops
 values take effect at its commit. After reset they are low 8, high 12,
 reserve 3 and greedy, which suit the small geometry of 128 superblocks.
 
+DIE_RETIRE takes a die out of service while I/O runs. Its checks are made in
+the order of the table below, and a refused DIE_RETIRE changes nothing and does
+not advance the epoch. Once it commits, no superblock opened from the next
+cycle on places anything on the die, and every host and GC superblock that was
+open at the commit is padded to its close. The valid units on the die are then
+relocated in the background (the drain, see DRAIN_STATUS in :doc:`registers`),
+followed by a checkpoint round that moves every map page and root off the die.
+The queue moves on as soon as the config record is durable, so later
+operations commit while the drain runs. The DIE_RETIRE completion (status OK,
+the new epoch as information) is posted only when the record is durable and
+the drain is done, which is also when DRAIN_DONE is raised, so its completion
+may come after those of later operations. Until then reads of units that have
+not moved still go to the die, so the die must stay readable. A retired die is
+never programmed or erased again. The retired-die mask is kept in the config
+snapshot and in the config record, so it survives a power cut. A cut before
+the record is durable recovers with the die in service, and after it with the
+die retired; in that case the drain starts again by itself when REPLAY
+completes and posts no completion.
+
+.. list-table:: DIE_RETIRE errors
+   :header-rows: 1
+
+   * - case
+     - status
+   * - before REPLAY has completed
+     - BAD_STATE
+   * - die not below GEOM_DIES
+     - BAD_ARG
+   * - die already retired
+     - BAD_STATE
+   * - fewer than two dies would be left, or USER_CAPACITY above the raw
+       units of the dies left (dies x planes x blocks x pages x 4)
+     - NO_CAPACITY
+   * - a drain is running, or the completion of the previous DIE_RETIRE is
+       not yet posted
+     - BUSY
+
 A power cut during a commit recovers either the old or the new configuration,
 depending on whether the config record is in the durable journal. A removed
 range whose unmap was not durable at the cut is unmapped again after REPLAY,
@@ -373,6 +409,20 @@ writes nothing to the DDR map region. NS_CREATE has the map pages of the new
 namespace filled with UNMAPPED before it commits, one DDR beat per eight
 entries of new map space, which adds to the create's completion time.
 REPLAY's completion enables I/O.
+
+Map/journal superblocks that the map/journal stream has filled show state
+MAPJ (7) in the debug window while their content may still be needed. The
+block keeps at most MJ_RECLAIM of them (:doc:`registers`) and reclaims the
+oldest beyond that once two checkpoint rounds have written their roots after
+it was marked, after which it shows CLOSED with count 0 and GC erases it like
+any other victim. CHECKPOINT rounds count, and while no CHECKPOINT is pending
+the block runs rounds of its own. So, once I/O is enabled and the host is
+idle, the number of MAPJ superblocks falls to at most MJ_RECLAIM and stays
+there while CHECKPOINT rounds run. A power cut at any point of a reclaim loses nothing: REPLAY
+recovers every flushed write. Rounds that a reclaim runs post no config
+completion, count as rounds for the CKPT_LENGTH trigger and write roots with
+the next root sequence numbers, so the root sequence of a CHECKPOINT
+completion can step by more than one.
 
 Map memory (m_axi)
 ------------------

@@ -254,11 +254,16 @@ Program path
      - level
      - every map/journal-stream position below this value is programmed
    * - mj_urgent
-     - jrnl to alloc, sched
+     - jrnl to sched
      - level
-     - a FLUSH or commit waits on the map/journal stream; alloc pads and
-       issues its partial group, and sched treats queued map/journal groups
-       as urgent
+     - a FLUSH or commit waits on the map/journal stream; sched treats
+       queued map/journal groups as urgent
+   * - mj_pad
+     - jrnl to alloc (its ``mj_urgent`` input)
+     - level
+     - alloc pads and issues its partial map/journal group; high only until
+       the forced unit has its position, or when a round has handed over no
+       unit for 64 cycles
    * - take, got
      - alloc to sbt, sbt to alloc
      - valid/ready then pulse
@@ -319,10 +324,13 @@ Host reads
 ----------
 
 ``bft_cmd_in`` sends a translated host read (``hrd``) with its PUA, op id
-{HOST_READ, pool entry} and destination handle. ``hrd_space`` has bit d set
-while die queue d can take a host read, and ``hrd_ready`` is asserted only for
-a read whose die has space, so a full die queue never blocks another die's
-reads. Status comes back on ``hrst``.
+{HOST_READ, pool entry} and destination handle. ``hrd_space`` is a credit of
+one read per die: bit d is set while die queue d holds a place for a host read
+and no host read for die d is on its way in. A read for die d may be presented
+only while bit d is set, and the bit drops in the cycle after the read is
+taken, so a full die queue never blocks another die's reads. ``hrd_ready``
+only says that the scheduler's input slice has room. Status comes back on
+``hrst``.
 
 Journal and flush
 -----------------

@@ -4,7 +4,9 @@ Register map
 The registers sit behind the APB3 slave ``s_apb``. Addresses are 12-bit byte
 addresses of 32-bit registers, word aligned. ``pready`` is always high, so
 every transfer takes the two cycles of the APB setup and access phases with no
-wait state. An access to an address that the map below does not list, or a
+wait state. The read data and ``pslverr`` are selected in the setup phase and
+held in a register for the access phase, so a read returns the value of the
+setup cycle. An access to an address that the map below does not list, or a
 geometry write outside its range, is answered with ``pslverr`` and changes
 nothing. Writes to read-only registers and read-only bits are ignored without
 an error, and unlisted bits read as zero. The C header
@@ -190,6 +192,13 @@ Configuration
      - RW
      - 262,144
      - fewest cycles between two wear-leveling nominations
+   * - 0x070
+     - MJ_RECLAIM
+     - 3:0
+     - RW
+     - 1
+     - closed map/journal superblocks (state MAPJ) kept before the oldest is
+       reclaimed, 0 reclaims every one
 
 A write to BAD_LOAD sends one bad-block update to the superblock table in the
 next cycle. The fields are the superblock in bits 9:0, the block index (die
@@ -288,7 +297,8 @@ Event counters
 
 Each counter is 64 bits wide and counts one event a cycle from reset, or from
 the last COUNTER_CLEAR. An event reaches its counter two cycles after its
-pulse. The low word is at the listed offset and the high word
+pulse, so a counter can trail the completion that reports its event by up to
+16 cycles. The low word is at the listed offset and the high word
 at offset + 4. Reading a low word copies the high word of the same counter
 into a shadow register in the same cycle, and reading any high word returns
 that shadow. Software therefore reads LO and then HI for a consistent value.

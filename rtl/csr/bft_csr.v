@@ -1,8 +1,9 @@
 // APB register block of Bressay-FTL: configuration registers, 64-bit event
 // counters, interrupts, the debug window and the config completion FIFO.
-// Reads are answered in the APB access phase with no wait state, from flops
-// only. Event pulses of the units are registered once before they are counted
-// or latched as interrupts, to keep the wide counter adds off the unit paths.
+// Reads are selected in the APB setup phase and answered from a register in
+// the access phase, with no wait state. Event pulses of the units are
+// registered once before they are counted or latched as interrupts, to keep
+// the wide counter adds off the unit paths.
 `include "bft_defs.vh"
 
 module bft_csr (
@@ -15,7 +16,7 @@ module bft_csr (
     input  wire        s_apb_pwrite,
     input  wire [11:0] s_apb_paddr,
     input  wire [31:0] s_apb_pwdata,
-    output reg  [31:0] s_apb_prdata,
+    output wire [31:0] s_apb_prdata,
     output wire        s_apb_pready,
     output wire        s_apb_pslverr,
     output wire        irq,
@@ -44,6 +45,7 @@ module bft_csr (
     output wire [             15:0] reg_wl_threshold,
     output wire                     reg_wl_enable,
     output wire [             23:0] reg_wl_rate,
+    output wire [              3:0] reg_mj_reclaim,
 
     // config completions
     input  wire                   cfgc_valid,
@@ -132,6 +134,7 @@ module bft_csr (
   localparam [11:0] A_BAD_LOAD = 12'h064;
   localparam [11:0] A_WL_CTRL = 12'h068;
   localparam [11:0] A_WL_RATE = 12'h06C;
+  localparam [11:0] A_MJ_RECLAIM = 12'h070;
   localparam [11:0] A_IRQ_STATUS = 12'h080;
   localparam [11:0] A_IRQ_MASK = 12'h084;
   localparam [11:0] A_IRQ_RAW = 12'h088;
@@ -188,8 +191,11 @@ module bft_csr (
   localparam [30:0] R_USER_CAPACITY = 31'h7800_0000;
   localparam [15:0] R_WL_THRESHOLD = 16'd64;
   localparam [23:0] R_WL_RATE = 24'd262144;
+  localparam [3:0] R_MJ_RECLAIM = 4'd1;
 
   // APB phases
+  wire setup = s_apb_psel && !s_apb_penable;
+  wire setup_read = setup && !s_apb_pwrite;
   wire access = s_apb_psel && s_apb_penable;
   wire apb_write = access && s_apb_pwrite;
   wire apb_read = access && !s_apb_pwrite;
@@ -221,6 +227,7 @@ module bft_csr (
   reg [15:0] wl_threshold_reg;
   reg wl_enable_reg;
   reg [23:0] wl_rate_reg;
+  reg [3:0] mj_reclaim_reg;
 
   // geometry ranges
   wire dies_ok = (wdata >= 32'd1) && (wdata <= 32'd64);
@@ -232,8 +239,10 @@ module bft_csr (
   wire wr_planes = apb_write && (s_apb_paddr == A_GEOM_PLANES);
   wire wr_blocks = apb_write && (s_apb_paddr == A_GEOM_BLOCKS);
   wire wr_pages = apb_write && (s_apb_paddr == A_GEOM_PAGES);
-  wire geom_error = (wr_dies && !dies_ok) || (wr_planes && !planes_ok) ||
-                    (wr_blocks && !blocks_ok) || (wr_pages && !pages_ok);
+  wire geom_refuse = ((s_apb_paddr == A_GEOM_DIES) && !dies_ok) ||
+                     ((s_apb_paddr == A_GEOM_PLANES) && !planes_ok) ||
+                     ((s_apb_paddr == A_GEOM_BLOCKS) && !blocks_ok) ||
+                     ((s_apb_paddr == A_GEOM_PAGES) && !pages_ok);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -262,6 +271,7 @@ module bft_csr (
       wl_threshold_reg    <= R_WL_THRESHOLD;
       wl_enable_reg       <= 1'b1;
       wl_rate_reg         <= R_WL_RATE;
+      mj_reclaim_reg      <= R_MJ_RECLAIM;
     end else begin
       bad_wr_valid_reg <= 1'b0;
       if (wr_dies && dies_ok) geom_dies_reg <= wdata[6:0];
@@ -295,6 +305,7 @@ module bft_csr (
             wl_enable_reg    <= wdata[16];
           end
           A_WL_RATE:         wl_rate_reg <= wdata[23:0];
+          A_MJ_RECLAIM:      mj_reclaim_reg <= wdata[3:0];
           default:           ;
         endcase
       end
@@ -324,6 +335,7 @@ module bft_csr (
   assign reg_wl_threshold    = wl_threshold_reg;
   assign reg_wl_enable       = wl_enable_reg;
   assign reg_wl_rate         = wl_rate_reg;
+  assign reg_mj_reclaim      = mj_reclaim_reg;
 
   assign bad_wr_valid        = bad_wr_valid_reg;
   assign bad_wr_sb           = bad_load_reg[9:0];
@@ -405,7 +417,7 @@ module bft_csr (
   wire cnt_page = (s_apb_paddr[11:8] == A_CNT_PAGE);
   wire [4:0] cnt_index = s_apb_paddr[7:3];
   wire cnt_hit = cnt_page && ({1'b0, cnt_index} < COUNTERS[5:0]) && (s_apb_paddr[1:0] == 2'b00);
-  wire cnt_lo_read = apb_read && cnt_hit && !s_apb_paddr[2];
+  wire cnt_lo_read = setup_read && cnt_hit && !s_apb_paddr[2];
 
   reg [63:0] counter_reg[0:COUNTERS-1];
   reg [31:0] hi_shadow_reg;
@@ -426,7 +438,7 @@ module bft_csr (
   // wear-leveling counters
   wire wl_cnt_hit = (s_apb_paddr[11:8] == A_WL_CNT_PAGE) && (s_apb_paddr[7:5] == 3'd0) &&
                     (s_apb_paddr[1:0] == 2'b00);
-  wire wl_cnt_lo_read = apb_read && wl_cnt_hit && !s_apb_paddr[2];
+  wire wl_cnt_lo_read = setup_read && wl_cnt_hit && !s_apb_paddr[2];
   wire [WL_COUNTERS-1:0] wl_event_next = {
     wl_events[`BFT_LEV_SB_RETIRED],
     wl_events[`BFT_LEV_DRAIN_UNIT],
@@ -470,7 +482,8 @@ module bft_csr (
   wire [`BFT_CFGC_W-1:0] cfifo_data;
   wire [            4:0] cfifo_count;
   wire                   cfifo_ready;
-  wire                   cfifo_pop = apb_read && (s_apb_paddr == A_CFGC_DATA_HI) && cfifo_valid;
+  reg                    cfifo_seen_reg;
+  wire                   cfifo_pop = apb_read && (s_apb_paddr == A_CFGC_DATA_HI) && cfifo_seen_reg;
   reg                    alive_reg;
 
   always @(posedge clk) begin
@@ -592,63 +605,64 @@ module bft_csr (
 
   // read data and decode
   reg mapped;
+  reg [31:0] read_data;
 
   always @(*) begin
-    mapped       = 1'b1;
-    s_apb_prdata = 32'd0;
+    mapped    = 1'b1;
+    read_data = 32'd0;
     case (s_apb_paddr)
-      A_ID: s_apb_prdata = ID_VALUE;
-      A_VERSION: s_apb_prdata = VERSION_VALUE;
-      A_CONTROL: s_apb_prdata = {31'd0, fatal_reg};
-      A_GEOM_DIES: s_apb_prdata = {25'd0, geom_dies_reg};
-      A_GEOM_PLANES: s_apb_prdata = {29'd0, geom_planes_reg};
-      A_GEOM_BLOCKS: s_apb_prdata = {21'd0, geom_blocks_reg};
-      A_GEOM_PAGES: s_apb_prdata = {20'd0, geom_pages_reg};
-      A_L2P_BASE: s_apb_prdata = {4'd0, l2p_base_reg};
-      A_P2L_BASE: s_apb_prdata = {4'd0, p2l_base_reg};
-      A_JRNL_BASE: s_apb_prdata = {4'd0, jrnl_base_reg};
-      A_CKPT_BASE: s_apb_prdata = {4'd0, ckpt_base_reg};
-      A_GC_BUF_BASE: s_apb_prdata = gc_buf_base_reg;
-      A_GC_BUF_COUNT: s_apb_prdata = {16'd0, gc_buf_count_reg};
-      A_PAD_HANDLE: s_apb_prdata = pad_handle_reg;
-      A_GROUP_TIMEOUT: s_apb_prdata = {8'd0, group_timeout_reg};
-      A_SUSPEND_WAIT: s_apb_prdata = {16'd0, suspend_wait_reg};
-      A_SUSPEND_LIMIT: s_apb_prdata = {16'd0, suspend_limit_reg};
-      A_STARVE_LIMIT: s_apb_prdata = {16'd0, starve_limit_reg};
-      A_URGENT_SUSPENDS: s_apb_prdata = {28'd0, urgent_suspends_reg};
-      A_HOST_SHARE: s_apb_prdata = {24'd0, host_share_reg};
-      A_MAP_SHARE: s_apb_prdata = {24'd0, map_share_reg};
-      A_CKPT_LENGTH: s_apb_prdata = {8'd0, ckpt_length_reg};
-      A_USER_CAPACITY: s_apb_prdata = {1'b0, user_capacity_reg};
-      A_BAD_LOAD: s_apb_prdata = bad_load_reg;
-      A_IRQ_STATUS: s_apb_prdata = {{(32 - IRQS) {1'b0}}, irq_status_reg};
-      A_IRQ_MASK: s_apb_prdata = {{(32 - IRQS) {1'b0}}, irq_mask_reg};
-      A_IRQ_RAW: s_apb_prdata = {{(32 - IRQS) {1'b0}}, irq_raw};
-      A_CFG_EPOCH: s_apb_prdata = {{(32 - `BFT_EPOCH_W) {1'b0}}, cfg_epoch};
-      A_IO_ENABLE: s_apb_prdata = {31'd0, cfg_io_enable};
-      A_FREE_SBS: s_apb_prdata = {{(31 - `BFT_SB_W) {1'b0}}, sbt_free_count};
-      A_LIVE_SLOTS: s_apb_prdata = {{(31 - `BFT_SLOT_W) {1'b0}}, wbuf_live_count};
-      A_JRNL_APPEND: s_apb_prdata = jrnl_append_count;
-      A_JRNL_DURABLE: s_apb_prdata = jrnl_durable_count;
-      A_MJ_DURABLE_POS: s_apb_prdata = mj_durable_pos;
-      A_WL_CTRL: s_apb_prdata = {15'd0, wl_enable_reg, wl_threshold_reg};
-      A_WL_RATE: s_apb_prdata = {8'd0, wl_rate_reg};
-      A_DRAIN_STATUS:
-      s_apb_prdata = {drain_left, 2'd0, drain_die, 6'd0, drain_done_flag, drain_busy};
-      A_RETIRED_LO: s_apb_prdata = retired_mask[31:0];
-      A_RETIRED_HI: s_apb_prdata = retired_mask[63:32];
-      A_WL_SPREAD: s_apb_prdata = {16'd0, wl_spread};
+      A_ID: read_data = ID_VALUE;
+      A_VERSION: read_data = VERSION_VALUE;
+      A_CONTROL: read_data = {31'd0, fatal_reg};
+      A_GEOM_DIES: read_data = {25'd0, geom_dies_reg};
+      A_GEOM_PLANES: read_data = {29'd0, geom_planes_reg};
+      A_GEOM_BLOCKS: read_data = {21'd0, geom_blocks_reg};
+      A_GEOM_PAGES: read_data = {20'd0, geom_pages_reg};
+      A_L2P_BASE: read_data = {4'd0, l2p_base_reg};
+      A_P2L_BASE: read_data = {4'd0, p2l_base_reg};
+      A_JRNL_BASE: read_data = {4'd0, jrnl_base_reg};
+      A_CKPT_BASE: read_data = {4'd0, ckpt_base_reg};
+      A_GC_BUF_BASE: read_data = gc_buf_base_reg;
+      A_GC_BUF_COUNT: read_data = {16'd0, gc_buf_count_reg};
+      A_PAD_HANDLE: read_data = pad_handle_reg;
+      A_GROUP_TIMEOUT: read_data = {8'd0, group_timeout_reg};
+      A_SUSPEND_WAIT: read_data = {16'd0, suspend_wait_reg};
+      A_SUSPEND_LIMIT: read_data = {16'd0, suspend_limit_reg};
+      A_STARVE_LIMIT: read_data = {16'd0, starve_limit_reg};
+      A_URGENT_SUSPENDS: read_data = {28'd0, urgent_suspends_reg};
+      A_HOST_SHARE: read_data = {24'd0, host_share_reg};
+      A_MAP_SHARE: read_data = {24'd0, map_share_reg};
+      A_CKPT_LENGTH: read_data = {8'd0, ckpt_length_reg};
+      A_USER_CAPACITY: read_data = {1'b0, user_capacity_reg};
+      A_BAD_LOAD: read_data = bad_load_reg;
+      A_IRQ_STATUS: read_data = {{(32 - IRQS) {1'b0}}, irq_status_reg};
+      A_IRQ_MASK: read_data = {{(32 - IRQS) {1'b0}}, irq_mask_reg};
+      A_IRQ_RAW: read_data = {{(32 - IRQS) {1'b0}}, irq_raw};
+      A_CFG_EPOCH: read_data = {{(32 - `BFT_EPOCH_W) {1'b0}}, cfg_epoch};
+      A_IO_ENABLE: read_data = {31'd0, cfg_io_enable};
+      A_FREE_SBS: read_data = {{(31 - `BFT_SB_W) {1'b0}}, sbt_free_count};
+      A_LIVE_SLOTS: read_data = {{(31 - `BFT_SLOT_W) {1'b0}}, wbuf_live_count};
+      A_JRNL_APPEND: read_data = jrnl_append_count;
+      A_JRNL_DURABLE: read_data = jrnl_durable_count;
+      A_MJ_DURABLE_POS: read_data = mj_durable_pos;
+      A_WL_CTRL: read_data = {15'd0, wl_enable_reg, wl_threshold_reg};
+      A_WL_RATE: read_data = {8'd0, wl_rate_reg};
+      A_MJ_RECLAIM: read_data = {28'd0, mj_reclaim_reg};
+      A_DRAIN_STATUS: read_data = {drain_left, 2'd0, drain_die, 6'd0, drain_done_flag, drain_busy};
+      A_RETIRED_LO: read_data = retired_mask[31:0];
+      A_RETIRED_HI: read_data = retired_mask[63:32];
+      A_WL_SPREAD: read_data = {16'd0, wl_spread};
       A_DBG_SBT_CTRL:
-      s_apb_prdata = {sbt_done_reg, sbt_busy_reg, {(30 - `BFT_SB_W) {1'b0}}, sbt_sb_reg};
-      A_DBG_SBT_LO: s_apb_prdata = sbt_data_reg[31:0];
-      A_DBG_SBT_HI: s_apb_prdata = sbt_data_reg[63:32];
-      A_DBG_CLEAN: s_apb_prdata = {clean_done_reg, clean_busy_reg, 30'd0};
-      A_CFGC_STATUS: s_apb_prdata = {27'd0, cfifo_count};
-      A_CFGC_DATA_LO: s_apb_prdata = cfifo_valid ? cfifo_data[31:0] : 32'd0;
-      A_CFGC_DATA_HI: s_apb_prdata = cfifo_valid ? cfifo_data[63:32] : 32'd0;
+      read_data = {sbt_done_reg, sbt_busy_reg, {(30 - `BFT_SB_W) {1'b0}}, sbt_sb_reg};
+      A_DBG_SBT_LO: read_data = sbt_data_reg[31:0];
+      A_DBG_SBT_HI: read_data = sbt_data_reg[63:32];
+      A_DBG_CLEAN: read_data = {clean_done_reg, clean_busy_reg, 30'd0};
+      A_CFGC_STATUS: read_data = {27'd0, cfifo_count};
+      A_CFGC_DATA_LO: read_data = cfifo_valid ? cfifo_data[31:0] : 32'd0;
+      A_CFGC_DATA_HI: read_data = cfifo_valid ? cfifo_data[63:32] : 32'd0;
       default: begin
         if (cnt_hit || wl_cnt_hit) begin
-          s_apb_prdata = s_apb_paddr[2] ? hi_shadow_reg : cnt_selected[31:0];
+          read_data = s_apb_paddr[2] ? hi_shadow_reg : cnt_selected[31:0];
         end else begin
           mapped = 1'b0;
         end
@@ -656,7 +670,26 @@ module bft_csr (
     endcase
   end
 
+  // The response is selected in the setup phase and registered, so the access phase
+  // answers from flops and no path runs from the address to the outputs. A counter LO
+  // read latches its HI word in the same edge, and a pop takes only the entry read.
+  reg [31:0] rdata_reg;
+  reg        error_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rdata_reg      <= 32'd0;
+      error_reg      <= 1'b0;
+      cfifo_seen_reg <= 1'b0;
+    end else if (setup) begin
+      rdata_reg      <= read_data;
+      error_reg      <= !mapped || (s_apb_pwrite && geom_refuse);
+      cfifo_seen_reg <= cfifo_valid;
+    end
+  end
+
+  assign s_apb_prdata  = rdata_reg;
   assign s_apb_pready  = 1'b1;
-  assign s_apb_pslverr = access && (!mapped || geom_error);
+  assign s_apb_pslverr = access && error_reg;
 
 endmodule

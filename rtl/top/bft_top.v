@@ -398,6 +398,7 @@ module bft_top (
   wire                        jop_urgent;
   wire                        fmt_start;
   wire                        mj_urgent;
+  wire                        mj_pad;
   wire [ `BFT_JRNL_EVT_W-1:0] jrnl_events;
 
   // -------------------------------------------------------------------------
@@ -535,8 +536,13 @@ module bft_top (
   wire [                15:0] reg_wl_threshold;
   wire                        reg_wl_enable;
   wire [                23:0] reg_wl_rate;
+  wire [                 3:0] reg_mj_reclaim;
+  wire                        mjrel_valid;
+  wire                        mjrel_ready;
+  wire [       `BFT_SB_W-1:0] mjrel_sb;
   wire                        vic_req_named;
   wire [       `BFT_SB_W-1:0] vic_req_sb;
+  wire [   `BFT_VCOUNT_W-1:0] vic_req_gain;
   wire                        vrel_valid;
   wire                        vrel_ready;
   wire [       `BFT_SB_W-1:0] vrel_sb;
@@ -574,19 +580,11 @@ module bft_top (
   wire                        ret_commit;
   wire                        ret_load_valid;
   wire [       `BFT_DIES-1:0] ret_load_mask;
+  wire                        retire_mark;
 
-  // DIE_RETIRE is not decoded by bft_cfg and the mask is not applied by bft_alloc yet, so no
-  // check, commit or drain starts and no superblock is waited for
-  assign ret_chk_valid  = 1'b0;
-  assign ret_chk_die    = 32'd0;
-  assign ret_commit     = 1'b0;
-  assign ret_load_valid = 1'b0;
-  assign ret_load_mask  = {`BFT_DIES{1'b0}};
-  assign dret_valid     = 1'b0;
-  assign dret_die       = {`BFT_DIE_W{1'b0}};
-  assign open_clear     = 1'b1;
+  // a failed full round still ends the drain, with its roots where they are
   /* verilator lint_off UNUSEDSIGNAL */
-  wire drain_unused = &{drain_done, wl_ckpt_fail, ret_chk_done, ret_chk_status};
+  wire drain_unused = wl_ckpt_fail;
   /* verilator lint_on UNUSEDSIGNAL */
 
 
@@ -737,6 +735,7 @@ module bft_top (
       .reg_wl_threshold   (reg_wl_threshold),
       .reg_wl_enable      (reg_wl_enable),
       .reg_wl_rate        (reg_wl_rate),
+      .reg_mj_reclaim     (reg_mj_reclaim),
       .wl_spread          (wl_spread),
       .drain_busy         (drain_busy),
       .drain_done_flag    (drain_done_flag),
@@ -817,6 +816,17 @@ module bft_top (
       .csnap_addr        (csnap_addr),
       .csnap_done        (csnap_done),
       .csnap_data        (csnap_data),
+      .ret_chk_valid     (ret_chk_valid),
+      .ret_chk_die       (ret_chk_die),
+      .ret_chk_done      (ret_chk_done),
+      .ret_chk_status    (ret_chk_status),
+      .ret_commit        (ret_commit),
+      .dret_valid        (dret_valid),
+      .dret_die          (dret_die),
+      .ret_load_valid    (ret_load_valid),
+      .ret_load_mask     (ret_load_mask),
+      .retired_mask      (cfg_retired_mask),
+      .drain_done        (drain_done),
       .cfg_events        (cfg_events)
   );
 
@@ -1095,6 +1105,9 @@ module bft_top (
       .flush_pad        (flush_pad),
       .pace_stop        (pace_stop),
       .gc_pad           (gc_pad),
+      .retired_mask     (cfg_retired_mask),
+      .open_clear       (open_clear),
+      .retire_mark      (retire_mark),
       .hadm_valid       (wsinit_valid),
       .hadm_stream      (wsinit_stream),
       .host_need        (host_need),
@@ -1105,7 +1118,7 @@ module bft_top (
       .jal_ref          (jal_ref),
       .jal_id           (jal_id),
       .jal_urgent       (jal_urgent),
-      .mj_urgent        (mj_urgent),
+      .mj_urgent        (mj_pad),
       .jpos_valid       (jpos_valid),
       .jpos_id          (jpos_id),
       .jpos_pos         (jpos_pos),
@@ -1185,6 +1198,7 @@ module bft_top (
       .reg_geom_planes(reg_geom_planes),
       .reg_geom_blocks(reg_geom_blocks),
       .reg_geom_pages (reg_geom_pages),
+      .retired_mask   (cfg_retired_mask),
       .wcnt_valid     (wcnt_valid),
       .wcnt_ready     (wcnt_ready),
       .wcnt_sb        (wcnt_sb),
@@ -1237,9 +1251,13 @@ module bft_top (
       .vic_req_prio   (vic_req_prio),
       .vic_req_named  (vic_req_named),
       .vic_req_sb     (vic_req_sb),
+      .vic_req_gain   (vic_req_gain),
       .vrel_valid     (vrel_valid),
       .vrel_ready     (vrel_ready),
       .vrel_sb        (vrel_sb),
+      .mjrel_valid    (mjrel_valid),
+      .mjrel_ready    (mjrel_ready),
+      .mjrel_sb       (mjrel_sb),
       .swp_valid      (swp_valid),
       .swp_sb         (swp_sb),
       .swp_state      (swp_state),
@@ -1383,6 +1401,13 @@ module bft_top (
       .wl_ckpt_done      (wl_ckpt_done),
       .wl_ckpt_fail      (wl_ckpt_fail),
       .root_retired      (cfg_retired_mask[3:0]),
+      .mjc_valid         (close_valid),
+      .mjc_mj            (close_mj),
+      .mjc_sb            (close_sb),
+      .mjrel_valid       (mjrel_valid),
+      .mjrel_ready       (mjrel_ready),
+      .mjrel_sb          (mjrel_sb),
+      .reg_mj_reclaim    (reg_mj_reclaim),
       .reg_geom_dies     (reg_geom_dies),
       .reg_geom_planes   (reg_geom_planes),
       .reg_geom_pages    (reg_geom_pages),
@@ -1428,6 +1453,7 @@ module bft_top (
       .jal_id            (jal_id),
       .jal_urgent        (jal_urgent),
       .mj_urgent         (mj_urgent),
+      .mj_pad            (mj_pad),
       .jpos_valid        (jpos_valid),
       .jpos_id           (jpos_id),
       .jpos_pos          (jpos_pos),
@@ -1588,6 +1614,7 @@ module bft_top (
       .vic_req_prio      (vic_req_prio),
       .vic_req_named     (vic_req_named),
       .vic_req_sb        (vic_req_sb),
+      .vic_req_gain      (vic_req_gain),
       .vic_rsp_valid     (vic_rsp_valid),
       .vic_rsp_none      (vic_rsp_none),
       .vic_rsp_sb        (vic_rsp_sb),
@@ -1708,6 +1735,7 @@ module bft_top (
       .swp_ecount       (swp_ecount),
       .swp_close        (swp_close),
       .grown_bad        (sbt_events[`BFT_BEV_BAD_MARK]),
+      .retire_mark      (retire_mark),
       .sb_retired       (sbt_events[`BFT_BEV_SB_RETIRED]),
       .ret_chk_valid    (ret_chk_valid),
       .ret_chk_die      (ret_chk_die),

@@ -113,6 +113,11 @@
 #define BFT_REG_WL_RATE_RESET 0x00040000u
 #define BFT_REG_WL_RATE_MASK 0x00FFFFFFu
 
+/* Map/journal reclaim: closed map/journal superblocks kept before the oldest is reclaimed */
+#define BFT_REG_MJ_RECLAIM 0x070u
+#define BFT_REG_MJ_RECLAIM_RESET 0x00000001u
+#define BFT_REG_MJ_RECLAIM_MASK 0x0000000Fu
+
 /* Interrupts: irq = |(IRQ_STATUS & IRQ_MASK) */
 #define BFT_REG_IRQ_STATUS 0x080u
 #define BFT_REG_IRQ_MASK 0x084u
