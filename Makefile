@@ -63,8 +63,9 @@ synth:
 pnr:
 	bash syn/run_pnr.sh
 
-# Line and branch coverage of the passing top-level tests; COV_TESTS names a subset,
-# COV_BUILD=0 measures the harness already built
+# Line, branch and cover-point coverage of the passing top-level tests, less the exclusions of
+# dv/tests/cases/coverage_exclusions.txt; COV_TESTS names a subset, COV_BUILD=0 measures the
+# harness already built
 COV_TESTS ?=
 COV_BUILD ?= 1
 coverage:

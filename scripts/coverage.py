@@ -1,18 +1,30 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the top-level tests, merged with verilator_coverage."""
+"""Line, branch and cover-point coverage of the top-level tests, merged with verilator_coverage."""
 import argparse
 import concurrent.futures
 import os
 import re
+import shutil
 import subprocess
 import sys
 from collections import defaultdict
 
-# Coverage points left out of the figures: (path regex, point comment regex, reason).
-# Every entry needs a written reason.
-EXCLUSIONS = []
-
 TARGET_PERCENT = 90.0
+
+# Verilator line-coverage comments that mark one arm of a decision
+BRANCH_KINDS = {"if", "else", "elsif", "case", "cond", "ternary", "default"}
+
+# Cover checkers below a unit's own checker are reported with that unit
+CHECKER_UNIT = {
+    "rpool": "cmd_in",
+    "alloc_pad": "alloc",
+    "alloc_mj": "alloc",
+    "dieq": "sched",
+    "replay": "jrnl",
+    "rpl_walk": "jrnl",
+    "formal_mapc": "mapc",
+    "formal_cfg": "cfg",
+}
 
 
 def read_list(path):
@@ -23,6 +35,29 @@ def read_list(path):
             if line and not line.startswith("#"):
                 rows.append(line.split())
     return rows
+
+
+def read_exclusions(path):
+    """Rows 'line | file | source regex | reason' and 'cover | unit.point | reason'."""
+    lines, covers, errors = [], [], []
+    if not os.path.exists(path):
+        return lines, covers, ["exclusion file %s not found" % path]
+    with open(path) as f:
+        for number, text in enumerate(f, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            fields = [field.strip() for field in text.split(" | ")]
+            where = "%s:%d" % (path, number)
+            if fields[0] == "line" and len(fields) == 4 and fields[3]:
+                lines.append({"file": fields[1], "regex": re.compile(fields[2]),
+                              "reason": fields[3], "where": where, "used": 0})
+            elif fields[0] == "cover" and len(fields) == 3 and fields[2]:
+                covers.append({"point": fields[1], "reason": fields[2], "where": where, "used": 0})
+            else:
+                errors.append("%s: not 'line | file | regex | reason' or 'cover | point | reason'"
+                              % where)
+    return lines, covers, errors
 
 
 def run_test(sim_bin, sim_dir, words):
@@ -54,36 +89,76 @@ def parse_dat(path):
             yield keys, int(count)
 
 
-def excluded(path, comment):
-    for path_re, comment_re, _reason in EXCLUSIONS:
-        if re.search(path_re, path) and re.search(comment_re, comment):
-            return True
-    return False
+class Sources:
+    """Source lines as the harness was built, from the copy taken at build time if there is one."""
+
+    def __init__(self, root):
+        self.root = root
+        self.cache = {}
+
+    def line(self, path, number):
+        if path not in self.cache:
+            try:
+                with open(os.path.join(self.root, path)) as f:
+                    self.cache[path] = f.read().split("\n")
+            except OSError:
+                self.cache[path] = []
+        text = self.cache[path]
+        return text[number - 1] if 0 < number <= len(text) else ""
+
+
+def cover_name(keys):
+    """Unit and name of a cover point: bft_cover_gc_check.c_lost gives ('gc', 'c_lost')."""
+    module = keys.get("page", "").split("/", 1)[-1]
+    label = keys.get("o", "") or "line%s" % keys.get("l", "?")
+    match = re.match(r"bft_(?:cover_)?(\w+)_check$", module)
+    if match:
+        unit = CHECKER_UNIT.get(match.group(1), match.group(1))
+        return unit, "%s.%s" % (match.group(1), label)
+    return "other", "%s.%s" % (module, label)
 
 
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--sim-dir", required=True)
     ap.add_argument("--top-list", default="dv/tests/cases/top.list")
-    ap.add_argument("--known", default="dv/tests/known_failures.txt")
+    ap.add_argument("--known", default="dv/tests/cases/top_known.list")
+    ap.add_argument("--exclusions", default="dv/tests/cases/coverage_exclusions.txt")
     ap.add_argument("--tests", default="",
                     help="space-separated test names, a subset of the top list")
     ap.add_argument("--jobs", type=int, default=2)
     ap.add_argument("--sim-jobs", type=int, default=2)
     ap.add_argument("--no-build", action="store_true",
                     help="measure the harness already built in --sim-dir")
+    ap.add_argument("--no-run", action="store_true",
+                    help="report on the coverage files already in --sim-dir")
     args = ap.parse_args()
 
     sim_dir = args.sim_dir
     sim_bin = os.path.join(sim_dir, "bressay_sim")
+    dat_dir = os.path.join(sim_dir, "dat")
     os.makedirs(os.path.join(sim_dir, "logs"), exist_ok=True)
-    os.makedirs(os.path.join(sim_dir, "dat"), exist_ok=True)
+    os.makedirs(dat_dir, exist_ok=True)
 
-    # Build: the make sim recipe with line coverage added
-    rc = 0 if args.no_build else subprocess.call(["make", "--no-print-directory", "-f", "dv/sim/sim.mk",
-                          "SIM_DIR=" + sim_dir, "SIM_JOBS=%d" % args.sim_jobs,
-                          "VERILATOR=verilator --coverage-line", "sim"])
-    if rc != 0 or not os.path.exists(sim_bin):
+    line_excl, cover_excl, errors = read_exclusions(args.exclusions)
+    if errors:
+        for error in errors:
+            print("coverage: FAIL, " + error)
+        return 1
+
+    # Build: the make sim recipe with line, branch and user coverage added. The RTL is copied
+    # first, so that exclusions and the list of missed points read the lines that were built
+    # even while the tree changes.
+    build = not (args.no_build or args.no_run)
+    snapshot = os.path.join(sim_dir, "src")
+    if build:
+        shutil.rmtree(snapshot, ignore_errors=True)
+        shutil.copytree("rtl", os.path.join(snapshot, "rtl"))
+    rc = 0 if not build else subprocess.call(
+        ["make", "--no-print-directory", "-f", "dv/sim/sim.mk", "SIM_DIR=" + sim_dir,
+         "SIM_JOBS=%d" % args.sim_jobs, "VERILATOR=verilator --coverage-line --coverage-user",
+         "sim"])
+    if rc != 0 or not (args.no_run or os.path.exists(sim_bin)):
         print("coverage: FAIL, no harness built")
         return 1
 
@@ -97,59 +172,129 @@ def main():
             print("coverage: FAIL, not in the passing top list: " + " ".join(missing))
             return 1
         tests = [row for row in tests if row[0] in wanted]
-    print("coverage: running %d tests: %s" % (len(tests), " ".join(r[0] for r in tests)))
-
-    for old in os.listdir(os.path.join(sim_dir, "dat")):
-        os.remove(os.path.join(sim_dir, "dat", old))
 
     failed = []
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for name, rc, passed, log in pool.map(
-                lambda row: run_test(sim_bin, sim_dir, row), tests):
-            state = "PASS" if rc == 0 and passed else "FAIL"
-            print("RESULT top/%s %s" % (name, state))
-            if state != "PASS":
-                failed.append("%s (exit %d, see %s)" % (name, rc, log))
+    if not args.no_run:
+        print("coverage: running %d tests: %s" % (len(tests), " ".join(r[0] for r in tests)))
+        for old in os.listdir(dat_dir):
+            os.remove(os.path.join(dat_dir, old))
+        with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+            for name, rc, passed, log in pool.map(
+                    lambda row: run_test(sim_bin, sim_dir, row), tests):
+                state = "PASS" if rc == 0 and passed else "FAIL"
+                print("RESULT top/%s %s" % (name, state), flush=True)
+                if state != "PASS":
+                    failed.append("%s (exit %d, see %s)" % (name, rc, log))
 
     # Merge
-    dats = sorted(os.path.join(sim_dir, "dat", d) for d in os.listdir(os.path.join(sim_dir, "dat")))
+    dats = sorted(os.path.join(dat_dir, d) for d in os.listdir(dat_dir))
     merged = os.path.join(sim_dir, "coverage.dat")
     if not dats or subprocess.call(["verilator_coverage", "--write", merged] + dats) != 0:
         print("coverage: FAIL, no coverage data to merge")
         return 1
 
-    # Points per source location: one instance hitting a point covers it
+    # Points per source location and per cover point: one instance hitting a point covers it
+    sources = Sources(snapshot if os.path.isdir(snapshot) else ".")
+    if not os.path.isdir(snapshot):
+        print("coverage: no copy of the built RTL in %s, reading the tree as it is now" % snapshot)
     points = {}
+    covers = {}
+    excluded_points = defaultdict(int)
     for keys, count in parse_dat(merged):
+        if keys.get("t") == "user":
+            unit, name = cover_name(keys)
+            covers.setdefault((unit, name), 0)
+            covers[(unit, name)] += count
+            continue
         path = os.path.relpath(keys.get("f", ""))
         if not path.startswith("rtl/"):
             continue
         comment = keys.get("o", "")
-        if excluded(path, comment):
+        number = int(keys.get("l", "0"))
+        key = (path, number, keys.get("n"), keys.get("S"), comment)
+        rule = next((r for r in line_excl if r["file"] == path and
+                     r["regex"].search(sources.line(path, number))), None)
+        if rule is not None:
+            if key not in points and key not in excluded_points:
+                rule["used"] += 1
+            excluded_points[key] += count
             continue
-        key = (path, keys.get("l"), keys.get("n"), keys.get("S"), comment)
         points[key] = points.get(key, 0) + count
 
-    per_unit = defaultdict(lambda: [0, 0])
-    for (path, *_rest), count in points.items():
-        unit = path.split("/")[1]
-        per_unit[unit][1] += 1
-        per_unit[unit][0] += 1 if count else 0
+    # Line and branch figures per unit folder
+    per_unit = defaultdict(lambda: [0, 0, 0, 0])
+    for (path, _number, _col, _span, comment), count in points.items():
+        row = per_unit[path.split("/")[1]]
+        branch = comment.split("_")[0] in BRANCH_KINDS
+        row[2 if branch else 0] += 1 if count else 0
+        row[3 if branch else 1] += 1
     if not per_unit:
         print("coverage: FAIL, no RTL coverage point found")
         return 1
 
-    print("%-10s %8s %8s %8s" % ("unit", "hit", "points", "percent"))
-    total_hit = total = 0
+    def pct(hit, count):
+        return "%7.1f%%" % (100.0 * hit / count) if count else "      -"
+
+    print()
+    print("%-10s %8s %8s %8s %8s %8s %8s" % ("unit", "lines", "of", "branches", "of",
+                                            "hit", "percent"))
+    total = [0, 0, 0, 0]
     for unit in sorted(per_unit):
-        hit, count = per_unit[unit]
-        total_hit += hit
-        total += count
-        print("%-10s %8d %8d %7.1f%%" % (unit, hit, count, 100.0 * hit / count))
-    percent = 100.0 * total_hit / total
-    print("%-10s %8d %8d %7.1f%%" % ("total", total_hit, total, percent))
+        row = per_unit[unit]
+        total = [a + b for a, b in zip(total, row)]
+        print("%-10s %8d %8d %8d %8d %8d %s" % (unit, row[0], row[1], row[2], row[3],
+                                                 row[0] + row[2], pct(row[0] + row[2],
+                                                                      row[1] + row[3])))
+    percent = 100.0 * (total[0] + total[2]) / (total[1] + total[3])
+    print("%-10s %8d %8d %8d %8d %8d %7.1f%%" % ("total", total[0], total[1], total[2], total[3],
+                                                 total[0] + total[2], percent))
+    print("lines %s, branches %s; %d points excluded by %d rules" % (
+        pct(total[0], total[1]).strip(), pct(total[2], total[3]).strip(),
+        len(excluded_points), len(line_excl)))
+
+    # Every point missed, with its source line, for the exclusion review
+    missed_path = os.path.join(sim_dir, "coverage_missed.txt")
+    with open(missed_path, "w") as out:
+        for (path, number, _col, _span, comment), count in sorted(points.items()):
+            if not count:
+                out.write("%s:%d %s | %s\n" % (path, number, comment,
+                                               sources.line(path, number).strip()))
+    print("points missed: %s" % missed_path)
+
+    # Cover points
+    print()
+    print("%-8s %-44s %10s" % ("unit", "cover point", "hits"))
+    cover_missed = []
+    for (unit, name) in sorted(covers):
+        count = covers[(unit, name)]
+        rule = next((r for r in cover_excl if r["point"] == name), None)
+        note = ""
+        if rule is not None:
+            rule["used"] += 1
+            note = "  excluded: " + rule["reason"]
+        elif count == 0:
+            cover_missed.append(name)
+            note = "  MISSED"
+        print("%-8s %-44s %10d%s" % (unit, name, count, note))
+    hit = sum(1 for c in covers.values() if c)
+    print("cover points: %d hit of %d, %d excluded, %d missed" % (
+        hit, len(covers), sum(1 for r in cover_excl if r["used"]), len(cover_missed)))
 
     status = 0
+    reached = sorted({"%s:%d" % (key[0], key[1]) for key, count in excluded_points.items() if count})
+    if reached:
+        print("coverage: FAIL, excluded as unreachable but hit: " + ", ".join(reached))
+        status = 1
+    stale = [r["where"] for r in line_excl + cover_excl if not r["used"]]
+    if stale:
+        print("coverage: FAIL, exclusions that match no point: " + ", ".join(stale))
+        status = 1
+    if not covers:
+        print("coverage: FAIL, no cover point found (was the harness built with --coverage-user?)")
+        status = 1
+    if cover_missed:
+        print("coverage: FAIL, cover points never hit: " + " ".join(cover_missed))
+        status = 1
     if failed:
         print("coverage: FAIL, runs that did not pass: " + ", ".join(failed))
         status = 1
@@ -157,7 +302,8 @@ def main():
         print("coverage: FAIL, total %.1f%% is below %.0f%%" % (percent, TARGET_PERCENT))
         status = 1
     if status == 0:
-        print("coverage: total %.1f%%, at or above %.0f%%" % (percent, TARGET_PERCENT))
+        print("coverage: total %.1f%%, at or above %.0f%%, every cover point hit" % (
+            percent, TARGET_PERCENT))
     return status
 
 

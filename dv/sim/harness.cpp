@@ -334,7 +334,8 @@ void Env::power_cut() {
   roots_written = 0;
   ddr.power_loss(rng.next());
   bufs.clear();
-  // The journal decode starts at sequence 0, which holds only until the next format
+  // The model is rebased by the recovery check, so the check pauses until then
+  durability_after_replay = durability_after_replay || durability_enabled;
   durability_enabled = false;
   extent_map.clear();
   host.power_loss();

@@ -317,6 +317,7 @@ class Env {
   uint64_t roots_written = 0;
   uint32_t last_root_seq = 0;
   bool durability_enabled = true;
+  bool durability_after_replay = false;  // resumes the check once REPLAY is verified
   std::map<std::pair<unsigned, unsigned>, unsigned> extent_map;  // learned (ns, extent) -> GMI extent
   uint64_t retired_dies = 0;  // dies that no map entry may name once their drain completed
 

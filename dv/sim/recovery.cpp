@@ -162,6 +162,8 @@ bool Env::recovery_check(const std::string& label) {
   // What came back is now the only, durable version
   for (auto& kv : got) ref.rebase(kv.first.first, kv.first.second, kv.second);
   ref.finish_rebase();
+  durability_enabled = durability_after_replay;
+  durability_after_replay = false;
   return ok;
 }
 
@@ -215,6 +217,7 @@ bool Env::recover(const std::string& label, bool allow_format, uint64_t replay_c
       g_check.note(strf("recovery %s: REPLAY formatted the drive", label.c_str()));
       ref.reset();
       durability_enabled = true;
+      durability_after_replay = false;
       fw.ns_create(1, opt.ns_units);
       return false;
     }

@@ -370,11 +370,125 @@ void test_journal() {
   expect(crc32_ieee(reinterpret_cast<const uint8_t*>(check), 9) == 0xCBF43926u, "CRC-32 check value");
 }
 
+// A small NAND image with three roots, a checkpoint and a journal that crosses into the next
+// superblock, decoded as REPLAY would
+void test_replay_decode() {
+  Geometry g;
+  Nand nand{g};
+  auto at = [](unsigned die, unsigned plane, unsigned block, unsigned page, unsigned unit) {
+    Pua p;
+    p.die = die;
+    p.plane = plane;
+    p.block = block;
+    p.page = page;
+    p.unit = unit;
+    return p;
+  };
+  auto put = [&](const Pua& p, BlobPtr b) { nand.set_unit(p, Data::of_blob(std::move(b))); };
+  auto words = [](std::vector<std::pair<unsigned, uint32_t>> set) {
+    auto b = std::make_shared<Blob>();
+    b->fill(0xFF);
+    for (auto& w : set) memcpy(b->data() + 4 * w.first, &w.second, 4);
+    return BlobPtr(b);
+  };
+  auto mapset = [](uint32_t gmi, uint32_t value) { return (1ull << 63) | (uint64_t(gmi) << 32) | value; };
+  const uint32_t value_a = at(2, 1, 20, 3, 0).encode(), value_c = at(3, 0, 20, 4, 1).encode();
+  const uint32_t value_d = at(4, 2, 21, 0, 2).encode(), value_e = at(5, 3, 21, 1, 3).encode();
+  const uint32_t value_f = at(6, 0, 22, 2, 0).encode(), value_g = at(7, 1, 22, 5, 1).encode();
+
+  // Checkpoint in superblock 5: index, the directory of extent 0, map pages 0 and 3
+  Pua index0 = at(0, 0, 5, 2, 0), index1 = at(0, 0, 5, 2, 1), dir0 = at(0, 0, 5, 1, 0);
+  Pua page0 = at(0, 0, 5, 0, 0), page3 = at(0, 0, 5, 0, 1);
+  put(page0, words({{1, value_a}, {2, value_c}}));
+  put(page3, words({{1, value_c}}));
+  put(dir0, words({{0, page0.encode()}, {3, page3.encode()}}));
+  put(index0, words({{0, dir0.encode()}}));
+  put(index1, words({}));
+
+  // Journal: CKPT_START near the end of superblock 5, then superblock 9 named by it
+  const uint32_t round = 4;
+  uint64_t ckpt = (uint64_t(kRecCkptStart) << 58) | (1ull << 42) | (uint64_t(round) << 10) | 9;
+  uint64_t trim2 = (uint64_t(kRecTrim) << 58) | (0ull << 33) | (2u << 6) | 2u;
+  Pua start = at(7, 3, 5, 15, 1);
+  put(start, make_journal_unit(10, 500, {mapset(1, value_e), ckpt, mapset(5, value_d)}, 1));
+  put(at(7, 3, 5, 15, 2), words({{0, value_a}}));
+  put(at(7, 3, 5, 15, 3), make_journal_unit(10, 500, {mapset(1, value_e), ckpt, mapset(5, value_d)}, 1));
+  nand.set_unit(at(0, 0, 9, 0, 0), Data::corrupt());
+  put(at(0, 0, 9, 0, 1), make_journal_unit(11, 503, {trim2, mapset(3073, value_f)}, 1));
+  put(at(0, 0, 9, 0, 2), make_journal_unit(12, 505, {mapset(7, value_g)}, 1));
+  put(at(0, 0, 9, 0, 3), make_journal_unit(14, 507, {mapset(8, value_a)}, 1));
+  put(at(5, 2, 9, 3, 0), make_journal_unit(13, 506, {mapset(9, value_a)}, 1));
+
+  // Roots: 1 on die 0, 2 and 3 on die 1, a bad CRC on die 2
+  Root r;
+  r.start_pua = start.encode();
+  r.start_seq = 10;
+  r.start_record = 501;
+  r.round = round;
+  r.extents = 33;
+  r.index[0] = index0.encode();
+  r.index[1] = index1.encode();
+  auto root_page = [&](unsigned die, unsigned page, uint32_t seq, bool spoil) {
+    Root v = r;
+    v.sequence = seq;
+    BlobPtr b = make_root_unit(v);
+    if (spoil) {
+      auto c = std::make_shared<Blob>(*b);
+      (*c)[20] ^= 1;
+      b = c;
+    }
+    for (unsigned u = 0; u < 4; u++) put(at(die, 0, 0, page, u), b);
+  };
+  root_page(0, 0, 1, false);
+  root_page(1, 0, 2, false);
+  root_page(1, 1, 3, false);
+  root_page(2, 0, 9, true);
+
+  UnitReader read = [&](const Pua& p) { return nand.unit(p); };
+  RootFound found = newest_root(g, read);
+  expect(found.valid && found.root.sequence == 3 && found.at.die == 1 && found.at.page == 1 &&
+             found.blocks_with_root == 2,
+         strf("newest root is sequence 3 on die 1 page 1, got %u on die %u page %u", found.root.sequence, found.at.die,
+              found.at.page));
+  expect(found.root.start_pua == start.encode() && found.root.index[0] == index0.encode() && found.root.extents == 33,
+         "root fields read back");
+
+  CheckpointImage image;
+  load_checkpoint(found.root, read, image);
+  expect(image.problems.empty() && image.directories == 1 && image.pages == 2 && image.map.size() == 3,
+         strf("checkpoint of one directory and two pages, %zu entries", image.map.size()));
+  expect(image.map.count(3073) && image.map[3073] == value_c, "map page 3 entry 1 is GMI 3073");
+
+  std::unordered_map<uint32_t, uint32_t> map = image.map;
+  JournalWalk walk;
+  walk_journal(g, found.root, read, map, walk);
+  expect(walk.problems.empty(), "walk without problems" + (walk.problems.empty() ? "" : ": " + walk.problems[0]));
+  expect(walk.units.size() == 3 && walk.next_seq == 13 && walk.superblocks == 2 && walk.records == 5,
+         strf("walk takes units 10 to 12 over two superblocks, got %zu units ending before %u, %llu records",
+              walk.units.size(), walk.next_seq, (unsigned long long)walk.records));
+  expect(map.size() == 4 && map[1] == value_a && map[5] == value_d && map[3073] == value_f && map[7] == value_g &&
+             !map.count(2),
+         "records before CKPT_START are not applied, later ones are, the trim removes GMI 2");
+  expect(!map.count(8) && !map.count(9), "units out of sequence and past the erased stripe are not applied");
+
+  // A root that names the wrong unit, or erased checkpoint content, is reported
+  Root wrong = found.root;
+  wrong.start_seq = 11;
+  JournalWalk bad;
+  std::unordered_map<uint32_t, uint32_t> scratch;
+  walk_journal(g, wrong, read, scratch, bad);
+  expect(bad.problems.size() == 1 && bad.units.empty(), "start unit of another sequence");
+  nand.erase(0, 0, 5);
+  CheckpointImage gone;
+  load_checkpoint(found.root, read, gone);
+  expect(gone.problems.size() == 2, strf("both erased index units reported, got %zu", gone.problems.size()));
+}
+
 }  // namespace
 
 int main() {
   g_check.set_quiet(true);
-  void (*tests[])() = {test_nand, test_ddr, test_ref, test_gc, test_journal};
+  void (*tests[])() = {test_nand, test_ddr, test_ref, test_gc, test_journal, test_replay_decode};
   int passed = 0, failed = 0;
   for (auto t : tests) {
     int before = failures;

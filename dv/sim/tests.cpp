@@ -309,6 +309,8 @@ void t_errors(Env& e) {
   add(kOpcRead, 1, 0, 300);
   wait_all(e, all);
   for (auto& c : all) require(c->status == c->expect, "an error completion carried the wrong status");
+  // counters may trail the completion that reports their event by a few cycles
+  e.run(16);
   uint64_t errors = e.fw.counter(BFT_CNT_ERRORS);
   require(errors == all.size(), strf("ERRORS counter %llu after %zu rejected commands", (unsigned long long)errors, all.size()));
   require(irq_status(e) & BFT_IRQ_CMD_ERROR, "CMD_ERROR interrupt status not set");
@@ -980,6 +982,7 @@ const std::vector<TestDef>& all_tests() {
     all = tests;
     for (auto& t : more_tests()) all.push_back(t);
     for (auto& t : wl_tests()) all.push_back(t);
+    for (auto& t : mj_tests()) all.push_back(t);
   }
   return all;
 }

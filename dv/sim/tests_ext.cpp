@@ -309,10 +309,12 @@ void t_dr05_held_relocation(Env& e) {
   uint64_t hold_until = 0;
   e.faults.delay_hook = [&](const NandOp& op) -> uint64_t {
     if (held || op.kind != kNkProgram || !gc_program(e, op)) return 0;
+    // Every stream stripes over every die, so nothing that a stream places after this program can close
+    // while it is held. The hold stays inside the 200,000-cycle progress limit of fill_random, as in dr18.
     held = true;
-    hold_until = e.cycle + 300000;
-    g_check.note(strf("relocation PROGRAM at %s held for 300,000 cycles", op.pua.str().c_str()));
-    return 300000;
+    hold_until = e.cycle + 150000;
+    g_check.note(strf("relocation PROGRAM at %s held for 150,000 cycles", op.pua.str().c_str()));
+    return 150000;
   };
   e.on_nand_op = [&](const NandOp& op, uint64_t now) {
     if (victim < 0 && gc_read(e, op)) victim = int(op.pua.block);

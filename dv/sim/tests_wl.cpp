@@ -493,6 +493,7 @@ void t_dr20_retire_victim(Env& e) {
   traffic_until(e, rng, [&] { return c->done; }, 6000000, "the DIE_RETIRE completion");
   e.on_nand_op = nullptr;
   require(c->status() == kCfgsOk, strf("DIE_RETIRE of die %u completed with status %u", die, c->status()));
+  g_check.note(strf("DIE_RETIRE took %llu cycles under traffic", (unsigned long long)(c->t_done - c->t_accept)));
   check_drained(e, die, units0);
   DieWatch watch;
   watch.mask = 1ull << die;
@@ -527,6 +528,7 @@ void t_dr20_retire_root(Env& e) {
   CfgPtr c = retire_post(e, die, 0);
   traffic_until(e, rng, [&] { return c->done; }, 6000000, "the DIE_RETIRE completion");
   require(c->status() == kCfgsOk, strf("DIE_RETIRE of die %u completed with status %u", die, c->status()));
+  g_check.note(strf("DIE_RETIRE took %llu cycles under traffic", (unsigned long long)(c->t_done - c->t_accept)));
   check_drained(e, die, units0);
   DieWatch watch;
   watch.mask = 1ull << die;
@@ -549,12 +551,16 @@ void t_dr20_retire_cut(Env& e) {
   fill_once(e, 0, uint32_t(e.ref.ns_size(1)));
   CfgPtr c = retire_post(e, die, 0);
   bool cut = false;
+  // The status is read every 256 cycles or so. traffic_until polls the completions over APB at
+  // every 64th cycle, which moves the cycle count on, so a test of cycle & 255 would never hold.
+  uint64_t next_look = 0;
   try {
     traffic_until(
         e, rng,
         [&] {
           if (c->done) return true;
-          if (!c->accepted || (e.cycle & 255)) return false;
+          if (!c->accepted || e.cycle < next_look) return false;
+          next_look = e.cycle + 256;
           DrainStatus d = drain_status(e);
           if (d.busy && !e.scheduled_cut()) {
             e.schedule_cut(e.cycle + 1 + rng.below(40000));
@@ -581,6 +587,8 @@ void t_dr20_retire_cut(Env& e) {
     CfgPtr again = retire_post(e, die, 0);
     traffic_until(e, rng, [&] { return again->done; }, 6000000, "the second DIE_RETIRE completion");
     require(again->status() == kCfgsOk, strf("DIE_RETIRE after REPLAY completed with status %u", again->status()));
+    g_check.note(strf("DIE_RETIRE took %llu cycles under traffic",
+                      (unsigned long long)(again->t_done - again->t_accept)));
     check_drained(e, die, units0);
   }
   e.drain(2000000);
@@ -626,6 +634,8 @@ void t_wl_retire_errors(Env& e) {
       },
       4000000, "two DIE_RETIREs to complete");
   expect("DIE_RETIRE of die 6", first->status(), kCfgsOk);
+  g_check.note(strf("DIE_RETIRE took %llu cycles without host traffic",
+                    (unsigned long long)(first->t_done - first->t_accept)));
   expect("DIE_RETIRE of die 7 while die 6 drains", second->status(), kCfgsBusy);
   expect("DIE_RETIRE of die 6 again", Firmware::cfgc_status(e.fw.cfg(kCfgDieRetire, 0, 6)), kCfgsBadState);
   uint64_t mask = retired_mask(e);

@@ -20,6 +20,7 @@ struct TestDef {
 const std::vector<TestDef>& all_tests();
 const std::vector<TestDef>& more_tests();
 const std::vector<TestDef>& wl_tests();
+const std::vector<TestDef>& mj_tests();
 bool known_workload(const std::string& name);
 
 // Runs a workload to its op count or fill target, then drains; returns host units written
