@@ -173,7 +173,7 @@ yet. Rows DR-16 to DR-21 come from a second review of the plan.
      - The replay walk ends only after a full stripe of erased positions.
        Until then it skips erased positions and accepts only the next expected
        sequence number.
-     - jrnl/replay_rebuild (walk over holes, reissued copies and superblock ends, stop after a stripe of erased units); the DIE_RETIRE case is not run
+     - jrnl/replay_rebuild (walk over holes, reissued copies and superblock ends, stop after a stripe of erased units); top/dr19_retire_walk_cut (DIE_RETIRE, the journal moved into a superblock opened without the die, FLUSH, cut during the drain, REPLAY)
    * - DR-20
      - DIE_RETIRE drains host data through the P2L, but checkpointed map
        pages and roots on the die are not referenced by the L2P and stay
@@ -183,8 +183,9 @@ yet. Rows DR-16 to DR-21 come from a second review of the plan.
        die is rewritten, a checkpoint round finishes, and the valid roots are
        placed on other dies.
      - top/dr20_retire_io, top/dr20_retire_victim, top/dr20_retire_root and
-       top/dr20_retire_cut, which fail because DIE_RETIRE is not decoded in
-       bft_cfg yet
+       top/dr20_retire_cut. They fail when host writes stall at the GC pool
+       floors during or after the drain, so the check that nothing on the die
+       is needed after a power cycle is not reached yet
    * - DR-21
      - A shrink inside one extent is recorded, then power is cut before the
        background unmap finishes. REPLAY restarts unmaps only for removed

@@ -68,11 +68,23 @@ Each unit top alone, at full size:
      - -930
      - ``make synth SYNTH_TOP=bft_mapc``
    * - bft_sched
-     - 168,383
+     - 174,570
      - 16 fakeregfile_128x64
-     - 25,532
-     - -599
+     - 26,526
+     - +207
      - ``make synth SYNTH_TOP=bft_sched``
+   * - bft_trim
+     - 25,959
+     - 0
+     - 3,700
+     - +474
+     - ``make synth SYNTH_TOP=bft_trim``
+   * - bft_csr
+     - 24,687
+     - 0
+     - 3,466
+     - +276
+     - ``make synth SYNTH_TOP=bft_csr``
    * - bft_ddr_arb
      - 2,772
      - 0
@@ -189,20 +201,43 @@ the fixes below:
        (unchanged path, the readies now pass)
      - ``make synth SYNTH_TOP=bft_mapc``
    * - bft_sched
-     - -599
-     - -599
-     - port input to the die-queue admission registers (not changed)
+     - -633
+     - +207
+     - channel beat counter through the group-table arbiter to the
+       ``gt_rd_group`` output; the worst register path ends in the die-queue
+       admission registers (+271)
      - ``make synth SYNTH_TOP=bft_sched``
+   * - bft_trim
+     - +348
+     - +474
+     - row-buffer read pointer through the drain select to the buffer
+       count; the worst input path, ``mres_client`` into the result
+       register, has +620
+     - ``make synth SYNTH_TOP=bft_trim``
+   * - bft_csr
+     - -104
+     - +276
+     - ``s_apb_psel`` input to the ``s_apb_pslverr`` output
+     - ``make synth SYNTH_TOP=bft_csr``
    * - bft_cmd_in
      - +59
-     - +59
-     - RTL not changed; its failing path in the whole design started at
+     - +69
+     - only change: a die whose read waits on ``hrd`` is left out of the read
+       dispatch choice; its failing path in the whole design started at
        ``host_map_ready``, which is fixed in ``bft_mapc``
      - ``make synth SYNTH_TOP=bft_cmd_in``
 
 The "before" figures of ``bft_cfg`` and ``bft_mapc`` come from unit runs of
-the committed RTL at the start of this attempt, and the ``bft_sched`` and
-``bft_cmd_in`` figures from the first attempt. The ``bft_mapc`` run predates
+the committed RTL at the start of this attempt, and the ``bft_cmd_in`` figures
+from the first attempt. The ``bft_sched``, ``bft_trim`` and ``bft_csr``
+figures come from unit runs before and after the source slices, the result
+register of ``bft_trim`` and the registered APB response. ``bft_sched`` gave
+-599 ps in the first attempt and -633 ps on the same RTL in this one.
+``bft_trim`` met the clock alone already. Its -442 ps in the whole design
+came from inputs that arrive late from other units (the map-cache results and
+the readies of ``tcnt``, ``tdrop`` and ``trim_map``), so the fix registers or
+slices those inputs, and the whole design has not been synthesized again to
+measure it. The same holds for the -11 ps of ``bft_csr`` there. The ``bft_mapc`` run predates
 one change in ``bft_mapc_data`` (a COPY row also waits for the result stage,
 one more term in a stall whose unit had +103 ps), which was not synthesized
 again. The ``bft_mapc`` worst path is
@@ -266,12 +301,51 @@ kept. A request that finds the slice empty and the pipeline open bypasses it,
 so the map-cache hit to NAND dispatch latency stays at 20 cycles (``make
 measure-latency``).
 
+**Source slices in bft_sched.** Every source port went through admission (a
+64-way pick of the die's admission flag), the eight channel arbiters and the
+die-queue update in one cycle, and each port ready was the arbiter grant. The
+worst path ran from ``prg_die`` to the admission registers of the die queues
+(-633 ps), and the readies missed the 20% left for a path from input to
+output (``jop_ready`` -478 ps, ``hrd_ready`` -412 ps). Each source now enters a
+two-entry slice, so its ready is a flop. The slice keeps the die as two
+one-hots, so the admission pick is an AND-OR over eight dies per channel. The
+channel winner is registered and written into the die queue a cycle later,
+and a die that takes an enqueue is closed to all sources for that cycle,
+since its admission flags do not count it yet. ``hrd_space`` is now a credit
+of one read per die: each die queue keeps a slot and a read place for a host
+read while one can still be admitted, the bit drops while a host read for the
+die is in the slice or being written, and ``bft_cmd_in`` no longer offers a
+die whose read waits on ``hrd``. An erase waits in its slice while a read for
+the same die sits in another read slice, which keeps ordering rule 6. The
+unit went to +207 ps with no failing endpoint. A host read takes two more
+cycles to the die queue, and ``make measure-latency`` went from 20 to 22
+cycles, with ``make measure-read`` unchanged at 1.15 cycles a command.
+
+**Result register in bft_trim.** The longest input path of ``bft_trim`` ran
+from the map-cache result (``mres_client``) through the take decode into the
+per-range operation counts, about 690 ps of logic after the input. A row
+result is now packed and registered in the cycle it is taken and counted in
+the next, and the host command and completion handshakes of the namespace
+fence are registered before the tag decode. The next longest ran from
+``tdrop_ready`` and ``tcnt_ready`` through the drain select into the row
+buffer pointers (about 570 ps) and from ``trim_map_ready`` through the issue
+decision (about 500 ps), and these three outputs now leave through two-entry
+slices. In the whole design these inputs come late from other units, so only
+a flop and a few gates now sit behind them.
+
+**APB response in bft_csr.** The read multiplexer ran from ``s_apb_paddr``
+to ``s_apb_prdata`` and ``s_apb_pslverr`` (-104 ps), which the constraint
+times as input to output. The read data and the error flag are now selected
+in the setup phase and registered for the access phase, the LO read of a
+counter latches its HI word in the same edge, and a configuration completion
+is popped only if it was seen in the setup phase. ``pready`` stays high.
+
 Failing paths
 -------------
 
 The figures below are from the unit runs named in the tables above, after
-the fixes, and they are known issues. ``bft_cfg`` alone has no failing path
-left.
+the fixes, and they are known issues. ``bft_cfg``, ``bft_sched``,
+``bft_trim`` and ``bft_csr`` alone have no failing path left.
 
 In ``bft_mapc`` the way compare is one stage: the tag compare, the MSHR and
 write-back table match, the action select and the updates of the line flags
@@ -285,30 +359,10 @@ operation behind it. That changes the pipeline that the map-cache pipeline
 model checks, so the model must be brought along, and it is not made in this
 attempt.
 
-In ``bft_sched`` every source port (``hrd``, ``prg``, ``ers``, ``jop`` and
-``gcr``) goes through admission (a 64-way pick of the die's admission flag),
-the eight channel arbiters and the die-queue update in the same cycle, and
-the port ready is the arbiter grant. From a port input at 40% of the cycle the
-worst path reaches the admission registers of the die queues at -599 ps, and
-the readies (``prg_ready`` -464 ps, ``hrd_ready`` -436 ps) miss the 20% that
-the constraint leaves for a path from input to output. The fix is a register
-slice on each source, so that each ready comes from a flop and a transfer is
-accepted into the slice rather than into the die queue. Two rules then
-change. For ``hrd`` a read held in the slice for a full die would stall every
-other die's reads, so ``hrd_space`` must become a credit: each die queue keeps
-one READ place and one free entry that only a host read may take, the bit of
-a die drops while a host read for it sits in the slice, and ``bft_cmd_in``
-offers a die again only once its previous read has left its own pipeline. An
-erase must wait in its slice while a host read for the same die is in the
-``hrd`` slice, to keep ordering rule 6. From the slice registers the path
-through admission, arbitration and the die-queue update still holds about
-1,630 ps of logic, so the admission pick must also move to the slice input
-(as a one-hot die). The change is not made in this attempt.
-
 In the whole design the worst path of ``bft_cmd_in`` (-486 ps) started at
 ``host_map_ready``, which now comes from a flop of the ``bft_mapc`` client
 slice. The rest of that path (the finish broadcast of ``bft_cmd_issue`` into
 the wait flags) took about 580 ps. The whole design has not been synthesized
 again since, so the new figure for it is not measured. ``bft_cmd_in`` alone is
-unchanged at +59 ps. The failing paths of the other units are listed, worst
-first, in the summary that ``make synth`` prints.
+at +69 ps after the read dispatch change. The failing paths of the other units
+are listed, worst first, in the summary that ``make synth`` prints.

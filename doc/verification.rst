@@ -450,6 +450,25 @@ and the measurements) keep the defaults.
      - power cut at a random point of a die 6 drain. After REPLAY either die
        6 is in service and a new DIE_RETIRE completes, or it is retired and
        the drain finishes; the audit and a READ of every LBA follow
+   * - dr19_retire_walk_cut
+     - DIE_RETIRE of the die that holds the next map/journal position, writes
+       and FLUSHes until the journal enters a superblock opened without that
+       die, one more FLUSH, then a power cut during the drain. After REPLAY
+       every flushed write reads back, the die is still retired and the drain
+       finishes
+   * - mj_reclaim_rounds
+     - the small pool with a 0x800-unit namespace, writes with a FLUSH in one
+       command of 30 and CHECKPOINT rounds back to back, then the host idle
+       and ten more rounds. The number of superblocks in state MAPJ must fall
+       to at most MJ_RECLAIM, and FREE_SBS must never reach zero while the
+       host is idle
+   * - mj_reclaim_cut
+     - as mj_reclaim_rounds, with power cuts at random points of the rounds
+       after the host stops; every flushed write reads back after each REPLAY
+   * - gc_idle_quiet
+     - two fills of random overwrites on the small pool, then the host idle:
+       within 3,000,000 cycles NAND must stay idle for 300,000 cycles with
+       GC_VICTIMS unchanged, then the audit
    * - measure_hit_latency
      - the hit-to-dispatch figure below, failing past 24 cycles
 
@@ -584,7 +603,7 @@ before GC and the REPLAY rebuild and were not run again.
      - make target
    * - cycles from ``s_cmd`` acceptance to the ``m_nand`` READ header, map-cache
        hit on an idle die (worst and median of 15)
-     - 20 and 20
+     - 22 and 22
      - at most 24
      - measure-latency
    * - cycles per translated READ command, 90% of LBAs in 512 hot segments,
@@ -648,9 +667,10 @@ before GC and the REPLAY rebuild and were not run again.
      - 4,096 and 50,000 cycles
      - measure-reconfig
    * - top-level tests
-     - 48 of 64 pass; the 16 in ``dv/tests/cases/top_known.list`` fail for
-       the reasons given there (GC at the pool floors, GC that does not go
-       idle, DIE_RETIRE not decoded)
+     - 60 of 68 pass; the 8 in ``dv/tests/cases/top_known.list`` fail for
+       the reasons given there (GC at the pool floors with four streams, in
+       the wear-leveling run and after a drain, a slow NS_RESIZE commit, and
+       a torn audit in wl_grown_bad)
      - all
      - test-top
    * - model self-test (devices, reference model with epochs and rebase, GC
@@ -668,121 +688,241 @@ each and the power-cut tests one to three recoveries each.
 Coverage
 --------
 
-``make coverage`` builds the top-level testbench with Verilator line coverage
-(``--coverage-line``), runs the top-level tests, merges the coverage files with
-``verilator_coverage`` and prints, per unit folder under ``rtl/`` and in total,
-the points hit, the points and the percentage. Verilator's line points include
-one point for each arm of every ``if``, ``else if``, ``else``, ``case`` item
-and ``?:``, so the figure covers branches as well as lines. A point counts as
-hit when any instance of its module hits it. Points in the bound checkers
-under ``dv/sva/`` are not counted, and the script's exclusion list is empty.
-The target fails when the total is below 90%, when a run does not pass, or
-when no figure is produced. Without ``COV_TESTS`` it runs every test of
-``dv/tests/cases/top.list`` not listed in ``dv/tests/known_failures.txt`` (47
-when this was measured). ``COV_BUILD=0`` measures the testbench already built.
+``make coverage`` builds the top-level testbench into ``$(SIM_DIR)/cov`` with
+Verilator line and user coverage (``--coverage-line --coverage-user``), runs
+every test of ``dv/tests/cases/top.list`` not listed in
+``dv/tests/cases/top_known.list``, two at a time, and merges their coverage
+files with ``verilator_coverage``. It keeps a copy of ``rtl/`` beside the
+testbench, so that the exclusions and the list of missed points read the lines
+that were built even while the tree moves on. ``COV_TESTS`` names a subset and
+``COV_BUILD=0`` measures the testbench already built.
 
-The figures below come from one run of ``make coverage COV_BUILD=0
-COV_TESTS="..."`` on a subset of 19 of those 47 tests, chosen to reach every
-unit in a short run: write_read, read_outcomes, trim_small, flush_durability,
-mixed70, errors, dup_tag, cfg_ops, cfg_unsupported, cfg_errors, checkpoint,
-apb, uncorrectable, bad_blocks, measure_hit_latency, gc_race,
-shrink_inflight, delete_inflight and dr02_ckpt_copy. The other 28 passing
-tests were not run, because the full list takes about an hour of CPU. The
-testbench was built before the last allocator and GC changes of this tree,
-and on that build gc_race failed its closing audit (GC relocation never
-stopped through six attempts). Its coverage file is still
-merged, and the target failed on that run as well as on the total. The total
-is 89.6%, below the 90% the requirements ask for.
+Line and branch points
+~~~~~~~~~~~~~~~~~~~~~~
+
+Verilator puts one point on each arm of every ``if``, ``else if``, ``else``,
+``case`` item and ``?:`` (the branch points) and one on each statement block
+outside a decision (the line points). A point counts as hit when any instance
+of its module hits it. Points in the bound checkers under ``dv/sva/`` are not
+counted. The target prints both kinds per unit folder under ``rtl/`` and in
+total, and writes every missed point with its source line to
+``coverage_missed.txt`` beside the testbench. The 90% of the requirements
+applies to the total of both kinds.
+
+Cover points
+~~~~~~~~~~~~
+
+The test plan's cover points (Tests, Cover points above) and the events that
+matter per unit are ``cover property`` statements in
+``dv/sva/bft_cover_check.sv``, one checker per unit, bound into the units by
+``dv/sva/bft_cover_bind.sv``. Most sample unit ports or the event pulses that
+the units send to ``bft_csr``, and a few sample a unit's own state (the GC
+victim states, the die queue decision, the REPLAY walk). The normal testbench
+compiles them too, but Verilator drops cover statements without
+``--coverage-user``, so they cost nothing there. The target reads each point's
+count from the merged coverage file, because ``get_coverage()`` returns 0 in
+Verilator, and lists every point with its count. A point is named after its
+checker and label, for example ``gc.c_erase_held_journal``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 70
+
+   * - unit
+     - cover points
+   * - cmd_in
+     - READ outcomes NAND, HIT, ZERO and MEDIA; the DONE statuses of the test
+       plan; buffer release; TRIM of 1 and of 65,536 units; a 256-unit WRITE; an overwrite
+       whose old entry is BUFRES; a READ parked in the pool while its die queue
+       is full; an old-epoch command still translating at a bank flip; a full
+       trim table; a FLUSH pad request; pacing holding a WRITE; no free slot;
+       backpressure on ``s_cmd`` and ``m_cpl``
+   * - cfg
+     - config statuses OK, BAD_OP, BAD_ARG, NO_CAPACITY, BAD_STATE and BUSY;
+       OK for each operation; the second CHECKPOINT
+       completion; a commit, two commits within 2,000 cycles, a bank
+       synchronisation waiting for an old-epoch command; a namespace unmap
+       queued and finished; backpressure on ``s_cfg`` and a full completion
+       FIFO
+   * - mapc
+     - hit, miss, write-back, AXI error; a request joining an MSHR list; every
+       MSHR busy; a request meeting a write-back; a checkpoint COPY of a BUFRES
+       entry (previous value read from ``bft_wbuf``); a stalled result
+       stream; the CAS outcomes of the formal checker
+   * - wbuf
+     - a flip CAS that succeeds; a flip CAS that fails because a later write or
+       trim replaced the entry; a slot dropped by a trim; a GC slot
+   * - alloc
+     - PROGRAM_FAIL, pad units, superblock open and close; host, GC and
+       map/journal groups; an urgent group; a group short of a bad plane; GC
+       and map/journal takes; a flip held back; a pad for FLUSH, for a pacing
+       stop, for GC, for an urgent journal unit and for the group timeout; a
+       map/journal program failure reissued, and a failed recovery copy
+   * - sbt
+     - erase, erase failure, superblock freed, bad mark, superblock retired; no
+       victim; a cold victim; a victim emptied; a map superblock reclaimed; a
+       take held at the pool floor
+   * - gc
+     - victim (greedy, cost-benefit, priority, named), relocation, relocation
+       CAS lost to a host write, LOST, pacing stall, erase; an UNCORRECTABLE
+       relocation read; an unreadable summary; an erase held by ordering rule
+       6 for the valid count, for live relocations, for reads not yet in their
+       die queue, and for journal durability
+   * - sched
+     - SUSPEND and RESUME beats; host read UNCORRECTABLE, PROGRAM_FAIL,
+       ERASE_FAIL, journal operation failure and GC read UNCORRECTABLE
+       statuses; an urgent journal operation; host reads refused; backpressure
+       on ``m_nand`` and ``s_nstat``. Per die queue: a full queue; SUSPEND of a
+       program, of an erase, and of an erase for urgent map/journal work;
+       RESUME, at the suspend limit; a READ and a map/journal program inside a
+       suspension; urgent work ahead of queued reads; an urgent program past
+       its suspend count; a starved write first; an erase fenced behind older
+       reads; the GC and map shares taking a turn
+   * - jrnl
+     - journal unit, checkpoint done, REPLAY done; an urgent journal unit and
+       stream; a failed journal operation; a root written; a DIE_RETIRE
+       checkpoint; a map superblock released; REPLAY formatted and recovered;
+       walk positions skipped as unreadable, as not journal and as out of
+       sequence, a unit applied, and the stop at erased positions
+   * - trim, wl, csr
+     - trim segment and done, namespace unmap (fenced), slot drop, count
+       update; wear-leveling move, grown bad block, drain unit and done,
+       superblock retired, DIE_RETIRE check OK and refused; interrupt,
+       ``pslverr``, BAD_LOAD write, debug SBT read and debug clean
+   * - top
+     - a commit while writes are in flight; a commit while the pool is below
+       GC_TUNE low; reset while writes are in flight; backpressure on every AXI
+       channel
+
+Exclusions
+~~~~~~~~~~
+
+``dv/tests/cases/coverage_exclusions.txt`` lists what the figures leave out,
+one entry a line with its reason: ``line | file | regex | reason`` for line
+and branch points whose source line matches the regex, and ``cover | point |
+reason`` for cover points. Only points that no run can reach are listed, never
+code that the tests miss. It holds the default arms of 16 state cases in
+which every named state has its own arm and the state register is reset and
+only loaded with named states, and the AXI R and B backpressure points,
+because every DDR client takes each R beat and B response as it arrives.
+
+The target fails when the total is below 90%, when a cover point is neither
+hit nor excluded, when an excluded point is hit, when an exclusion matches no
+point, when a run does not pass or when no figure is produced.
+
+Results
+~~~~~~~
+
+The figures below come from one run of ``make coverage COV_BUILD=0`` on a
+testbench built from this tree before the map superblock reclaim RTL was
+added, and some units changed after the build. Of the 51 tests of the list
+less its known failures, 49 passed. mj_reclaim_rounds and mj_reclaim_cut
+failed their durability check, because that build has no map superblock
+reclaim. Their coverage files are merged, and without them the total is
+92.6% with the same cover points hit. The build took about 23 minutes and the
+51 tests 71 minutes, two at a time on a shared machine. The report below was
+printed from that run's coverage files by the script of this tree (with
+``--no-run``), because the exclusions were written after the build. That
+build kept no copy of its RTL, so the copy was made from the tree, leaving out
+the 14 files changed after the build. No exclusion applies in those files.
 
 .. list-table::
    :header-rows: 1
 
    * - unit
-     - points hit
-     - points
+     - line points hit
+     - branch points hit
      - percent
    * - alloc
-     - 465
-     - 511
-     - 91.0
+     - 113 of 113
+     - 401 of 431
+     - 94.5
    * - cfg
-     - 363
-     - 441
-     - 82.3
+     - 38 of 38
+     - 347 of 427
+     - 82.8
    * - cmd_in
-     - 419
-     - 426
-     - 98.4
+     - 76 of 76
+     - 347 of 352
+     - 98.8
    * - common
-     - 94
-     - 96
+     - 22 of 22
+     - 72 of 74
      - 97.9
    * - csr
-     - 118
-     - 147
-     - 80.3
+     - 16 of 16
+     - 107 of 133
+     - 82.6
    * - ddr_arb
-     - 31
-     - 37
-     - 83.8
+     - 6 of 6
+     - 28 of 31
+     - 91.9
    * - gc
-     - 372
-     - 427
-     - 87.1
+     - 64 of 64
+     - 327 of 367
+     - 90.7
    * - jrnl
-     - 1,085
-     - 1,231
-     - 88.1
+     - 106 of 106
+     - 1,072 of 1,140
+     - 94.5
    * - mapc
-     - 519
-     - 555
-     - 93.5
+     - 98 of 98
+     - 443 of 457
+     - 97.5
    * - sbt
-     - 438
-     - 497
-     - 88.1
+     - 63 of 63
+     - 404 of 446
+     - 91.7
    * - sched
-     - 246
-     - 252
-     - 97.6
+     - 77 of 77
+     - 199 of 202
+     - 98.9
    * - trim
-     - 104
-     - 105
-     - 99.0
+     - 20 of 20
+     - 85 of 85
+     - 100.0
    * - wbuf
-     - 136
-     - 138
-     - 98.6
+     - 30 of 30
+     - 107 of 108
+     - 99.3
    * - wl
-     - 68
-     - 115
-     - 59.1
+     - 15 of 15
+     - 57 of 103
+     - 61.0
    * - total
-     - 4,458
-     - 4,978
-     - 89.6
+     - 744 of 744
+     - 3,996 of 4,356
+     - 92.9
 
-``rtl/top`` has no coverage point, because ``bft_top`` only connects the
-units. Every wear-leveling test is still a known failure, so no passing test
-exercises wl and its figure stays low.
+The total is 92.9% (lines 100.0%, branches 91.7%), above the 90% target,
+with 16 points excluded. wl stays at 61.0% and cfg at 82.8% because the tests
+that reach DIE_RETIRE and wear-leveling moves are all known failures, which
+the target does not run (DIE_RETIRE is not decoded in bft_cfg, and the
+wear-leveling tests stall at the pool floor).
 
-Planned tests
--------------
+Of the 173 cover points, 142 were hit, 2 are excluded and 29 were never hit,
+so the target fails. The points missed are:
 
-DR-19 has no top-level test yet. The DR-20 case and the GC victim case are
-dr20_retire_io, dr20_retire_root and dr20_retire_victim in the table above.
+* DIE_RETIRE and wear leveling (cfg.c_ok_die_retire, jrnl.c_retire_checkpoint,
+  sbt.c_sb_retired and every wl point except c_grown_bad), reached only by the
+  known-failure tests;
+* GC corner cases that no passing test drives: gc.c_lost,
+  gc.c_gc_read_uncorrectable and sched.c_gc_read_uncorrectable (no
+  UNCORRECTABLE is injected on a relocation read), gc.c_summary_unreadable,
+  gc.c_victim_cost_benefit, gc.c_victim_named, gc.c_erase_held_relocations,
+  sbt.c_cold_victim, top.c_commit_during_gc;
+* erase failure (sbt.c_erase_fail, sched.c_erase_fail), which only the
+  known-failure wl_grown_bad injects;
+* the pool floor (sbt.c_take_waits, cmd_in.c_pacing_holds_write), reached
+  by pool_exhausted and the other GC tests of the known-failure list;
+* cfg.c_cfg_busy, cmd_in.c_trim_table_full, mapc.c_result_stream_stall,
+  alloc_mj.c_mj_recovery_copy_fails, dieq.c_urgent_suspend_limit,
+  sched.c_journal_op_urgent and sched.c_nstat_backpressure, which need
+  directed tests that do not exist yet.
 
-.. list-table::
-   :header-rows: 1
-
-   * - review case
-     - planned test
-     - expected outcome
-   * - DR-19
-     - DIE_RETIRE moves the next journal position off the retired die, FLUSH,
-       power cut, REPLAY
-     - the walk skips the erased position, reads the config record and every
-       flushed write
+In that build the reset point sampled an unreset register, so its count
+(85) includes the reset at the start of each test. The checker now samples the
+cycle before the reset instead, and that version has not been run.
 
 Findings
 --------
@@ -799,32 +939,37 @@ these tests and since fixed are not listed.
      - stimulus
      - expected
      - seen
-   * - pool_exhausted, gc_program_fail, gc_checkpoint, dr01_pacing_stop,
-       dr18_fail_queued, commit_busy, wl_static_skew, wl_grown_bad
-     - 15 data superblocks, GC_TUNE reserve 1 to 3, random single-unit
-       writes with every stream open, with PROGRAM_FAIL, CHECKPOINT rounds,
-       commits or injected failures
+   * - dr01_pacing_stop
+     - 15 data superblocks, GC_TUNE low 4 high 5 reserve 3, random
+       single-unit writes on four host streams, no FLUSH, group timeout off
      - GC keeps the pool above the host floor and every write completes
-     - host writes stall at FREE_SBS 1 to 3 while GC keeps relocating
-       victims that hold 440 to 508 of 512 units, so each frees about what
-       its relocation consumes (dr01_pacing_stop: 5,531 units, 22 victims,
-       7,188 units relocated)
-   * - dr05_held_relocation
-     - one GC program held for 300,000 cycles
-     - host writes go on
-     - the held program keeps a host superblock from closing, its stream's
-       second P2L area stays busy, and the stream cannot open a third
-       superblock within the test's limit
-   * - gc_race, gc_tune_traffic
-     - GC active under host writes and trims, then the host idle and a
-       closing audit
-     - GC stops above GC_TUNE high, so the audit sees a quiet block
-     - NAND work never stops through six audit attempts, and the audit
-       fails with a note that the count comparison may be torn
-   * - wl_retire_errors, dr20_retire_io, dr20_retire_victim,
-       dr20_retire_root, dr20_retire_cut
-     - DIE_RETIRE before REPLAY, of a die beyond the geometry and of good
-       dies
-     - the statuses and the drain of the specification
-     - every DIE_RETIRE completes UNSUPPORTED, because the operation is not
-       decoded in bft_cfg
+     - the host stops at the reserve after about 7,600 units; the dead units
+       sit in the six open superblocks (0 to 387 valid) while the closed
+       ones hold 489 to 497, so victims free little, and one stream short of
+       room holds the in-order write queue for every stream
+   * - wl_static_skew
+     - hot writes to a small part of the namespace on the small pool
+     - the erase-count spread stays bounded and WL_MOVES rises
+     - hot writes stall at FREE_SBS 3 after about 1,800 units, WL_MOVES 0
+   * - wl_grown_bad
+     - program and erase failures on random blocks under traffic, in phases
+       with an audit after each
+     - every phase completes and its audit is clean
+     - background work does not stop through the six attempts of the phase
+       1 audit, so the count comparison is torn
+   * - dr20_retire_io, dr20_retire_victim, dr20_retire_root,
+       dr20_retire_cut
+     - DIE_RETIRE of a good die under traffic, of the die of the GC victim,
+       of the die of the newest root, and with a cut during the drain
+     - the drain completes, writes continue, and after the die is made
+       unreadable and power cycled every write reads back
+     - the DIE_RETIRE completes (drain 241,000 to 536,000 cycles), then host
+       writes stall at FREE_SBS 0 to 3; in dr20_retire_root a FLUSH after
+       the drain does not complete, and in dr20_retire_cut the drain
+       restarted after REPLAY does not finish
+   * - commit_busy
+     - NS_CREATE and NS_RESIZE while pacing stops host writes
+     - every commit within 50,000 cycles
+     - NS_RESIZE takes 113,278 cycles: about 58,800 in the bank sync behind
+       an older-epoch WRITE held in the command front end, and about 54,400
+       until its config record is durable

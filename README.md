@@ -72,7 +72,8 @@ checkpoints. It moves addresses and buffer handles, never data.
   buffers, placement on the hot or cold GC stream through a write-buffer share
   of 256 slots and a separate placement path, the relocation compare-and-swap,
   a map scan for superblocks without a summary, the erase gate of ordering
-  rule 6 with a read fence, and host pacing by credits and pool floors.
+  rule 6 with a read fence, host pacing by credits and pool floors, and a
+  minimum gain per victim, so GC comes to rest when no victim frees enough.
 - Superblock summaries: every data superblock carries its own P2L in its last
   positions, written from one of two P2L areas per stream.
 - Die scheduler with 64 queues of 16 entries, reads ahead of programs,
@@ -81,9 +82,10 @@ checkpoints. It moves addresses and buffer handles, never data.
 - Journal of 64-bit records in 4 KiB units with a durable prefix, FLUSH and
   config durability, reissue after a journal program failure, incremental
   checkpoint rounds with a directory, SBT and config snapshots and alternating
-  root candidates, and a REPLAY that rebuilds the map, the superblock table
-  and the configuration from the newest root and the journal after a cut, or
-  formats a drive without a valid root.
+  root candidates, reclaim of the oldest closed map/journal superblock once
+  two rounds have rewritten its live pages, and a REPLAY that rebuilds the
+  map, the superblock table and the configuration from the newest root and
+  the journal after a cut, or formats a drive without a valid root.
 - NS_CREATE, NS_RESIZE, NS_DELETE, GC_TUNE and STREAM_MAP commit at epoch
   boundaries with a config record in the journal and wait for no command. A
   shrink or a delete is unmapped in the background through the trim engine,
@@ -93,6 +95,12 @@ checkpoints. It moves addresses and buffer handles, never data.
   the erase-count spread passes a threshold, the coldest CLOSED superblock is
   named to GC as a victim, at a register-set rate. Grown bad blocks and
   retired superblocks are counted.
+- DIE_RETIRE commits at an epoch boundary: superblocks opened after it leave
+  the die out, open ones are padded to their close, and every CLOSED
+  superblock with units on the die is drained through GC, followed by a full
+  checkpoint round. The retired mask is in the
+  config snapshot and survives power cycles, and the operation completes once
+  the drain is done.
 - APB registers, 64-bit event counters, interrupts and a debug window used by
   the testbench audit. The register header is `sw/include/bft_regs.h`.
 
@@ -147,7 +155,7 @@ target named in each row.
 
 | figure | measured | target | make target |
 | --- | --- | --- | --- |
-| map-cache hit to m_nand READ header, idle die | 20 cycles | at most 24 | `make measure-latency` |
+| map-cache hit to m_nand READ header, idle die | 22 cycles | at most 24 | `make measure-latency` |
 | translated READ commands, 90% hits, 220-cycle DDR | 1.15 cycles each | at most 4 | `make measure-read` |
 | translated WRITE commands, 90% hits, 220-cycle DDR, short NAND times (tPROG 200) | 2.32 cycles each | at most 4 | `make measure-write` |
 | translated mixed 70/30 commands, same conditions | 1.44 cycles each | at most 4 | `make measure-mixed` |
@@ -161,7 +169,7 @@ target named in each row.
 | journal bytes per host unit, FLUSH every 256 commands | 21.3 | none | `make measure-journal` |
 | REPLAY rebuild, small geometry (34 extents, 136 journal units) | 3.59 million cycles | none | `make unit-jrnl` |
 | GC model WA, randwrite, 2 fills, seed 11, greedy | 1.211 | reference | `make measure-wa-greedy` |
-| block WA, greedy and cost-benefit | not measured: the runs did not reach the end of two fills in the time given | at most 1.10 x model | `make measure-wa-greedy`, `measure-wa-cb` |
+| block WA, greedy | 1.686 over the second fill against the model's 1.422 for the same fill, 1.186 x model, on the RTL before the map/journal reclaim and the GC victim rule (missed); cost-benefit not run | at most 1.10 x model | the command of `make measure-wa-greedy`, run directly |
 | p99.9 latency rise during a commit, longest commit, mixed 70/30 | p99.9 36,237 cycles for commands accepted during commits against 98,756 in the same run without reconfiguration, so no rise; longest commit 29,378 cycles | at most 4,096 and 50,000 cycles | `make measure-reconfig` |
 | synthesis, whole design at 575 MHz, slow corner | 1,103,534 cells, 722 macros, 460,288 um2, worst slack -2,091 ps | slack 0 | `make synth` |
 
@@ -171,8 +179,8 @@ formal`) pass: the relocation compare-and-swap on the map cache's data path,
 bounded at depth 8, and the epoch commit of `bft_cfg` by k-induction
 (`doc/formal.rst`).
 
-Test status (`make test`): every unit testbench passes. Of the 64 top-level
-tests, the 16 listed in `dv/tests/cases/top_known.list` are known to fail, for
+Test status (`make test`): every unit testbench passes. Of the 68 top-level
+tests, the 8 listed in `dv/tests/cases/top_known.list` are known to fail, for
 the reasons given there and below, and the others pass. The Murphi models (`make model`,
 outside CI) run clean, each in under four minutes. Every one of the 30 mutants
 has a verdict from a `make mutants` run (two proved equivalent by
@@ -183,17 +191,17 @@ share is in CI.
 
 | item | reason |
 | --- | --- |
-| DIE_RETIRE is not built | `bft_wl` has the drain walk, the checks and the retired-die mask, and `bft_gc` and `bft_sbt` the named drain victim, its die filter and its release, but `bft_cfg` does not decode the operation yet and `bft_alloc` does not apply the mask when a superblock opens, so DIE_RETIRE completes UNSUPPORTED (`doc/unit_wl.rst`, What is built) |
-| GC does not keep host writes going at the pool floors | pacing now admits a host unit only while the superblocks owed to admitted units are covered, or while every host stream in use has room (`doc/unit_gc.rst`, Pacing). `pool_exhausted` completes its writes but its closing audit finds a valid count below its map references. `gc_program_fail`, `gc_checkpoint`, `gc_tune_traffic`, `dr01_pacing_stop` and `dr18_fail_queued` still stall at the reserve once GC has compacted every victim, `dr05_held_relocation` stalls while a held program keeps a host superblock from closing, and `commit_busy` stalls with one free superblock (`dv/tests/known_failures.txt` has each reason) |
-| GC does not go idle after the host stops | in top tests `gc_race` and `gc_tune_traffic` GC keeps relocating after the host is idle, so the closing audit, which reads the valid counts before and after the map, never finds a quiet point; GC also takes victims with 496 to 508 of 512 units valid, which free almost nothing |
-| WA target missed | the command of `make measure-wa-greedy`, run directly, gives block WA 1.686 over the second fill against the model's 1.422, 1.186 times the model where the target is 1.10; `measure-wa-cb` was not run |
-| full checkpoint round for DIE_RETIRE | built in `bft_jrnl` (`wl_ckpt_req`, `wl_ckpt_done`) and wired to `bft_wl`, but no test drives it yet |
+| GC stalls host writes at the pool floors in four configurations | on the small test pool (15 superblocks of 508 data units, a 4,096-unit namespace) `dr01_pacing_stop` (four host streams open), `wl_static_skew`, and the four `dr20_retire_*` tests after a die is drained stall with FREE_SBS 0 to 3. With four streams the dead units sit in the open host superblocks while the closed ones are nearly full, and one stream short of room stops the in-order write queue for every stream; per-stream admission would need a write queue per stream. After a drain the closed superblocks hold about as many valid units as a seven-die layout has positions, so victims free little (`dv/tests/known_failures.txt` has each case) |
+| DIE_RETIRE not proven across a power cycle at the top level | the operation, its drain and its completion work (`wl_retire_errors`, `dr19_retire_walk_cut`), but the `dr20_retire_*` tests stall at the pool floors before the die is made unreadable, so DR-20 is not shown. One run also showed the newest root on the retired die during a CHECKPOINT after the drain |
+| NS_RESIZE commit over 50,000 cycles in `commit_busy` | 113,278 cycles: about 58,800 wait for the bank sync behind an older-epoch WRITE held in the command front end while pacing stops writes, and about 54,400 for the config record to become durable, of which about 33,000 pass with nothing made durable. Holding `s_cmd_ready` for a WRITE while the write queue has no credit would remove the first part |
+| `wl_grown_bad` audit | background work does not stop through the six attempts of its phase 1 audit, so the count comparison is torn; it passed with the GC victim rule alone and fails since the parked map/journal superblock counts inside the reserve |
+| WA target missed | the command of `make measure-wa-greedy`, run directly, gave block WA 1.686 over the second fill against the model's 1.422, 1.186 times the model where the target is 1.10. That was before the map/journal reclaim and the GC victim rule, and it was not run again; `measure-wa-cb` was not run |
+| map/journal reclaim rate | one reclaim frees one map/journal superblock per two rounds, so a stream that fills superblocks faster (many FLUSHes during long rounds) keeps more than `MJ_RECLAIM` closed until it slows down (`doc/unit_jrnl.rst`, Map/journal reclaim) |
+| timing at 575 MHz | `make synth` of the whole design gives a worst slack of -868 ps (`doc/synthesis.rst`). After two attempts `bft_wbuf` (-868 ps, previous-value RAM addresses) and `bft_mapc` (-853 ps, one-stage way compare; -584 ps in its MSHR retry) still fail. `bft_sched`, `bft_trim` and `bft_csr` now meet the clock alone. `bft_alloc` (-402 ps), `bft_cmd_in` (-334 ps), `bft_gc` (-223 ps), `bft_cfg` (-203 ps in the whole design), `bft_jrnl` (-193 ps) and `bft_sbt` (-174 ps) have had one attempt |
+| coverage cover points and CI | `make coverage` gives 92.9% of line and branch points over the passing top tests, above the 90% target, but fails because 29 of 173 cover points are never hit (`doc/verification.rst`, Coverage); it ran on a build from before the map/journal reclaim and takes about 95 minutes, so it is not in CI. Layout (`make pnr`) has not been run |
+| files past the 600-line guide | `bft_alloc.v`, `bft_cfg.v` and `bft_jrnl.v`, each over 1,300 lines, about a third to a half of them logic; `bft_cfg.v` holds the operation state machine that the epoch proof and its checkers follow state by state |
 | REPLAY loads closed superblocks without their summaries | the SBT snapshot has no room for them, so GC relocates every closed superblock found by REPLAY with a map scan |
-| map/journal superblocks are reclaimed only by REPLAY | a closed map/journal superblock is kept out of the victim index (state MAPJ) because it holds live journal units and checkpoint pages, and the rewrite of the oldest one's live pages is not built, so each one stays out of the pool until the next REPLAY, whose closing round rewrites every checkpointed page |
 | free pool hands out low-erase superblocks only until GC erases | the high bitmap fills only from GC erases above the mean |
-| timing at 575 MHz | the whole design (`make synth`, run before the fixes in `doc/synthesis.rst`) has a worst slack of -2,091 ps, with failing paths in `bft_wbuf` (-2,091), `bft_cfg` (-1,919), `bft_mapc` (-854), `bft_cmd_in` (-748), `bft_jrnl` (-597), `bft_sched` (-566), `bft_gc` (-554), `bft_alloc` (-481), `bft_trim` (-442) and `bft_sbt` (-145). After a second attempt, unit runs give `bft_cfg` +68 ps, `bft_wbuf` -994 ps (the `pv_rd_value` output and the bank addresses of the flip and `pv_rd` reads) and `bft_mapc` -930 ps (its one-stage way compare); `bft_sched` stays at -599 ps alone and needs a slice on each source and a credit for `hrd_space`. `bft_jrnl`, `bft_gc`, `bft_alloc`, `bft_trim` and `bft_sbt` have had one attempt, and the whole design has not been synthesized again since the fixes |
-| coverage below target and not in CI; `make pnr` not run | `make coverage` gives 89.6% of line and branch points on a subset of 19 top tests, below the 90% target, on a build before the last allocator and GC changes (`doc/verification.rst`, Coverage); the test plan's cover points are not collected, and the full list takes about an hour, so coverage is not in CI. Layout has not been run |
 | map-cache fill row check (model rule 21) is not reached in simulation | the unit testbench's DDR model returns one ID's reads in order, so a fill never lands while passes on its victim are stalled; the pipeline model checks the rule |
 | mutant 5 waived | reset value that is never read; its bounded proof did not finish |
-| files past the 600-line guide | `bft_alloc.v` (1,401 lines, about a third of them logic) and `bft_cfg.v` (1,294 lines, its operation state machine, which the epoch proof and its checkers follow state by state) |
 | config table compaction and unmap waits cost queue time | a create or grow that finds no room at the top of the packed extent table packs it first (about 4,096 cycles); an NS_RESIZE or NS_DELETE behind an unreleased shrink of its namespace waits at the head of the config queue |
