@@ -8,15 +8,12 @@
 #include "bft_regs.h"
 #include "jformat.h"
 #include "reconfig.h"
+#include "testlib.h"
 #include "workload.h"
 
 namespace bft {
 
 namespace {
-
-void require(bool cond, const std::string& msg) {
-  if (!cond) throw TestFail(msg);
-}
 
 void measure_line(const std::string& what, double value, const std::string& unit, const std::string& target) {
   printf("MEASURE %s = %.2f %s, target %s (make %s)\n", what.c_str(), value, unit.c_str(), target.c_str(),
@@ -33,43 +30,10 @@ void wait_cmds(Env& e, std::vector<CmdPtr>& cmds, uint64_t limit = 800000) {
       limit, strf("%zu commands to complete", cmds.size()));
 }
 
-// A geometry of 15 data superblocks of 512 units, so GC runs after a few thousand writes
-void small_pool(Env& e, uint64_t ns_units = 0x1000, unsigned pages = 4) {
-  e.opt.blocks = 16;
-  e.geom.blocks = 16;
-  e.geom.pages = pages;
-  e.nand.set_geometry(e.geom);
-  e.opt.user_capacity = ns_units;
-  e.opt.ns_units = ns_units;
-}
-
-uint32_t tune_word(unsigned low, unsigned high, unsigned reserve) { return low | (high << 8) | (reserve << 16); }
-
-void gc_tune(Env& e, unsigned low, unsigned high, unsigned reserve, unsigned policy = 0) {
-  bool check = e.fw.cfg_check;
-  e.fw.cfg_check = false;
-  uint64_t c = e.fw.cfg(kCfgGcTune, 0, tune_word(low, high, reserve), policy);
-  e.fw.cfg_check = check;
-  unsigned st = Firmware::cfgc_status(c);
-  require(st == kCfgsOk, strf("GC_TUNE low %u high %u reserve %u completed with status %u%s", low, high, reserve, st,
-                              st == kCfgsUnsupported ? " (GC not built)" : ""));
-}
-
 // Operation posted and waited for, with the model following it
 unsigned cfg_now(Env& e, unsigned op, unsigned ns, uint32_t a0, uint32_t a1 = 0) {
   uint64_t c = e.fw.cfg(op, ns, a0, a1);
   return Firmware::cfgc_status(c);
-}
-
-bool gc_read(Env& e, const NandOp& op) {
-  return op.kind == kNkRead && !op.refs.empty() && !op.refs[0].first && e.ch[0]->is_gc_handle(op.refs[0].second);
-}
-
-bool gc_program(Env& e, const NandOp& op) {
-  if (op.kind != kNkProgram) return false;
-  for (auto& r : op.refs)
-    if (!r.first && e.ch[0]->is_gc_handle(r.second)) return true;
-  return false;
 }
 
 // Superblock table through the debug window, for stall reports: sb:state/valid/erases

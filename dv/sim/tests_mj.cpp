@@ -5,6 +5,7 @@
 
 #include "bft_regs.h"
 #include "jformat.h"
+#include "testlib.h"
 #include "workload.h"
 
 namespace bft {
@@ -13,46 +14,11 @@ namespace {
 
 constexpr unsigned kStateMapj = 7;
 
-void require(bool cond, const std::string& msg) {
-  if (!cond) throw TestFail(msg);
-}
-
-uint32_t reg(Env& e, uint32_t addr, const char* name) {
-  bool err = false;
-  uint32_t v = e.fw.read(addr, &err);
-  require(!err, strf("APB read of %s (0x%03x) returns an error: the register is missing", name, addr));
-  return v;
-}
-
-uint64_t counter(Env& e, uint32_t off, const char* name) {
-  uint32_t lo = reg(e, BFT_CNT_LO(off), name);
-  uint32_t hi = reg(e, BFT_CNT_HI(off), name);
-  return (uint64_t(hi) << 32) | lo;
-}
-
 unsigned free_sbs(Env& e) { return reg(e, BFT_REG_FREE_SBS, "FREE_SBS") & BFT_REG_FREE_SBS_MASK; }
 
 uint64_t retired_mask(Env& e) {
   return uint64_t(reg(e, BFT_REG_RETIRED_LO, "RETIRED_LO")) |
          (uint64_t(reg(e, BFT_REG_RETIRED_HI, "RETIRED_HI")) << 32);
-}
-
-// 15 data superblocks of 512 units, so the map/journal stream closes one every few dozen FLUSHes
-void small_pool(Env& e, uint64_t ns_units, unsigned pages = 4) {
-  e.opt.blocks = 16;
-  e.geom.blocks = 16;
-  e.geom.pages = pages;
-  e.nand.set_geometry(e.geom);
-  e.opt.user_capacity = ns_units;
-  e.opt.ns_units = ns_units;
-}
-
-void gc_tune(Env& e, unsigned low, unsigned high, unsigned reserve) {
-  bool check = e.fw.cfg_check;
-  e.fw.cfg_check = false;
-  uint64_t c = e.fw.cfg(kCfgGcTune, 0, low | (high << 8) | (reserve << 16), 0);
-  e.fw.cfg_check = check;
-  require(Firmware::cfgc_status(c) == kCfgsOk, strf("GC_TUNE completed with status %u", Firmware::cfgc_status(c)));
 }
 
 std::string sbt_dump(Env& e) {

@@ -4,33 +4,17 @@
 #include <set>
 
 #include "bft_regs.h"
+#include "testlib.h"
 #include "workload.h"
 
 namespace bft {
 
 namespace {
 
-void require(bool cond, const std::string& msg) {
-  if (!cond) throw TestFail(msg);
-}
-
-uint32_t reg(Env& e, uint32_t addr, const char* name) {
-  bool err = false;
-  uint32_t v = e.fw.read(addr, &err);
-  require(!err, strf("APB read of %s (0x%03x) returns an error: the register is missing", name, addr));
-  return v;
-}
-
 void reg_write(Env& e, uint32_t addr, uint32_t v, const char* name) {
   bool err = false;
   e.fw.write(addr, v, &err);
   require(!err, strf("APB write of %s (0x%03x) returns an error", name, addr));
-}
-
-uint64_t counter(Env& e, uint32_t off, const char* name) {
-  uint32_t lo = reg(e, BFT_CNT_LO(off), name);
-  uint32_t hi = reg(e, BFT_CNT_HI(off), name);
-  return (uint64_t(hi) << 32) | lo;
 }
 
 uint64_t retired_mask(Env& e) {
@@ -46,28 +30,6 @@ struct DrainStatus {
 DrainStatus drain_status(Env& e) {
   uint32_t v = reg(e, BFT_REG_DRAIN_STATUS, "DRAIN_STATUS");
   return {bool(v & 1), bool(v & 2), (v >> 8) & 0x3F, v >> 16};
-}
-
-// A geometry of 15 data superblocks of 512 units (128 with two pages), so GC runs after a few thousand writes
-void small_pool(Env& e, uint64_t ns_units, unsigned pages = 4) {
-  e.opt.blocks = 16;
-  e.geom.blocks = 16;
-  e.geom.pages = pages;
-  e.nand.set_geometry(e.geom);
-  e.opt.user_capacity = ns_units;
-  e.opt.ns_units = ns_units;
-}
-
-void gc_tune(Env& e, unsigned low, unsigned high, unsigned reserve) {
-  bool check = e.fw.cfg_check;
-  e.fw.cfg_check = false;
-  uint64_t c = e.fw.cfg(kCfgGcTune, 0, low | (high << 8) | (reserve << 16), 0);
-  e.fw.cfg_check = check;
-  require(Firmware::cfgc_status(c) == kCfgsOk, strf("GC_TUNE completed with status %u", Firmware::cfgc_status(c)));
-}
-
-bool gc_read(Env& e, const NandOp& op) {
-  return op.kind == kNkRead && !op.refs.empty() && !op.refs[0].first && e.ch[0]->is_gc_handle(op.refs[0].second);
 }
 
 bool host_read(Env& e, const NandOp& op) {
