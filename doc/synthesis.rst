@@ -92,18 +92,14 @@ Each unit top alone, at full size:
      - +39
      - ``make synth SYNTH_TOP=bft_ddr_arb``
 
-The whole design (``make synth``), on the RTL before the fixes listed under
-Fixes and with the GC engine in place, has 1,103,534 cells and 722 macros (652
-fakeregfile_128x64, 16 fakeregfile_64x64, 44 fakeram7_256x256, 4
-fakeram7_64x256, 4 fakeram7_256x34 and 2 fakeram7_2048x39) in 460,288 um2,
-with a worst slack of -2,091 ps and 28,290 failing endpoints. That run had the
-flow's memory limit raised to 4,608 bits, because the cost-benefit ranking
-table of ``bft_sbt_vix`` was read back from the found rank as one 512 x 9 ROM.
-The table is now read as two 256-entry halves selected by the top rank bit,
-each 2,304 bits, which Yosys was checked to infer on ``bft_sbt_vix`` alone. The
-whole design was not synthesized again after that change. Per unit instance,
-from the same run (the areas come from the Yosys hierarchy report, which gives
-three digits, and ``bft_ddr_arb`` is flattened into the top level there):
+The whole design (``make synth``) on the RTL of this tree has 1,136,289 cells
+and 786 macros (716 fakeregfile_128x64, 16 fakeregfile_64x64, 44
+fakeram7_256x256, 4 fakeram7_64x256, 4 fakeram7_256x34 and 2
+fakeram7_2048x39) in 482,558 um2, with a worst slack of -1,672 ps and 11,699
+failing endpoints. The run took 51 minutes. Per unit instance (the areas come
+from the Yosys hierarchy report, which gives three digits, and
+``bft_ddr_arb`` is flattened into the top level there; a slack is that of the
+worst path ending in the instance):
 
 .. list-table::
    :header-rows: 1
@@ -113,69 +109,85 @@ three digits, and ``bft_ddr_arb`` is flattened into the top level there):
      - macros
      - area (um2)
      - worst slack (ps)
+   * - u_alloc
+     - 119,339
+     - 110
+     - 46,200
+     - -397
+   * - u_cfg
+     - 118,261
+     - 112
+     - 44,500
+     - -51
    * - u_cmd_in
-     - 108,959
+     - 108,661
      - 96
-     - 40,800
-     - -748
-   * - u_sched
-     - 166,440
-     - 16
-     - 25,200
-     - -566
+     - 40,700
+     - -101
+   * - u_csr
+     - 24,617
+     - 0
+     - 3,450
+     - +428
+   * - u_gc
+     - 52,566
+     - 38
+     - 17,400
+     - -66
+   * - u_jrnl
+     - 187,792
+     - 15
+     - 35,900
+     - -81
    * - u_mapc
-     - 184,421
+     - 185,971
      - 51
      - 121,000
-     - -854
-   * - u_alloc
-     - 110,858
-     - 110
-     - 45,200
-     - -481
-   * - u_jrnl
-     - 181,892
-     - 15
-     - 35,200
-     - -597
-   * - u_cfg
-     - 121,886
-     - 112
-     - 44,700
-     - -1,919
+     - -1,672
    * - u_sbt
-     - 83,957
+     - 84,915
      - 28
-     - 47,900
-     - -145
-   * - u_gc
-     - 51,675
-     - 38
-     - 17,300
-     - -554
-   * - u_wbuf
-     - 44,473
-     - 256
-     - 76,000
-     - -2,091
-   * - u_csr
-     - 22,728
-     - 0
-     - 3,160
-     - -11
+     - 48,000
+     - -109
+   * - u_sched
+     - 176,641
+     - 16
+     - 26,700
+     - +222
    * - u_trim
-     - 24,535
+     - 26,132
      - 0
-     - 3,470
-     - -442
+     - 3,710
+     - +329
+   * - u_wbuf
+     - 45,937
+     - 320
+     - 93,800
+     - -1,477
+   * - u_wl
+     - 3,747
+     - 0
+     - 492
+     - no failing endpoint listed
 
-The worst path of that run starts at the closed pointer of the journal unit
-table and ends in ``s1_src_reg`` of ``bft_wbuf`` (-2,091 ps). ``bft_wbuf``
-now registers every accepted event before its RAM reads and selects events from
-registered result fields, and ``make synth SYNTH_TOP=bft_wbuf`` went from
--2,169 ps to -994 ps, with ``s1_src_reg`` no longer failing. Its worst paths
-now are the ``pv_rd_value`` output and the bank addresses of the second
-previous-value RAM (-868 ps).
+The worst path starts at ``free_slot_reg`` of ``bft_wbuf`` and ends in
+``cur_row_reg`` of the ``bft_mapc`` AXI engine. Its logic takes about 1,300
+ps, but one inverter in ``bft_wbuf`` drives 66 loads without a buffer and
+alone takes 2,061 ps. Synthesis inserts no buffers, so such a net stays
+unrepaired until the layout flow's design repair, and the same path did not
+fail this way in the run before. The next failing groups are the
+previous-value RAM addresses of ``bft_wbuf`` (-1,104 ps), the pending flags of
+the ``bft_mapc`` tag block (-884 ps, its one-stage way compare), the MSHR
+retry and valid flags of ``bft_mapc`` (-544 and -497 ps) and the group timers
+of ``bft_alloc_pad`` (-397 ps). ``bft_sched``, ``bft_trim`` and ``bft_csr``
+now meet the clock in the whole design.
+
+The run before, on the RTL before the scheduler, trim and APB fixes and the
+GC, journal and DIE_RETIRE changes of this tree, gave 1,117,407 cells, 786
+macros, 479,858 um2 and a worst slack of -868 ps (``bft_wbuf``
+previous-value RAM addresses), with 21,249 failing endpoints. The first run,
+before the fixes listed under Fixes, gave -2,091 ps with 28,290 failing
+endpoints.
 
 The second attempt on the units that failed, each alone, before and after
 the fixes below:
@@ -236,8 +248,8 @@ register of ``bft_trim`` and the registered APB response. ``bft_sched`` gave
 ``bft_trim`` met the clock alone already. Its -442 ps in the whole design
 came from inputs that arrive late from other units (the map-cache results and
 the readies of ``tcnt``, ``tdrop`` and ``trim_map``), so the fix registers or
-slices those inputs, and the whole design has not been synthesized again to
-measure it. The same holds for the -11 ps of ``bft_csr`` there. The ``bft_mapc`` run predates
+slices those inputs. In the whole design both units now meet the clock
+(+329 ps and +428 ps). The ``bft_mapc`` run predates
 one change in ``bft_mapc_data`` (a COPY row also waits for the result stage,
 one more term in a stall whose unit had +103 ps), which was not synthesized
 again. The ``bft_mapc`` worst path is
@@ -362,7 +374,7 @@ attempt.
 In the whole design the worst path of ``bft_cmd_in`` (-486 ps) started at
 ``host_map_ready``, which now comes from a flop of the ``bft_mapc`` client
 slice. The rest of that path (the finish broadcast of ``bft_cmd_issue`` into
-the wait flags) took about 580 ps. The whole design has not been synthesized
-again since, so the new figure for it is not measured. ``bft_cmd_in`` alone is
-at +69 ps after the read dispatch change. The failing paths of the other units
+the wait flags) took about 580 ps. In the whole design of this tree
+``bft_cmd_in`` is at -101 ps, and alone at +69 ps after the read dispatch
+change. The failing paths of the other units
 are listed, worst first, in the summary that ``make synth`` prints.

@@ -630,12 +630,12 @@ before GC and the REPLAY rebuild and were not run again.
      - at most 4
      - measure-mixed
    * - FLUSH latency after 64 random 4 KiB WRITEs (median and worst of 6)
-     - 18,403 and 18,502 cycles
+     - 19,452 and 19,495 cycles
      - none
      - measure-flush
    * - journal bytes per host unit, random 4 KiB WRITEs with a FLUSH every 256
        commands; NAND units programmed per host unit, no GC
-     - 21.3; 1.16
+     - 21.3; 1.18
      - none
      - measure-journal
    * - WA of the C++ GC model, ``--workload randwrite --fills 2 --seed 11``,

@@ -165,16 +165,16 @@ target named in each row.
 | map cache at 90% hits, 220-cycle DDR, UPDATE and CAS only | 0.70 operations a cycle | at least 0.5 | `make unit-mapc` |
 | victim selection, idle index | 15 cycles | bounded | `make unit-sbt` |
 | summary overhead, small geometry | 0.84% of programmed units | none | `make unit-wbuf_alloc` |
-| FLUSH after 64 random writes, median | 18,403 cycles | none | `make measure-flush` |
+| FLUSH after 64 random writes, median | 19,452 cycles | none | `make measure-flush` |
 | journal bytes per host unit, FLUSH every 256 commands | 21.3 | none | `make measure-journal` |
 | REPLAY rebuild, small geometry (34 extents, 136 journal units) | 3.59 million cycles | none | `make unit-jrnl` |
 | GC model WA, randwrite, 2 fills, seed 11, greedy | 1.211 | reference | `make measure-wa-greedy` |
 | block WA, greedy | 1.686 over the second fill against the model's 1.422 for the same fill, 1.186 x model, on the RTL before the map/journal reclaim and the GC victim rule (missed); cost-benefit not run | at most 1.10 x model | the command of `make measure-wa-greedy`, run directly |
 | p99.9 latency rise during a commit, longest commit, mixed 70/30 | p99.9 36,237 cycles for commands accepted during commits against 98,756 in the same run without reconfiguration, so no rise; longest commit 29,378 cycles | at most 4,096 and 50,000 cycles | `make measure-reconfig` |
-| synthesis, whole design at 575 MHz, slow corner | 1,103,534 cells, 722 macros, 460,288 um2, worst slack -2,091 ps | slack 0 | `make synth` |
+| synthesis, whole design at 575 MHz, slow corner | 1,136,289 cells, 786 macros, 482,558 um2, worst slack -1,672 ps (11,699 failing endpoints) | slack 0 | `make synth` |
 
-The synthesis row comes from a run with the GC engine, before the timing
-fixes in `doc/synthesis.rst`, which has the per-unit figures before and after. The formal proofs (`make
+The synthesis row comes from a run on the RTL of this tree, and
+`doc/synthesis.rst` has the per-unit figures and the runs before. The formal proofs (`make
 formal`) pass: the relocation compare-and-swap on the map cache's data path,
 bounded at depth 8, and the epoch commit of `bft_cfg` by k-induction
 (`doc/formal.rst`).
@@ -197,7 +197,7 @@ share is in CI.
 | `wl_grown_bad` audit | background work does not stop through the six attempts of its phase 1 audit, so the count comparison is torn; it passed with the GC victim rule alone and fails since the parked map/journal superblock counts inside the reserve |
 | WA target missed | the command of `make measure-wa-greedy`, run directly, gave block WA 1.686 over the second fill against the model's 1.422, 1.186 times the model where the target is 1.10. That was before the map/journal reclaim and the GC victim rule, and it was not run again; `measure-wa-cb` was not run |
 | map/journal reclaim rate | one reclaim frees one map/journal superblock per two rounds, so a stream that fills superblocks faster (many FLUSHes during long rounds) keeps more than `MJ_RECLAIM` closed until it slows down (`doc/unit_jrnl.rst`, Map/journal reclaim) |
-| timing at 575 MHz | `make synth` of the whole design gives a worst slack of -868 ps (`doc/synthesis.rst`). After two attempts `bft_wbuf` (-868 ps, previous-value RAM addresses) and `bft_mapc` (-853 ps, one-stage way compare; -584 ps in its MSHR retry) still fail. `bft_sched`, `bft_trim` and `bft_csr` now meet the clock alone. `bft_alloc` (-402 ps), `bft_cmd_in` (-334 ps), `bft_gc` (-223 ps), `bft_cfg` (-203 ps in the whole design), `bft_jrnl` (-193 ps) and `bft_sbt` (-174 ps) have had one attempt |
+| timing at 575 MHz | `make synth` of the whole design gives a worst slack of -1,672 ps (`doc/synthesis.rst`). Its worst path, from `bft_wbuf` into the `bft_mapc` AXI engine, is mostly one unbuffered inverter with 66 loads (2,061 ps), which synthesis does not repair; the run before gave -868 ps. After two attempts `bft_wbuf` (-1,104 ps at its previous-value RAM addresses) and `bft_mapc` (-884 ps, one-stage way compare; -544 ps in its MSHR retry) still fail. `bft_sched`, `bft_trim` and `bft_csr` now meet the clock. `bft_alloc` (-397 ps), `bft_sbt` (-109 ps), `bft_cmd_in` (-101 ps), `bft_jrnl` (-81 ps), `bft_gc` (-66 ps) and `bft_cfg` (-51 ps) fail in the whole design and have had one attempt there |
 | coverage cover points and CI | `make coverage` gives 92.9% of line and branch points over the passing top tests, above the 90% target, but fails because 29 of 173 cover points are never hit (`doc/verification.rst`, Coverage); it ran on a build from before the map/journal reclaim and takes about 95 minutes, so it is not in CI. Layout (`make pnr`) has not been run |
 | files past the 600-line guide | `bft_alloc.v`, `bft_cfg.v` and `bft_jrnl.v`, each over 1,300 lines, about a third to a half of them logic; `bft_cfg.v` holds the operation state machine that the epoch proof and its checkers follow state by state |
 | REPLAY loads closed superblocks without their summaries | the SBT snapshot has no room for them, so GC relocates every closed superblock found by REPLAY with a map scan |
