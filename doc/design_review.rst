@@ -183,9 +183,11 @@ yet. Rows DR-16 to DR-21 come from a second review of the plan.
        die is rewritten, a checkpoint round finishes, and the valid roots are
        placed on other dies.
      - top/dr20_retire_io, top/dr20_retire_victim, top/dr20_retire_root and
-       top/dr20_retire_cut. They fail when host writes stall at the GC pool
-       floors during or after the drain, so the check that nothing on the die
-       is needed after a power cycle is not reached yet
+       top/dr20_retire_cut. dr20_retire_victim passes. In dr20_retire_root the
+       check passes (the root die drained and unreadable, REPLAY recovers
+       every flushed write) and the test then fails when host writes stall at
+       the GC pool floors; dr20_retire_io and dr20_retire_cut stall there
+       before the die is made unreadable
    * - DR-21
      - A shrink inside one extent is recorded, then power is cut before the
        background unmap finishes. REPLAY restarts unmaps only for removed

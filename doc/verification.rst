@@ -667,10 +667,10 @@ before GC and the REPLAY rebuild and were not run again.
      - 4,096 and 50,000 cycles
      - measure-reconfig
    * - top-level tests
-     - 60 of 68 pass; the 8 in ``dv/tests/cases/top_known.list`` fail for
-       the reasons given there (GC at the pool floors with four streams, in
-       the wear-leveling run and after a drain, a slow NS_RESIZE commit, and
-       a torn audit in wl_grown_bad)
+     - 61 of 68 pass; the 7 in ``dv/tests/cases/top_known.list`` fail for
+       the reasons given there (GC at the pool floors with four streams and
+       after a drain, an erase-count spread past its bound, a slow NS_RESIZE
+       commit, and a torn audit in wl_grown_bad)
      - all
      - test-top
    * - model self-test (devices, reference model with epochs and rebase, GC
@@ -950,23 +950,25 @@ these tests and since fixed are not listed.
    * - wl_static_skew
      - hot writes to a small part of the namespace on the small pool
      - the erase-count spread stays bounded and WL_MOVES rises
-     - hot writes stall at FREE_SBS 3 after about 1,800 units, WL_MOVES 0
+     - the hot writes complete, but after 4,096 hot units the erase counts
+       span 1 to 10 (superblock 3 coldest) against the threshold of 4 plus a
+       margin of 4
    * - wl_grown_bad
      - program and erase failures on random blocks under traffic, in phases
        with an audit after each
      - every phase completes and its audit is clean
      - background work does not stop through the six attempts of the phase
        1 audit, so the count comparison is torn
-   * - dr20_retire_io, dr20_retire_victim, dr20_retire_root,
-       dr20_retire_cut
-     - DIE_RETIRE of a good die under traffic, of the die of the GC victim,
-       of the die of the newest root, and with a cut during the drain
+   * - dr20_retire_io, dr20_retire_root, dr20_retire_cut
+     - DIE_RETIRE of a good die under traffic, of the die of the newest root,
+       and with a cut during the drain
      - the drain completes, writes continue, and after the die is made
        unreadable and power cycled every write reads back
      - the DIE_RETIRE completes (drain 241,000 to 536,000 cycles), then host
-       writes stall at FREE_SBS 0 to 3; in dr20_retire_root a FLUSH after
-       the drain does not complete, and in dr20_retire_cut the drain
-       restarted after REPLAY does not finish
+       writes stall at FREE_SBS 0 to 3; dr20_retire_root recovers every
+       flushed write with the die unreadable and stalls after that REPLAY,
+       and in dr20_retire_cut the drain restarted after REPLAY does not
+       finish
    * - commit_busy
      - NS_CREATE and NS_RESIZE while pacing stops host writes
      - every commit within 50,000 cycles

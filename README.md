@@ -180,7 +180,7 @@ bounded at depth 8, and the epoch commit of `bft_cfg` by k-induction
 (`doc/formal.rst`).
 
 Test status (`make test`): every unit testbench passes. Of the 68 top-level
-tests, the 8 listed in `dv/tests/cases/top_known.list` are known to fail, for
+tests, the 7 listed in `dv/tests/cases/top_known.list` are known to fail, for
 the reasons given there and below, and the others pass. The Murphi models (`make model`,
 outside CI) run clean, each in under four minutes. Every one of the 30 mutants
 has a verdict from a `make mutants` run (two proved equivalent by
@@ -191,9 +191,10 @@ share is in CI.
 
 | item | reason |
 | --- | --- |
-| GC stalls host writes at the pool floors in four configurations | on the small test pool (15 superblocks of 508 data units, a 4,096-unit namespace) `dr01_pacing_stop` (four host streams open), `wl_static_skew`, and the four `dr20_retire_*` tests after a die is drained stall with FREE_SBS 0 to 3. With four streams the dead units sit in the open host superblocks while the closed ones are nearly full, and one stream short of room stops the in-order write queue for every stream; per-stream admission would need a write queue per stream. After a drain the closed superblocks hold about as many valid units as a seven-die layout has positions, so victims free little (`dv/tests/known_failures.txt` has each case) |
-| DIE_RETIRE not proven across a power cycle at the top level | the operation, its drain and its completion work (`wl_retire_errors`, `dr19_retire_walk_cut`), but the `dr20_retire_*` tests stall at the pool floors before the die is made unreadable, so DR-20 is not shown. One run also showed the newest root on the retired die during a CHECKPOINT after the drain |
+| GC stalls host writes at the pool floors with four streams and after a drain | on the small test pool (15 superblocks of 508 data units, a 4,096-unit namespace) `dr01_pacing_stop` (four host streams open) and three of the `dr20_retire_*` tests after a die is drained stall with FREE_SBS 0 to 3. With four streams the dead units sit in the open host superblocks while the closed ones are nearly full, and one stream short of room stops the in-order write queue for every stream; per-stream admission would need a write queue per stream. After a drain the closed superblocks hold about as many valid units as a seven-die layout has positions, so victims free little (`dv/tests/known_failures.txt` has each case) |
+| three DIE_RETIRE top tests end in pool-floor stalls | the operation, its drain and its completion work (`wl_retire_errors`, `dr19_retire_walk_cut`), and `dr20_retire_victim` passes whole, the die made unreadable across a power cycle included. In `dr20_retire_root` the drain of the root die completes and, with the die made unreadable, REPLAY recovers every flushed write, before host writes stall at the pool floors; `dr20_retire_io` and `dr20_retire_cut` stall before the die is made unreadable. One earlier run showed the newest root on the retired die during a CHECKPOINT after the drain |
 | NS_RESIZE commit over 50,000 cycles in `commit_busy` | 113,278 cycles: about 58,800 wait for the bank sync behind an older-epoch WRITE held in the command front end while pacing stops writes, and about 54,400 for the config record to become durable, of which about 33,000 pass with nothing made durable. Holding `s_cmd_ready` for a WRITE while the write queue has no credit would remove the first part |
+| static wear leveling too slow in `wl_static_skew` | the hot writes complete, but after 4,096 hot units the erase counts span 1 to 10 against the test's bound of the threshold (4) plus a margin of 4, so the coldest superblock is not moved soon enough |
 | `wl_grown_bad` audit | background work does not stop through the six attempts of its phase 1 audit, so the count comparison is torn; it passed with the GC victim rule alone and fails since the parked map/journal superblock counts inside the reserve |
 | WA target missed | the command of `make measure-wa-greedy`, run directly, gave block WA 1.686 over the second fill against the model's 1.422, 1.186 times the model where the target is 1.10. That was before the map/journal reclaim and the GC victim rule, and it was not run again; `measure-wa-cb` was not run |
 | map/journal reclaim rate | one reclaim frees one map/journal superblock per two rounds, so a stream that fills superblocks faster (many FLUSHes during long rounds) keeps more than `MJ_RECLAIM` closed until it slows down (`doc/unit_jrnl.rst`, Map/journal reclaim) |
