@@ -26,28 +26,29 @@ help:
 lint: lint-verilator lint-slang
 
 lint-verilator:
-	$(VERILATOR) --lint-only -Wall -f $(FILELIST) rtl/lint.vlt --top-module $(TOP)
-	@echo "lint-verilator: clean"
+	@start=$$SECONDS; $(VERILATOR) --lint-only -Wall -f $(FILELIST) rtl/lint.vlt --top-module $(TOP) && \
+	  echo "lint-verilator: clean in $$((SECONDS - start)) s"
 
 # Waived: integer literals compared with unsigned fields (sign-compare) and
 # unsized constants in assignments (width and conversion warnings) are the
 # usual Verilog-2005 idiom; unused and case-default findings are left to
 # Verilator, which reports them with per-line waivers.
 lint-slang:
-	$(SLANG) -f $(FILELIST) --top $(TOP) -Weverything -Wno-unused -Wno-implicit-conv \
+	@start=$$SECONDS; $(SLANG) -f $(FILELIST) --top $(TOP) -Weverything -Wno-unused -Wno-implicit-conv \
 	  -Wno-width-trunc -Wno-width-expand -Wno-arith-op-mismatch \
-	  -Wno-sign-conversion -Wno-unused-but-set-net -Wno-case-default -Wno-sign-compare -Werror
-	@echo "lint-slang: clean"
+	  -Wno-sign-conversion -Wno-unused-but-set-net -Wno-case-default -Wno-sign-compare -Werror && \
+	  echo "lint-slang: clean in $$((SECONDS - start)) s"
 
 # Elaboration: latches, loops, undriven and multiply driven nets
 elab:
 	@mkdir -p $(BUILD)/elab
-	$(YOSYS) -q -l $(BUILD)/elab/elab.log -s syn/elab.ys
-	@echo "elab: clean"
+	@start=$$SECONDS; $(YOSYS) -q -l $(BUILD)/elab/elab.log -s syn/elab.ys && \
+	  echo "elab: clean in $$((SECONDS - start)) s"
 
-# Tests: unit testbenches and the top-level harness
+# Tests: unit testbenches and the top-level list on one pool of $(JOBS) CPU slots
 test:
-	python3 scripts/run_tests.py --jobs $(JOBS) $(addprefix unit-,$(UNITS)) sim-selftest test-top
+	python3 scripts/run_tests.py --jobs $(JOBS) --build $(BUILD) --sim-dir $(SIM_DIR) --top \
+	  $(if $(filter 1,$(SIM_COV)),--coverage,) $(addprefix unit-,$(UNITS)) sim-selftest
 
 include $(UNIT_MKS)
 -include dv/sim/sim.mk
@@ -63,14 +64,12 @@ synth:
 pnr:
 	bash syn/run_pnr.sh
 
-# Line, branch and cover-point coverage of the passing top-level tests, less the exclusions of
-# dv/tests/cases/coverage_exclusions.txt; COV_TESTS names a subset, COV_BUILD=0 measures the
-# harness already built
-COV_TESTS ?=
-COV_BUILD ?= 1
+# Line, branch and cover-point coverage of the passing top-level tests, from the coverage files
+# that make test (or make test-top) left in $(SIM_DIR)/dat, less the exclusions of
+# dv/tests/cases/coverage_exclusions.txt. The top list runs first when it has not run.
 coverage:
-	python3 scripts/coverage.py --sim-dir $(SIM_DIR)/cov --jobs 2 --tests "$(COV_TESTS)" \
-	  $(if $(filter 0,$(COV_BUILD)),--no-build,)
+	@[ -f $(SIM_DIR)/top_results.txt ] || $(MAKE) --no-print-directory test-top
+	python3 scripts/coverage.py --sim-dir $(SIM_DIR)
 
 # Units whose mutant share is not yet in CI (none)
 MUTANT_PENDING_UNITS ?=

@@ -1,10 +1,8 @@
 #!/usr/bin/env python3
 """Line, branch and cover-point coverage of the top-level tests, merged with verilator_coverage."""
 import argparse
-import concurrent.futures
 import os
 import re
-import shutil
 import subprocess
 import sys
 from collections import defaultdict
@@ -60,20 +58,6 @@ def read_exclusions(path):
     return lines, covers, errors
 
 
-def run_test(sim_bin, sim_dir, words):
-    name = words[0]
-    log = os.path.join(sim_dir, "logs", name + ".log")
-    dat = os.path.join(sim_dir, "dat", name + ".dat")
-    cmd = [sim_bin, "--test", name] + words[1:] + [
-        "+verilator+rand+reset+2", "+verilator+coverage+file+" + dat]
-    with open(log, "w") as out:
-        rc = subprocess.call(cmd, stdout=out, stderr=subprocess.STDOUT)
-    with open(log) as f:
-        text = f.read()
-    passed = re.search(r"^RESULT \S+ PASS", text, re.M) is not None
-    return name, rc, passed, log
-
-
 def parse_dat(path):
     """Yield (keys, count) for each point of a Verilator coverage file."""
     with open(path, encoding="latin-1") as f:
@@ -124,21 +108,11 @@ def main():
     ap.add_argument("--top-list", default="dv/tests/cases/top.list")
     ap.add_argument("--known", default="dv/tests/cases/top_known.list")
     ap.add_argument("--exclusions", default="dv/tests/cases/coverage_exclusions.txt")
-    ap.add_argument("--tests", default="",
-                    help="space-separated test names, a subset of the top list")
-    ap.add_argument("--jobs", type=int, default=2)
-    ap.add_argument("--sim-jobs", type=int, default=2)
-    ap.add_argument("--no-build", action="store_true",
-                    help="measure the harness already built in --sim-dir")
-    ap.add_argument("--no-run", action="store_true",
-                    help="report on the coverage files already in --sim-dir")
     args = ap.parse_args()
 
     sim_dir = args.sim_dir
-    sim_bin = os.path.join(sim_dir, "bressay_sim")
     dat_dir = os.path.join(sim_dir, "dat")
-    os.makedirs(os.path.join(sim_dir, "logs"), exist_ok=True)
-    os.makedirs(dat_dir, exist_ok=True)
+    snapshot = os.path.join(sim_dir, "src")
 
     line_excl, cover_excl, errors = read_exclusions(args.exclusions)
     if errors:
@@ -146,57 +120,47 @@ def main():
             print("coverage: FAIL, " + error)
         return 1
 
-    # Build: the make sim recipe with line, branch and user coverage added. The RTL is copied
-    # first, so that exclusions and the list of missed points read the lines that were built
-    # even while the tree changes.
-    build = not (args.no_build or args.no_run)
-    snapshot = os.path.join(sim_dir, "src")
-    if build:
-        shutil.rmtree(snapshot, ignore_errors=True)
-        shutil.copytree("rtl", os.path.join(snapshot, "rtl"))
-    rc = 0 if not build else subprocess.call(
-        ["make", "--no-print-directory", "-f", "dv/sim/sim.mk", "SIM_DIR=" + sim_dir,
-         "SIM_JOBS=%d" % args.sim_jobs, "VERILATOR=verilator --coverage-line --coverage-user",
-         "sim"])
-    if rc != 0 or not (args.no_run or os.path.exists(sim_bin)):
-        print("coverage: FAIL, no harness built")
+    # The verdicts of the last top-list run; every test of the list less the known failures must
+    # have passed, and only the passing tests' coverage files are merged
+    results_path = os.path.join(sim_dir, "top_results.txt")
+    if not os.path.exists(results_path):
+        print("coverage: FAIL, %s not found: run make test or make test-top first" % results_path)
         return 1
-
-    # Tests: the top list less the known failures
+    verdicts = {row[0]: row[1] for row in read_list(results_path)}
     known = {row[0].split("/", 1)[-1] for row in read_list(args.known)}
-    tests = [row for row in read_list(args.top_list) if row[0] not in known]
-    if args.tests:
-        wanted = args.tests.split()
-        missing = [t for t in wanted if t not in {row[0] for row in tests}]
-        if missing:
-            print("coverage: FAIL, not in the passing top list: " + " ".join(missing))
-            return 1
-        tests = [row for row in tests if row[0] in wanted]
-
     failed = []
-    if not args.no_run:
-        print("coverage: running %d tests: %s" % (len(tests), " ".join(r[0] for r in tests)))
-        for old in os.listdir(dat_dir):
-            os.remove(os.path.join(dat_dir, old))
-        with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-            for name, rc, passed, log in pool.map(
-                    lambda row: run_test(sim_bin, sim_dir, row), tests):
-                state = "PASS" if rc == 0 and passed else "FAIL"
-                print("RESULT top/%s %s" % (name, state), flush=True)
-                if state != "PASS":
-                    failed.append("%s (exit %d, see %s)" % (name, rc, log))
+    wanted = []
+    for row in read_list(args.top_list):
+        name = row[0]
+        if name in known:
+            continue
+        if verdicts.get(name) != "PASS":
+            failed.append("%s (%s)" % (name, verdicts.get(name, "did not run")))
+        else:
+            wanted.append(name)
+    print("coverage: %d passing tests of the top list, %d known failures left out" % (
+        len(wanted), len(known)))
 
     # Merge
-    dats = sorted(os.path.join(dat_dir, d) for d in os.listdir(dat_dir))
+    dats = []
+    if os.path.isdir(dat_dir):
+        dats = sorted(os.path.join(dat_dir, d) for d in os.listdir(dat_dir)
+                      if d.split(".dat", 1)[0] in wanted)
+    missing = sorted(set(wanted) - {os.path.basename(d).split(".dat", 1)[0] for d in dats})
+    if missing:
+        print("coverage: FAIL, no coverage file for " + " ".join(missing) +
+              " (was the harness built with SIM_COV=1?)")
+        return 1
     merged = os.path.join(sim_dir, "coverage.dat")
     if not dats or subprocess.call(["verilator_coverage", "--write", merged] + dats) != 0:
         print("coverage: FAIL, no coverage data to merge")
         return 1
 
     # Points per source location and per cover point: one instance hitting a point covers it
-    sources = Sources(snapshot if os.path.isdir(snapshot) else ".")
     if not os.path.isdir(snapshot):
-        print("coverage: no copy of the built RTL in %s, reading the tree as it is now" % snapshot)
+        print("coverage: FAIL, no copy of the built RTL in %s" % snapshot)
+        return 1
+    sources = Sources(snapshot)
     points = {}
     covers = {}
     excluded_points = defaultdict(int)

@@ -1,77 +1,218 @@
 #!/usr/bin/env python3
-"""Run test make targets in parallel and summarise their RESULT lines."""
+"""Run the unit test targets and the top-level list on one pool of CPU slots and summarise them."""
 import argparse
-import concurrent.futures
 import os
 import re
 import subprocess
 import sys
+import threading
+import time
 
 RESULT = re.compile(r"^RESULT (\S+) (PASS|FAIL)\b ?(.*)$")
 SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed$")
 
 
-def load_known(path):
-    known = {}
+def read_rows(path):
+    rows = []
     if os.path.exists(path):
         for line in open(path):
             line = line.strip()
             if line and not line.startswith("#"):
-                name, _, reason = line.partition(" ")
-                known[name] = reason.strip()
+                rows.append(line.split())
+    return rows
+
+
+def load_known(general, top):
+    known = {}
+    for path, prefix in ((general, ""), (top, "top/")):
+        if os.path.exists(path):
+            for line in open(path):
+                line = line.strip()
+                if line and not line.startswith("#"):
+                    name, _, reason = line.partition(" ")
+                    known[prefix + name] = reason.strip()
     return known
 
 
-def run_target(target, log_dir):
-    log = os.path.join(log_dir, target + ".log")
-    with open(log, "w") as out:
-        proc = subprocess.run(["make", "--no-print-directory", target],
-                              stdout=out, stderr=subprocess.STDOUT)
-    results = []
-    summary = None
-    with open(log) as text:
-        for line in text:
+class Slots:
+    """CPU slots shared by builds and simulations; a job takes one or more."""
+
+    def __init__(self, count):
+        self.count = count
+        self.free = count
+        self.cond = threading.Condition()
+
+    def take(self, want):
+        want = min(want, self.count)
+        with self.cond:
+            while self.free < want:
+                self.cond.wait()
+            self.free -= want
+        return want
+
+    def give(self, got):
+        with self.cond:
+            self.free += got
+            self.cond.notify_all()
+
+
+class Run:
+    def __init__(self, args):
+        self.args = args
+        self.slots = Slots(args.jobs)
+        self.lock = threading.Lock()
+        self.results = []   # (name, verdict, reason)
+        self.problems = []  # (target, reason) for targets that ran no test or crashed
+        self.times = []     # (name, cpu seconds)
+        self.log_dir = os.path.join(args.build, "logs")
+        os.makedirs(self.log_dir, exist_ok=True)
+
+    def note(self, text):
+        with self.lock:
+            print(text, flush=True)
+
+    def make_target(self, target, weight):
+        """A make target that builds and runs; its RESULT lines or its plain closing line count."""
+        got = self.slots.take(weight)
+        log = os.path.join(self.log_dir, target + ".log")
+        start = time.time()
+        try:
+            with open(log, "w") as out:
+                proc = subprocess.run(["make", "--no-print-directory", target, "BUILD=" + self.args.build,
+                                       "SIM_DIR=" + self.args.sim_dir],
+                                      stdout=out, stderr=subprocess.STDOUT)
+        finally:
+            self.slots.give(got)
+        results, summary = [], None
+        for line in open(log, errors="replace"):
             match = RESULT.match(line.rstrip("\n"))
             if match:
                 results.append(match.groups())
             plain = SUMMARY.match(line.strip())
             if plain:
                 summary = plain.groups()
-    # a target that only prints the plain closing line counts as one test
-    if not results and summary:
-        verdict = "PASS" if int(summary[1]) == 0 and proc.returncode == 0 else "FAIL"
-        results.append((target, verdict, f"{summary[0]} passed, {summary[1]} failed"))
-    return target, proc.returncode, results, log
+        # a target that prints only the plain closing line counts as one test
+        if not results and summary:
+            verdict = "PASS" if int(summary[1]) == 0 and proc.returncode == 0 else "FAIL"
+            results.append((target, verdict, f"{summary[0]} passed, {summary[1]} failed"))
+        with self.lock:
+            if not results:
+                self.problems.append((target, f"no test ran (exit {proc.returncode}), see {log}"))
+            elif proc.returncode != 0 and all(v == "PASS" for _, v, _ in results):
+                self.problems.append((target, f"exit {proc.returncode} after passing tests, see {log}"))
+            self.results += results
+        self.note(f"done {target} in {time.time() - start:.0f} s")
+        return proc.returncode
+
+    def top_test(self, words, sim_bin, coverage):
+        name = words[0]
+        log = os.path.join(self.args.sim_dir, "logs", name + ".log")
+        cmd = [sim_bin, "--test", name] + words[1:] + ["+verilator+rand+reset+2"]
+        if coverage:
+            cmd.append("+verilator+coverage+file+" + os.path.join(self.args.sim_dir, "dat", name + ".dat"))
+        try:
+            with open(log, "w") as out:
+                proc = subprocess.Popen(cmd, stdout=out, stderr=subprocess.STDOUT)
+                _, status, usage = os.wait4(proc.pid, 0)
+                proc.returncode = os.waitstatus_to_exitcode(status)
+        finally:
+            self.slots.give(1)
+        cpu = usage.ru_utime + usage.ru_stime
+        lines = [RESULT.match(l.rstrip("\n")) for l in open(log, errors="replace")]
+        found = [m.groups() for m in lines if m]
+        if not found:
+            found = [(f"top/{name}", "FAIL", f"no result line, exit {proc.returncode} (see {log})")]
+        elif proc.returncode != 0 and found[0][1] == "PASS":
+            found = [(found[0][0], "FAIL", f"exit {proc.returncode} after a PASS line (see {log})")]
+        with self.lock:
+            self.results += found
+            self.times.append((name, cpu))
+            print(f"{found[0][0]} {found[0][1]} {cpu:.0f} s", flush=True)
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--build", default="build")
+    parser.add_argument("--sim-dir", default="build/sim")
     parser.add_argument("--known", default="dv/tests/known_failures.txt")
-    parser.add_argument("targets", nargs="+")
+    parser.add_argument("--top-list", default="dv/tests/cases/top.list")
+    parser.add_argument("--top-known", default="dv/tests/cases/top_known.list")
+    parser.add_argument("--top", action="store_true", help="also build the harness and run the top list")
+    parser.add_argument("--coverage", action="store_true", help="the harness counts coverage")
+    parser.add_argument("targets", nargs="*", help="make targets that build and run unit tests")
     args = parser.parse_args()
 
-    log_dir = os.path.join("build", "logs")
-    os.makedirs(log_dir, exist_ok=True)
-    known = load_known(args.known)
+    run = Run(args)
+    known = load_known(args.known, args.top_known)
+    threads = []
+
+    def start(fn, *fn_args):
+        thread = threading.Thread(target=fn, args=fn_args)
+        thread.start()
+        threads.append(thread)
+
+    # The harness build is on the critical path, so it starts first and takes four slots
+    top_thread = None
+    if args.top:
+        def top_list():
+            sim_bin = os.path.join(args.sim_dir, "bressay_sim")
+            got = run.slots.take(4)
+            log = os.path.join(run.log_dir, "sim.log")
+            try:
+                with open(log, "w") as out:
+                    code = subprocess.run(["make", "--no-print-directory", "sim", "SIM_DIR=" + args.sim_dir,
+                                           "SIM_JOBS=%d" % got], stdout=out, stderr=subprocess.STDOUT).returncode
+            finally:
+                run.slots.give(got)
+            if code != 0 or not os.path.exists(sim_bin):
+                with run.lock:
+                    run.problems.append(("sim", f"harness did not build, see {log}"))
+                return
+            run.note("done harness build")
+            os.makedirs(os.path.join(args.sim_dir, "logs"), exist_ok=True)
+            dat_dir = os.path.join(args.sim_dir, "dat")
+            os.makedirs(dat_dir, exist_ok=True)
+            for old in os.listdir(dat_dir):
+                os.remove(os.path.join(dat_dir, old))
+            # tests start in list order, which puts the longest first
+            workers = []
+            for words in read_rows(args.top_list):
+                run.slots.take(1)
+                thread = threading.Thread(target=run.top_test, args=(words, sim_bin, args.coverage))
+                thread.start()
+                workers.append(thread)
+            for thread in workers:
+                thread.join()
+            # the list that ran, with each verdict and CPU time, for make coverage
+            with run.lock:
+                verdicts = {r[0]: r[1] for r in run.results if r[0].startswith("top/")}
+                with open(os.path.join(args.sim_dir, "top_results.txt"), "w") as out:
+                    for name, cpu in sorted(run.times, key=lambda t: -t[1]):
+                        out.write(f"{name} {verdicts.get('top/' + name, 'FAIL')} {cpu:.1f}\n")
+        top_thread = threading.Thread(target=top_list)
+        top_thread.start()
+        threads.append(top_thread)
+
+    for target in args.targets:
+        start(run.make_target, target, 2)
+    for thread in threads:
+        thread.join()
 
     passed, failed, known_failed = [], [], []
-    workers = max(1, min(args.jobs // 2, len(args.targets)))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        for target, code, results, log in pool.map(lambda t: run_target(t, log_dir), args.targets):
-            if not results:
-                failed.append((target, f"no test ran (exit {code}), see {log}"))
-                continue
-            for name, verdict, reason in results:
-                if verdict == "PASS":
-                    passed.append(name)
-                elif name in known:
-                    known_failed.append((name, known[name]))
-                else:
-                    failed.append((name, reason))
-            if code != 0 and all(v == "PASS" for _, v, _ in results):
-                failed.append((target, f"exit {code} after passing tests, see {log}"))
-
+    for name, verdict, reason in run.results:
+        if verdict == "PASS":
+            passed.append(name)
+        elif name in known:
+            known_failed.append((name, known[name]))
+        else:
+            failed.append((name, reason))
+    failed += run.problems
+    if run.times:
+        total = sum(cpu for _, cpu in run.times)
+        slowest = max(run.times, key=lambda t: t[1])
+        print(f"top list: {len(run.times)} tests, {total / 60:.1f} CPU minutes, longest {slowest[0]} "
+              f"{slowest[1]:.0f} s")
     for name, reason in failed:
         print(f"FAILED {name}: {reason}")
     for name, reason in known_failed:

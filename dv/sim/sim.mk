@@ -1,7 +1,8 @@
 # Top-level Verilator testbench: build, test list and measurements
 # Run from the repository root, either included by the Makefile or with make -f dv/sim/sim.mk
 
-SIM_DIR ?= build/sim
+BUILD ?= build
+SIM_DIR ?= $(BUILD)/sim
 SIM_BIN := $(SIM_DIR)/bressay_sim
 SIM_SRCS := $(filter-out dv/sim/selftest.cpp,$(wildcard dv/sim/*.cpp))
 SIM_HDRS := $(wildcard dv/sim/*.h)
@@ -13,39 +14,40 @@ TOP_JOBS ?= 4
 TOP_LIST ?= dv/tests/cases/top.list
 TOP_KNOWN ?= dv/tests/cases/top_known.list
 SIM_TRACE ?= 0
+# The one harness build counts line, branch and cover-point coverage, so that make test and
+# make coverage share it; SIM_COV=0 builds it without
+SIM_COV ?= 1
 VERILATOR ?= verilator
 SIM_CXX ?= g++
+JOBS ?= $(shell nproc)
 
 SIM_TRACE_FLAGS := $(if $(filter 1,$(SIM_TRACE)),--trace-fst -CFLAGS -DBFT_TRACE,)
 
-SIM_VFLAGS := --cc --exe --build -O1 -j $(SIM_JOBS) \
+SIM_COV_FLAGS := $(if $(filter 1,$(SIM_COV)),--coverage-line --coverage-user,)
+
+# The one-time set-up code (coverage point tables above all) is huge and runs once, so it is
+# compiled without optimisation; -O1 elsewhere runs as fast as -O2 here and builds sooner.
+SIM_VFLAGS := --cc --exe --build -O1 -j $(SIM_JOBS) $(SIM_COV_FLAGS) \
   --x-assign unique --x-initial unique --assert \
   --top-module bft_top -Wno-fatal -Wno-lint -Wno-style \
   -f rtl/bft.f $(SIM_SVA) \
-  -CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/sim -I$(CURDIR)/sw/include" \
+  -CFLAGS "-std=c++17 -I$(CURDIR)/dv/sim -I$(CURDIR)/sw/include" \
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0" \
   $(SIM_TRACE_FLAGS) -Mdir $(SIM_DIR)/obj -o ../bressay_sim
 
 .PHONY: sim test-top measure sim-selftest
 
 sim: $(SIM_BIN)
 
-$(SIM_BIN): $(SIM_SRCS) $(SIM_HDRS) $(SIM_RTL) $(SIM_SVA) rtl/bft.f sw/include/bft_regs.h
+$(SIM_BIN): $(SIM_SRCS) $(SIM_HDRS) $(SIM_RTL) $(SIM_SVA) rtl/bft.f sw/include/bft_regs.h dv/sim/sim.mk
 	@mkdir -p $(SIM_DIR)
+	rm -rf $(SIM_DIR)/src && mkdir -p $(SIM_DIR)/src && cp -r rtl $(SIM_DIR)/src/
 	$(VERILATOR) $(SIM_VFLAGS) $(abspath $(SIM_SRCS))
 
-# Each test prints one RESULT line; a failure listed in the known-issues file does not fail the target
-test-top: $(SIM_BIN)
-	@mkdir -p $(SIM_DIR)/logs
-	@grep -v '^#' $(TOP_LIST) | grep -v '^ *$$' | \
-	  xargs -P $(TOP_JOBS) -L 1 sh -c '$(SIM_BIN) --test "$$0" "$$@" +verilator+rand+reset+2 \
-	    > $(SIM_DIR)/logs/$$0.log 2>&1; grep "^RESULT" $(SIM_DIR)/logs/$$0.log || \
-	    echo "RESULT top/$$0 FAIL no result line (see $(SIM_DIR)/logs/$$0.log)"' \
-	  | tee $(SIM_DIR)/top_results.txt
-	@awk -v known=$(TOP_KNOWN) ' \
-	  BEGIN { while ((getline l < known) > 0) { split(l, w, " "); if (w[1] !~ /^#/ && w[1] != "") k["top/" w[1]] = 1 } } \
-	  /^RESULT/ { if ($$3 == "PASS") p++; else { n++; if (!($$2 in k)) { u++; print "unexpected failure: " $$2 } } } \
-	  END { printf "%d passed, %d failed\n", p, n; if (u) { print u " failures are not in the known-issues list"; exit 1 } }' \
-	  $(SIM_DIR)/top_results.txt
+# Each test prints one RESULT line; a failure listed in the known-issues files does not fail the
+# target. The tests run in list order on $(JOBS) slots, and their coverage files go to $(SIM_DIR)/dat.
+test-top:
+	python3 scripts/run_tests.py --jobs $(JOBS) --sim-dir $(SIM_DIR) --top $(if $(filter 1,$(SIM_COV)),--coverage,)
 
 # Measurements of the targets. Each run must exit 0 and print at least one figure; a crash, a missed
 # target (the run throws and prints RESULT ... FAIL) or a run that prints no figure fails its target.
@@ -61,7 +63,8 @@ MEASURE_SHORT_NAND := --t-read 100 --t-prog 200 --t-erase 500 --t-xfer 2
 define sim_measure
 	@mkdir -p $(SIM_DIR)/logs
 	@log=$(SIM_DIR)/logs/$(1).log; \
-	  $(SIM_BIN) $(2) --tag $(1) +verilator+rand+reset+2 > $$log 2>&1; rc=$$?; \
+	  $(SIM_BIN) $(2) --tag $(1) +verilator+rand+reset+2 \
+	    +verilator+coverage+file+$(SIM_DIR)/logs/$(1).dat > $$log 2>&1; rc=$$?; \
 	  grep -E '^(MEASURE|REPORT|RESULT)' $$log; \
 	  if [ $$rc -ne 0 ]; then echo "$(1): FAIL, exit $$rc (see $$log)"; exit 1; fi; \
 	  if ! grep -qE '^(MEASURE|REPORT)' $$log; then echo "$(1): FAIL, no figure printed (see $$log)"; exit 1; fi; \
@@ -111,3 +114,31 @@ sim-selftest: $(SIM_DIR)/model_selftest
 $(SIM_DIR)/model_selftest: dv/sim/selftest.cpp $(SIM_MODEL_SRCS) $(SIM_HDRS)
 	@mkdir -p $(SIM_DIR)
 	$(SIM_CXX) -O1 -std=c++17 -Wall -Idv/sim -Isw/include -o $@ dv/sim/selftest.cpp $(SIM_MODEL_SRCS)
+
+# Power-cut soak, outside CI: the requirement's mixed 70/30 run with reconfiguration every 100,000
+# cycles and 50 power cuts, on three seeds, each with every recovery check and audit. It builds its
+# own harness without coverage counters and runs the seeds side by side.
+SOAK_DIR ?= $(BUILD)/soak
+SOAK_SEEDS ?= 3 4 5
+SOAK_ARGS ?= --workload mixed70 --reconfig-every 100000 --powercuts 50
+SOAK_TESTS ?=
+
+.PHONY: soak
+soak:
+	@$(MAKE) --no-print-directory sim SIM_DIR=$(SOAK_DIR) SIM_COV=0 SIM_JOBS=$(SIM_JOBS)
+	@mkdir -p $(SOAK_DIR)/logs
+	@status=0; pids=""; \
+	  for seed in $(SOAK_SEEDS); do \
+	    $(SOAK_DIR)/bressay_sim $(SOAK_ARGS) --seed $$seed --tag soak_seed$$seed +verilator+rand+reset+2 \
+	      > $(SOAK_DIR)/logs/seed$$seed.log 2>&1 & pids="$$pids $$!"; \
+	  done; \
+	  for test in $(SOAK_TESTS); do \
+	    $(SOAK_DIR)/bressay_sim --test $$test +verilator+rand+reset+2 \
+	      > $(SOAK_DIR)/logs/$$test.log 2>&1 & pids="$$pids $$!"; \
+	  done; \
+	  for pid in $$pids; do wait $$pid || status=1; done; \
+	  for log in $(SOAK_DIR)/logs/*.log; do \
+	    grep -E '^(REPORT|RESULT)' $$log || { echo "soak: FAIL, no result line in $$log"; status=1; }; \
+	    grep -qE '^RESULT .* PASS' $$log || status=1; \
+	  done; \
+	  if [ $$status -ne 0 ]; then echo "soak: FAIL"; exit 1; fi; echo "soak: PASS"
