@@ -16,8 +16,10 @@ import os
 import random
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 
 TABLE = "dv/mutants/mutants.tsv"
 TEST_FOR = {"wbuf": "unit-wbuf_alloc", "alloc": "unit-wbuf_alloc", "ddr_arb": "unit-mapc"}
@@ -128,14 +130,28 @@ def run_one(row, base):
     indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"]
     open(path, "w").write("\n".join(lines))
-    try:
-        proc = subprocess.run(["make", "--no-print-directory", row["test"]], cwd=copy,
-                              capture_output=True, text=True, timeout=TIMEOUT_S)
-        output, code = proc.stdout + proc.stderr, proc.returncode
-    except subprocess.TimeoutExpired:
-        shutil.rmtree(copy, ignore_errors=True)
-        return row, "FAIL wall-clock time-out, not a kill"
+    # The test's output is read as it comes, and the run stops at its first failure, because one
+    # failing check kills the mutant and the rest of the unit's tests would only cost time.
+    proc = subprocess.Popen(["make", "--no-print-directory", row["test"]], cwd=copy,
+                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                            errors="replace", start_new_session=True)
+    timer = threading.Timer(TIMEOUT_S, lambda: os.killpg(proc.pid, signal.SIGKILL))
+    timer.start()
+    output, stopped = [], None
+    for line in proc.stdout:
+        output.append(line)
+        if re.search(r"Assertion failed in \S+|^RESULT \S+ FAIL", line):
+            stopped = line
+            os.killpg(proc.pid, signal.SIGKILL)
+            break
+    proc.stdout.close()
+    code = proc.wait()
+    timed_out = not timer.is_alive() and stopped is None and code == -signal.SIGKILL
+    timer.cancel()
     shutil.rmtree(copy, ignore_errors=True)
+    output = "".join(output)
+    if timed_out:
+        return row, "FAIL wall-clock time-out, not a kill"
     # a bound assertion stops the simulation before any RESULT line
     assertion = re.search(r"Assertion failed in (\S+)", output)
     if assertion:
