@@ -30,12 +30,15 @@ beside its verifier as ``<model>.log``.
    model             states     rules fired  wall time
    ================= ========== ============ ==========
    map_protocol      887,790    4,023,316    181 s
-   mapc_pipeline     373,058    1,634,915    228 s
+   mapc_pipeline     549,046    1,430,920    141 s
    ================= ========== ============ ==========
 
 Both finish with no error, no deadlock and every liveness property proved.
-The times are from ``make model`` on a machine shared with other builds. Run
-alone, the pipeline model takes about 60 seconds.
+The times are from ``make model`` on a machine shared with other builds, and
+the pipeline model took 269 s in another run there under heavier load. That
+model grew with the select stage and the MSHR events. Its result stream stalls
+only in a cycle in which it offers a result, as the RTL's does, which keeps it
+inside the limit.
 
 Map protocol model
 ------------------
@@ -113,20 +116,33 @@ non-allocating GC CAS on one of five entries, or none), which DDR transaction
 completes (or none) and whether the result stream stalls. The run accepts
 three requests. Segment A starts clean in way 0 and segment B dirty in way 1.
 
-The stages are arbitration, tag read, way compare with MSHR match, row read,
-compute and row write with the result. Arbitration serves a GC beat, then MSHR
+The stages are arbitration, tag read, way compare with MSHR match, select,
+row read, compute and row write with the result. The way compare registers
+the MSHR that owns the request's segment and the way that holds it, and the
+select stage acts on what was registered: it joins the list, hits, or
+allocates an MSHR and takes a victim way. Only the select stage changes tags
+and MSHRs, and its change of a cycle is merged into the result that the way
+compare registers in that cycle (the model's ``BYPASS`` constant turns this
+forward off). Arbitration serves a GC beat, then MSHR events, then MSHR
 replays, then a new request. A request answers with the old value of its
-entry. The way compare marks a line dirty when a write hits it, as the RTL
+entry. The select stage marks a line dirty when a write hits it, as the RTL
 does.
+
+Three MSHR events pass the pipeline like requests and act in the select
+stage: the choice of a way for an MSHR that found none free, a landed fill
+(the line becomes valid and the MSHR starts replaying), and a release. An MSHR
+has at most one event in flight, and the select stage checks the event's
+condition again, so a release whose list gained a request meanwhile is
+dropped, and a GC fence that gained one becomes a normal miss.
 
 Fills and eviction write-backs do not pass the stages. A line engine beside
 them reads one victim row and writes one fill row a cycle, each side serving
 one MSHR at a time. An engine access takes a bank only in a cycle when no pass
 reads or writes that bank, and a row only when no pass in the row read,
 compute or row write stage holds it. A fill starts once its segment is back
-and the victim has been read out, and it marks the line valid after its last
-row. A victim way is chosen among the ways that no MSHR holds, so passes
-accepted before the eviction can still be on it. Each result is checked
+and the victim has been read out, and after its last row it marks the MSHR
+landed, for the fill event. A victim way is chosen among the ways that no
+MSHR holds, so passes accepted before the eviction can still be on it. Each result is checked
 against a reference map that is applied in acceptance order, so the model finds
 stale reads, lost updates and results out of segment order. Every request must
 be answered exactly once, the array and DDR must equal the reference map
@@ -155,7 +171,11 @@ why the budget is two.
   relocation CAS covers it.
 - The pipeline model has one set, no CLEAN, segment UNMAP or RAW WRITE, no GC
   LOOKUP (it is the GC CAS without a write) and a fixed victim choice (the
-  lowest idle way) in place of pseudo-LRU. The line engine moves rows, not
+  lowest idle way) in place of pseudo-LRU. The RTL's select stage also waits
+  for write credits, which the model leaves out, and the RTL's one-cycle lag
+  of the free MSHR pick after a release is not modelled. An MSHR that found
+  no free way takes one through an event in the model, where the RTL replays
+  the request that waits on it. The line engine moves rows, not
   DDR beats, so the MSHR buffer and its bank conflicts are not modelled, and
   its sides serve MSHRs in index order rather than in eviction order. The
   rule that gives a bank to an engine access after three cycles of waiting is
@@ -217,10 +237,10 @@ Map cache pipeline:
 15. A request that reaches way compare while an MSHR exists for its segment
     joins the MSHR's list, even if the tag already hits.
 16. An MSHR is freed only when its list is empty and its last replay has
-    passed way compare.
+    passed the select stage.
 17. A new request is admitted only while free MSHRs outnumber the new requests
-    in tag read and way compare, so way compare never waits for an MSHR and
-    replays are never blocked behind a miss.
+    in tag read, way compare and select, so the select stage never waits for
+    an MSHR and replays are never blocked behind a miss.
 18. A GC access that misses takes an MSHR as a fence without a way. It reads
     one beat, passes the pipeline with that beat and writes one strobed beat.
     After the write response the MSHR becomes a normal miss if requests joined
@@ -236,6 +256,14 @@ Map cache pipeline:
 22. A fill starts only after the line engine has read out its victim. The unit
     testbench found this case (a write-back queued behind others while the
     fill's segment came back), not the model.
+23. Every change of a tag or an MSHR, a fill's valid line and an MSHR release
+    included, is made by the select stage, and the change it makes in a cycle
+    is forwarded into what the way compare registers in that cycle. With the
+    forward off, the checker finds a request that hits a way whose tag the
+    select stage dropped for a victim in the cycle the request left the way
+    compare. The unit testbench shows the release case of the same rule: a
+    copy of the RTL without the forward of a release makes an UPDATE join a
+    free MSHR (``dr26_fill_stage``).
 
 Directed tests
 --------------
@@ -294,6 +322,10 @@ their test in ``make unit-mapc`` (``tb_mapc``).
    22   Dirty evictions queued behind a slow write     The fill waits for its victim's write-back;
         channel while the fill's segment comes back    DDR holds every written-back value
                                                        (``cex_evict_inflight``).
+   23   Miss to C, then an UPDATE to C swept so that   Every result of C matches the map model, and
+        the fill's landing, the fill event and the     the sweep reaches each pairing of fill step
+        release meet it in arbitration, tag read,      and UPDATE stage (``dr26_fill_stage``).
+        compare and select
    ==== ============================================== ==============================================
 
 ``cex_evict_inflight`` fills a set, leaves one way cached behind seven pending

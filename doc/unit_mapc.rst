@@ -19,13 +19,13 @@ The RTL is split by function:
    * - ``bft_mapc``
      - client arbitration, tag read stage, events, the other parts
    * - ``bft_mapc_way``
-     - way compare, actions, pass expansion, write credits
+     - way compare, select, actions, pass expansion, write credits
    * - ``bft_mapc_walk``
      - CLEAN_ALL and INVAL_ALL walk
    * - ``bft_mapc_tag``
-     - tag RAM, line state, pseudo-LRU, write-back table
+     - tag RAM and the held tag word, line state, pseudo-LRU, write-back table
    * - ``bft_mapc_mshr``
-     - MSHRs, request lists, replay engine
+     - MSHRs, request lists, replay engine, fill and release events
    * - ``bft_mapc_line``
      - line engine: eviction write-backs and fills
    * - ``bft_mapc_data``
@@ -36,11 +36,12 @@ The RTL is split by function:
 Pipeline
 --------
 
-Every operation passes six stages. The way compare turns it into zero or more
-row passes, one per 256-bit row the operation touches, and the later stages
-handle one pass a cycle. Whole lines (fills and eviction write-backs) do not
-pass through these stages. The line engine moves them beside the passes, so a
-miss costs the pipeline one slot at the way compare and one replay.
+Every operation passes seven stages. The select stage turns it into zero or
+more row passes, one per 256-bit row the operation touches, and the later
+stages handle one pass a cycle. Whole lines (fills and eviction write-backs) do
+not pass through these stages. The line engine moves them beside the passes,
+so a miss costs the pipeline one slot at the select stage, one replay and two
+event slots (the landed fill and the release of its MSHR).
 
 .. list-table::
    :header-rows: 1
@@ -56,9 +57,13 @@ miss costs the pipeline one slot at the way compare and one replay.
      - reads the set's 8 tags (one 144-bit word)
      - RAM address
    * - way compare
-     - 8 tag compares, MSHR and write-back table match, pseudo-LRU victim,
-       action and first pass
-     - 25-bit equality over 32 MSHRs, then the action select
+     - 8 tag compares, line state of the set, MSHR and write-back table
+       match, registered with the select stage's change of the same cycle
+     - 25-bit equality over 32 MSHRs, then the forward mux
+   * - select
+     - pseudo-LRU victim, action, first pass, tag, line state and MSHR
+       changes
+     - victim pick, then the action and the credit check
    * - row read
      - row buffer match, bank grant against the line engine, array bank or
        MSHR buffer read
@@ -67,7 +72,7 @@ miss costs the pipeline one slot at the way compare and one replay.
      - forwarding, entry compare and replace, unmap mask, write beat
      - 256-bit 4:1 select and one 32-bit compare
    * - row write and result
-     - row buffer write, result register
+     - row buffer write, two-entry result register
      - register
 
 The six clients are arbitrated round robin into a two-entry client slice
@@ -80,15 +85,86 @@ pipeline able to take it goes straight on to the tag read, so the slice adds
 no latency.
 
 The arbitration order into the pipeline is: write-response results, walker
-result, replays, walker steps, then the head of the client slice. Internal
-sources are bounded by the misses that clients cause, so no client waits
-forever. The head of the slice enters only while at least as many MSHRs and
-list entries are free as client requests could still need them ahead of the
-way compare, so the way compare never finds the MSHRs full, and only while no
-CLEAN_ALL or INVAL_ALL walk holds the barrier.
+result, MSHR events, replays, walker steps, then the head of the client slice.
+Internal sources are bounded by the misses that clients cause, so no client
+waits forever. The head of the slice enters only while at least as many MSHRs
+and list entries are free as client requests could still need them ahead of
+the select stage (in tag read, compare and select), so the select stage never
+finds the MSHRs full, and only while no CLEAN_ALL or INVAL_ALL walk holds the
+barrier.
+
+Compare and select
+------------------
+
+The compare stage reads the state that decides an operation: the eight tags
+of its set, the set's valid, dirty and pending flags and pseudo-LRU bits, the
+MSHR that owns its segment and the write-back table entry of its segment. It
+registers the compare results, and the select stage acts on them a cycle
+later. The select stage is the only place where that state changes, one
+operation a cycle, so the only change a registered result can miss is the one
+that the operation ahead makes in the cycle this operation moves from compare
+to select. That change is forwarded into the registers as the operation moves
+on:
+
+.. list-table::
+   :header-rows: 1
+
+   * - change in select
+     - forwarded when
+     - registered result
+   * - tag written for a victim
+     - same set
+     - the whole tag word, and the victim way's compare becomes the
+       equality of the two operations' tags
+   * - valid, dirty or pending flag or pseudo-LRU bits
+     - same set
+     - the set's new flags and bits
+   * - MSHR allocated
+     - same segment
+     - match on the new MSHR
+   * - MSHR released
+     - the matched MSHR
+     - no match
+   * - write-back table entry allocated
+     - the victim is the operation's segment
+     - match on the new entry
+
+While an operation waits in compare, the tag RAM output holds, and a tag word
+written to its set replaces it in a held register, so the compare reads the
+current tags however long it waits. A write-back table entry can be freed by
+its write response while an operation waits in select, so the dependency that
+an allocated MSHR records is checked against the entry's valid flag in select.
+
+A fill and an MSHR release change the line state and the MSHRs, so they enter
+arbitration as events and take effect in select like any operation. When the
+line engine has written the last row of a fill, the MSHR is marked landed. The
+MSHR block offers one event per MSHR at a time, landed fills before releases,
+picked from registered flags. The fill event sets the line valid and clean and
+the MSHR filled, and only then does the replay engine stream the list. The
+release event frees an MSHR whose list is empty, whose holds are released and
+that the replay engine does not serve, and clears the line's pending flag. The
+select stage checks these conditions again, because a request may join the
+list between the offer and the select, and drops the event if they no longer
+hold. Without this, a fill that landed and released MSHR ``m`` in the cycle an
+UPDATE that had matched ``m`` moved from compare to select would let the
+UPDATE join a free or reused MSHR and lose its write. Internal progress of an
+MSHR (read sent, data in, victim read out) does not pass the pipeline, because
+no compare result depends on it. The select stage reads the mode of a
+replayed request's MSHR directly.
+
+The free MSHR for the next allocation, and the MSHR that the replay engine
+takes next, are picked a cycle ahead from registered flags. The free pick
+keeps a second choice that skips the current one, for the cycle in which the
+current one is taken. A release shows in the free pick one cycle late, which
+the admission count covers, since a client request needs three cycles from
+arbitration to select. A freed line wakes the MSHRs that wait for a way one
+cycle after its release.
 
 A result moves out of the result stage only when every consumer ready is
-high. Passes that produce no result (write-back rows of CLEAN and of the walk,
+high. The result stage has a second entry, and a pass leaves the compute stage
+while that entry is free, so the consumer readies stop at the result stage and
+never reach the select stage or arbitration. A COPY row leaves compute only
+when both entries are empty. Passes that produce no result (write-back rows of CLEAN and of the walk,
 copy rows) retire from the compute stage and do not wait for the result stage.
 The line engine never waits for the result stage, so fills and evictions
 progress while consumers stall.
@@ -131,7 +207,7 @@ Line engine
 The line engine has two sides that run at the same time, each on one line at a
 time.
 
-* The write-back side takes eviction jobs in the order the way compare queued
+* The write-back side takes eviction jobs in the order the select stage queued
   them. It reads the eight rows of the victim into a 16-beat buffer of its own
   and then queues the burst. A job starts only with room for all eight beats,
   so a burst is always complete when it is offered.
@@ -160,8 +236,8 @@ slots, and the others overlap with hits on the other seven banks.
 Misses and MSHRs
 ----------------
 
-The way compare sees the tags, the line state (valid, dirty, pending per line,
-in flops) and the 32 MSHRs. A request to a segment that has an MSHR joins that
+The select stage sees the tags, the line state (valid, dirty, pending per line,
+in flops) and the 32 MSHRs, as the compare stage registered them. A request to a segment that has an MSHR joins that
 MSHR's list, even if the line is already filled, so per-segment order is
 acceptance order. Otherwise it hits, or it allocates an MSHR:
 
@@ -191,16 +267,17 @@ acceptance order. Otherwise it hits, or it allocates an MSHR:
 
 MSHR rules:
 
-* At most one MSHR per segment. Only the way compare allocates, one request a
-  cycle, so the next request already sees the new MSHR.
+* At most one MSHR per segment. Only the select stage allocates, one request
+  a cycle, and the allocation is forwarded to the request behind it.
 * A list is replayed in append order. A filled MSHR streams its list; any other
-  MSHR replays one request at a time, because the way compare may send that
+  MSHR replays one request at a time, because the select stage may send that
   request back: a non-allocating request whose rows are not in the MSHR buffer
   starts a new read, and an allocating request behind a non-allocating one
   turns the MSHR into a fill (it takes a way and fetches the whole segment).
 * An MSHR frees only when its list is empty, no replay of it is in flight and
-  its hold count is zero. The hold count covers passes still reading its
-  buffer and its own strobed writes until their write response.
+  its hold count is zero, and only through its release event. The hold count
+  covers passes still reading its buffer and its own strobed writes until
+  their write response.
 * A read for a segment waits until every write of that segment has its write
   response. An evicted segment is kept in a 16-entry write-back table until its
   response, and an MSHR allocated for it records the dependency. A
@@ -208,8 +285,8 @@ MSHR rules:
 * A non-allocating request that changed the segment drops the MSHR buffer, so
   the next request reads DDR again.
 * A fill starts only once the line engine has read out the victim of its
-  MSHR, and the line is valid and the MSHR filled only after the fill's last
-  row is in the array.
+  MSHR, and the line is valid and the MSHR filled only when the fill event
+  passes the select stage, after the fill's last row is in the array.
 
 The MSHR buffer is four ``bft_ram_1p`` banks of 64 x 256 bits (two rows per
 MSHR per bank). Read beats are written the cycle after they arrive and have
@@ -227,6 +304,10 @@ When requests meet
      - each sees the previous one's result, through the row buffer
    * - a request to a segment with a fill outstanding
      - joins the list and replays after the fill in acceptance order
+   * - a fill lands, or its MSHR is released, while a request to the segment
+       is in arbitration, tag read, compare or select
+     - the request either joins the list before the release, which the
+       select stage then drops, or sees the released MSHR and hits the line
    * - a host UPDATE behind a GC_CAS that missed on the same segment
      - the GC_CAS completes first (one-beat read, strobed write), then the
        MSHR becomes a fill after the write response and the UPDATE replays on
@@ -292,7 +373,7 @@ all MSHRs to drain, then visits each set once.
 AXI SLVERR or DECERR on a read beat or a write response sets ``mapc_fatal``,
 which holds until reset, and pulses ``mapc_events[BFT_MEV_AXI_ERROR]``. The
 data is used as returned. ``mapc_events`` also pulses HIT and MISS for every
-client request at the way compare and WRITEBACK for every dirty-line burst.
+client request at the select stage and WRITEBACK for every dirty-line burst.
 
 DDR traffic
 -----------
@@ -301,15 +382,18 @@ Reads are accepted only against an open request, so ``m_ddr_r_ready`` stays
 high while reads are outstanding and never waits on the result stream. Write
 bursts are offered on ``m_ddr_aw`` and ``m_ddr_w`` only once all their beats
 are buffered, so the W beats of an accepted address never wait either. The
-pipeline's beats (16, reserved at the way compare) and the line engine's
+pipeline's beats (16, reserved at the select stage) and the line engine's
 beats (16, two bursts) sit in separate buffers, but their bursts share one
-queue of 16, reserved at the way compare. That queue keeps a CLEAN and a later
+queue of 16, reserved at the select stage. That queue keeps a CLEAN and a later
 eviction of the same segment in the order they read the array, so DDR ends
 with the newer data. The copy engine has its own 8-row buffer and looks up
-one BUFRES slot a cycle on ``pv_rd``. A COPY row leaves the compute stage only
-once the result stage is free, like a row with a result, so every UPDATE
-result ahead of it has reached ``bft_wbuf`` before the first ``pv_rd`` of the
-row.
+one BUFRES slot a cycle on ``pv_rd``. ``pv_rd_valid`` and ``pv_rd_slot`` are
+registers, and the ``pv_rd_value`` that ``bft_wbuf`` returns a cycle later is
+registered before it replaces the entry, so the slot lookups of a row follow
+one a cycle and the row leaves three cycles after its last lookup. A COPY row
+leaves the compute stage only once both entries of the result stage are
+empty, so every UPDATE result ahead of it has reached ``bft_wbuf`` before the
+first ``pv_rd`` of the row.
 
 ``bft_ddr_arb`` gives client i AXI ID i (``awsize`` = ``arsize`` = 5, INCR).
 Reads are granted round robin with several outstanding per client, and read
@@ -375,6 +459,12 @@ test when requests or results wait and nothing is accepted or answered for
    * - cex_wb_read_order, cex_row_forward, cex_bank_write_read,
        cex_fill_join, cex_replay_tail, cex_evict_inflight
      - the Murphi counterexamples, as listed in the model-checking document
+   * - dr26_fill_stage
+     - a miss, then an UPDATE and a LOOKUP to its segment, swept over 90
+       arrival times with a 24-cycle DDR read. It fails unless the sweep
+       reaches every pairing of a fill step (the line engine's last row, the
+       fill event in select, the release in select) with the UPDATE in
+       arbitration, tag read, compare and select
    * - throughput
      - host LOOKUP 55%, UPDATE 40%, CAS 5%
    * - throughput_read
@@ -408,27 +498,28 @@ the hit rate leaves 0.85 to 0.95. Measured by ``make unit-mapc``:
      - MSHRs in use, average
      - AXI beats a cycle (read and write)
    * - host LOOKUP, UPDATE, CAS
-     - 0.79
+     - 0.73
      - 0.88
-     - 27.7
-     - 1.08
+     - 23.5
+     - 0.97
    * - reads only
-     - 0.81
-     - 0.88
-     - 26.7
-     - 0.81
-   * - all writes (UPDATE and CAS)
-     - 0.71
-     - 0.88
+     - 0.73
+     - 0.89
      - 22.5
-     - 1.22
+     - 0.70
+   * - all writes (UPDATE and CAS)
+     - 0.69
+     - 0.88
+     - 22.1
+     - 1.18
 
 A one-unit read command needs one request and a one-unit write two (the
 UPDATE and the flip CAS), so one command every 4 cycles needs 0.25 to 0.5
 requests a cycle. With fills and write-backs as passes, a miss would cost
-about 18 pass slots. With the line engine it costs two, and the all-write mix
-is held by the write side: nearly every victim is
-dirty, so a miss also costs an eight-beat burst, and the 16 write bursts that
-may wait for their response (100 cycles in the testbench's DDR model) run out
-first. The read mix is held by the 32 MSHRs, each busy for about 270 cycles
-around its 220-cycle read.
+about 18 pass slots. With the line engine it costs four (the select, the
+replay, the fill event and the release), and the all-write mix is held by the
+write side: nearly every victim is dirty, so a miss also costs an eight-beat
+burst, and the 16 write bursts that may wait for their response (100 cycles in
+the testbench's DDR model) run out first. In the read mix every miss holds an
+MSHR for about 270 cycles around its 220-cycle read, and the events of a miss
+take slots that hits would otherwise use.

@@ -8,8 +8,10 @@ const
   WAYS: 2;
   MSHRS: 2;
   TXNS: 4;
-  STAGES: 5;
+  STAGES: 6;
   INIT: OPS + 1;
+  -- false drops the forward of the select stage's change into the compare result
+  BYPASS: true;
   CHOICES: 15;
 
 type
@@ -32,7 +34,7 @@ type
   row_data_t: array[ent_t] of val_t;
   seg_data_t: array[row_t] of row_data_t;
 
-  kind_t: enum { K_LOOKUP, K_UPDATE, K_GCCAS };
+  kind_t: enum { K_LOOKUP, K_UPDATE, K_GCCAS, K_EV_WAY, K_EV_FILL, K_EV_FREE };
 
   -- A request carries its id
   op_r: record
@@ -49,6 +51,8 @@ type
     replay: boolean;
     bypass: boolean;
     data: row_data_t;
+    cmp_m: mshr_opt_t;
+    cmp_w: way_opt_t;
   end;
 
   req_r: record
@@ -59,7 +63,7 @@ type
     expect: val_t;
   end;
 
-  mshr_state_t: enum { M_FREE, M_BYPASS_READ, M_BYPASS_RUN, M_BYPASS_WRITE, M_MISS, M_REPLAY };
+  mshr_state_t: enum { M_FREE, M_BYPASS_READ, M_BYPASS_RUN, M_BYPASS_WRITE, M_MISS, M_REPLAY, M_DONE };
 
   mshr_r: record
     st: mshr_state_t;
@@ -77,6 +81,8 @@ type
     fill: seg_data_t;
     gc: id_t;
     beat: row_data_t;
+    landed: boolean;
+    ev_sent: boolean;
   end;
 
   txn_kind_t: enum { T_READ_SEG, T_READ_ROW, T_WRITE_SEG, T_WRITE_ENT };
@@ -153,11 +159,11 @@ begin
   return k = K_LOOKUP | k = K_UPDATE | k = K_GCCAS;
 end;
 
-function mshr_of(s: seg_t): mshr_opt_t;
+function mshr_in(ms: array[mshr_t] of mshr_r; s: seg_t): mshr_opt_t;
 begin
   for m: mshr_t do
-    if mshr[m].st != M_FREE then
-      if mshr[m].seg = s then
+    if ms[m].st != M_FREE then
+      if ms[m].seg = s then
         return m;
       end;
     end;
@@ -165,16 +171,26 @@ begin
   return MSHRS;
 end;
 
-function hit_way(s: seg_t): way_opt_t;
+function hit_in(tv: array[way_t] of boolean; ts: array[way_t] of seg_t; s: seg_t): way_opt_t;
 begin
   for w: way_t do
-    if tag_valid[w] then
-      if tag_seg[w] = s then
+    if tv[w] then
+      if ts[w] = s then
         return w;
       end;
     end;
   end;
   return WAYS;
+end;
+
+function hit_way(s: seg_t): way_opt_t;
+begin
+  return hit_in(tag_valid, tag_seg, s);
+end;
+
+function is_event(k: kind_t): boolean;
+begin
+  return k = K_EV_WAY | k = K_EV_FILL | k = K_EV_FREE;
 end;
 
 function free_mshrs(): 0..MSHRS;
@@ -189,11 +205,11 @@ begin
   return n;
 end;
 
-function new_in_front(): 0..2;
-var n: 0..2;
+function new_in_front(): 0..3;
+var n: 0..3;
 begin
   n := 0;
-  for i: 1..2 do
+  for i: 1..3 do
     if stage[i].valid then
       if is_request(stage[i].kind) & !stage[i].replay & !stage[i].bypass then
         n := n + 1;
@@ -221,7 +237,7 @@ end;
 function row_held(st: array[stage_t] of op_r; w: way_t; r: row_t): boolean;
 begin
   for i: stage_t do
-    if i >= 3 then
+    if i >= 4 then
       if st[i].valid then
         if is_request(st[i].kind) & !st[i].bypass then
           if st[i].way = w & st[i].row = r then
@@ -235,15 +251,15 @@ begin
 end;
 
 -- A bank is busy in a cycle when the row read or the row write of a pass uses it
-function bank_busy(st: array[stage_t] of op_r; rd3: boolean; wr5: boolean; r: row_t): boolean;
+function bank_busy(st: array[stage_t] of op_r; rd4: boolean; wr6: boolean; r: row_t): boolean;
 begin
-  if rd3 then
-    if st[3].row = r then
+  if rd4 then
+    if st[4].row = r then
       return true;
     end;
   end;
-  if wr5 then
-    if st[5].row = r then
+  if wr6 then
+    if st[6].row = r then
       return true;
     end;
   end;
@@ -275,6 +291,8 @@ begin
   undefine o.replay;
   undefine o.bypass;
   undefine o.data;
+  undefine o.cmp_m;
+  undefine o.cmp_w;
 end;
 
 procedure clear_mshr(m: mshr_t);
@@ -294,6 +312,8 @@ begin
   undefine mshr[m].fill;
   undefine mshr[m].gc;
   undefine mshr[m].beat;
+  mshr[m].landed := false;
+  mshr[m].ev_sent := false;
 end;
 
 procedure clear_txn(t: txn_t);
@@ -424,28 +444,73 @@ begin
   next_id := 1;
 end;
 
--- One clock: input choice, one DDR completion and result-stream backpressure
+-- A way is taken for MSHR m in the select stage: the victim's tag is dropped at
+-- once, and a dirty victim is written back by the line engine
+procedure choose_way(m: mshr_t);
+var w: way_opt_t;
+begin
+  w := WAYS;
+  for x: way_t do
+    if w = WAYS & !way_busy(x) then
+      w := x;
+    end;
+  end;
+  if w != WAYS then
+    mshr[m].way := w;
+    mshr[m].wb_need := tag_valid[w] & dirty[w];
+    mshr[m].fill_rows := 0;
+    if tag_valid[w] & dirty[w] then
+      wb_pending[tag_seg[w]] := true;
+      mshr[m].victim_seg := tag_seg[w];
+      mshr[m].wb_rows := 0;
+    end;
+    tag_valid[w] := false;
+    undefine tag_seg[w];
+    dirty[w] := false;
+  end;
+end;
+
+-- A GC fence with requests behind it becomes a normal miss without a way
+procedure miss_again(m: mshr_t);
+begin
+  mshr[m].st := M_MISS;
+  mshr[m].way := WAYS;
+  mshr[m].fill_back := false;
+  mshr[m].read_sent := false;
+  mshr[m].wb_need := false;
+  undefine mshr[m].gc;
+  undefine mshr[m].beat;
+end;
+
+function any_free_way(): boolean;
+begin
+  return exists x: way_t do !way_busy(x) end;
+end;
+
+-- One clock: input choice, one DDR completion and result-stream backpressure.
+-- The result stream can only stall a cycle in which it offers a result.
 ruleset c: choice_t; d: txn_opt_t; stall: boolean do
   rule "clock"
     !done()
     & (c = 0 | next_id <= OPS)
     & (d = TXNS | txn[d].valid)
+    & (!stall | stage[STAGES].valid)
   ==>
   var ns: array[stage_t] of op_r;
       m: mshr_opt_t;
       w: way_opt_t;
+      hold4: boolean;
       hold3: boolean;
-      hold2: boolean;
       wb_row: row_t;
       fill_row: row_t;
-      rd3: boolean;
+      rd4: boolean;
       eng_w: boolean;
       eng_bank: row_t;
       wb_seen: boolean;
       fill_seen: boolean;
       wb_left: boolean;
       merged: boolean;
-      s5_writes: boolean;
+      s6_writes: boolean;
       src: row_data_t;
       o: op_r;
       fed: boolean;
@@ -453,12 +518,15 @@ ruleset c: choice_t; d: txn_opt_t; stall: boolean do
       empty: seg_data_t;
       start: array[way_t] of seg_data_t;
       before: array[stage_t] of op_r;
+      mshr_start: array[mshr_t] of mshr_r;
+      tv_start: array[way_t] of boolean;
+      ts_start: array[way_t] of seg_t;
   begin
     undefine empty;
     start := arr;
     before := stage;
-    hold3 := false;
-    s5_writes := false;
+    hold4 := false;
+    s6_writes := false;
 
     -- DDR completion
     if d != TXNS then
@@ -487,31 +555,32 @@ ruleset c: choice_t; d: txn_opt_t; stall: boolean do
         end;
         ddr[txn[d].seg][txn[d].row][txn[d].ent] := txn[d].data[txn[d].row][txn[d].ent];
         if mshr[m].n > 0 then
-          mshr[m].st := M_MISS;
-          mshr[m].way := WAYS;
-          mshr[m].fill_back := false;
-          mshr[m].read_sent := false;
-          mshr[m].wb_need := false;
+          miss_again(m);
+        else
+          mshr[m].st := M_DONE;
           undefine mshr[m].gc;
           undefine mshr[m].beat;
-        else
-          clear_mshr(m);
         end;
       end;
       clear_txn(d);
     end;
 
+    -- Compare-stage view as it was at the start of the cycle
+    mshr_start := mshr;
+    tv_start := tag_valid;
+    ts_start := tag_seg;
+
     if !stall then
       for k: stage_t do
         clear_op(ns[k]);
       end;
-      hold2 := false;
+      hold3 := false;
 
       -- Row write and result
       merged := false;
-      s5_writes := false;
-      if stage[5].valid then
-        o := stage[5];
+      s6_writes := false;
+      if stage[6].valid then
+        o := stage[6];
         if is_request(o.kind) then
           answer(o.id, o.res);
           if o.bypass then
@@ -522,93 +591,137 @@ ruleset c: choice_t; d: txn_opt_t; stall: boolean do
               send_txn(T_WRITE_ENT, o.seg, o.row, o.ent, m, empty);
               undefine empty;
             elsif mshr[m].n > 0 then
-              mshr[m].st := M_MISS;
-              mshr[m].way := WAYS;
-              mshr[m].fill_back := false;
-              mshr[m].read_sent := false;
-              mshr[m].wb_need := false;
+              miss_again(m);
+            else
+              mshr[m].st := M_DONE;
               undefine mshr[m].gc;
               undefine mshr[m].beat;
-            else
-              clear_mshr(m);
             end;
           else
-            if stage[4].valid then
-              if is_request(stage[4].kind) & !stage[4].bypass then
-                if stage[4].way = o.way & stage[4].row = o.row then
+            if stage[5].valid then
+              if is_request(stage[5].kind) & !stage[5].bypass then
+                if stage[5].way = o.way & stage[5].row = o.row then
                   merged := true;
                 end;
               end;
             end;
             if !merged then
               arr[o.way][o.row] := o.data;
-              s5_writes := true;
+              s6_writes := true;
             end;
           end;
         end;
       end;
 
       -- Compute, with whole-row forwarding from the row buffer
-      if stage[4].valid then
-        o := stage[4];
+      if stage[5].valid then
+        o := stage[5];
         if is_request(o.kind) then
           src := o.data;
-          if !o.bypass & stage[5].valid then
-            if is_request(stage[5].kind) & !stage[5].bypass then
-              if stage[5].way = o.way & stage[5].row = o.row then
-                src := stage[5].data;
+          if !o.bypass & stage[6].valid then
+            if is_request(stage[6].kind) & !stage[6].bypass then
+              if stage[6].way = o.way & stage[6].row = o.row then
+                src := stage[6].data;
               end;
             end;
           end;
           o.res := src[o.ent];
           o.data := computed(o, src);
         end;
-        ns[5] := o;
+        ns[6] := o;
       end;
 
       -- Row read on one-port banks; a write to the same bank this cycle wins
-      if stage[3].valid then
-        o := stage[3];
+      if stage[4].valid then
+        o := stage[4];
         if is_request(o.kind) & !o.bypass then
-          if s5_writes & stage[5].row = o.row then
-            if stage[5].way = o.way then
-              o.data := stage[5].data;
-              ns[4] := o;
+          if s6_writes & stage[6].row = o.row then
+            if stage[6].way = o.way then
+              o.data := stage[6].data;
+              ns[5] := o;
             else
-              hold3 := true;
+              hold4 := true;
             end;
           else
             o.data := start[o.way][o.row];
-            ns[4] := o;
+            ns[5] := o;
           end;
         else
-          ns[4] := o;
+          ns[5] := o;
         end;
       end;
-      if hold3 then
-        ns[3] := stage[3];
+      if hold4 then
+        ns[4] := stage[4];
       end;
 
-      -- Way compare and MSHR match
-      if stage[2].valid & !hold3 then
-        o := stage[2];
-        if is_request(o.kind) & !o.bypass then
-          m := mshr_of(o.seg);
+      -- Select: acts on what the compare stage registered. It is the only
+      -- stage that changes tags and MSHRs, events included.
+      if stage[3].valid & !hold4 then
+        o := stage[3];
+        if is_event(o.kind) then
+          m := o.mshr;
+          mshr[m].ev_sent := false;
+          if o.kind = K_EV_FILL then
+            if mshr[m].st = M_MISS & mshr[m].landed then
+              tag_valid[mshr[m].way] := true;
+              tag_seg[mshr[m].way] := mshr[m].seg;
+              dirty[mshr[m].way] := false;
+              mshr[m].st := M_REPLAY;
+              mshr[m].landed := false;
+              undefine mshr[m].fill_back;
+              undefine mshr[m].fill_rows;
+              undefine mshr[m].wb_need;
+              undefine mshr[m].wb_rows;
+              undefine mshr[m].victim_seg;
+              undefine mshr[m].read_sent;
+            end;
+          elsif o.kind = K_EV_WAY then
+            if mshr[m].st = M_MISS & mshr[m].way = WAYS then
+              choose_way(m);
+            end;
+          else
+            if mshr[m].st = M_DONE then
+              if mshr[m].n > 0 then
+                miss_again(m);
+              else
+                clear_mshr(m);
+              end;
+            elsif mshr[m].st = M_REPLAY & mshr[m].n = 0 then
+              if !(exists x: 1..2 do
+                     stage[x].valid & stage[x].replay & !stage[x].bypass & stage[x].mshr = m
+                   end) then
+                clear_mshr(m);
+              end;
+            end;
+          end;
+        elsif is_request(o.kind) & !o.bypass then
+          m := o.cmp_m;
           if o.replay & m != MSHRS then
             if mshr[m].st = M_REPLAY & o.mshr = m then
               m := MSHRS;
             end;
           end;
           if m != MSHRS then
+            if mshr[m].st = M_FREE then
+              error "request joins a released MSHR";
+            end;
+            if mshr[m].seg != o.seg then
+              error "request joins the MSHR of another segment";
+            end;
             list_push(m, o.id);
           else
-            w := hit_way(o.seg);
+            w := o.cmp_w;
             if w != WAYS then
+              if !tag_valid[w] then
+                error "hit on a way that no longer holds the segment";
+              elsif tag_seg[w] != o.seg then
+                error "hit on a way that holds another segment";
+              end;
               o.way := w;
               if o.kind = K_UPDATE | o.kind = K_GCCAS then
                 dirty[w] := true;
               end;
-              ns[3] := o;
+              ns[4] := o;
             else
               m := 0;
               while mshr[m].st != M_FREE do
@@ -616,6 +729,8 @@ ruleset c: choice_t; d: txn_opt_t; stall: boolean do
               end;
               mshr[m].seg := o.seg;
               mshr[m].n := 0;
+              mshr[m].landed := false;
+              mshr[m].ev_sent := false;
               if o.kind = K_GCCAS then
                 mshr[m].st := M_BYPASS_READ;
                 mshr[m].gc := o.id;
@@ -627,20 +742,41 @@ ruleset c: choice_t; d: txn_opt_t; stall: boolean do
                 mshr[m].read_sent := false;
                 mshr[m].wb_need := false;
                 list_push(m, o.id);
+                choose_way(m);
               end;
             end;
           end;
         else
-          ns[3] := o;
+          ns[4] := o;
         end;
       end;
-      if hold3 then
+      if hold4 then
+        ns[3] := stage[3];
+        hold3 := true;
+      end;
+
+      -- Compare: registers the MSHR match and the tag hit as the operation
+      -- moves on, with the select stage's change of this cycle merged in
+      if !hold3 then
+        if stage[2].valid then
+          o := stage[2];
+          if is_request(o.kind) & !o.bypass then
+            if BYPASS then
+              o.cmp_m := mshr_in(mshr, o.seg);
+              o.cmp_w := hit_in(tag_valid, tag_seg, o.seg);
+            else
+              o.cmp_m := mshr_in(mshr_start, o.seg);
+              o.cmp_w := hit_in(tv_start, ts_start, o.seg);
+            end;
+          end;
+          ns[3] := o;
+        end;
+      else
         ns[2] := stage[2];
-        hold2 := true;
       end;
 
       -- Tag read
-      if !hold2 then
+      if !hold3 then
         if stage[1].valid then
           ns[2] := stage[1];
         end;
@@ -648,8 +784,8 @@ ruleset c: choice_t; d: txn_opt_t; stall: boolean do
         ns[1] := stage[1];
       end;
 
-      -- Arbitration: GC beat, replay, then new requests
-      if !hold2 then
+      -- Arbitration: GC beat, MSHR events, replay, then new requests
+      if !hold3 then
         fed := false;
         for k: mshr_t do
           if !fed & mshr[k].st = M_BYPASS_RUN & !isundefined(mshr[k].gc) then
@@ -669,6 +805,29 @@ ruleset c: choice_t; d: txn_opt_t; stall: boolean do
             ns[1].data := mshr[k].beat;
             undefine mshr[k].gc;
             fed := true;
+          end;
+        end;
+        for k: mshr_t do
+          if !fed & !mshr[k].ev_sent then
+            if (mshr[k].st = M_MISS & mshr[k].landed)
+               | (mshr[k].st = M_MISS & mshr[k].way = WAYS & any_free_way())
+               | mshr[k].st = M_DONE
+               | (mshr[k].st = M_REPLAY & mshr[k].n = 0) then
+              ns[1].valid := true;
+              if mshr[k].st = M_DONE | mshr[k].st = M_REPLAY then
+                ns[1].kind := K_EV_FREE;
+              elsif mshr[k].landed then
+                ns[1].kind := K_EV_FILL;
+              else
+                ns[1].kind := K_EV_WAY;
+              end;
+              ns[1].seg := mshr[k].seg;
+              ns[1].mshr := k;
+              ns[1].replay := false;
+              ns[1].bypass := false;
+              mshr[k].ev_sent := true;
+              fed := true;
+            end;
           end;
         end;
         for k: mshr_t do
@@ -734,9 +893,9 @@ ruleset c: choice_t; d: txn_opt_t; stall: boolean do
     -- that the row read and the row write of the passes leave free, and only on
     -- a row that no pass in the row read, compute or row write stage holds. Each
     -- side serves one MSHR at a time, so a write-back can wait behind another.
-    rd3 := false;
-    if before[3].valid & !hold3 then
-      rd3 := is_request(before[3].kind) & !before[3].bypass;
+    rd4 := false;
+    if before[4].valid & !hold4 then
+      rd4 := is_request(before[4].kind) & !before[4].bypass;
     end;
     eng_w := false;
     eng_bank := 0;
@@ -751,7 +910,7 @@ ruleset c: choice_t; d: txn_opt_t; stall: boolean do
         if wb_left & !wb_seen then
           wb_seen := true;
           wb_row := mshr[k].wb_rows;
-          if !bank_busy(before, rd3, s5_writes, wb_row)
+          if !bank_busy(before, rd4, s6_writes, wb_row)
              & !row_held(before, mshr[k].way, wb_row) then
             mshr[k].wb_buf[wb_row] := start[mshr[k].way][wb_row];
             mshr[k].wb_rows := mshr[k].wb_rows + 1;
@@ -765,52 +924,24 @@ ruleset c: choice_t; d: txn_opt_t; stall: boolean do
         elsif !wb_left & mshr[k].fill_back & !fill_seen then
           fill_seen := true;
           fill_row := mshr[k].fill_rows;
-          if !bank_busy(before, rd3, s5_writes, fill_row) & !(eng_w & eng_bank = fill_row)
+          if !bank_busy(before, rd4, s6_writes, fill_row) & !(eng_w & eng_bank = fill_row)
              & !row_held(before, mshr[k].way, fill_row) then
             arr[mshr[k].way][fill_row] := mshr[k].fill[fill_row];
             mshr[k].fill_rows := mshr[k].fill_rows + 1;
+            -- the line becomes valid only when the fill event passes select
             if mshr[k].fill_rows = ROWS then
-              tag_valid[mshr[k].way] := true;
-              tag_seg[mshr[k].way] := mshr[k].seg;
-              dirty[mshr[k].way] := false;
-              mshr[k].st := M_REPLAY;
+              mshr[k].landed := true;
+              mshr[k].fill_back := false;
               undefine mshr[k].fill;
-              undefine mshr[k].fill_back;
-              undefine mshr[k].fill_rows;
-              undefine mshr[k].wb_need;
-              undefine mshr[k].wb_rows;
-              undefine mshr[k].victim_seg;
-              undefine mshr[k].read_sent;
             end;
           end;
         end;
       end;
     end;
 
-    -- MSHR bookkeeping: way choice, fill request, release after the last replay
+    -- MSHR bookkeeping: read requests. Way choice, fill and release are
+    -- events through the pipeline.
     for k: mshr_t do
-      if mshr[k].st = M_MISS & mshr[k].way = WAYS then
-        w := WAYS;
-        for x: way_t do
-          if w = WAYS & !way_busy(x) then
-            w := x;
-          end;
-        end;
-        if w != WAYS then
-          mshr[k].way := w;
-          mshr[k].wb_need := tag_valid[w] & dirty[w];
-          mshr[k].fill_rows := 0;
-          if tag_valid[w] & dirty[w] then
-            wb_pending[tag_seg[w]] := true;
-            mshr[k].victim_seg := tag_seg[w];
-            mshr[k].wb_rows := 0;
-          end;
-          tag_valid[w] := false;
-          undefine tag_seg[w];
-          dirty[w] := false;
-        end;
-      end;
-
       -- A segment is never read while its write-back is outstanding
       if mshr[k].st = M_MISS then
         if !mshr[k].read_sent & !wb_pending[mshr[k].seg] then
@@ -822,13 +953,6 @@ ruleset c: choice_t; d: txn_opt_t; stall: boolean do
         if !mshr[k].read_sent & !wb_pending[mshr[k].seg] then
           send_txn(T_READ_ROW, mshr[k].seg, req[mshr[k].gc].row, 0, k, empty);
           mshr[k].read_sent := true;
-        end;
-      end;
-      if mshr[k].st = M_REPLAY & mshr[k].n = 0 then
-        if !(exists x: 1..2 do
-               stage[x].valid & stage[x].replay & !stage[x].bypass & stage[x].mshr = k
-             end) then
-          clear_mshr(k);
         end;
       end;
     end;

@@ -144,8 +144,8 @@ module bft_formal_mapc_check (
   // results in acceptance order
   a_result_has_pass :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> count_reg != 3'd0);
-  a_three_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) count_reg <= 3'd3);
+  a_four_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) count_reg <= 3'd4);
   a_result_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       pop |-> mres_ctx == q_ctx_reg[0] && mres_op == head_op);

@@ -47,6 +47,7 @@ bind bft_mapc_mshr bft_mapc_mshr_check u_mshr_check (
     .hold         (hold_reg),
     .cmd_alloc    (cmd_alloc),
     .free_idx     (free_idx),
+    .free_ok      (free_ok_reg),
     .cmd_append   (cmd_append),
     .append_idx   (append_idx),
     .pool_idx     (pool_idx),

@@ -8,6 +8,7 @@ module bft_mapc_mshr_check (
     input wire [ 4:0] hold         [0:31],
     input wire        cmd_alloc,
     input wire [ 4:0] free_idx,
+    input wire        free_ok,
     input wire        cmd_append,
     input wire [ 4:0] append_idx,
     input wire [ 5:0] pool_idx,
@@ -44,7 +45,7 @@ module bft_mapc_mshr_check (
 
   // allocation takes a free MSHR and appends go to live ones
   a_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_alloc |-> !valid[free_idx]);
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_alloc |-> free_ok && !valid[free_idx]);
   a_append_live :
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_append && !(cmd_alloc && append_idx == free_idx) |-> valid[append_idx]);

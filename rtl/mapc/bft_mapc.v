@@ -1,9 +1,10 @@
 // Map cache: the one place where map entries are read and changed. One
-// operation a cycle passes arbitration and tag read into the way compare,
-// where it hits, joins the list of the MSHR that owns its segment, or
-// allocates one. Row passes then run through the data path, and results leave
-// in pipeline order. Whole lines move between the array and DDR through the
-// line engine, beside the passes.
+// operation a cycle passes arbitration, tag read and way compare into the
+// select stage, where it hits, joins the list of the MSHR that owns its
+// segment, or allocates one. Row passes then run through the data path, and
+// results leave in pipeline order. Whole lines move between the array and DDR
+// through the line engine, beside the passes, and a landed fill or an MSHR
+// release comes back through arbitration to take effect.
 `include "bft_defs.vh"
 `include "bft_mapc_defs.vh"
 
@@ -121,13 +122,17 @@ module bft_mapc (
   // -------------------------------------------------------------------------
   // Wires between the parts
   // -------------------------------------------------------------------------
-  // way compare
-  wire s2_free;
-  wire s2_client;
-  wire [SETW-1:0] s2_set;
-  wire [`BFT_SEG_W-1:0] s2_seg;
-  wire [OW-1:0] s2_opb;
-  wire s2_walk;
+  // way compare and select
+  wire cmp_free;
+  wire cmp_client;
+  wire cmp_walk;
+  wire [SETW-1:0] cmp_set;
+  wire [`BFT_SEG_W-1:0] cmp_seg;
+  wire sel_client;
+  wire sel_walk;
+  wire [SETW-1:0] sel_set;
+  wire [`BFT_SEG_W-1:0] sel_seg;
+  wire [OW-1:0] sel_opb;
   wire walk_start;
   wire walk_clean;
   wire writes_idle;
@@ -143,17 +148,16 @@ module bft_mapc (
   wire [7:0] set_dirty;
   wire [7:0] set_pending;
   wire [6:0] set_plru;
-  wire line_we;
-  wire [WAYW-1:0] line_way;
-  wire line_evict;
-  wire dirty_clear;
-  wire dirty_set;
-  wire plru_we;
-  wire [6:0] plru_next;
+  wire state_we;
+  wire [7:0] new_valid;
+  wire [7:0] new_dirty;
+  wire [7:0] new_pending;
+  wire [6:0] new_plru;
   wire wbt_hit;
   wire [`BFT_MAPC_WBT_W-1:0] wbt_hit_idx;
   wire wbt_any_free;
   wire [`BFT_MAPC_WBT_W-1:0] wbt_free_pick;
+  wire [`BFT_MAPC_WBT-1:0] wbt_live;
   wire wbt_alloc;
   wire [`BFT_SEG_W-1:0] wbt_alloc_seg;
   wire [7:0] walk_dirty;
@@ -166,6 +170,8 @@ module bft_mapc (
   wire q_loaded;
   wire [RW-1:0] q_first;
   wire [RW-1:0] q_last;
+  wire q_landed;
+  wire q_freeable;
   wire [MW-1:0] free_idx;
   wire [MW:0] free_count;
   wire [`BFT_MAPC_POOL_W:0] pool_count;
@@ -177,6 +183,8 @@ module bft_mapc (
   wire [RW-1:0] alloc_last;
   wire alloc_none;
   wire alloc_wbw;
+  wire alloc_dep;
+  wire [`BFT_MAPC_WBT_W-1:0] alloc_dep_idx;
   wire cmd_append;
   wire [MW-1:0] append_idx;
   wire [MW-1:0] verdict_idx;
@@ -190,6 +198,14 @@ module bft_mapc (
   wire cmd_none;
   wire cmd_unload;
   wire cmd_hold;
+  wire cmd_filled;
+  wire cmd_release;
+  wire ev_valid;
+  wire ev_fill;
+  wire [MW-1:0] ev_idx;
+  wire [`BFT_SEG_W-1:0] ev_seg;
+  wire [WAYW-1:0] ev_way;
+  wire ev_done;
   wire arq_valid;
   wire arq_ready;
   wire [MW-1:0] arq_idx;
@@ -204,9 +220,6 @@ module bft_mapc (
   wire rep_valid;
   wire [MW-1:0] rep_idx;
   wire [OW-1:0] rep_opb;
-  wire line_free;
-  wire [SETW-1:0] line_free_set;
-  wire [WAYW-1:0] line_free_way;
 
   // line engine
   wire wbj_valid;
@@ -218,8 +231,6 @@ module bft_mapc (
   wire [MW-1:0] wb_done_idx;
   wire fill_done;
   wire [MW-1:0] fill_done_idx;
-  wire [SETW-1:0] fill_set;
-  wire [WAYW-1:0] fill_way;
   wire lw_valid;
   wire [`BFT_MAPC_AROW_W-1:0] lw_arow;
   wire lw_urgent;
@@ -340,14 +351,17 @@ module bft_mapc (
   reg [OW-1:0] s1_opb_reg;
   reg [MW-1:0] s1_mshr_reg;
   reg [WAYW-1:0] s1_way_reg;
-  wire s1_adv = s1_valid_reg && s2_free;
+  wire s1_adv = s1_valid_reg && cmp_free;
   wire s1_free = !s1_valid_reg || s1_adv;
 
+  // fills and releases go ahead of replays, which they enable
   wire take_done = s1_free && done_valid;
   wire take_wres = s1_free && !done_valid && walk_res_valid;
-  wire take_rep = s1_free && !done_valid && !walk_res_valid && rep_valid;
-  wire take_walk = s1_free && !done_valid && !walk_res_valid && !rep_valid && walk_op_valid;
-  wire internal_req = done_valid || walk_res_valid || rep_valid || walk_op_valid;
+  wire take_ev = s1_free && !done_valid && !walk_res_valid && ev_valid;
+  wire take_rep = s1_free && !done_valid && !walk_res_valid && !ev_valid && rep_valid;
+  wire take_walk = s1_free && !done_valid && !walk_res_valid && !ev_valid && !rep_valid &&
+      walk_op_valid;
+  wire internal_req = done_valid || walk_res_valid || ev_valid || rep_valid || walk_op_valid;
 
   // Client requests are accepted into a two-entry slice, in arbitration
   // order, and enter the pipeline from there. The readies then come from
@@ -360,12 +374,12 @@ module bft_mapc (
   wire [OW-1:0] slice_opb;
   wire client_open = rst_n && run_reg && slice_ready;
 
-  // every client operation ahead of the way compare may still need an MSHR and a list entry
-  wire [1:0] client_need = 2'd1 + {1'b0, s1_valid_reg && s1_src_reg == `BFT_MAPC_SRC_CLIENT}
-                         + {1'b0, s2_client};
+  // every client operation ahead of the select stage may still need an MSHR and a list entry
+  wire [2:0] client_need = 3'd1 + {2'b0, s1_valid_reg && s1_src_reg == `BFT_MAPC_SRC_CLIENT}
+                         + {2'b0, cmp_client} + {2'b0, sel_client};
   wire client_enter = run_reg && !barrier && s1_free && !internal_req &&
-      free_count >= {{(MW - 1) {1'b0}}, client_need} &&
-      pool_count >= {{(`BFT_MAPC_POOL_W - 1) {1'b0}}, client_need};
+      free_count >= {{(MW - 2) {1'b0}}, client_need} &&
+      pool_count >= {{(`BFT_MAPC_POOL_W - 2) {1'b0}}, client_need};
 
   wire [5:0] client_grant;
   wire client_any;
@@ -415,7 +429,14 @@ module bft_mapc (
   wire [OW-1:0] client_head = slice_valid ? slice_opb : client_pick;
   wire [`BFT_MOP_W-1:0] client_op = client_head[`BFT_MAPC_OPB_OP];
   wire client_global = client_op == `BFT_MOP_CLEAN_ALL || client_op == `BFT_MOP_INVAL_ALL;
-  wire s0_take = take_done || take_wres || take_rep || take_walk || take_client;
+  wire s0_take = take_done || take_wres || take_ev || take_rep || take_walk || take_client;
+
+  // an event carries its MSHR's segment, so the compare stage reads the right set
+  reg [OW-1:0] ev_opb;
+  always @(*) begin
+    ev_opb = {OW{1'b0}};
+    ev_opb[`BFT_MAPC_OPB_SEG] = ev_seg;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -427,14 +448,17 @@ module bft_mapc (
 
   always @(posedge clk) begin
     if (s1_free && s0_take) begin
-      s1_mshr_reg <= rep_idx;
-      s1_way_reg  <= walk_way;
+      s1_mshr_reg <= take_ev ? ev_idx : rep_idx;
+      s1_way_reg  <= take_ev ? ev_way : walk_way;
       if (take_done) begin
         s1_src_reg <= `BFT_MAPC_SRC_DONE;
         s1_opb_reg <= done_opb;
       end else if (take_wres) begin
         s1_src_reg <= `BFT_MAPC_SRC_DONE;
         s1_opb_reg <= walk_opb;
+      end else if (take_ev) begin
+        s1_src_reg <= ev_fill ? `BFT_MAPC_SRC_FILL : `BFT_MAPC_SRC_FREE;
+        s1_opb_reg <= ev_opb;
       end else if (take_rep) begin
         s1_src_reg <= `BFT_MAPC_SRC_REPLAY;
         s1_opb_reg <= rep_opb;
@@ -451,7 +475,7 @@ module bft_mapc (
   assign done_ready = take_done;
 
   // -------------------------------------------------------------------------
-  // Tag read, way compare and walk
+  // Tag read, way compare, select and walk
   // -------------------------------------------------------------------------
   bft_mapc_way u_way (
       .clk             (clk),
@@ -461,28 +485,33 @@ module bft_mapc (
       .in_opb          (s1_opb_reg),
       .in_mshr         (s1_mshr_reg),
       .in_way          (s1_way_reg),
-      .s2_free         (s2_free),
-      .s2_client       (s2_client),
-      .s2_set          (s2_set),
-      .s2_seg          (s2_seg),
-      .s2_opb          (s2_opb),
-      .s2_walk         (s2_walk),
+      .cmp_free        (cmp_free),
+      .cmp_client      (cmp_client),
+      .cmp_walk        (cmp_walk),
+      .cmp_set         (cmp_set),
+      .cmp_seg         (cmp_seg),
+      .sel_client      (sel_client),
+      .sel_walk        (sel_walk),
+      .sel_set         (sel_set),
+      .sel_seg         (sel_seg),
+      .sel_opb         (sel_opb),
       .tagword         (tagword),
       .set_valid       (set_valid),
       .set_dirty       (set_dirty),
       .set_pending     (set_pending),
       .set_plru        (set_plru),
+      .wbt_hit         (wbt_hit),
+      .wbt_hit_idx     (wbt_hit_idx),
       .wbt_any_free    (wbt_any_free),
       .wbt_free_pick   (wbt_free_pick),
+      .wbt_live        (wbt_live),
       .tag_we          (tag_we),
       .tag_wdata       (tag_wdata),
-      .line_we         (line_we),
-      .line_way        (line_way),
-      .line_evict      (line_evict),
-      .dirty_clear     (dirty_clear),
-      .dirty_set       (dirty_set),
-      .plru_we         (plru_we),
-      .plru_next       (plru_next),
+      .state_we        (state_we),
+      .new_valid       (new_valid),
+      .new_dirty       (new_dirty),
+      .new_pending     (new_pending),
+      .new_plru        (new_plru),
       .wbt_alloc       (wbt_alloc),
       .wbt_alloc_seg   (wbt_alloc_seg),
       .cam_hit         (cam_hit),
@@ -492,6 +521,8 @@ module bft_mapc (
       .q_loaded        (q_loaded),
       .q_first         (q_first),
       .q_last          (q_last),
+      .q_landed        (q_landed),
+      .q_freeable      (q_freeable),
       .free_idx        (free_idx),
       .cmd_alloc       (cmd_alloc),
       .alloc_mode      (alloc_mode),
@@ -500,6 +531,8 @@ module bft_mapc (
       .alloc_last      (alloc_last),
       .alloc_none      (alloc_none),
       .alloc_wbw       (alloc_wbw),
+      .alloc_dep       (alloc_dep),
+      .alloc_dep_idx   (alloc_dep_idx),
       .cmd_append      (cmd_append),
       .append_idx      (append_idx),
       .verdict_idx     (verdict_idx),
@@ -513,6 +546,9 @@ module bft_mapc (
       .cmd_none        (cmd_none),
       .cmd_unload      (cmd_unload),
       .cmd_hold        (cmd_hold),
+      .cmd_filled      (cmd_filled),
+      .cmd_release     (cmd_release),
+      .ev_done         (ev_done),
       .wbj_valid       (wbj_valid),
       .wbj_seg         (wbj_seg),
       .wbj_way         (wbj_way),
@@ -553,11 +589,11 @@ module bft_mapc (
       .client_global(take_client && client_global),
       .walk_start   (walk_start),
       .walk_clean   (walk_clean),
-      .start_opb    (s2_opb),
+      .start_opb    (sel_opb),
       .barrier      (barrier),
       .mshr_busy    (mshr_busy),
       .writes_idle  (writes_idle),
-      .walk_in_pipe ((s1_valid_reg && s1_src_reg == `BFT_MAPC_SRC_WALK) || s2_walk),
+      .walk_in_pipe ((s1_valid_reg && s1_src_reg == `BFT_MAPC_SRC_WALK) || cmp_walk || sel_walk),
       .walk_set     (walk_set),
       .walk_dirty   (walk_dirty),
       .step_valid   (walk_op_valid),
@@ -574,28 +610,21 @@ module bft_mapc (
       .rst_n        (rst_n),
       .rd_en        (s1_adv),
       .rd_set       (s1_opb_reg[`BFT_MAPC_OPB_SET]),
-      .set          (s2_set),
-      .seg          (s2_seg),
-      .tag_we       (tag_we),
-      .tag_wdata    (tag_wdata),
+      .set          (cmp_set),
+      .seg          (cmp_seg),
       .tagword      (tagword),
       .set_valid    (set_valid),
       .set_dirty    (set_dirty),
       .set_pending  (set_pending),
       .set_plru     (set_plru),
-      .line_we      (line_we),
-      .line_way     (line_way),
-      .line_evict   (line_evict),
-      .dirty_clear  (dirty_clear),
-      .dirty_set    (dirty_set),
-      .plru_we      (plru_we),
-      .plru_next    (plru_next),
-      .fill_we      (fill_done),
-      .fill_set     (fill_set),
-      .fill_way     (fill_way),
-      .line_free    (line_free),
-      .line_free_set(line_free_set),
-      .line_free_way(line_free_way),
+      .wr_set       (sel_set),
+      .tag_we       (tag_we),
+      .tag_wdata    (tag_wdata),
+      .state_we     (state_we),
+      .new_valid    (new_valid),
+      .new_dirty    (new_dirty),
+      .new_pending  (new_pending),
+      .new_plru     (new_plru),
       .inval        (walk_inval),
       .walk_set     (walk_set),
       .walk_dirty   (walk_dirty),
@@ -603,6 +632,7 @@ module bft_mapc (
       .wbt_hit_idx  (wbt_hit_idx),
       .wbt_any_free (wbt_any_free),
       .wbt_free_pick(wbt_free_pick),
+      .wbt_live     (wbt_live),
       .wbt_alloc    (wbt_alloc),
       .wbt_alloc_seg(wbt_alloc_seg),
       .wbt_free     (wbt_free),
@@ -631,7 +661,7 @@ module bft_mapc (
   bft_mapc_mshr u_mshr (
       .clk             (clk),
       .rst_n           (rst_n),
-      .cam_seg         (s2_seg),
+      .cam_seg         (cmp_seg),
       .cam_hit         (cam_hit),
       .cam_idx         (cam_idx),
       .q_idx           (verdict_idx),
@@ -640,23 +670,25 @@ module bft_mapc (
       .q_loaded        (q_loaded),
       .q_first         (q_first),
       .q_last          (q_last),
+      .q_landed        (q_landed),
+      .q_freeable      (q_freeable),
       .free_idx        (free_idx),
       .free_count      (free_count),
       .pool_count      (pool_count),
       .busy            (mshr_busy),
       .cmd_alloc       (cmd_alloc),
-      .alloc_seg       (s2_seg),
+      .alloc_seg       (sel_seg),
       .alloc_mode      (alloc_mode),
       .alloc_way       (alloc_way),
       .alloc_first     (alloc_first),
       .alloc_last      (alloc_last),
       .alloc_none      (alloc_none),
-      .alloc_dep       (wbt_hit),
-      .alloc_dep_idx   (wbt_hit_idx),
+      .alloc_dep       (alloc_dep),
+      .alloc_dep_idx   (alloc_dep_idx),
       .alloc_wbw       (alloc_wbw),
       .cmd_append      (cmd_append),
       .append_idx      (append_idx),
-      .append_opb      (s2_opb),
+      .append_opb      (sel_opb),
       .cmd_verdict     (cmd_verdict),
       .verdict_idx     (verdict_idx),
       .verdict_consumed(verdict_consumed),
@@ -669,6 +701,15 @@ module bft_mapc (
       .cmd_none        (cmd_none),
       .cmd_unload      (cmd_unload),
       .cmd_hold        (cmd_hold),
+      .cmd_filled      (cmd_filled),
+      .cmd_release     (cmd_release),
+      .ev_valid        (ev_valid),
+      .ev_take         (take_ev),
+      .ev_fill         (ev_fill),
+      .ev_idx          (ev_idx),
+      .ev_seg          (ev_seg),
+      .ev_way          (ev_way),
+      .ev_done         (ev_done),
       .wb_done         (wb_done),
       .wb_done_idx     (wb_done_idx),
       .fill_done       (fill_done),
@@ -695,10 +736,7 @@ module bft_mapc (
       .rep_valid       (rep_valid),
       .rep_accept      (take_rep),
       .rep_idx         (rep_idx),
-      .rep_opb         (rep_opb),
-      .line_free       (line_free),
-      .line_free_set   (line_free_set),
-      .line_free_way   (line_free_way)
+      .rep_opb         (rep_opb)
   );
 
   bft_mapc_line u_line (
@@ -718,8 +756,6 @@ module bft_mapc (
       .fq_accept    (fq_accept),
       .fill_done    (fill_done),
       .fill_done_idx(fill_done_idx),
-      .fill_set     (fill_set),
-      .fill_way     (fill_way),
       .lw_valid     (lw_valid),
       .lw_arow      (lw_arow),
       .lw_urgent    (lw_urgent),
@@ -757,7 +793,7 @@ module bft_mapc (
       .p_src        (p_src),
       .p_arow       (p_arow),
       .p_mshr       (p_mshr),
-      .p_opb        (s2_opb),
+      .p_opb        (sel_opb),
       .p_res        (p_res),
       .p_last       (p_last),
       .p_rbw        (p_rbw),

@@ -326,41 +326,59 @@ module bft_mapc_axi (
     end
   end
 
+  // The slot lookup leaves from registers, and the value that bft_wbuf
+  // returns a cycle later is registered before it is merged into the row, so
+  // neither side of the boundary carries logic of the other unit.
+  reg                   val_valid_reg;
+  reg  [           2:0] val_entry_reg;
+  reg  [           2:0] pv_wait_entry_reg;
+  reg  [`BFT_PUA_W-1:0] val_reg;
+
   wire [9:0] pick_slot_high = cur_row_reg[pend_pick*32+14+:10];
   wire [1:0] pick_slot_low = cur_row_reg[pend_pick*32+:2];
-  wire cur_push = cur_valid_reg && cur_pend_reg == 8'd0 && !pv_wait_reg && cw_s_ready;
+  wire pv_issue = cur_valid_reg && cur_pend_reg != 8'd0;
+  wire cur_push = cur_valid_reg && cur_pend_reg == 8'd0 && !pv_rd_valid && !pv_wait_reg &&
+      !val_valid_reg && cw_s_ready;
   assign cr_pop = cr_m_valid && !cur_valid_reg;
-
-  always @(*) begin
-    pv_rd_valid = cur_valid_reg && cur_pend_reg != 8'd0;
-    pv_rd_slot  = {pick_slot_high, pick_slot_low};
-  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       cur_valid_reg <= 1'b0;
+      pv_rd_valid   <= 1'b0;
       pv_wait_reg   <= 1'b0;
+      val_valid_reg <= 1'b0;
       cur_pend_reg  <= 8'd0;
     end else begin
-      pv_wait_reg <= pv_rd_valid;
+      pv_rd_valid   <= pv_issue;
+      pv_wait_reg   <= pv_rd_valid;
+      val_valid_reg <= pv_wait_reg;
       if (cr_pop) begin
         cur_valid_reg <= 1'b1;
         cur_pend_reg  <= in_bufres;
       end else begin
-        if (pv_rd_valid) cur_pend_reg[pend_pick] <= 1'b0;
+        if (pv_issue) cur_pend_reg[pend_pick] <= 1'b0;
         if (cur_push) cur_valid_reg <= 1'b0;
       end
     end
   end
 
   always @(posedge clk) begin
+    if (pv_issue) begin
+      pv_rd_slot   <= {pick_slot_high, pick_slot_low};
+      pv_entry_reg <= pend_pick;
+    end
+    pv_wait_entry_reg <= pv_entry_reg;
+    val_entry_reg     <= pv_wait_entry_reg;
+    if (pv_wait_reg) val_reg <= pv_rd_value;
+  end
+
+  always @(posedge clk) begin
     if (cr_pop) begin
       cur_row_reg  <= cr_m_data[DW-1:0];
       cur_last_reg <= cr_m_data[DW];
-    end else if (pv_wait_reg) begin
-      cur_row_reg[pv_entry_reg*32+:32] <= pv_rd_value;
+    end else if (val_valid_reg) begin
+      cur_row_reg[val_entry_reg*32+:32] <= val_reg;
     end
-    if (pv_rd_valid) pv_entry_reg <= pend_pick;
     if (cq_valid && cq_last) copy_opb_reg <= cq_opb;
   end
 

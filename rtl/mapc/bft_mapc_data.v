@@ -231,8 +231,13 @@ module bft_mapc_data (
   // A COPY row also waits for the result stage to drain, so that every UPDATE
   // result ahead of it has reached bft_wbuf before the copy engine asks for a
   // previous value.
-  wire                          s5_free;
-  wire                          s4_adv = s4_valid_reg && (!(s4_res_reg || s4_cpush_reg) || s5_free);
+  // The result stage has a second entry, so a pass leaves compute on registered
+  // state only and the consumer readies stop at the result stage. A COPY row
+  // still waits until every result ahead of it has left.
+  reg                           s5_valid_reg;
+  reg                           s5b_valid_reg;
+  wire                          s4_adv = s4_valid_reg && (s4_cpush_reg ? !s5_valid_reg && !s5b_valid_reg :
+                                                          !s4_res_reg || !s5b_valid_reg);
   assign s4_free = !s4_valid_reg || s4_adv;
 
   always @(posedge clk) begin
@@ -550,7 +555,6 @@ module bft_mapc_data (
   // -------------------------------------------------------------------------
   // Result stage
   // -------------------------------------------------------------------------
-  reg                    s5_valid_reg;
   reg  [ `BFT_MCL_W-1:0] s5_client_reg;
   reg  [ `BFT_MOP_W-1:0] s5_op_reg;
   reg  [ `BFT_GMI_W-1:0] s5_gmi_reg;
@@ -563,29 +567,53 @@ module bft_mapc_data (
   reg                    s5_last_reg;
 
   wire                   s5_fire = s5_valid_reg && mres_ready;
-  assign s5_free = !s5_valid_reg || s5_fire;
   wire s5_load = s4_adv && s4_res_reg;
+
+  // result bundle {client, op, gmi, old, new, ok, ctx, row, mask, last}
+  localparam RES_W = `BFT_MCL_W + `BFT_MOP_W + `BFT_GMI_W + 2 * `BFT_PUA_W + 1 + `BFT_MCTX_W + DW + 9;
+  wire [RES_W-1:0] res_in = {
+    s4_opb_reg[`BFT_MAPC_OPB_CLIENT],
+    s4_op,
+    s4_res_gmi,
+    s4_res_old,
+    s4_res_new,
+    s4_res_ok,
+    s4_opb_reg[`BFT_MAPC_OPB_CTX],
+    row_in,
+    s4_res_mask,
+    s4_kind_reg != `BFT_MAPC_PK_UNMAP || s4_last_reg
+  };
+  reg [RES_W-1:0] s5b_res_reg;
+
+  // the main entry takes a new result when it is empty or leaving, else the second one does
+  wire s5_take_new = s5_load && (!s5_valid_reg || s5_fire);
+  wire s5_take_second = s5_fire && s5b_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      s5_valid_reg <= 1'b0;
-    end else if (s5_free) begin
-      s5_valid_reg <= s5_load;
+      s5_valid_reg  <= 1'b0;
+      s5b_valid_reg <= 1'b0;
+    end else begin
+      if (s5_take_second) begin
+        s5_valid_reg  <= 1'b1;
+        s5b_valid_reg <= 1'b0;
+      end else if (s5_load) begin
+        s5_valid_reg  <= 1'b1;
+        s5b_valid_reg <= !s5_take_new;
+      end else if (s5_fire) begin
+        s5_valid_reg <= 1'b0;
+      end
     end
   end
 
   always @(posedge clk) begin
-    if (s5_load) begin
-      s5_client_reg <= s4_opb_reg[`BFT_MAPC_OPB_CLIENT];
-      s5_op_reg     <= s4_op;
-      s5_gmi_reg    <= s4_res_gmi;
-      s5_old_reg    <= s4_res_old;
-      s5_new_reg    <= s4_res_new;
-      s5_ok_reg     <= s4_res_ok;
-      s5_ctx_reg    <= s4_opb_reg[`BFT_MAPC_OPB_CTX];
-      s5_row_reg    <= row_in;
-      s5_mask_reg   <= s4_res_mask;
-      s5_last_reg   <= s4_kind_reg != `BFT_MAPC_PK_UNMAP || s4_last_reg;
+    if (s5_load && !s5_take_new) s5b_res_reg <= res_in;
+  end
+
+  always @(posedge clk) begin
+    if (s5_take_second || s5_take_new) begin
+      {s5_client_reg, s5_op_reg, s5_gmi_reg, s5_old_reg, s5_new_reg, s5_ok_reg, s5_ctx_reg,
+       s5_row_reg, s5_mask_reg, s5_last_reg} <= s5_take_second ? s5b_res_reg : res_in;
     end
   end
 

@@ -59,6 +59,8 @@
 `define BFT_MAPC_SRC_REPLAY 3'd1
 `define BFT_MAPC_SRC_DONE 3'd3
 `define BFT_MAPC_SRC_WALK 3'd4
+`define BFT_MAPC_SRC_FILL 3'd5
+`define BFT_MAPC_SRC_FREE 3'd6
 
 // Pass kinds after the way compare
 `define BFT_MAPC_PK_W 3

@@ -28,8 +28,6 @@ module bft_mapc_line (
     output wire                        fq_accept,
     output wire                        fill_done,
     output wire [`BFT_MAPC_MSHR_W-1:0] fill_done_idx,
-    output wire [ `BFT_MAPC_SET_W-1:0] fill_set,
-    output wire [ `BFT_MAPC_WAY_W-1:0] fill_way,
 
     // array reads of the write-back side
     output wire                        lw_valid,
@@ -210,8 +208,6 @@ module bft_mapc_line (
 
   assign fill_done = la_grant && wr_row == 3'd7;
   assign fill_done_idx = wr_idx;
-  assign fill_set = la_arow[SETW+WAYW+RW-1-:SETW];
-  assign fill_way = la_arow[WAYW+RW-1-:WAYW];
 
   always @(posedge clk) begin
     if (!rst_n) begin

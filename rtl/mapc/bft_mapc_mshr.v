@@ -3,7 +3,10 @@
 // appended to that MSHR's list, and the replay engine feeds the list back into
 // the pipeline in append order once the MSHR's data is in. A filled MSHR
 // streams its list; any other mode replays one request at a time, because
-// the way compare may send the request back to wait for another fetch.
+// the select stage may send the request back to wait for another fetch. A
+// landed fill and the release of a drained MSHR are offered to arbitration as
+// events and take effect in the select stage, like every other tag or MSHR
+// change.
 `include "bft_defs.vh"
 `include "bft_mapc_defs.vh"
 
@@ -11,7 +14,7 @@ module bft_mapc_mshr (
     input wire clk,
     input wire rst_n,
 
-    // segment match at the way compare
+    // segment match at the compare stage, state of one MSHR at the select stage
     input  wire [        `BFT_SEG_W-1:0] cam_seg,
     output reg                           cam_hit,
     output reg  [  `BFT_MAPC_MSHR_W-1:0] cam_idx,
@@ -21,9 +24,11 @@ module bft_mapc_mshr (
     output wire                          q_loaded,
     output wire [`BFT_MAPC_ROWSEL_W-1:0] q_first,
     output wire [`BFT_MAPC_ROWSEL_W-1:0] q_last,
+    output wire                          q_landed,
+    output wire                          q_freeable,
 
     // free resources
-    output reg  [`BFT_MAPC_MSHR_W-1:0] free_idx,
+    output wire [`BFT_MAPC_MSHR_W-1:0] free_idx,
     output wire [  `BFT_MAPC_MSHR_W:0] free_count,
     output wire [  `BFT_MAPC_POOL_W:0] pool_count,
     output wire                        busy,
@@ -54,6 +59,17 @@ module bft_mapc_mshr (
     input wire                          cmd_none,
     input wire                          cmd_unload,
     input wire                          cmd_hold,
+    input wire                          cmd_filled,
+    input wire                          cmd_release,
+
+    // events into arbitration
+    output reg                         ev_valid,
+    input  wire                        ev_take,
+    output reg                         ev_fill,
+    output reg  [`BFT_MAPC_MSHR_W-1:0] ev_idx,
+    output wire [      `BFT_SEG_W-1:0] ev_seg,
+    output wire [ `BFT_MAPC_WAY_W-1:0] ev_way,
+    input  wire                        ev_done,
 
     // line engine progress
     input wire                        wb_done,
@@ -90,12 +106,7 @@ module bft_mapc_mshr (
     output wire                        rep_valid,
     input  wire                        rep_accept,
     output wire [`BFT_MAPC_MSHR_W-1:0] rep_idx,
-    output wire [ `BFT_MAPC_OPB_W-1:0] rep_opb,
-
-    // a filled line lost its MSHR
-    output reg                        line_free,
-    output wire [`BFT_MAPC_SET_W-1:0] line_free_set,
-    output wire [`BFT_MAPC_WAY_W-1:0] line_free_way
+    output wire [ `BFT_MAPC_OPB_W-1:0] rep_opb
 );
 
   localparam N = `BFT_MAPC_MSHRS;
@@ -126,7 +137,12 @@ module bft_mapc_mshr (
   reg     [             PW-1:0] head_reg         [0:N-1];
   reg     [             PW-1:0] tail_reg         [0:N-1];
   reg     [              N-1:0] retry_reg;
+  reg     [              N-1:0] landed_reg;
+  reg     [              N-1:0] ev_sent_reg;
   reg     [               MW:0] free_count_reg;
+  reg     [             MW-1:0] free_idx_reg;
+  reg                           free_ok_reg;
+  reg                           line_free_reg;
 
   // pool
   reg     [              P-1:0] pool_free_reg;
@@ -141,6 +157,8 @@ module bft_mapc_mshr (
   reg     [             PW-1:0] eng_last_reg;
   reg                           rep_valid_reg;
   reg     [             MW-1:0] rep_idx_reg;
+  reg                           pick_valid_reg;
+  reg     [             MW-1:0] pick_idx_reg;
 
   assign free_count = free_count_reg;
   assign pool_count = pool_count_reg;
@@ -151,6 +169,7 @@ module bft_mapc_mshr (
   assign q_loaded = loaded_reg[q_idx];
   assign q_first = first_reg[q_idx];
   assign q_last = last_reg[q_idx];
+  assign q_landed = landed_reg[q_idx];
 
   // segment match
   always @(*) begin
@@ -164,13 +183,37 @@ module bft_mapc_mshr (
     end
   end
 
-  // free MSHR and pool entry
+  // The free MSHR for the next allocation is picked a cycle ahead from the
+  // registered valid flags. The second pick skips the current one, so it is
+  // ready when this cycle allocates. A release shows a cycle later, which
+  // the admission count covers, because a client needs three cycles to reach
+  // the select stage.
+  reg [MW-1:0] free_first;
+  reg free_first_ok;
+  reg [MW-1:0] free_second;
+  reg free_second_ok;
+  always @(*) begin
+    free_first = {MW{1'b0}};
+    free_first_ok = 1'b0;
+    free_second = {MW{1'b0}};
+    free_second_ok = 1'b0;
+    for (i = N - 1; i >= 0; i = i - 1) begin
+      if (!valid_reg[i]) begin
+        free_first = i[MW-1:0];
+        free_first_ok = 1'b1;
+      end
+      if (!valid_reg[i] && !(free_ok_reg && free_idx_reg == i[MW-1:0])) begin
+        free_second = i[MW-1:0];
+        free_second_ok = 1'b1;
+      end
+    end
+  end
+
+  assign free_idx = free_idx_reg;
+
+  // free pool entry
   reg [PW-1:0] pool_idx;
   always @(*) begin
-    free_idx = {MW{1'b0}};
-    for (i = N - 1; i >= 0; i = i - 1) begin
-      if (!valid_reg[i]) free_idx = i[MW-1:0];
-    end
     pool_idx = {PW{1'b0}};
     for (i = P - 1; i >= 0; i = i - 1) begin
       if (pool_free_reg[i]) pool_idx = i[PW-1:0];
@@ -218,6 +261,7 @@ module bft_mapc_mshr (
   always @(*) begin
     for (i = 0; i < N; i = i + 1) begin
       replayable[i] = valid_reg[i] && count_reg[i] != {CW{1'b0}} &&
+          !(eng_valid_reg && eng_idx_reg == i[MW-1:0]) &&
           (mode_reg[i] == `BFT_MAPC_MM_FILLED || mode_reg[i] == `BFT_MAPC_MM_NA_READY ||
            (mode_reg[i] == `BFT_MAPC_MM_WAIT && retry_reg[i]));
     end
@@ -228,6 +272,19 @@ module bft_mapc_mshr (
         pick_valid = 1'b1;
         pick_idx   = i[MW-1:0];
       end
+    end
+  end
+
+  // The engine takes a pick made a cycle before and checks the count itself.
+  // The MSHR the engine serves is left out of the pick, so a replay that the
+  // select stage sent back to fetch is not picked again on stale state.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pick_valid_reg <= 1'b0;
+      pick_idx_reg   <= {MW{1'b0}};
+    end else begin
+      pick_valid_reg <= pick_valid;
+      pick_idx_reg   <= pick_idx;
     end
   end
 
@@ -249,31 +306,39 @@ module bft_mapc_mshr (
   assign rep_valid = rep_valid_reg;
   assign rep_idx   = rep_idx_reg;
 
-  // free pick: a list must be empty and every hold released
-  reg [ N-1:0] freeable;
-  reg          free_valid;
-  reg [MW-1:0] free_pick;
+  // An MSHR may be freed when its list is empty and every hold released. The
+  // release itself is an event through the pipeline, and the select stage
+  // checks the condition again, because requests may join the list meanwhile.
+  reg [N-1:0] freeable;
   always @(*) begin
     for (i = 0; i < N; i = i + 1) begin
       freeable[i] = valid_reg[i] && count_reg[i] == {CW{1'b0}} && hold_reg[i] == {HW{1'b0}} &&
           (mode_reg[i] == `BFT_MAPC_MM_FILLED || mode_reg[i] == `BFT_MAPC_MM_NA_READY) &&
-          !(eng_valid_reg && eng_idx_reg == i[MW-1:0]) &&
-          !(cmd_append && append_idx == i[MW-1:0]) &&
-          !(cmd_hold && verdict_idx == i[MW-1:0]);
+          !(eng_valid_reg && eng_idx_reg == i[MW-1:0]);
     end
-    free_valid = 1'b0;
-    free_pick  = {MW{1'b0}};
-    for (i = N - 1; i >= 0; i = i - 1) begin
-      if (freeable[i]) begin
-        free_valid = 1'b1;
-        free_pick  = i[MW-1:0];
-      end
-    end
-    line_free = free_valid && mode_reg[free_pick] == `BFT_MAPC_MM_FILLED;
   end
 
-  assign line_free_set = seg_reg[free_pick][`BFT_MAPC_SET_W-1:0];
-  assign line_free_way = way_reg[free_pick];
+  assign q_freeable = freeable[q_idx];
+  wire free_valid = cmd_release && freeable[verdict_idx];
+  wire [MW-1:0] free_pick = verdict_idx;
+  wire line_free = free_valid && mode_reg[verdict_idx] == `BFT_MAPC_MM_FILLED;
+
+  // event offer: landed fills first, then releases, one event per MSHR in flight
+  reg [N-1:0] fill_cand;
+  reg [N-1:0] free_cand;
+  always @(*) begin
+    fill_cand = landed_reg & ~ev_sent_reg;
+    free_cand = freeable & ~ev_sent_reg;
+    ev_valid  = |fill_cand || |free_cand;
+    ev_fill   = |fill_cand;
+    ev_idx    = {MW{1'b0}};
+    for (i = N - 1; i >= 0; i = i - 1) begin
+      if (ev_fill ? fill_cand[i] : free_cand[i]) ev_idx = i[MW-1:0];
+    end
+  end
+
+  assign ev_seg = seg_reg[ev_idx];
+  assign ev_way = way_reg[ev_idx];
 
   wire consume = cmd_verdict && verdict_consumed;
   wire [PW-1:0] consume_entry = head_reg[verdict_idx];
@@ -289,6 +354,11 @@ module bft_mapc_mshr (
       wbw_reg        <= {N{1'b0}};
       retry_reg      <= {N{1'b0}};
       free_count_reg <= N[MW:0];
+      free_idx_reg   <= {MW{1'b0}};
+      free_ok_reg    <= 1'b0;
+      line_free_reg  <= 1'b0;
+      landed_reg     <= {N{1'b0}};
+      ev_sent_reg    <= {N{1'b0}};
       for (i = 0; i < N; i = i + 1) begin
         mode_reg[i]  <= `BFT_MAPC_MM_WAIT;
         hold_reg[i]  <= {HW{1'b0}};
@@ -296,6 +366,9 @@ module bft_mapc_mshr (
       end
     end else begin
       free_count_reg <= free_count_reg + {{MW{1'b0}}, free_valid} - {{MW{1'b0}}, cmd_alloc};
+      free_idx_reg   <= cmd_alloc ? free_second : free_first;
+      free_ok_reg    <= cmd_alloc ? free_second_ok : free_first_ok;
+      line_free_reg  <= line_free;
 
       for (i = 0; i < N; i = i + 1) begin
         // holds
@@ -326,12 +399,19 @@ module bft_mapc_mshr (
           mode_reg[i] <= `BFT_MAPC_MM_NA_READY;
         end
         if (fq_accept && fq_idx == i[MW-1:0]) mode_reg[i] <= `BFT_MAPC_MM_FILL_PIPE;
-        if (fill_done && fill_done_idx == i[MW-1:0]) mode_reg[i] <= `BFT_MAPC_MM_FILLED;
+        if (fill_done && fill_done_idx == i[MW-1:0]) landed_reg[i] <= 1'b1;
         if (wb_done && wb_done_idx == i[MW-1:0]) wbw_reg[i] <= 1'b0;
 
+        // events in flight
+        if (ev_take && ev_idx == i[MW-1:0]) ev_sent_reg[i] <= 1'b1;
+        if (ev_done && verdict_idx == i[MW-1:0]) ev_sent_reg[i] <= 1'b0;
+        if (cmd_filled && verdict_idx == i[MW-1:0]) begin
+          mode_reg[i]   <= `BFT_MAPC_MM_FILLED;
+          landed_reg[i] <= 1'b0;
+        end
+
         // retry of a way-less MSHR after any line frees
-        if (line_free && mode_reg[i] == `BFT_MAPC_MM_WAIT) retry_reg[i] <= 1'b1;
-        if (!eng_valid_reg && pick_valid && pick_idx == i[MW-1:0]) retry_reg[i] <= 1'b0;
+        if (!eng_valid_reg && pick_valid_reg && pick_idx_reg == i[MW-1:0]) retry_reg[i] <= 1'b0;
 
         // decisions of the way compare
         if (verdict_idx == i[MW-1:0]) begin
@@ -352,6 +432,10 @@ module bft_mapc_mshr (
           end
         end
 
+        // a line freed a cycle ago wakes every way-less MSHR, even one that waits from now
+        if (line_free_reg && (mode_reg[i] == `BFT_MAPC_MM_WAIT || (cmd_wait && verdict_idx == i[MW-1:0])))
+          retry_reg[i] <= 1'b1;
+
         if (cmd_alloc && free_idx == i[MW-1:0]) begin
           valid_reg[i]   <= 1'b1;
           seg_reg[i]     <= alloc_seg;
@@ -366,6 +450,7 @@ module bft_mapc_mshr (
           dep_idx_reg[i] <= alloc_dep_idx;
           retry_reg[i]   <= 1'b0;
           wbw_reg[i]     <= alloc_wbw;
+          landed_reg[i]  <= 1'b0;
         end
 
         if (free_valid && free_pick == i[MW-1:0]) valid_reg[i] <= 1'b0;
@@ -431,10 +516,10 @@ module bft_mapc_mshr (
                         - {{(CW - 1) {1'b0}}, eng_verdict};
 
       if (!eng_valid_reg) begin
-        if (pick_valid) begin
+        if (pick_valid_reg) begin
           eng_valid_reg    <= 1'b1;
-          eng_idx_reg      <= pick_idx;
-          eng_stream_reg   <= mode_reg[pick_idx] == `BFT_MAPC_MM_FILLED;
+          eng_idx_reg      <= pick_idx_reg;
+          eng_stream_reg   <= mode_reg[pick_idx_reg] == `BFT_MAPC_MM_FILLED;
           eng_inflight_reg <= {CW{1'b0}};
         end
       end else if ((eng_verdict && !verdict_consumed) || eng_release) begin

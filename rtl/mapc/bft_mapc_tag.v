@@ -1,6 +1,6 @@
-// Map cache tags and line state: the tag RAM with its same-cycle bypass,
-// valid, dirty and pending flags and pseudo-LRU bits of every line, and the
-// table of write-backs still waiting for their response.
+// Map cache tags and line state: the tag RAM with the held word of the
+// compare stage, valid, dirty and pending flags and pseudo-LRU bits of every
+// line, and the table of write-backs still waiting for their response.
 `include "bft_defs.vh"
 `include "bft_mapc_defs.vh"
 
@@ -8,33 +8,28 @@ module bft_mapc_tag (
     input wire clk,
     input wire rst_n,
 
-    // tag read and the set at the way compare
+    // tag read and the set at the compare stage
     input  wire                           rd_en,
     input  wire [    `BFT_MAPC_SET_W-1:0] rd_set,
     input  wire [    `BFT_MAPC_SET_W-1:0] set,
     input  wire [         `BFT_SEG_W-1:0] seg,
-    input  wire                           tag_we,
-    input  wire [`BFT_MAPC_TAGWORD_W-1:0] tag_wdata,
     output wire [`BFT_MAPC_TAGWORD_W-1:0] tagword,
     output wire [                    7:0] set_valid,
     output wire [                    7:0] set_dirty,
     output wire [                    7:0] set_pending,
     output wire [                    6:0] set_plru,
 
-    // line updates of the way compare
-    input  wire                       line_we,
-    input  wire [`BFT_MAPC_WAY_W-1:0] line_way,
-    input  wire                       line_evict,
-    input  wire                       dirty_clear,
-    input  wire                       dirty_set,
-    input  wire                       plru_we,
-    input  wire [                6:0] plru_next,
-    input  wire                       fill_we,
-    input  wire [`BFT_MAPC_SET_W-1:0] fill_set,
-    input  wire [`BFT_MAPC_WAY_W-1:0] fill_way,
-    input  wire                       line_free,
-    input  wire [`BFT_MAPC_SET_W-1:0] line_free_set,
-    input  wire [`BFT_MAPC_WAY_W-1:0] line_free_way,
+    // writes of the select stage
+    input wire [    `BFT_MAPC_SET_W-1:0] wr_set,
+    input wire                           tag_we,
+    input wire [`BFT_MAPC_TAGWORD_W-1:0] tag_wdata,
+    input wire                           state_we,
+    input wire [                    7:0] new_valid,
+    input wire [                    7:0] new_dirty,
+    input wire [                    7:0] new_pending,
+    input wire [                    6:0] new_plru,
+
+    // walk
     input  wire                       inval,
     input  wire [`BFT_MAPC_SET_W-1:0] walk_set,
     output wire [                7:0] walk_dirty,
@@ -44,6 +39,7 @@ module bft_mapc_tag (
     output reg  [`BFT_MAPC_WBT_W-1:0] wbt_hit_idx,
     output reg                        wbt_any_free,
     output reg  [`BFT_MAPC_WBT_W-1:0] wbt_free_pick,
+    output wire [   `BFT_MAPC_WBT-1:0] wbt_live,
     input  wire                       wbt_alloc,
     input  wire [     `BFT_SEG_W-1:0] wbt_alloc_seg,
     input  wire                       wbt_free,
@@ -67,22 +63,27 @@ module bft_mapc_tag (
       .rd_addr(rd_set),
       .rd_data(tag_rdata),
       .wr_en  (tag_we),
-      .wr_addr(set),
+      .wr_addr(wr_set),
       .wr_data(tag_wdata)
   );
 
-  // the tag RAM returns old data for a set written in the cycle it is read
+  // The RAM returns old data for a set written in the cycle it is read, and
+  // its output holds while the compare stage waits. A word written meanwhile
+  // replaces the RAM output, so the compare stage always sees the current tags.
   reg                           byp_valid_reg;
   reg [`BFT_MAPC_TAGWORD_W-1:0] byp_word_reg;
+  wire held_write = tag_we && (rd_en ? wr_set == rd_set : wr_set == set);
   always @(posedge clk) begin
     if (!rst_n) begin
       byp_valid_reg <= 1'b0;
     end else if (rd_en) begin
-      byp_valid_reg <= tag_we && set == rd_set;
+      byp_valid_reg <= held_write;
+    end else if (held_write) begin
+      byp_valid_reg <= 1'b1;
     end
   end
   always @(posedge clk) begin
-    if (rd_en) byp_word_reg <= tag_wdata;
+    if (held_write) byp_word_reg <= tag_wdata;
   end
 
   assign tagword = byp_valid_reg ? byp_word_reg : tag_rdata;
@@ -105,23 +106,11 @@ module bft_mapc_tag (
       dirty_reg   <= {LINES{1'b0}};
       pending_reg <= {LINES{1'b0}};
     end else begin
-      if (line_we) begin
-        if (line_evict) begin
-          valid_reg[{set, line_way}]   <= 1'b0;
-          dirty_reg[{set, line_way}]   <= 1'b0;
-          pending_reg[{set, line_way}] <= 1'b1;
-        end else if (dirty_clear) begin
-          dirty_reg[{set, line_way}] <= 1'b0;
-        end else if (dirty_set) begin
-          dirty_reg[{set, line_way}] <= 1'b1;
-        end
+      if (state_we) begin
+        valid_reg[{wr_set, 3'd0}+:8]   <= new_valid;
+        dirty_reg[{wr_set, 3'd0}+:8]   <= new_dirty;
+        pending_reg[{wr_set, 3'd0}+:8] <= new_pending;
       end
-      // the engine fills a pending line, which the way compare never writes
-      if (fill_we) begin
-        valid_reg[{fill_set, fill_way}] <= 1'b1;
-        dirty_reg[{fill_set, fill_way}] <= 1'b0;
-      end
-      if (line_free) pending_reg[{line_free_set, line_free_way}] <= 1'b0;
       if (inval) begin
         valid_reg <= {LINES{1'b0}};
         dirty_reg <= {LINES{1'b0}};
@@ -132,14 +121,16 @@ module bft_mapc_tag (
   always @(posedge clk) begin
     if (!rst_n) begin
       for (i = 0; i < `BFT_MAPC_SETS; i = i + 1) plru_reg[i] <= 7'd0;
-    end else if (plru_we) begin
-      plru_reg[set] <= plru_next;
+    end else if (state_we) begin
+      plru_reg[wr_set] <= new_plru;
     end
   end
 
   // write-back table
   reg [      NWBT-1:0] wbt_valid_reg;
   reg [`BFT_SEG_W-1:0] wbt_seg_reg   [0:NWBT-1];
+
+  assign wbt_live = wbt_valid_reg;
 
   always @(*) begin
     wbt_hit = 1'b0;

@@ -1,9 +1,11 @@
-// Map cache way compare: the stage after the tag read. It compares the set's
-// eight tags, matches the segment against the MSHRs and the write-back table,
-// and decides what the operation does: hit, join an MSHR list, allocate, or
-// produce a result. Each decision becomes zero or more row passes for the
-// data path. An eviction of a dirty line becomes a job for the line engine,
-// not a pass, so misses cost the pipeline one slot here and one replay.
+// Map cache way compare and select. The compare stage matches the tags of the
+// set, the line state, the MSHRs and the write-back table against the
+// operation and registers the result. The select stage decides what the
+// operation does (hit, join an MSHR list, allocate, produce a result, or apply
+// a landed fill or a release) and turns it into zero or more row passes. Only
+// the select stage changes tags, line state and MSHRs, one operation a cycle,
+// and the change it makes in the cycle an operation moves from compare to
+// select is forwarded into that operation's registers.
 `include "bft_defs.vh"
 `include "bft_mapc_defs.vh"
 
@@ -17,30 +19,35 @@ module bft_mapc_way (
     input  wire [ `BFT_MAPC_OPB_W-1:0] in_opb,
     input  wire [`BFT_MAPC_MSHR_W-1:0] in_mshr,
     input  wire [ `BFT_MAPC_WAY_W-1:0] in_way,
-    output wire                        s2_free,
-    output wire                        s2_client,
-    output wire [ `BFT_MAPC_SET_W-1:0] s2_set,
-    output wire [      `BFT_SEG_W-1:0] s2_seg,
-    output wire [ `BFT_MAPC_OPB_W-1:0] s2_opb,
-    output wire                        s2_walk,
+    output wire                        cmp_free,
+    output wire                        cmp_client,
+    output wire                        cmp_walk,
+    output wire [ `BFT_MAPC_SET_W-1:0] cmp_set,
+    output wire [      `BFT_SEG_W-1:0] cmp_seg,
+    output wire                        sel_client,
+    output wire                        sel_walk,
+    output wire [ `BFT_MAPC_SET_W-1:0] sel_set,
+    output wire [      `BFT_SEG_W-1:0] sel_seg,
+    output wire [ `BFT_MAPC_OPB_W-1:0] sel_opb,
 
-    // tags and line state of the set
+    // tags and line state of the compare set, writes of the select stage
     input  wire [`BFT_MAPC_TAGWORD_W-1:0] tagword,
     input  wire [                    7:0] set_valid,
     input  wire [                    7:0] set_dirty,
     input  wire [                    7:0] set_pending,
     input  wire [                    6:0] set_plru,
+    input  wire                           wbt_hit,
+    input  wire [    `BFT_MAPC_WBT_W-1:0] wbt_hit_idx,
     input  wire                           wbt_any_free,
     input  wire [    `BFT_MAPC_WBT_W-1:0] wbt_free_pick,
+    input  wire [      `BFT_MAPC_WBT-1:0] wbt_live,
     output wire                           tag_we,
     output reg  [`BFT_MAPC_TAGWORD_W-1:0] tag_wdata,
-    output wire                           line_we,
-    output wire [    `BFT_MAPC_WAY_W-1:0] line_way,
-    output wire                           line_evict,
-    output wire                           dirty_clear,
-    output reg                            dirty_set,
-    output wire                           plru_we,
-    output wire [                    6:0] plru_next,
+    output wire                           state_we,
+    output reg  [                    7:0] new_valid,
+    output reg  [                    7:0] new_dirty,
+    output reg  [                    7:0] new_pending,
+    output wire [                    6:0] new_plru,
     output wire                           wbt_alloc,
     output wire [         `BFT_SEG_W-1:0] wbt_alloc_seg,
 
@@ -52,6 +59,8 @@ module bft_mapc_way (
     input  wire                          q_loaded,
     input  wire [`BFT_MAPC_ROWSEL_W-1:0] q_first,
     input  wire [`BFT_MAPC_ROWSEL_W-1:0] q_last,
+    input  wire                          q_landed,
+    input  wire                          q_freeable,
     input  wire [  `BFT_MAPC_MSHR_W-1:0] free_idx,
     output wire                          cmd_alloc,
     output reg  [    `BFT_MAPC_MM_W-1:0] alloc_mode,
@@ -60,6 +69,8 @@ module bft_mapc_way (
     output wire [`BFT_MAPC_ROWSEL_W-1:0] alloc_last,
     output wire                          alloc_none,
     output wire                          alloc_wbw,
+    output wire                          alloc_dep,
+    output wire [   `BFT_MAPC_WBT_W-1:0] alloc_dep_idx,
     output wire                          cmd_append,
     output reg  [  `BFT_MAPC_MSHR_W-1:0] append_idx,
     output wire [  `BFT_MAPC_MSHR_W-1:0] verdict_idx,
@@ -73,6 +84,9 @@ module bft_mapc_way (
     output wire                          cmd_none,
     output wire                          cmd_unload,
     output wire                          cmd_hold,
+    output wire                          cmd_filled,
+    output wire                          cmd_release,
+    output wire                          ev_done,
 
     // write-back jobs of the line engine
     output wire                        wbj_valid,
@@ -123,6 +137,7 @@ module bft_mapc_way (
   localparam TW = `BFT_MAPC_TAG_W;
   localparam WAYW = `BFT_MAPC_WAY_W;
   localparam CRW = `BFT_MAPC_CRED_W;
+  localparam WBTW = `BFT_MAPC_WBT_W;
 
   integer i;
 
@@ -157,83 +172,121 @@ module bft_mapc_way (
     end
   endfunction
 
-  // stage registers
-  reg                       s2_valid_reg;
-  reg                       s2_exp_reg;
-  reg [`BFT_MAPC_SRC_W-1:0] s2_src_reg;
-  reg [             OW-1:0] s2_opb_reg;
-  reg [             MW-1:0] s2_mshr_reg;
-  reg [           WAYW-1:0] s2_way_reg;
+  // -------------------------------------------------------------------------
+  // Compare stage
+  // -------------------------------------------------------------------------
+  reg                       cmp_valid_reg;
+  reg [`BFT_MAPC_SRC_W-1:0] cmp_src_reg;
+  reg [             OW-1:0] cmp_opb_reg;
+  reg [             MW-1:0] cmp_mshr_reg;
+  reg [           WAYW-1:0] cmp_way_reg;
+
+  wire                      sel_free;
+  assign cmp_free = !cmp_valid_reg || sel_free;
 
   always @(posedge clk) begin
-    if (in_valid && s2_free) begin
-      s2_src_reg  <= in_src;
-      s2_opb_reg  <= in_opb;
-      s2_mshr_reg <= in_mshr;
-      s2_way_reg  <= in_way;
+    if (!rst_n) cmp_valid_reg <= 1'b0;
+    else if (cmp_free) cmp_valid_reg <= in_valid;
+  end
+
+  always @(posedge clk) begin
+    if (in_valid && cmp_free) begin
+      cmp_src_reg  <= in_src;
+      cmp_opb_reg  <= in_opb;
+      cmp_mshr_reg <= in_mshr;
+      cmp_way_reg  <= in_way;
     end
   end
 
-  wire [`BFT_MOP_W-1:0] s2_op = s2_opb_reg[`BFT_MAPC_OPB_OP];
-  wire [TW-1:0] s2_tag = s2_opb_reg[`BFT_MAPC_OPB_TAG];
-  wire [RW-1:0] s2_row = s2_opb_reg[`BFT_MAPC_OPB_ROW];
-  wire [5:0] s2_first6 = s2_opb_reg[`BFT_MAPC_OPB_FIRST];
-  wire [5:0] s2_last6_in = s2_opb_reg[`BFT_MAPC_OPB_LAST];
-  wire [RW-1:0] s2_last_row = (s2_last6_in < s2_first6) ? s2_first6[5:3] : s2_last6_in[5:3];
+  wire [TW-1:0] cmp_tag = cmp_opb_reg[`BFT_MAPC_OPB_TAG];
+  assign cmp_seg = cmp_opb_reg[`BFT_MAPC_OPB_SEG];
+  assign cmp_set = cmp_opb_reg[`BFT_MAPC_OPB_SET];
+  assign cmp_client = cmp_valid_reg && cmp_src_reg == `BFT_MAPC_SRC_CLIENT;
+  assign cmp_walk = cmp_valid_reg && cmp_src_reg == `BFT_MAPC_SRC_WALK;
 
-  assign s2_seg = s2_opb_reg[`BFT_MAPC_OPB_SEG];
-  assign s2_set = s2_opb_reg[`BFT_MAPC_OPB_SET];
-  assign s2_opb = s2_opb_reg;
-  assign s2_client = s2_valid_reg && !s2_exp_reg && s2_src_reg == `BFT_MAPC_SRC_CLIENT;
-  assign s2_walk = s2_valid_reg && s2_src_reg == `BFT_MAPC_SRC_WALK;
+  reg [7:0] cmp_eq;
+  always @(*) begin
+    for (i = 0; i < 8; i = i + 1) cmp_eq[i] = tagword[i*TW+:TW] == cmp_tag;
+  end
+
+  // -------------------------------------------------------------------------
+  // Select stage registers
+  // -------------------------------------------------------------------------
+  reg                       sel_valid_reg;
+  reg                       sel_exp_reg;
+  reg [`BFT_MAPC_SRC_W-1:0] sel_src_reg;
+  reg [             OW-1:0] sel_opb_reg;
+  reg [             MW-1:0] sel_mshr_reg;
+  reg [           WAYW-1:0] sel_way_reg;
+  reg [`BFT_MAPC_TAGWORD_W-1:0] sel_word_reg;
+  reg [                7:0] sel_eq_reg;
+  reg [                7:0] sel_lvalid_reg;
+  reg [                7:0] sel_ldirty_reg;
+  reg [                7:0] sel_lpending_reg;
+  reg [                6:0] sel_plru_reg;
+  reg                       sel_cam_hit_reg;
+  reg [             MW-1:0] sel_cam_idx_reg;
+  reg                       sel_wbt_hit_reg;
+  reg [           WBTW-1:0] sel_wbt_idx_reg;
+
+  wire [`BFT_MOP_W-1:0] sel_op = sel_opb_reg[`BFT_MAPC_OPB_OP];
+  wire [TW-1:0] sel_tag = sel_opb_reg[`BFT_MAPC_OPB_TAG];
+  wire [RW-1:0] sel_row = sel_opb_reg[`BFT_MAPC_OPB_ROW];
+  wire [5:0] sel_first6 = sel_opb_reg[`BFT_MAPC_OPB_FIRST];
+  wire [5:0] sel_last6_in = sel_opb_reg[`BFT_MAPC_OPB_LAST];
+  wire [RW-1:0] sel_last_row = (sel_last6_in < sel_first6) ? sel_first6[5:3] : sel_last6_in[5:3];
+
+  assign sel_seg = sel_opb_reg[`BFT_MAPC_OPB_SEG];
+  assign sel_set = sel_opb_reg[`BFT_MAPC_OPB_SET];
+  assign sel_opb = sel_opb_reg;
+  assign sel_client = sel_valid_reg && !sel_exp_reg && sel_src_reg == `BFT_MAPC_SRC_CLIENT;
+  assign sel_walk = sel_valid_reg && sel_src_reg == `BFT_MAPC_SRC_WALK;
 
   // tag compare
-  reg [7:0] tag_eq;
   reg [WAYW-1:0] hit_way;
   reg [7:0] free_ways;
   reg [WAYW-1:0] free_way;
   always @(*) begin
-    for (i = 0; i < 8; i = i + 1) tag_eq[i] = tagword[i*TW+:TW] == s2_tag;
-    free_ways = ~set_pending & ~set_valid;
+    free_ways = ~sel_lpending_reg & ~sel_lvalid_reg;
     hit_way   = {WAYW{1'b0}};
     free_way  = {WAYW{1'b0}};
     for (i = 7; i >= 0; i = i - 1) begin
-      if (set_valid[i] && tag_eq[i]) hit_way = i[WAYW-1:0];
+      if (sel_lvalid_reg[i] && sel_eq_reg[i]) hit_way = i[WAYW-1:0];
       if (free_ways[i]) free_way = i[WAYW-1:0];
     end
   end
 
-  wire [7:0] hit_vec = set_valid & tag_eq;
+  wire [7:0] hit_vec = sel_lvalid_reg & sel_eq_reg;
   wire hit = |hit_vec;
-  wire [7:0] cand = ~set_pending;
+  wire [7:0] cand = ~sel_lpending_reg;
   wire any_cand = |cand;
-  wire [WAYW-1:0] victim = (|free_ways) ? free_way : plru_pick(set_plru, cand);
-  wire victim_dirty = set_valid[victim] && set_dirty[victim];
-  wire [`BFT_SEG_W-1:0] victim_seg = {tagword[victim*TW+:TW], s2_set};
+  wire [WAYW-1:0] victim = (|free_ways) ? free_way : plru_pick(sel_plru_reg, cand);
+  wire victim_dirty = sel_lvalid_reg[victim] && sel_ldirty_reg[victim];
+  wire [`BFT_SEG_W-1:0] victim_seg = {sel_word_reg[victim*TW+:TW], sel_set};
 
   // operation classes
-  wire op_modify = s2_op == `BFT_MOP_UPDATE || s2_op == `BFT_MOP_CAS ||
-      s2_op == `BFT_MOP_RAW_WRITE || s2_op == `BFT_MOP_GC_CAS || s2_op == `BFT_MOP_UNMAP;
-  wire op_na = s2_op == `BFT_MOP_GC_LOOKUP || s2_op == `BFT_MOP_GC_CAS ||
-      s2_op == `BFT_MOP_UNMAP || s2_op == `BFT_MOP_COPY || s2_op == `BFT_MOP_CLEAN;
-  wire op_global = s2_op == `BFT_MOP_CLEAN_ALL || s2_op == `BFT_MOP_INVAL_ALL;
-  wire op_bad = s2_op > `BFT_MOP_GC_CAS;
+  wire op_modify = sel_op == `BFT_MOP_UPDATE || sel_op == `BFT_MOP_CAS ||
+      sel_op == `BFT_MOP_RAW_WRITE || sel_op == `BFT_MOP_GC_CAS || sel_op == `BFT_MOP_UNMAP;
+  wire op_na = sel_op == `BFT_MOP_GC_LOOKUP || sel_op == `BFT_MOP_GC_CAS ||
+      sel_op == `BFT_MOP_UNMAP || sel_op == `BFT_MOP_COPY || sel_op == `BFT_MOP_CLEAN;
+  wire op_global = sel_op == `BFT_MOP_CLEAN_ALL || sel_op == `BFT_MOP_INVAL_ALL;
+  wire op_bad = sel_op > `BFT_MOP_GC_CAS;
 
   // rows an operation that does not allocate needs from DDR
   reg [RW-1:0] na_first;
   reg [RW-1:0] na_last;
   always @(*) begin
-    na_first = s2_row;
-    na_last  = s2_row;
-    if (s2_op == `BFT_MOP_UNMAP) begin
-      na_first = s2_first6[5:3];
-      na_last  = s2_last_row;
-    end else if (s2_op == `BFT_MOP_COPY) begin
+    na_first = sel_row;
+    na_last  = sel_row;
+    if (sel_op == `BFT_MOP_UNMAP) begin
+      na_first = sel_first6[5:3];
+      na_last  = sel_last_row;
+    end else if (sel_op == `BFT_MOP_COPY) begin
       na_first = 3'd0;
       na_last  = 3'd7;
     end
   end
-  wire na_none = s2_op == `BFT_MOP_CLEAN;
+  wire na_none = sel_op == `BFT_MOP_CLEAN;
   wire na_covered = na_none || (q_loaded && na_first >= q_first && na_last <= q_last);
 
   // action
@@ -250,17 +303,19 @@ module bft_mapc_way (
   reg a_result;
   reg a_wclean;
   reg a_global;
+  reg a_filled;
+  reg a_release;
   reg a_hit_event;
   reg a_miss_event;
 
   always @(*) begin
     a_hit            = 1'b0;
-    a_way            = s2_way_reg;
+    a_way            = sel_way_reg;
     a_na             = 1'b0;
     a_alloc          = 1'b0;
     alloc_mode       = `BFT_MAPC_MM_WAIT;
     a_append         = 1'b0;
-    append_idx       = cam_idx;
+    append_idx       = sel_cam_idx_reg;
     a_evict          = 1'b0;
     a_upgrade        = 1'b0;
     a_rearm          = 1'b0;
@@ -270,11 +325,15 @@ module bft_mapc_way (
     a_result         = 1'b0;
     a_wclean         = 1'b0;
     a_global         = 1'b0;
+    a_filled         = 1'b0;
+    a_release        = 1'b0;
     a_hit_event      = 1'b0;
     a_miss_event     = 1'b0;
-    case (s2_src_reg)
+    case (sel_src_reg)
       `BFT_MAPC_SRC_DONE: a_result = 1'b1;
       `BFT_MAPC_SRC_WALK: a_wclean = 1'b1;
+      `BFT_MAPC_SRC_FILL: a_filled = q_landed;
+      `BFT_MAPC_SRC_FREE: a_release = q_freeable;
       `BFT_MAPC_SRC_REPLAY: begin
         a_verdict = 1'b1;
         if (q_mode == `BFT_MAPC_MM_FILLED) begin
@@ -298,7 +357,7 @@ module bft_mapc_way (
           a_global = 1'b1;
         end else if (op_bad) begin
           a_result = 1'b1;
-        end else if (cam_hit) begin
+        end else if (sel_cam_hit_reg) begin
           a_append     = 1'b1;
           a_miss_event = 1'b1;
         end else if (hit) begin
@@ -343,23 +402,21 @@ module bft_mapc_way (
   reg t_unload;
   reg t_wb_event;
 
-  wire way_dirty = set_valid[a_way] && set_dirty[a_way];
+  wire way_dirty = sel_lvalid_reg[a_way] && sel_ldirty_reg[a_way];
   wire evict_wb = a_evict && victim_dirty;
-  wire clean_wb = (a_wclean || (a_hit && s2_op == `BFT_MOP_CLEAN)) && way_dirty;
-
-  assign dirty_clear = clean_wb;
+  wire clean_wb = (a_wclean || (a_hit && sel_op == `BFT_MOP_CLEAN)) && way_dirty;
 
   always @(*) begin
     t_pass     = 1'b0;
     t_kind     = `BFT_MAPC_PK_RESULT;
     t_src      = `BFT_MAPC_RS_NONE;
-    t_first    = s2_row;
-    t_last     = s2_row;
+    t_first    = sel_row;
+    t_last     = sel_row;
     t_res      = 1'b0;
     t_rbw      = 1'b0;
     t_wpush    = 1'b0;
     t_cpush    = 1'b0;
-    t_wseg     = s2_seg;
+    t_wseg     = sel_seg;
     t_wrow     = 3'd0;
     t_bkind    = `BFT_MAPC_BK_NA;
     t_hrel     = 1'b0;
@@ -367,7 +424,6 @@ module bft_mapc_way (
     need_burst = 1'b0;
     need_wbt   = 1'b0;
     need_copy  = 1'b0;
-    dirty_set  = 1'b0;
     t_hold     = 1'b0;
     t_unload   = 1'b0;
     t_wb_event = 1'b0;
@@ -396,13 +452,12 @@ module bft_mapc_way (
       need_beats = 4'd8;
       need_burst = 1'b1;
       t_wb_event = 1'b1;
-      t_wseg     = a_wclean ? {tagword[a_way*TW+:TW], s2_set} : s2_seg;
+      t_wseg     = a_wclean ? {sel_word_reg[a_way*TW+:TW], sel_set} : sel_seg;
       t_bkind    = a_wclean ? `BFT_MAPC_BK_WALK : `BFT_MAPC_BK_CLEAN;
     end else if (a_hit) begin
       t_pass    = 1'b1;
       t_src     = `BFT_MAPC_RS_ARRAY;
-      dirty_set = op_modify;
-      case (s2_op)
+      case (sel_op)
         `BFT_MOP_LOOKUP, `BFT_MOP_GC_LOOKUP: begin
           t_kind = `BFT_MAPC_PK_OP;
           t_res  = 1'b1;
@@ -439,9 +494,9 @@ module bft_mapc_way (
       t_first  = na_first;
       t_last   = na_last;
       t_hold   = !na_none;
-      t_unload = s2_op == `BFT_MOP_GC_CAS || s2_op == `BFT_MOP_UNMAP;
+      t_unload = sel_op == `BFT_MOP_GC_CAS || sel_op == `BFT_MOP_UNMAP;
       t_wrow   = na_first;
-      case (s2_op)
+      case (sel_op)
         `BFT_MOP_GC_LOOKUP: begin
           t_kind = `BFT_MAPC_PK_OP;
           t_res  = 1'b1;
@@ -500,19 +555,19 @@ module bft_mapc_way (
   reg [`BFT_MAPC_BK_W-1:0] exp_bkind_reg;
   reg exp_hrel_reg;
 
-  wire commit = s2_valid_reg && !s2_exp_reg && res_ok && (!t_pass || p_ready);
+  wire commit = sel_valid_reg && !sel_exp_reg && res_ok && (!t_pass || p_ready);
   wire commit_more = commit && t_pass && t_first != t_last;
-  wire exp_end = s2_exp_reg && p_ready && exp_row_reg == exp_last_reg;
-  assign s2_free = !s2_valid_reg || (commit && !commit_more) || exp_end;
+  wire exp_end = sel_exp_reg && p_ready && exp_row_reg == exp_last_reg;
+  assign sel_free = !sel_valid_reg || (commit && !commit_more) || exp_end;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      s2_valid_reg <= 1'b0;
-      s2_exp_reg   <= 1'b0;
+      sel_valid_reg <= 1'b0;
+      sel_exp_reg   <= 1'b0;
     end else begin
-      if (s2_free) s2_valid_reg <= in_valid;
-      if (commit_more) s2_exp_reg <= 1'b1;
-      else if (exp_end) s2_exp_reg <= 1'b0;
+      if (sel_free) sel_valid_reg <= cmp_valid_reg;
+      if (commit_more) sel_exp_reg <= 1'b1;
+      else if (exp_end) sel_exp_reg <= 1'b0;
     end
   end
 
@@ -531,42 +586,60 @@ module bft_mapc_way (
       exp_wrow_reg  <= t_wrow;
       exp_bkind_reg <= t_bkind;
       exp_hrel_reg  <= t_hrel;
-    end else if (s2_exp_reg && p_ready) begin
+    end else if (sel_exp_reg && p_ready) begin
       exp_row_reg <= exp_row_reg + 3'd1;
     end
   end
 
-  wire [  RW-1:0] p_row = s2_exp_reg ? exp_row_reg : t_first;
-  wire [  RW-1:0] p_end = s2_exp_reg ? exp_last_reg : t_last;
-  wire [WAYW-1:0] p_way = s2_exp_reg ? exp_way_reg : a_way;
+  wire [  RW-1:0] p_row = sel_exp_reg ? exp_row_reg : t_first;
+  wire [  RW-1:0] p_end = sel_exp_reg ? exp_last_reg : t_last;
+  wire [WAYW-1:0] p_way = sel_exp_reg ? exp_way_reg : a_way;
 
-  assign p_valid = s2_valid_reg && (s2_exp_reg || (!s2_exp_reg && res_ok && t_pass));
-  assign p_kind = s2_exp_reg ? exp_kind_reg : t_kind;
-  assign p_src = s2_exp_reg ? exp_src_reg : t_src;
-  assign p_arow = {s2_set, p_way, p_row};
-  assign p_mshr = s2_mshr_reg;
-  assign p_res = s2_exp_reg ? exp_res_reg : t_res;
+  assign p_valid = sel_valid_reg && (sel_exp_reg || (!sel_exp_reg && res_ok && t_pass));
+  assign p_kind = sel_exp_reg ? exp_kind_reg : t_kind;
+  assign p_src = sel_exp_reg ? exp_src_reg : t_src;
+  assign p_arow = {sel_set, p_way, p_row};
+  assign p_mshr = sel_mshr_reg;
+  assign p_res = sel_exp_reg ? exp_res_reg : t_res;
   assign p_last = p_row == p_end;
-  assign p_rbw = s2_exp_reg ? exp_rbw_reg : t_rbw;
-  assign p_wpush = s2_exp_reg ? exp_wpush_reg : t_wpush;
-  assign p_cpush = s2_exp_reg ? exp_cpush_reg : t_cpush;
-  assign p_wseg = s2_exp_reg ? exp_wseg_reg : t_wseg;
-  assign p_wrow = s2_exp_reg ? exp_wrow_reg : t_wrow;
+  assign p_rbw = sel_exp_reg ? exp_rbw_reg : t_rbw;
+  assign p_wpush = sel_exp_reg ? exp_wpush_reg : t_wpush;
+  assign p_cpush = sel_exp_reg ? exp_cpush_reg : t_cpush;
+  assign p_wseg = sel_exp_reg ? exp_wseg_reg : t_wseg;
+  assign p_wrow = sel_exp_reg ? exp_wrow_reg : t_wrow;
   assign p_wlen = p_end - p_wrow;
-  assign p_bkind = s2_exp_reg ? exp_bkind_reg : t_bkind;
-  assign p_bidx = s2_mshr_reg;
-  assign p_hrel = (s2_exp_reg ? exp_hrel_reg : t_hrel) && p_row == p_end;
+  assign p_bkind = sel_exp_reg ? exp_bkind_reg : t_bkind;
+  assign p_bidx = sel_mshr_reg;
+  assign p_hrel = (sel_exp_reg ? exp_hrel_reg : t_hrel) && p_row == p_end;
 
-  // line state, pseudo-LRU, tags and write-back table
-  assign line_we = commit && (a_hit || a_evict || a_wclean);
-  assign line_way = a_evict ? victim : a_way;
-  assign line_evict = a_evict;
-  assign plru_we = commit && (a_hit || a_evict);
-  assign plru_next = plru_touch(set_plru, line_way);
+  // line state of the set after this operation, written as one row of flags
+  wire line_touch = a_hit || a_evict;
+  wire [WAYW-1:0] touch_way = a_evict ? victim : a_way;
+  always @(*) begin
+    new_valid   = sel_lvalid_reg;
+    new_dirty   = sel_ldirty_reg;
+    new_pending = sel_lpending_reg;
+    if (a_hit && op_modify) new_dirty[a_way] = 1'b1;
+    if (clean_wb) new_dirty[a_way] = 1'b0;
+    if (a_evict) begin
+      new_valid[victim]   = 1'b0;
+      new_dirty[victim]   = 1'b0;
+      new_pending[victim] = 1'b1;
+    end
+    if (a_filled) begin
+      new_valid[q_way] = 1'b1;
+      new_dirty[q_way] = 1'b0;
+    end
+    if (a_release && q_mode == `BFT_MAPC_MM_FILLED) new_pending[q_way] = 1'b0;
+  end
+  assign new_plru = line_touch ? plru_touch(sel_plru_reg, touch_way) : sel_plru_reg;
+  assign state_we = commit && (line_touch || clean_wb || a_filled || a_release);
+
+  // tags and write-back table
   assign tag_we = commit && a_evict;
   always @(*) begin
-    tag_wdata = tagword;
-    tag_wdata[victim*TW+:TW] = s2_tag;
+    tag_wdata = sel_word_reg;
+    tag_wdata[victim*TW+:TW] = sel_tag;
   end
   assign wbt_alloc = commit && need_wbt;
   assign wbt_alloc_seg = victim_seg;
@@ -578,8 +651,11 @@ module bft_mapc_way (
   assign alloc_last = op_na ? na_last : 3'd7;
   assign alloc_none = op_na && na_none;
   assign alloc_wbw = evict_wb;
+  // an entry freed while the operation waited here no longer orders its read
+  assign alloc_dep = sel_wbt_hit_reg && wbt_live[sel_wbt_idx_reg];
+  assign alloc_dep_idx = sel_wbt_idx_reg;
   assign cmd_append = commit && a_append;
-  assign verdict_idx = s2_mshr_reg;
+  assign verdict_idx = sel_mshr_reg;
   assign cmd_verdict = commit && a_verdict;
   assign cmd_rearm = commit && a_rearm;
   assign cmd_upgrade = commit && a_upgrade;
@@ -589,13 +665,16 @@ module bft_mapc_way (
   assign cmd_none = a_rearm && na_none;
   assign cmd_unload = commit && a_na && t_unload;
   assign cmd_hold = commit && a_na && t_hold;
+  assign cmd_filled = commit && a_filled;
+  assign cmd_release = commit && a_release;
+  assign ev_done = commit && (sel_src_reg == `BFT_MAPC_SRC_FILL || sel_src_reg == `BFT_MAPC_SRC_FREE);
 
   // line engine job
   assign wbj_valid = commit && evict_wb;
   assign wbj_seg = victim_seg;
   assign wbj_way = victim;
   assign wbj_wbt = wbt_free_pick;
-  assign wbj_mshr = a_alloc ? free_idx : s2_mshr_reg;
+  assign wbj_mshr = a_alloc ? free_idx : sel_mshr_reg;
 
   // write credits
   wire [CRW-1:0] beats_taken = commit ? {1'b0, need_beats} : {CRW{1'b0}};
@@ -620,9 +699,49 @@ module bft_mapc_way (
 
   // walk start and events
   assign walk_start = commit && a_global;
-  assign walk_clean = s2_op == `BFT_MOP_CLEAN_ALL;
+  assign walk_clean = sel_op == `BFT_MOP_CLEAN_ALL;
   assign hit_event = commit && a_hit_event;
   assign miss_event = commit && a_miss_event;
   assign wb_event = commit && t_wb_event;
+
+  // -------------------------------------------------------------------------
+  // Compare to select, with the select stage's own change of this cycle
+  // -------------------------------------------------------------------------
+  // The compare stage reads tags, line state, MSHRs and the write-back table
+  // as they are at the start of the cycle. The operation in select changes
+  // them at the end of the same cycle, so that change is merged here as the
+  // next operation moves on. Nothing else changes them, because fills and
+  // releases pass the select stage as well.
+  wire same_set = cmp_set == sel_set;
+  wire same_seg = cmp_seg == sel_seg;
+  wire same_tag = cmp_tag == sel_tag;
+  wire fwd_state = state_we && same_set;
+  wire fwd_tag = tag_we && same_set;
+  wire fwd_alloc = cmd_alloc && same_seg;
+  wire fwd_release = cmd_release && cam_idx == sel_mshr_reg;
+  wire fwd_wbt = wbt_alloc && same_set && cmp_eq[victim];
+
+  always @(posedge clk) begin
+    if (cmp_valid_reg && sel_free) begin
+      sel_src_reg  <= cmp_src_reg;
+      sel_opb_reg  <= cmp_opb_reg;
+      sel_mshr_reg <= cmp_mshr_reg;
+      sel_way_reg  <= cmp_way_reg;
+
+      sel_word_reg <= fwd_tag ? tag_wdata : tagword;
+      for (i = 0; i < 8; i = i + 1) begin
+        sel_eq_reg[i] <= (fwd_tag && victim == i[WAYW-1:0]) ? same_tag : cmp_eq[i];
+      end
+      sel_lvalid_reg   <= fwd_state ? new_valid : set_valid;
+      sel_ldirty_reg   <= fwd_state ? new_dirty : set_dirty;
+      sel_lpending_reg <= fwd_state ? new_pending : set_pending;
+      sel_plru_reg     <= fwd_state ? new_plru : set_plru;
+
+      sel_cam_hit_reg  <= fwd_alloc || (cam_hit && !fwd_release);
+      sel_cam_idx_reg  <= fwd_alloc ? free_idx : cam_idx;
+      sel_wbt_hit_reg  <= fwd_wbt || wbt_hit;
+      sel_wbt_idx_reg  <= fwd_wbt ? wbt_free_pick : wbt_hit_idx;
+    end
+  end
 
 endmodule

@@ -1,6 +1,7 @@
 // Map cache unit testbench: random client streams against the sequential map model
 #include <cstdio>
 #include <cstdlib>
+#include <functional>
 #include <memory>
 #include <random>
 #include <string>
@@ -88,6 +89,7 @@ struct Tb {
     uint64_t array_writes = 0;
     uint64_t last_activity = 0;
     bool cons_ready[6] = {true, true, true, true, true, true};
+    std::function<void()> monitor;
 
     Tb(int argc, char** argv, uint64_t seed) : rng(seed) {
         ctx.reset(new VerilatedContext);
@@ -228,6 +230,7 @@ struct Tb {
         if (rst || (clients_idle() && !outstanding)) last_activity = cycle;
         if (cycle - last_activity > 50000) set_error("no request accepted and no result for 50,000 cycles");
         cycle++;
+        if (monitor) monitor();
     }
 
     void check_result() {
@@ -752,6 +755,91 @@ int main(int argc, char** argv) {
         tb->slave.p_wready = 1.0;
         tb->global(mop::CLEAN_ALL);
         report("cex_evict_inflight", *tb);
+    }
+
+    // A fill that lands on each stage of an UPDATE that missed on its MSHR: the line
+    // engine finishes the fill, the fill and the release of the MSHR pass the select
+    // stage, while the UPDATE is in arbitration, tag read, compare or select. The sweep
+    // over the UPDATE's arrival must reach every pairing below, and every result is
+    // checked against the map model.
+    if (want("dr26_fill_stage")) {
+        std::unique_ptr<Tb> tb(fresh(argc, argv, seed + 18));
+        tb->slave.read_latency = 24;
+        enum { IN_NONE, IN_ARB, IN_TAG, IN_CMP, IN_SEL };
+        // pairings: 0-3 the line engine ends the fill while the UPDATE is in arbitration,
+        // tag read, compare or select; 4-6 the fill event in select and 8-10 the release
+        // in select while the UPDATE is in arbitration, tag read or compare; 7 and 11 the
+        // fill event or the release in tag read or compare while the UPDATE is in select
+        bool seen[12] = {};
+        uint32_t upd_ctx = 0, seg = 0;
+        bool upd_live = false;
+        auto* r = tb->top->rootp;
+        auto bits = [](const VlWide<4>& w, int lo, int n) -> uint32_t {
+            uint64_t v = ((uint64_t)w[(lo + n - 1) / 32] << 32 | w[lo / 32]);
+            if ((lo + n - 1) / 32 == lo / 32) v = w[lo / 32];
+            return (uint32_t)((v >> (lo % 32)) & ((1ull << n) - 1));
+        };
+        uint32_t landed_before = 0;
+        int prev_where = IN_NONE;
+        // Called after each clock edge, so the registers show the coming cycle. A
+        // request that put() presents after the edge is in arbitration in that cycle.
+        auto observe = [&](bool presented) {
+            uint32_t landed = r->bft_mapc__DOT__u_mshr__DOT__landed_reg;
+            uint32_t rising = landed & ~landed_before;
+            landed_before = landed;
+            if (!upd_live) return;
+            int where = IN_NONE;
+            if (presented || (tb->cl[1].valid && tb->cl[1].op.ctx == upd_ctx)) where = IN_ARB;
+            if (r->bft_mapc__DOT__s1_valid_reg && r->bft_mapc__DOT__s1_src_reg == 0 &&
+                bits(r->bft_mapc__DOT__s1_opb_reg, 0, 24) == upd_ctx)
+                where = IN_TAG;
+            if (r->bft_mapc__DOT__u_way__DOT__cmp_valid_reg && r->bft_mapc__DOT__u_way__DOT__cmp_src_reg == 0 &&
+                bits(r->bft_mapc__DOT__u_way__DOT__cmp_opb_reg, 0, 24) == upd_ctx)
+                where = IN_CMP;
+            bool sel_upd = r->bft_mapc__DOT__u_way__DOT__sel_valid_reg &&
+                           r->bft_mapc__DOT__u_way__DOT__sel_src_reg == 0 &&
+                           bits(r->bft_mapc__DOT__u_way__DOT__sel_opb_reg, 0, 24) == upd_ctx;
+            if (sel_upd) where = IN_SEL;
+            // a new landed flag means the line engine wrote the last row of the fill
+            if (rising && !presented && prev_where != IN_NONE) seen[prev_where - IN_ARB] = true;
+            prev_where = where;
+            uint32_t sel_src = r->bft_mapc__DOT__u_way__DOT__sel_src_reg;
+            bool sel_ev = r->bft_mapc__DOT__u_way__DOT__sel_valid_reg && (sel_src == 5 || sel_src == 6) &&
+                          bits(r->bft_mapc__DOT__u_way__DOT__sel_opb_reg, 94, 25) == seg;
+            if (sel_ev && where >= IN_ARB && where <= IN_CMP) seen[(sel_src == 5 ? 4 : 8) + where - IN_ARB] = true;
+            uint32_t cmp_src = r->bft_mapc__DOT__u_way__DOT__cmp_src_reg;
+            uint32_t s1_src = r->bft_mapc__DOT__s1_src_reg;
+            bool cmp_ev = r->bft_mapc__DOT__u_way__DOT__cmp_valid_reg && (cmp_src == 5 || cmp_src == 6) &&
+                          bits(r->bft_mapc__DOT__u_way__DOT__cmp_opb_reg, 94, 25) == seg;
+            bool s1_ev = r->bft_mapc__DOT__s1_valid_reg && (s1_src == 5 || s1_src == 6) &&
+                         bits(r->bft_mapc__DOT__s1_opb_reg, 94, 25) == seg;
+            if (sel_upd && cmp_ev) seen[cmp_src == 5 ? 7 : 11] = true;
+            if (sel_upd && s1_ev) seen[s1_src == 5 ? 7 : 11] = true;
+        };
+        tb->monitor = [&]() { observe(false); };
+        for (uint32_t d = 0; d < 90 && tb->fail.empty(); d++) {
+            seg = 700000 + d * 131;
+            uint32_t e = d % 64;
+            tb->put(0, mop::LOOKUP, (seg << 6) | e);
+            for (uint32_t i = 0; i < d; i++) tb->tick();
+            tb->put(1, mop::UPDATE, (seg << 6) | e, 0x05000000 + d);
+            upd_ctx = tb->cl[1].op.ctx;
+            upd_live = true;
+            prev_where = IN_NONE;
+            observe(true);
+            tb->put(0, mop::LOOKUP, (seg << 6) | e);
+            tb->drain();
+            upd_live = false;
+        }
+        tb->monitor = nullptr;
+        tb->global(mop::CLEAN_ALL);
+        static const char* names[12] = {"landing/arb", "landing/tag", "landing/cmp", "landing/sel",
+                                        "fill/arb",    "fill/tag",    "fill/cmp",    "fill/sel",
+                                        "release/arb", "release/tag", "release/cmp", "release/sel"};
+        for (int i = 0; i < 12; i++)
+            if (!seen[i]) tb->set_error(std::string("pairing not reached: ") + names[i]);
+        for (int i = 0; i < 12; i++) printf("INFO mapc/dr26_fill_stage %s %s\n", names[i], seen[i] ? "reached" : "missed");
+        report("dr26_fill_stage", *tb);
     }
 
     // A CLEAN of a dirty line and a later eviction of the same line, with the write
