@@ -168,14 +168,21 @@ Relocation
 A lookup result whose old value equals the position's own PUA is live and
 enters the live queue. The head of the queue takes a GC buffer handle
 (``GC_BUF_BASE`` + i, i below ``GC_BUF_COUNT`` and at most 256) and is read
-with op id {GC_READ, 0, i}. Every read status is taken at once into a
-256-entry status queue, because a status held back at ``gst`` would block
-every later status of its channel in ``bft_sched``. The slot is taken only
+with op id {GC_READ, 0, i}. The next handle is taken from the pool a cycle
+ahead and waits in a register with ``GC_BUF_BASE`` already added, so a unit
+that finds no handle waiting starts its read one cycle after a handle frees.
+Every read status is taken at once into a 256-entry status queue, because a
+status held back at ``gst`` would block every later status of its channel in
+``bft_sched``. The slot is taken only
 once the read is back OK, because ``gslot`` has no return path. The unit then
-takes a slot on ``gslot`` and in a later cycle sends ``gsinit`` (slot, GMI,
-handle, expected PUA = the victim address, cold = the victim's
-``vic_rsp_cold``), and the victim and handle of the slot go into a
-4,096-entry slot table. Each of these stages takes one unit a cycle.
+takes a slot on ``gslot`` into a two-entry place queue and in a later cycle
+sends ``gsinit`` from its head (slot, GMI, handle, expected PUA = the victim
+address, cold = the victim's ``vic_rsp_cold``). ``gslot_ready`` looks at the
+room of that queue only, never at ``gsinit_ready``, and the buffer handle is
+formed from ``GC_BUF_BASE`` as the slot is taken. The victim and handle of the
+slot go into a 4,096-entry slot table, written from registers in the cycle
+after ``gsinit``. The flip result that reads it comes many cycles later. Each
+of these stages takes one unit a cycle.
 
 When the slot's flip CAS comes back on the result stream (client WBUF,
 context bit 23), the slot table gives the handle, which returns to the free
@@ -330,7 +337,9 @@ Checks
 ``dv/sva/bft_gc_check.sv`` asserts the erase gate (empty, no lookup or
 relocation in flight, journal durable), distinct victims, counts that never
 go below zero, the bad-map request holding until its done pulse, the live
-queue bound, the beat buffer room, and the handshakes of every output.
+queue bound, the beat buffer room, and the handshakes of every output. It
+also checks that no flip result reads the slot table entry that its delayed
+write is still holding.
 
 Results
 -------
@@ -358,8 +367,14 @@ Results
      - fails: host writes stall at the reserve after 7,588 units while the
        open superblocks hold the dead units (see Limits)
      - ``make test-top``
-   * - gc_program_fail (seed 32), gc_checkpoint (seed 33),
-       dr18_fail_queued (seed 38)
+   * - gc_program_fail (seed 32)
+     - fails: host writes stall for 200,000 cycles after 8,305 units with one
+       free superblock (cycle 2,044,553). Without the timing registers of
+       this tree it passed at cycle 2,910,096, but its host writes also
+       stood still once for 195,128 cycles, so the run sits at the stall
+       limit either way
+     - ``make test-top``
+   * - gc_checkpoint (seed 33), dr18_fail_queued (seed 38)
      - pass
      - ``make test-top``
    * - wl_grown_bad (seed 62)
@@ -369,6 +384,48 @@ Results
 
 These are single runs of the tests with the listed options, not the whole
 ``make test-top`` list.
+
+Timing
+------
+
+Every output leaves from a register or a few gates behind one. The summary
+walker keeps the read reference as a register that counts up with the index,
+and the relocation engine keeps the next GC buffer handle and its sum with
+``GC_BUF_BASE`` in registers, so no adder sits in front of ``gcr_ref`` or
+``gsinit_handle``. ``gslot_ready`` depends on the room of the place queue and
+``gst_ready`` on reset only, so neither passes a signal of another unit
+through. Two outputs still do. ``pace_allow`` is a few gates of the pacing
+registers and the registered ``host_fit`` of ``bft_alloc``, since a credit
+taken by a ``wslot`` transfer must be seen in the next cycle. ``vic_req_policy``
+is one gate on the committed GC_TUNE policy.
+
+``make synth SYNTH_TOP=bft_gc`` times the unit alone, with inputs arriving 40%
+of the period after the clock edge:
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - worst slack (ps)
+     - failing endpoints
+     - worst path
+   * - before the handle and reference registers
+     - -346
+     - 66
+     - ``GC_BUF_COUNT`` through the handle choice and the ``GC_BUF_BASE``
+       adder to ``gcr_ref``
+   * - this tree
+     - +114
+     - 0
+     - page count of the geometry through the word filter of the scan into
+       the beat buffer count
+
+In the whole design the worst path ending in ``bft_gc`` missed by 66 ps, and
+the synthesis summary does not name it. The likeliest one took
+``gsinit_ready`` of the write buffer, decoded from the map-cache result
+fields, into the write enables of every bank of the slot table. That write now
+goes a cycle later from registers, and ``gsinit_ready`` is now a register. The
+whole design has not been synthesized again with this RTL.
 
 Limits
 ------

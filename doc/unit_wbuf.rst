@@ -55,10 +55,11 @@ can never take more than 256 slots from the host. A GC slot lives like this:
    to ``bft_alloc`` on ``wa_gc`` with ``wa_gc_cold`` = cold. GC slots wait
    in their own eight-entry queue, apart from the host wait queue, so
    relocations keep moving while a host unit waits for a superblock.
-   ``gsinit_ready`` depends on the room of the GC queue only, never on the
-   host queue. It is low while the map cache shows a result for us (see
-   Pipeline) and in a cycle with a ``wsinit`` pulse, because those share the
-   pipeline and the flip-info write port.
+   A GC init enters through a two-entry slice, so ``gsinit_ready`` is the
+   room flag of that slice, a register. The head of the slice enters the
+   event pipeline while the GC queue has room, except while the map cache
+   shows a result for us (see Pipeline) and in a cycle with a ``wsinit``
+   pulse, because those share the pipeline and the flip-info write port.
 #. The flip sends GC_CAS expecting the previous value, so the relocation
    lands only if the map still holds the victim address.
 #. A success lands the unit (LAND on the new superblock) and takes one from
@@ -85,7 +86,7 @@ CAS request
      - GC_CAS
    * - expect
      - BUFRES(slot)
-     - the slot's previous value (the PUA being relocated)
+     - the expected PUA of the GC init (the PUA being relocated)
    * - value
      - the programmed PUA
      - the programmed PUA
@@ -101,8 +102,19 @@ CAS request
 
 The generation rides in the context so that the generation count can drop in
 the cycle after the result without a table read. The GC flag is read from the
-flip-info RAM, which ``wsinit`` writes with the flag clear and ``gsinit`` with
-it set.
+flip-info RAM, which ``wsinit`` writes with the flag clear and the generation,
+and ``gsinit`` with the flag set and the expected PUA. The expected PUA of a GC
+slot is also its previous value, and it never changes after the init, because
+the map never holds BUFRES of a GC slot, so neither an UPDATE nor a drop can
+name one.
+
+A flip leaves the flip queue, reads the flip info in that cycle and is
+registered twice (the queue entry, then the flip info) before the CAS is
+formed from registers and queued. A flip is taken only while the CAS queue has
+room for it and for the two flips ahead of it. Both inits are written into the
+flip info a cycle after they are taken, from registers. No flip can read a slot
+that early, because a slot reaches ``bft_alloc`` only after its init has passed
+the event pipeline.
 
 Trim drops
 ----------
@@ -142,10 +154,18 @@ UPDATE results, CAS results, GC inits and drops share one event pipeline that
 takes one event a cycle. The accepted event is registered first, because the
 slot address fans out to every bank of the previous-value and flag RAMs. Stage 0
 then reads the previous value and the flags from that register, and stage 1
-computes and writes them back. One level of forwarding covers the event just
-ahead, so back-to-back overwrites of one LBA inherit correctly. A CAS or UPDATE
-result takes the pipeline ahead of a GC init, and a GC init ahead of a drop.
-The count and GC queues keep three places free for the events in flight.
+computes them and writes the flags back. The previous value goes into the
+stage-2 registers and is written into both copies from there in the next
+cycle, since a gate cannot drive a write port that reaches every bank in time.
+
+An event in stage 1 therefore misses the writes of the two events ahead of it.
+It takes the value of the event one ahead from the stage-2 registers and that
+of the event two ahead from a register of the last write. Both address
+compares are made a stage early and registered, so only registers steer the
+forwarding mux. Back-to-back overwrites of one LBA inherit correctly this way.
+A CAS or UPDATE result takes the pipeline ahead of a GC init, and a GC init
+ahead of a drop. The count and GC queues keep three places free for the events
+in flight.
 
 Host units wait for a PUA in the host wait queue, which holds slot ids and
 has a place for every host slot, so it never fills. The descriptor (stream,
@@ -248,6 +268,15 @@ Read ports
        (one taken in the request cycle itself is not seen). A pv_rd request
        holds off flips for that cycle.
 
+``pv_rd`` reads its own copy of the previous value, addressed by
+``pv_rd_slot`` with no logic in between. The events taken in the three cycles
+before the request are still in the pipeline or in its write registers, so
+their slot compares are registered in the request cycle and select the answer
+in the next one. For example, a drop of slot 12 taken in the cycle before a
+``pv_rd`` of slot 12 is in stage 0 at the request, and the answer is UNMAPPED
+from a register. Only an inheriting UPDATE taken in that cycle is answered
+from the stage-1 read of the other copy.
+
 Levels and events
 -----------------
 
@@ -288,12 +317,13 @@ RAMs
    * - host wait queue
      - 4,096 x 12
      - ``wa``
-   * - flip info (GC flag, generation, GMI)
-     - 4,096 x 34
+   * - flip info (GC flag, GMI, and the expected PUA of a GC slot or the
+       generation of a host slot)
+     - 4,096 x 64
      - flips
    * - previous value, two copies
      - 4,096 x 32 each
-     - the event pipeline, and pv_rd or GC flips
+     - the event pipeline, and pv_rd
    * - flags
      - 4,096 x 2
      - the event pipeline
@@ -314,14 +344,60 @@ are forgotten and every id returns to the free list.
 Timing
 ------
 
-``make synth SYNTH_TOP=bft_wbuf`` (the unit alone, inputs arriving at 40 % of
-the period) gives a worst slack of -994 ps. The path from ``mres_valid`` into
-the event registers and the RAM addresses is gone (it was -2,169 ps alone and
--2,156 ps in the top, ending at ``s1_src_reg``). What remains is the previous
-value read for ``pv_rd`` and GC flips (the bank mux of the RAM on the way to
-the ``pv_rd_value`` output, and the ``pv_rd_slot`` input on the way to the bank
-addresses), the flip-info read address, and the write data of the
-previous-value RAM. These were not synthesized in the top after the change.
+Before placement the netlist has no buffer trees, so a net that reaches every
+bank of a RAM (32 macro pins, about 160 fF) takes about 1,300 ps behind a gate
+and about 600 ps behind a flop. Every write port of the unit is therefore
+driven from registers (the stage-2 previous value, the delayed flip-info
+write), the event pipeline reads from registered addresses, and the ``pv_rd``
+and ``whrd`` addresses go from the ports to the banks with no logic between.
+The outputs come from registers or a few gates behind them, with the
+exceptions below.
+
+``make synth SYNTH_TOP=bft_wbuf`` times the unit alone, with inputs arriving
+40% of the period after the clock edge and outputs required 40% before the
+next one:
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - worst slack (ps)
+     - failing endpoints
+     - worst path
+   * - before the write registers
+     - -2,151
+     - 3,108
+     - forwarding compare through the previous-value write data, which
+       drove 66 loads from one gate, to ``pv_rd_value``
+   * - this tree
+     - +102
+     - 0
+     - ``mres_client`` input through the result decode to the
+       ``tdrop_ready`` output (an input-to-output path, which has 20% of the
+       period). The worst register path, from the flip queue head through the
+       flip-info read address to ``f1_slot_reg``, has +129
+
+Three exceptions remain:
+
+* ``wbuf_mres_ready`` and ``tdrop_ready`` are decoded from the registered
+  result fields of the map cache (client and op), the registered ``wsinit``
+  of ``bft_cmd_in`` and our own room and turn registers, about six gates. The
+  event mux must know in the same cycle whether a result of ours takes the
+  pipeline, so the choice cannot move a cycle earlier without a slice on the
+  result stream.
+* ``pv_rd_value`` and ``whrd_handle`` are read ports with the data in the next
+  cycle. They come from the macros through the 32-way bank mux, and
+  ``pv_rd_value`` through a forwarding mux whose selects are registers. The
+  worst of these paths starts at the stage-2 write data (618 ps behind the flop
+  with its 66 loads) and reaches the port at 910 ps.
+* The stage-2 write data and the stage-0 read address each drive 64 or more
+  macro pins from one flop. The layout flow's repair step buffers them, as it
+  does every high-fanout net, so they are not duplicated in the RTL (synthesis
+  would merge the copies).
+
+In the whole design ``pv_rd_slot`` and ``pv_rd_valid`` reach the banks of the
+``pv_rd`` copy directly, so they must leave the map cache from registers. The
+whole design has not been synthesized again with this RTL.
 
 Checks and tests
 ----------------
@@ -333,7 +409,8 @@ exactly the GC slots, that every flip, UPDATE result and CAS result is for a
 live slot, that every drop is for a slot not yet freed, that the live count
 matches the slots handed out and that no generation or live count goes below
 zero, that neither ``wa`` queue nor the host wait queue is pushed while full,
-that ``mres_valid`` comes only with ``wbuf_mres_ready``, and that ``wcnt_op`` is
-always DEC, FLIP, LAND or MISS. Handshake stability on ``wslot``, ``gslot``, ``wa``, ``wa_gc``, ``wbuf_map`` and ``wcnt`` is
+that ``mres_valid`` comes only with ``wbuf_mres_ready``, that ``wcnt_op`` is
+always DEC, FLIP, LAND or MISS, and that no flip reads the flip info of a slot
+in the cycle its delayed init write lands. Handshake stability on ``wslot``, ``gslot``, ``wa``, ``wa_gc``, ``wbuf_map`` and ``wcnt`` is
 checked with ``bft_hs_check``. The unit test is shared with ``bft_alloc`` and described in
 :doc:`unit_alloc`.

@@ -37,18 +37,22 @@ bind bft_gc bft_gc_check u_gc_check (
 bind bft_gc_reloc bft_gc_reloc_check #(
     .LQ_DEPTH(32)
 ) u_gc_reloc_check (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .lk_out      (lk_out_reg),
-    .lq_count    (lq_count),
-    .r1_live     (r1_live),
-    .lq_ready    (lq_ready),
-    .free_push   (free_push),
-    .free_ready  (free_ready),
-    .lost_push   (c_lost_ok),
-    .lost_ready  (lost_fifo_ready),
-    .gsinit_valid(gsinit_valid),
-    .gslot_take  (slot_take)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .lk_out        (lk_out_reg),
+    .lq_count      (lq_count),
+    .r1_live       (r1_live),
+    .lq_ready      (lq_ready),
+    .free_push     (free_push),
+    .free_ready    (free_ready),
+    .lost_push     (c_lost_ok),
+    .lost_ready    (lost_fifo_ready),
+    .gsinit_valid  (gsinit_valid),
+    .gslot_take    (slot_take),
+    .slot_write    (slot_we_reg),
+    .slot_write_id (slot_addr_reg),
+    .slot_result   (slot_res),
+    .slot_result_id(mres_ctx[11:0])
 );
 
 bind bft_gc_scan bft_gc_scan_check u_gc_scan_check (

@@ -104,18 +104,22 @@ endmodule
 module bft_gc_reloc_check #(
     parameter LQ_DEPTH = 32
 ) (
-    input wire       clk,
-    input wire       rst_n,
-    input wire [6:0] lk_out,
-    input wire [5:0] lq_count,
-    input wire       r1_live,
-    input wire       lq_ready,
-    input wire       free_push,
-    input wire       free_ready,
-    input wire       lost_push,
-    input wire       lost_ready,
-    input wire       gsinit_valid,
-    input wire       gslot_take
+    input wire        clk,
+    input wire        rst_n,
+    input wire [ 6:0] lk_out,
+    input wire [ 5:0] lq_count,
+    input wire        r1_live,
+    input wire        lq_ready,
+    input wire        free_push,
+    input wire        free_ready,
+    input wire        lost_push,
+    input wire        lost_ready,
+    input wire        gsinit_valid,
+    input wire        gslot_take,
+    input wire        slot_write,
+    input wire [11:0] slot_write_id,
+    input wire        slot_result,
+    input wire [11:0] slot_result_id
 );
 
   // lookups in flight and live units waiting never pass the queue depth
@@ -127,6 +131,10 @@ module bft_gc_reloc_check #(
   assert property (@(posedge clk) disable iff (!rst_n) free_push |-> free_ready);
   a_lost_push :
   assert property (@(posedge clk) disable iff (!rst_n) lost_push |-> lost_ready);
+  // the slot table is written a cycle after the init, long before the flip result reads it
+  a_slot_table_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (slot_result && slot_write) |-> (slot_result_id != slot_write_id));
   // a slot is filled in a later cycle than it is taken
   a_slot_before_init :
   assert property (@(posedge clk) disable iff (!rst_n) gsinit_valid |-> $past(

@@ -125,3 +125,28 @@ module bft_wbuf_check (
       (cas_result && !mres_ctx[23]) |-> wbuf_gen_busy[mres_ctx[13:12]]);
 
 endmodule
+
+// Delayed RAM writes: flip info is written a cycle after the init, and no flip reads it earlier
+module bft_wbuf_order_check (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        info_write,
+    input wire [11:0] info_write_slot,
+    input wire        info_read,
+    input wire [11:0] info_read_slot
+);
+
+  a_flipinfo_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (info_read && info_write) |-> (info_read_slot != info_write_slot));
+
+endmodule
+
+bind bft_wbuf bft_wbuf_order_check u_wbuf_order_check (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .info_write     (fi_we_reg),
+    .info_write_slot(fi_addr_reg),
+    .info_read      (flip_fire),
+    .info_read_slot (fq_slot)
+);

@@ -554,7 +554,9 @@ module bft_gc (
       .ev_lost         (ev_lost)
   );
 
-  assign gst_ready     = rst_n && (gst_sum || rel_st_ready);
+  // Summary statuses are counted at once and relocation statuses always enter
+  // the status queue, so the ready never looks at the status itself.
+  assign gst_ready     = rel_st_ready;
   assign gc_mres_ready = rst_n;
 
   // -------------------------------------------------------------------------

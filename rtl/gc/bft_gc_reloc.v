@@ -157,17 +157,22 @@ module bft_gc_reloc (
   // -------------------------------------------------------------------------
   // GC buffer handles: fresh ones first, then the free list
   // -------------------------------------------------------------------------
-  wire [    8:0] handle_limit = (reg_gc_buf_count > HANDLES) ? 9'd256 : reg_gc_buf_count[8:0];
-  reg  [    8:0] fresh_reg;
-  wire           fresh_ok = (fresh_reg < handle_limit);
-  wire           free_valid;
+  // The next handle waits in a register, already added to GC_BUF_BASE, so the
+  // read request leaves from registers.
+  wire [8:0] handle_limit = (reg_gc_buf_count > HANDLES) ? 9'd256 : reg_gc_buf_count[8:0];
+  reg [8:0] fresh_reg;
+  wire fresh_ok = (fresh_reg < handle_limit);
+  reg next_valid_reg;
+  reg [H_W-1:0] next_idx_reg;
+  reg [`BFT_HANDLE_W-1:0] next_ref_reg;
+  wire free_valid;
   wire [H_W-1:0] free_head;
-  wire           free_pop;
-  wire           free_push;
+  wire free_pop;
+  wire free_push;
   wire [H_W-1:0] free_data;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire           free_ready;
-  wire [    9:0] free_count;
+  wire free_ready;
+  wire [9:0] free_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   bft_fifo_ram #(
@@ -192,61 +197,80 @@ module bft_gc_reloc (
   // Relocation reads
   // -------------------------------------------------------------------------
   wire           rd_fire = rd_valid && rd_ready;
+  wire           next_load = handle_ok && (!next_valid_reg || rd_fire);
 
-  assign rd_valid = lq_valid && handle_ok;
+  assign rd_valid = lq_valid && next_valid_reg;
   assign rd_pua   = lq_data[`BFT_PUA_W-1:0];
-  assign rd_opid  = {`BFT_OIC_GC_READ, 5'd0, handle_idx};
-  assign rd_ref   = reg_gc_buf_base + {24'd0, handle_idx};
+  assign rd_opid  = {`BFT_OIC_GC_READ, 5'd0, next_idx_reg};
+  assign rd_ref   = next_ref_reg;
   assign lq_pop   = rd_fire;
-  assign free_pop = rd_fire && !fresh_ok;
+  assign free_pop = next_load && !fresh_ok;
 
   always @(posedge clk) begin
-    if (!rst_n) fresh_reg <= 9'd0;
-    else if (rd_fire && fresh_ok) fresh_reg <= fresh_reg + 1'b1;
+    if (!rst_n) begin
+      fresh_reg      <= 9'd0;
+      next_valid_reg <= 1'b0;
+    end else begin
+      if (next_load && fresh_ok) fresh_reg <= fresh_reg + 1'b1;
+      if (next_load) next_valid_reg <= 1'b1;
+      else if (rd_fire) next_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (next_load) begin
+      next_idx_reg <= handle_idx;
+      next_ref_reg <= reg_gc_buf_base + {24'd0, handle_idx};
+    end
   end
 
 
   // -------------------------------------------------------------------------
   // Read status: A reads the unit's entry, B takes a slot or marks the unit LOST, and P
   // fills the slot. The slot is taken only once the read is OK, because gslot has no
-  // return path, and is filled in a later cycle than it is taken.
+  // return path, and is filled in a later cycle than it is taken. P holds two units, so
+  // gslot_ready depends on its room only and never on gsinit_ready.
   // -------------------------------------------------------------------------
-  reg                    a_valid_reg;
-  reg                    a_ok_reg;
-  reg  [        H_W-1:0] a_handle_reg;
-  reg                    b_valid_reg;
-  reg                    b_ok_reg;
-  reg  [        H_W-1:0] b_handle_reg;
-  reg  [     INFO_W-1:0] b_info_reg;
-  reg                    p_valid_reg;
-  reg  [        H_W-1:0] p_handle_reg;
-  reg  [     INFO_W-1:0] p_info_reg;
-  reg  [`BFT_SLOT_W-1:0] p_slot_reg;
+  localparam P_W = `BFT_SLOT_W + `BFT_HANDLE_W + H_W + INFO_W;
 
-  reg  [            2:0] lost_out_reg;
-  wire [            2:0] lost_fifo_count;
-  wire                   lost_room = ({1'b0, lost_out_reg} + {1'b0, lost_fifo_count}) < LOST_DEPTH;
+  reg a_valid_reg;
+  reg a_ok_reg;
+  reg [H_W-1:0] a_handle_reg;
+  reg b_valid_reg;
+  reg b_ok_reg;
+  reg [H_W-1:0] b_handle_reg;
+  reg [INFO_W-1:0] b_info_reg;
+  wire p_valid;
+  wire p_room;
+  wire [P_W-1:0] p_head;
+  wire [`BFT_SLOT_W-1:0] p_slot = p_head[P_W-1-:`BFT_SLOT_W];
+  wire [`BFT_HANDLE_W-1:0] p_ref = p_head[H_W+INFO_W+:`BFT_HANDLE_W];
+  wire [H_W-1:0] p_handle = p_head[INFO_W+:H_W];
+  wire [INFO_W-1:0] p_info = p_head[INFO_W-1:0];
 
-  wire                   b_victim = b_info_reg[INFO_W-1];
-  wire                   p_victim = p_info_reg[INFO_W-1];
-  wire                   place_fire = gsinit_valid && gsinit_ready;
-  wire                   p_free = !p_valid_reg || place_fire;
-  wire                   slot_take = gslot_valid && gslot_ready;
-  wire                   cas_fire = cas_valid && cas_ready;
-  wire                   b_move = b_ok_reg ? slot_take : cas_fire;
-  wire                   b_free = !b_valid_reg || b_move;
-  wire                   a_move = a_valid_reg && b_free;
-  wire                   a_free = !a_valid_reg || b_free;
+  reg [2:0] lost_out_reg;
+  wire [2:0] lost_fifo_count;
+  wire lost_room = ({1'b0, lost_out_reg} + {1'b0, lost_fifo_count}) < LOST_DEPTH;
+
+  wire b_victim = b_info_reg[INFO_W-1];
+  wire p_victim = p_info[INFO_W-1];
+  wire place_fire = gsinit_valid && gsinit_ready;
+  wire slot_take = gslot_valid && gslot_ready;
+  wire cas_fire = cas_valid && cas_ready;
+  wire b_move = b_ok_reg ? slot_take : cas_fire;
+  wire b_free = !b_valid_reg || b_move;
+  wire a_move = a_valid_reg && b_free;
+  wire a_free = !a_valid_reg || b_free;
 
   // Statuses are always taken, because a status held back here would block every later
   // status of its channel in bft_sched. At most one read per handle is in flight, so the
   // queue never overflows.
-  wire                   sq_valid;
-  wire                   sq_pop = sq_valid && a_free;
-  wire [          H_W:0] sq_data;
+  wire sq_valid;
+  wire sq_pop = sq_valid && a_free;
+  wire [H_W:0] sq_data;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                   sq_ready;
-  wire [            9:0] sq_count;
+  wire sq_ready;
+  wire [9:0] sq_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   bft_fifo_ram #(
@@ -276,7 +300,7 @@ module bft_gc_reloc (
       .rd_addr(sq_data[H_W-1:0]),
       .rd_data(info_rdata),
       .wr_en  (rd_fire),
-      .wr_addr(handle_idx),
+      .wr_addr(next_idx_reg),
       .wr_data(lq_data)
   );
 
@@ -286,10 +310,7 @@ module bft_gc_reloc (
     if (!rst_n) begin
       a_valid_reg <= 1'b0;
       b_valid_reg <= 1'b0;
-      p_valid_reg <= 1'b0;
     end else begin
-      if (slot_take) p_valid_reg <= 1'b1;
-      else if (place_fire) p_valid_reg <= 1'b0;
       if (sq_pop) a_valid_reg <= 1'b1;
       else if (a_move) a_valid_reg <= 1'b0;
       if (a_move) b_valid_reg <= 1'b1;
@@ -307,19 +328,34 @@ module bft_gc_reloc (
       b_handle_reg <= a_handle_reg;
       b_info_reg   <= info_rdata;
     end
-    if (slot_take) begin
-      p_handle_reg <= b_handle_reg;
-      p_info_reg   <= b_info_reg;
-      p_slot_reg   <= gslot_id;
-    end
   end
 
-  assign gslot_ready   = rst_n && b_valid_reg && b_ok_reg && p_free;
-  assign gsinit_valid  = p_valid_reg;
-  assign gsinit_slot   = p_slot_reg;
-  assign gsinit_gmi    = p_info_reg[`BFT_PUA_W+:`BFT_GMI_W];
-  assign gsinit_handle = reg_gc_buf_base + {24'd0, p_handle_reg};
-  assign gsinit_expect = p_info_reg[`BFT_PUA_W-1:0];
+  // The buffer handle is added to the base as the slot is taken.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] p_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bft_fifo #(
+      .WIDTH(P_W),
+      .DEPTH(2)
+  ) u_place (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(slot_take),
+      .s_ready(p_room),
+      .s_data ({gslot_id, reg_gc_buf_base + {24'd0, b_handle_reg}, b_handle_reg, b_info_reg}),
+      .m_valid(p_valid),
+      .m_ready(gsinit_ready),
+      .m_data (p_head),
+      .count  (p_count)
+  );
+
+  assign gslot_ready   = rst_n && b_valid_reg && b_ok_reg && p_room;
+  assign gsinit_valid  = p_valid;
+  assign gsinit_slot   = p_slot;
+  assign gsinit_gmi    = p_info[`BFT_PUA_W+:`BFT_GMI_W];
+  assign gsinit_handle = p_ref;
+  assign gsinit_expect = p_info[`BFT_PUA_W-1:0];
   assign gsinit_cold   = p_victim ? victim_cold[1] : victim_cold[0];
   assign placed_valid  = place_fire;
   assign placed_victim = p_victim;
@@ -329,8 +365,21 @@ module bft_gc_reloc (
   assign cas_expect    = b_info_reg[`BFT_PUA_W-1:0];
   assign cas_ctx       = {1'b1, b_victim, 14'd0, b_handle_reg};
 
-  // victim and handle of every placed slot
+  // Victim and handle of every placed slot. The write goes a cycle after the
+  // init, from registers, because the write port fans out to every bank. The
+  // flip result of a slot comes many cycles after its init, so no read needs
+  // the write earlier.
   wire [H_W:0] slot_rdata;
+  reg slot_we_reg;
+  reg [`BFT_SLOT_W-1:0] slot_addr_reg;
+  reg [H_W:0] slot_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) slot_we_reg <= 1'b0;
+    else slot_we_reg <= place_fire;
+    slot_addr_reg <= p_slot;
+    slot_data_reg <= {p_victim, p_handle};
+  end
 
   bft_ram_1r1w #(
       .WIDTH(H_W + 1),
@@ -340,9 +389,9 @@ module bft_gc_reloc (
       .rd_en  (1'b1),
       .rd_addr(mres_ctx[`BFT_SLOT_W-1:0]),
       .rd_data(slot_rdata),
-      .wr_en  (place_fire),
-      .wr_addr(p_slot_reg),
-      .wr_data({p_victim, p_handle_reg})
+      .wr_en  (slot_we_reg),
+      .wr_addr(slot_addr_reg),
+      .wr_data(slot_data_reg)
   );
 
   // -------------------------------------------------------------------------

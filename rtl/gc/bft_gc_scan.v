@@ -167,17 +167,17 @@ module bft_gc_scan (
   endfunction
 
   reg [7:0] keep;
-  integer w_1;
+  integer lane;
   always @(*) begin
-    for (w_1 = 0; w_1 < 8; w_1 = w_1 + 1) begin
+    for (lane = 0; lane < 8; lane = lane + 1) begin
       if (map_reg) begin
-        keep[w_1] =
-            map_keep(beat_reg[w_1*32+:32], sb_reg, reg_geom_dies, reg_geom_planes, reg_geom_pages);
+        keep[lane] =
+            map_keep(beat_reg[lane*32+:32], sb_reg, reg_geom_dies, reg_geom_planes, reg_geom_pages);
       end else begin
-        keep[w_1] = summary_keep(
-          beat_reg[w_1*32+:32],
+        keep[lane] = summary_keep(
+          beat_reg[lane*32+:32],
           {
-            beat_no_reg[18:0], w_1[2:0]
+            beat_no_reg[18:0], lane[2:0]
           },
           reg_geom_dies,
           reg_geom_planes,
@@ -191,14 +191,14 @@ module bft_gc_scan (
   wire [7:0] pending = (abort || !beat_valid_reg) ? 8'd0 : (keep & ~sent_reg);
   reg [2:0] pick;
   reg [7:0] pick_bit;
-  integer w_2;
+  integer pick_lane;
   always @(*) begin
     pick     = 3'd0;
     pick_bit = 8'd0;
-    for (w_2 = 7; w_2 >= 0; w_2 = w_2 - 1) begin
-      if (pending[w_2]) begin
-        pick     = w_2[2:0];
-        pick_bit = 8'd1 << w_2;
+    for (pick_lane = 7; pick_lane >= 0; pick_lane = pick_lane - 1) begin
+      if (pending[pick_lane]) begin
+        pick     = pick_lane[2:0];
+        pick_bit = 8'd1 << pick_lane;
       end
     end
   end

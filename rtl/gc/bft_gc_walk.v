@@ -47,19 +47,19 @@ module bft_gc_walk (
   reg [  `BFT_PAGE_W-1:0] page_reg;
   reg [  `BFT_UNIT_W-1:0] unit_reg;
   reg [             11:0] index_reg;
-  reg [             27:0] stage_reg;
+  reg [             27:0] ref_reg;
   reg [   `BFT_DIE_W-1:0] next_die_reg;
   reg                     next_die_ok_reg;
   reg [   `BFT_DIE_W-1:0] first_die_reg;
 
   // good planes of every block, from the bad map and the geometry
   reg [`BFT_BADMAP_W-1:0] good_next;
-  integer d_1, p_1;
+  integer die, plane;
   always @(*) begin
-    for (d_1 = 0; d_1 < `BFT_DIES; d_1 = d_1 + 1) begin
-      for (p_1 = 0; p_1 < `BFT_PLANES; p_1 = p_1 + 1) begin
-        good_next[d_1*4+p_1] = !start_bad[d_1*4+p_1] && (d_1 < reg_geom_dies) &&
-            (p_1 < reg_geom_planes);
+    for (die = 0; die < `BFT_DIES; die = die + 1) begin
+      for (plane = 0; plane < `BFT_PLANES; plane = plane + 1) begin
+        good_next[die*4+plane] = !start_bad[die*4+plane] && (die < reg_geom_dies) &&
+            (plane < reg_geom_planes);
       end
     end
   end
@@ -69,19 +69,19 @@ module bft_gc_walk (
   reg                      look_ok;
   reg     [`BFT_DIE_W-1:0] look_first;
   reg                      first_ok;
-  integer                  d_2;
+  integer                  look_die;
   always @(*) begin
     look_next  = {`BFT_DIE_W{1'b0}};
     look_ok    = 1'b0;
     look_first = {`BFT_DIE_W{1'b0}};
     first_ok   = 1'b0;
-    for (d_2 = `BFT_DIES - 1; d_2 >= 0; d_2 = d_2 - 1) begin
-      if (die_good_reg[d_2] && (d_2 > die_reg)) begin
-        look_next = d_2[`BFT_DIE_W-1:0];
+    for (look_die = `BFT_DIES - 1; look_die >= 0; look_die = look_die - 1) begin
+      if (die_good_reg[look_die] && (look_die > die_reg)) begin
+        look_next = look_die[`BFT_DIE_W-1:0];
         look_ok   = 1'b1;
       end
-      if (die_good_reg[d_2]) begin
-        look_first = d_2[`BFT_DIE_W-1:0];
+      if (die_good_reg[look_die]) begin
+        look_first = look_die[`BFT_DIE_W-1:0];
         first_ok   = 1'b1;
       end
     end
@@ -91,13 +91,13 @@ module bft_gc_walk (
   wire    [ `BFT_PLANES-1:0] cur_planes = good_reg[die_reg*4+:4];
   reg     [`BFT_PLANE_W-1:0] plane_up;
   reg                        plane_up_ok;
-  integer                    p_2;
+  integer                    up_plane;
   always @(*) begin
     plane_up    = {`BFT_PLANE_W{1'b0}};
     plane_up_ok = 1'b0;
-    for (p_2 = `BFT_PLANES - 1; p_2 >= 0; p_2 = p_2 - 1) begin
-      if (cur_planes[p_2] && (p_2 > plane_reg)) begin
-        plane_up    = p_2[`BFT_PLANE_W-1:0];
+    for (up_plane = `BFT_PLANES - 1; up_plane >= 0; up_plane = up_plane - 1) begin
+      if (cur_planes[up_plane] && (up_plane > plane_reg)) begin
+        plane_up    = up_plane[`BFT_PLANE_W-1:0];
         plane_up_ok = 1'b1;
       end
     end
@@ -121,7 +121,7 @@ module bft_gc_walk (
   assign rd_valid = (state_reg == ST_RUN) && !hold;
   assign rd_pua   = {die_reg, plane_reg, sb_reg, page_reg, unit_reg};
   assign rd_opid  = {`BFT_OIC_GC_READ, 1'b1, victim_reg, index_reg[10:0]};
-  assign rd_ref   = {4'd0, stage_reg + {16'd0, index_reg}};
+  assign rd_ref   = {4'd0, ref_reg};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -137,7 +137,7 @@ module bft_gc_walk (
     end
   end
 
-  integer d_3;
+  integer good_die;
   always @(posedge clk) begin
     if (state_reg == ST_IDLE && start_valid) begin
       victim_reg <= start_victim;
@@ -148,9 +148,10 @@ module bft_gc_walk (
       page_reg   <= start_pua[`BFT_PUA_PAGE];
       unit_reg   <= start_pua[`BFT_PUA_UNIT];
       index_reg  <= 12'd0;
-      stage_reg  <= start_stage;
+      ref_reg    <= start_stage;
     end else if (fire) begin
       index_reg <= index_reg + 1'b1;
+      ref_reg   <= ref_reg + 1'b1;
       if (unit_reg != 2'd3) begin
         unit_reg <= unit_reg + 1'b1;
       end else if (plane_up_ok) begin
@@ -167,7 +168,9 @@ module bft_gc_walk (
         plane_reg <= low_plane(good_reg[first_die_reg*4+:4]);
       end
     end
-    for (d_3 = 0; d_3 < `BFT_DIES; d_3 = d_3 + 1) die_good_reg[d_3] <= |good_reg[d_3*4+:4];
+    for (good_die = 0; good_die < `BFT_DIES; good_die = good_die + 1) begin
+      die_good_reg[good_die] <= |good_reg[good_die*4+:4];
+    end
     next_die_reg    <= look_next;
     next_die_ok_reg <= look_ok;
     first_die_reg   <= look_first;

@@ -1,8 +1,10 @@
 // Write buffer: slot table, previous-value chain, flips by compare-and-swap and count transfers.
 // Host UPDATE and WBUF CAS results from the map cache and trim drops share one event pipeline
-// that registers the event, reads the previous value and the slot flags in the next stage and
-// writes them in the stage after, with one level of forwarding. Flips read the slot's GMI and send the CAS on their
-// own path. A slot whose CAS failed because a trim replaced it frees only once its drop is in.
+// that registers the event, reads the previous value and the slot flags in the next stage,
+// computes them in the stage after and writes the previous value from a register one stage
+// later, with forwarding over the writes in flight. Flips read the slot's GMI and expected value
+// and send the CAS on their own path. A slot whose CAS failed because a trim replaced it frees
+// only once its drop is in.
 // GC slots come from their own share of the table and enter the same pipeline at init, with the
 // expected victim PUA as their previous value. Host units wait for a PUA in a queue that holds
 // every host slot, so no map result ever waits for host placement.
@@ -115,7 +117,9 @@ module bft_wbuf (
   localparam [`BFT_SLOT_W-1:0] GC_FIRST = GC_BASE[`BFT_SLOT_W-1:0];
   localparam CAS_W = `BFT_MOP_W + `BFT_GMI_W + 2 * `BFT_PUA_W + `BFT_MCTX_W;
   localparam DESC_W = `BFT_STREAM_W + `BFT_HANDLE_W + `BFT_GMI_W;
-  localparam FLIPINFO_W = 1 + `BFT_GEN_W + `BFT_GMI_W;
+  // flip info: GC flag, GMI, and the expected PUA of a GC slot or the generation of a host slot
+  localparam FLIPINFO_W = 1 + `BFT_GMI_W + `BFT_PUA_W;
+  localparam FI_GMI_LO = `BFT_PUA_W;
 
   // No port takes a transfer while reset is asserted. The state behind every
   // port is already reset in the first cycle after it, so that cycle accepts.
@@ -232,11 +236,35 @@ module bft_wbuf (
   wire update_fire = mres_valid && mres_update;
   wire cas_fire = mres_valid && mres_cas;
 
-  // GC inits share the write port of the flip info with host inits, which
-  // cannot wait, so they step aside for them.
-  assign gsinit_ready = active && gc_room && !mres_slot && !wsinit_valid;
+  // GC inits enter through a slice, so gsinit_ready is a register and never
+  // waits on the map results. They share the write port of the flip info with
+  // host inits, which cannot wait, so they step aside for them.
+  localparam GI_W = `BFT_SLOT_W + `BFT_GMI_W + `BFT_HANDLE_W + `BFT_PUA_W + 1;
 
-  wire gs_fire = gsinit_valid && gsinit_ready;
+  wire                     gi_valid;
+  wire                     gi_room;
+  wire [         GI_W-1:0] gi_data;
+  wire [  `BFT_SLOT_W-1:0] gi_slot = gi_data[GI_W-1-:`BFT_SLOT_W];
+  wire [   `BFT_GMI_W-1:0] gi_gmi = gi_data[`BFT_HANDLE_W+`BFT_PUA_W+1+:`BFT_GMI_W];
+  wire [`BFT_HANDLE_W-1:0] gi_handle = gi_data[`BFT_PUA_W+1+:`BFT_HANDLE_W];
+  wire [   `BFT_PUA_W-1:0] gi_expect = gi_data[1+:`BFT_PUA_W];
+  wire                     gi_cold = gi_data[0];
+  wire                     gs_fire = active && gi_valid && gc_room && !mres_slot && !wsinit_valid;
+
+  assign gsinit_ready = active && gi_room;
+
+  bft_skid #(
+      .WIDTH(GI_W)
+  ) u_gsinit_slice (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(gsinit_valid && gsinit_ready),
+      .s_ready(gi_room),
+      .s_data ({gsinit_slot, gsinit_gmi, gsinit_handle, gsinit_expect, gsinit_cold}),
+      .m_valid(gi_valid),
+      .m_ready(gs_fire),
+      .m_data (gi_data)
+  );
 
   assign tdrop_ready = active && cnt_room && !mres_slot && !gs_fire;
 
@@ -247,7 +275,7 @@ module bft_wbuf (
   // look like ours, so a GC init or drop is taken in the first cycle after it.
   always @(posedge clk) begin
     if (!rst_n) side_turn_reg <= 1'b1;
-    else side_turn_reg <= mres_slot && (gsinit_valid || tdrop_valid);
+    else side_turn_reg <= mres_slot && (gi_valid || tdrop_valid);
   end
 
   wire [`BFT_SLOT_W-1:0] cas_slot = mres_ctx[`BFT_SLOT_W-1:0];
@@ -259,7 +287,7 @@ module bft_wbuf (
   always @(*) begin
     if (mres_slot && mres_update) prev_rd_addr = chain_slot;
     else if (mres_slot) prev_rd_addr = cas_slot;
-    else if (gs_fire) prev_rd_addr = gsinit_slot;
+    else if (gs_fire) prev_rd_addr = gi_slot;
     else prev_rd_addr = tdrop_slot;
   end
 
@@ -302,7 +330,7 @@ module bft_wbuf (
       s1_event_slot = cas_slot;
     end else if (gs_fire) begin
       s1_event_kind = EV_GCINIT;
-      s1_event_slot = gsinit_slot;
+      s1_event_slot = gi_slot;
     end else begin
       s1_event_kind = EV_DROP;
       s1_event_slot = tdrop_slot;
@@ -327,14 +355,14 @@ module bft_wbuf (
     r0_kind_reg   <= s1_event_kind;
     r0_slot_reg   <= s1_event_slot;
     r0_src_reg    <= prev_rd_addr;
-    r0_old_reg    <= mres_slot ? mres_old : gsinit_expect;
+    r0_old_reg    <= mres_slot ? mres_old : gi_expect;
     r0_chain_reg  <= `BFT_IS_BUFRES(mres_old);
     r0_new_sb_reg <= mres_new[`BFT_PUA_BLOCK];
     r0_ok_reg     <= mres_ok;
-    r0_gmi_reg    <= gsinit_gmi;
+    r0_gmi_reg    <= gi_gmi;
     r0_gc_reg     <= mres_ctx[CTX_GC];
-    r0_handle_reg <= gsinit_handle;
-    r0_cold_reg   <= gsinit_cold;
+    r0_handle_reg <= gi_handle;
+    r0_cold_reg   <= gi_cold;
   end
 
   always @(posedge clk) begin
@@ -352,14 +380,15 @@ module bft_wbuf (
   end
 
   // -------------------------------------------------------------------------
-  // Previous values: one copy for the event pipeline, one for pv_rd and flips
+  // Previous values: one copy for the event pipeline, one for pv_rd
   // -------------------------------------------------------------------------
   wire [ `BFT_PUA_W-1:0] prev_a_rdata;
   wire [ `BFT_PUA_W-1:0] prev_b_rdata;
   reg                    prev_we;
   reg  [ `BFT_PUA_W-1:0] prev_wdata;
-  reg                    w1_valid_reg;
-  reg  [`BFT_SLOT_W-1:0] w1_addr_reg;
+  reg                    s2_we_reg;
+  reg  [`BFT_SLOT_W-1:0] s2_addr_reg;
+  reg  [ `BFT_PUA_W-1:0] s2_wdata_reg;
   reg  [ `BFT_PUA_W-1:0] w1_data_reg;
 
   // Flips wait in a queue deep enough for every slot, so bft_alloc can always
@@ -387,6 +416,8 @@ module bft_wbuf (
       .count  (fq_count)
   );
 
+  // Both copies are written from the stage-two registers, because a write
+  // port fans out to every bank and a gate there cannot drive it in time.
   bft_ram_1r1w #(
       .WIDTH(`BFT_PUA_W),
       .DEPTH(`BFT_SLOTS)
@@ -395,9 +426,9 @@ module bft_wbuf (
       .rd_en  (r0_valid_reg),
       .rd_addr(r0_src_reg),
       .rd_data(prev_a_rdata),
-      .wr_en  (prev_we),
-      .wr_addr(s1_slot_reg),
-      .wr_data(prev_wdata)
+      .wr_en  (s2_we_reg),
+      .wr_addr(s2_addr_reg),
+      .wr_data(s2_wdata_reg)
   );
 
   bft_ram_1r1w #(
@@ -405,17 +436,27 @@ module bft_wbuf (
       .DEPTH(`BFT_SLOTS)
   ) u_prev_b_ram (
       .clk    (clk),
-      .rd_en  (pv_rd_valid || flip_fire),
-      .rd_addr(pv_rd_valid ? pv_rd_slot : fq_slot),
+      .rd_en  (pv_rd_valid),
+      .rd_addr(pv_rd_slot),
       .rd_data(prev_b_rdata),
-      .wr_en  (prev_we),
-      .wr_addr(s1_slot_reg),
-      .wr_data(prev_wdata)
+      .wr_en  (s2_we_reg),
+      .wr_addr(s2_addr_reg),
+      .wr_data(s2_wdata_reg)
   );
 
-  // forward the write of the event just ahead
-  wire [`BFT_PUA_W-1:0] s1_prev = (w1_valid_reg && (w1_addr_reg == s1_src_reg)) ?
-      w1_data_reg : prev_a_rdata;
+  // An event in stage one read the RAM before the writes of the two events
+  // ahead of it landed. Both compares are made a stage early, so only
+  // registers steer the forwarding mux.
+  reg near_hit_reg;
+  reg far_hit_reg;
+
+  always @(posedge clk) begin
+    near_hit_reg <= prev_we && (s1_slot_reg == r0_src_reg);
+    far_hit_reg  <= s2_we_reg && (s2_addr_reg == r0_src_reg);
+  end
+
+  wire [`BFT_PUA_W-1:0] s1_prev = near_hit_reg ? s2_wdata_reg :
+      (far_hit_reg ? w1_data_reg : prev_a_rdata);
 
   wire [1:0] flags_rdata;
   reg flags_we;
@@ -519,16 +560,14 @@ module bft_wbuf (
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      w1_valid_reg <= 1'b0;
-    end else begin
-      w1_valid_reg <= prev_we;
-    end
+    if (!rst_n) s2_we_reg <= 1'b0;
+    else s2_we_reg <= prev_we;
   end
 
   always @(posedge clk) begin
-    w1_addr_reg <= s1_slot_reg;
-    w1_data_reg <= prev_wdata;
+    s2_addr_reg  <= s1_slot_reg;
+    s2_wdata_reg <= prev_wdata;
+    w1_data_reg  <= s2_wdata_reg;
   end
 
   // -------------------------------------------------------------------------
@@ -743,11 +782,15 @@ module bft_wbuf (
   assign wbuf_live_count = live_count_reg;
 
   // -------------------------------------------------------------------------
-  // Flips: read the slot's GMI and generation, then queue the CAS
+  // Flips: read the slot's flip info, register it, then queue the CAS
   // -------------------------------------------------------------------------
   reg                    f1_valid_reg;
   reg  [`BFT_SLOT_W-1:0] f1_slot_reg;
   reg  [ `BFT_PUA_W-1:0] f1_pua_reg;
+  reg                    f2_valid_reg;
+  reg  [`BFT_SLOT_W-1:0] f2_slot_reg;
+  reg  [ `BFT_PUA_W-1:0] f2_pua_reg;
+  reg  [ FLIPINFO_W-1:0] f2_info_reg;
   wire                   cas_push_ready;
   wire                   cas_fifo_valid;
   wire [      CAS_W-1:0] cas_head;
@@ -756,27 +799,56 @@ module bft_wbuf (
   // so a superblock's close, which waits for its FLIPs, never waits for the
   // map cache.
   assign flip_ready = active && fq_push_ready && flip_cnt_room;
-  assign flip_take  = active && !pv_rd_valid && (cas_count < CAS_DEPTH - 1);
+  // a pv_rd request holds off flips for its cycle
+  assign flip_take = active && !pv_rd_valid &&
+      (({1'b0, cas_count} + {3'b000, f1_valid_reg} + {3'b000, f2_valid_reg}) < CAS_DEPTH);
 
+  // Inits are written a cycle late from registers, because the write port
+  // fans out to every bank. No flip can read a slot that early, since the
+  // slot goes to bft_alloc only after its init has passed the event pipeline.
+  reg                   fi_we_reg;
+  reg [`BFT_SLOT_W-1:0] fi_addr_reg;
+  reg [ FLIPINFO_W-1:0] fi_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) fi_we_reg <= 1'b0;
+    else fi_we_reg <= wsinit_valid || gs_fire;
+  end
+
+  // A GC slot keeps its expected PUA here as well. Its previous value never
+  // changes after the init, because the map never holds BUFRES of a GC slot.
+  always @(posedge clk) begin
+    if (wsinit_valid) begin
+      fi_addr_reg <= wsinit_slot;
+      fi_data_reg <= {1'b0, wsinit_gmi, {(`BFT_PUA_W - `BFT_GEN_W) {1'b0}}, wsinit_gen};
+    end else begin
+      fi_addr_reg <= gi_slot;
+      fi_data_reg <= {1'b1, gi_gmi, gi_expect};
+    end
+  end
+
+  // The head is read whenever there is one, so the read enable of every bank
+  // does not wait for the take decision.
   bft_ram_1r1w #(
       .WIDTH(FLIPINFO_W),
       .DEPTH(`BFT_SLOTS)
   ) u_flipinfo_ram (
-      .clk(clk),
-      .rd_en(flip_fire),
+      .clk    (clk),
+      .rd_en  (fq_valid),
       .rd_addr(fq_slot),
       .rd_data(flipinfo_rdata),
-      .wr_en(wsinit_valid || gs_fire),
-      .wr_addr(wsinit_valid ? wsinit_slot : gsinit_slot),
-      .wr_data(wsinit_valid ? {1'b0, wsinit_gen, wsinit_gmi} :
-               {1'b1, {`BFT_GEN_W{1'b0}}, gsinit_gmi})
+      .wr_en  (fi_we_reg),
+      .wr_addr(fi_addr_reg),
+      .wr_data(fi_data_reg)
   );
 
   always @(posedge clk) begin
     if (!rst_n) begin
       f1_valid_reg <= 1'b0;
+      f2_valid_reg <= 1'b0;
     end else begin
       f1_valid_reg <= flip_fire;
+      f2_valid_reg <= f1_valid_reg;
     end
   end
 
@@ -785,38 +857,21 @@ module bft_wbuf (
       f1_slot_reg <= fq_slot;
       f1_pua_reg  <= fq_pua;
     end
-  end
-
-  // pv_rd and a GC flip read the second copy; both see the two latest writes
-  reg [`BFT_SLOT_W-1:0] pv_addr_reg;
-
-  always @(posedge clk) begin
-    if (pv_rd_valid) pv_addr_reg <= pv_rd_slot;
-  end
-
-  function [`BFT_PUA_W-1:0] prev_forward;
-    input [`BFT_SLOT_W-1:0] addr;
-    input [`BFT_PUA_W-1:0] ram_data;
-    begin
-      if (prev_we && (s1_slot_reg == addr)) prev_forward = prev_wdata;
-      else if (w1_valid_reg && (w1_addr_reg == addr)) prev_forward = w1_data_reg;
-      else prev_forward = ram_data;
+    if (f1_valid_reg) begin
+      f2_slot_reg <= f1_slot_reg;
+      f2_pua_reg  <= f1_pua_reg;
+      f2_info_reg <= flipinfo_rdata;
     end
-  endfunction
+  end
 
-  assign pv_rd_value = prev_forward(pv_addr_reg, prev_b_rdata);
-
-  wire f1_gc = flipinfo_rdata[FLIPINFO_W-1];
-  wire [`BFT_GEN_W-1:0] f1_gen = flipinfo_rdata[`BFT_GMI_W+:`BFT_GEN_W];
-  wire [`BFT_PUA_W-1:0] f1_expect = f1_gc ? prev_forward(
-      f1_slot_reg, prev_b_rdata
-  ) :
-  `BFT_BUFRES(f1_slot_reg)
-  ;
-  wire [`BFT_MCTX_W-1:0] f1_ctx = {
-    f1_gc, {(`BFT_MCTX_W - 1 - CTX_GEN_LO - `BFT_GEN_W) {1'b0}}, f1_gen, f1_slot_reg
+  wire f2_gc = f2_info_reg[FLIPINFO_W-1];
+  wire [`BFT_GMI_W-1:0] f2_gmi = f2_info_reg[FI_GMI_LO+:`BFT_GMI_W];
+  wire [`BFT_GEN_W-1:0] f2_gen = f2_gc ? {`BFT_GEN_W{1'b0}} : f2_info_reg[`BFT_GEN_W-1:0];
+  wire [`BFT_PUA_W-1:0] f2_expect = f2_gc ? f2_info_reg[`BFT_PUA_W-1:0] : `BFT_BUFRES(f2_slot_reg);
+  wire [`BFT_MCTX_W-1:0] f2_ctx = {
+    f2_gc, {(`BFT_MCTX_W - 1 - CTX_GEN_LO - `BFT_GEN_W) {1'b0}}, f2_gen, f2_slot_reg
   };
-  wire [`BFT_MOP_W-1:0] f1_op = f1_gc ? `BFT_MOP_GC_CAS : `BFT_MOP_CAS;
+  wire [`BFT_MOP_W-1:0] f2_op = f2_gc ? `BFT_MOP_GC_CAS : `BFT_MOP_CAS;
 
   bft_fifo #(
       .WIDTH(CAS_W),
@@ -824,21 +879,49 @@ module bft_wbuf (
   ) u_cas_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(f1_valid_reg),
+      .s_valid(f2_valid_reg),
       .s_ready(cas_push_ready),
-      .s_data ({f1_op, flipinfo_rdata[`BFT_GMI_W-1:0], f1_pua_reg, f1_expect, f1_ctx}),
+      .s_data ({f2_op, f2_gmi, f2_pua_reg, f2_expect, f2_ctx}),
       .m_valid(cas_fifo_valid),
       .m_ready(wbuf_map_ready && active),
       .m_data (cas_head),
       .count  (cas_count)
   );
 
-  assign wbuf_map_valid  = cas_fifo_valid && active;
-  assign wbuf_map_op     = cas_head[CAS_W-1-:`BFT_MOP_W];
-  assign wbuf_map_gmi    = cas_head[CAS_W-1-`BFT_MOP_W-:`BFT_GMI_W];
-  assign wbuf_map_value  = cas_head[2*`BFT_PUA_W+`BFT_MCTX_W-1-:`BFT_PUA_W];
+  // -------------------------------------------------------------------------
+  // pv_rd: the value of the next cycle covers every event taken before the
+  // request cycle
+  // -------------------------------------------------------------------------
+  // The hits on the three events in flight are registered in the request
+  // cycle. Only an inherited value of the event in stage one is still a RAM
+  // read in the answer cycle.
+  wire r0_writes = r0_valid_reg && (r0_kind_reg != EV_CAS);
+  wire r0_inherits = (r0_kind_reg == EV_UPDATE) && r0_chain_reg;
+  reg pv_chain_hit_reg;
+  reg pv_r0_hit_reg;
+  reg [`BFT_PUA_W-1:0] pv_r0_value_reg;
+  reg pv_s1_hit_reg;
+  reg pv_s2_hit_reg;
+
+  always @(posedge clk) begin
+    pv_chain_hit_reg <= r0_writes && r0_inherits && (r0_slot_reg == pv_rd_slot);
+    pv_r0_hit_reg    <= r0_writes && !r0_inherits && (r0_slot_reg == pv_rd_slot);
+    pv_r0_value_reg  <= (r0_kind_reg == EV_DROP) ? `BFT_MAP_UNMAPPED : r0_old_reg;
+    pv_s1_hit_reg    <= prev_we && (s1_slot_reg == pv_rd_slot);
+    pv_s2_hit_reg    <= s2_we_reg && (s2_addr_reg == pv_rd_slot);
+  end
+
+  assign pv_rd_value = pv_chain_hit_reg ? s1_prev :
+      pv_r0_hit_reg ? pv_r0_value_reg :
+      pv_s1_hit_reg ? s2_wdata_reg :
+      pv_s2_hit_reg ? w1_data_reg : prev_b_rdata;
+
+  assign wbuf_map_valid = cas_fifo_valid && active;
+  assign wbuf_map_op = cas_head[CAS_W-1-:`BFT_MOP_W];
+  assign wbuf_map_gmi = cas_head[CAS_W-1-`BFT_MOP_W-:`BFT_GMI_W];
+  assign wbuf_map_value = cas_head[2*`BFT_PUA_W+`BFT_MCTX_W-1-:`BFT_PUA_W];
   assign wbuf_map_expect = cas_head[`BFT_PUA_W+`BFT_MCTX_W-1-:`BFT_PUA_W];
-  assign wbuf_map_ctx    = cas_head[`BFT_MCTX_W-1:0];
+  assign wbuf_map_ctx = cas_head[`BFT_MCTX_W-1:0];
 
   // Push readies are covered by the room checks above.
   /* verilator lint_off UNUSEDSIGNAL */
