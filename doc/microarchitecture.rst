@@ -60,6 +60,39 @@ one cycle and the answer in the next, with no backpressure). A valid, once
 asserted, holds with stable payload until ready. Units register their outputs
 at the boundary wherever the stage budget allows.
 
+Every signal that leaves a unit comes from a register or from a few gates of
+one, so that no path chains the logic of two units in one cycle. The
+exceptions are below, each with the reason it stays.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - signal
+     - why it is not a register
+   * - ``wbuf_mres_ready``, ``tdrop_ready`` (``bft_wbuf``)
+     - decoded in about six gates from the registered client and operation
+       fields of the map-cache result, the registered ``wsinit_valid`` of
+       ``bft_cmd_in`` and the unit's own room and turn registers. The event
+       mux must know in the result's own cycle whether the result takes the
+       pipeline, and deciding a cycle earlier would need a slice on the
+       result stream
+   * - ``pv_rd_value`` (``bft_wbuf``)
+     - a read port with next-cycle data, from the banks of its own copy
+       through the bank mux and a forwarding mux whose selects are registers.
+       Only an inheriting UPDATE in stage 1 is answered from the other copy.
+       It reaches the port at about 910 ps in the unit run, and registering it
+       would add a cycle to the checkpoint COPY path of ``bft_mapc``, which
+       registers the value before merging it into its row
+   * - ``whrd_handle`` (``bft_wbuf``)
+     - a read port: macro output through the bank mux, as for any RAM
+   * - ``pace_allow`` (``bft_gc``)
+     - a few gates of the pacing registers and the registered ``host_fit`` of
+       ``bft_alloc``, because a credit spent by a ``wslot`` transfer must be
+       seen in the next cycle
+   * - ``vic_req_policy`` (``bft_gc``)
+     - one gate on the committed GC_TUNE policy register
+
 Map operations
 --------------
 
@@ -422,8 +455,9 @@ bundles below join it to the other units.
      - relocated unit ready to place: slot, GMI, GC buffer handle, expected
        PUA (the victim address), cold, in a later cycle than the ``gslot``
        transfer of that slot. ``bft_wbuf`` records it and sends the slot to
-       ``bft_alloc`` on ``wa_gc``. ``gsinit_ready`` depends on the room of
-       the GC queue, never on the host queue
+       ``bft_alloc`` on ``wa_gc``. ``gsinit_ready`` is the room flag of a
+       two-entry slice in ``bft_wbuf``, a register, so it never depends on
+       the map results or the host queue
    * - gc_map
      - gc to mapc
      - map op
