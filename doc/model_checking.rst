@@ -30,13 +30,15 @@ beside its verifier as ``<model>.log``.
    model             states     rules fired  wall time
    ================= ========== ============ ==========
    map_protocol      887,790    4,023,316    181 s
-   mapc_pipeline     549,046    1,430,920    141 s
+   mapc_pipeline     555,774    1,445,091    320 s
    ================= ========== ============ ==========
 
 Both finish with no error, no deadlock and every liveness property proved.
-The times are from ``make model`` on a machine shared with other builds, and
-the pipeline model took 269 s in another run there under heavier load. That
-model grew with the select stage and the MSHR events. Its result stream stalls
+The times are from runs on a machine shared with other builds. The pipeline
+model's 320 s was measured with a load average of about 30, over the five
+minutes that ``make model`` allows, and an earlier version with 1% fewer states
+took 141 s on a quieter machine. That model grew with the select stage, the
+MSHR events and the pass entry between select and row read. Its result stream stalls
 only in a cycle in which it offers a result, as the RTL's does, which keeps it
 inside the limit.
 

@@ -17,7 +17,8 @@ The RTL is split by function:
    * - module
      - content
    * - ``bft_mapc``
-     - client arbitration, tag read stage, events, the other parts
+     - client arbitration, tag read stage, events, pass entry, the other
+       parts
    * - ``bft_mapc_way``
      - way compare, select, actions, pass expansion, write credits
    * - ``bft_mapc_walk``
@@ -74,6 +75,14 @@ event slots (the landed fill and the release of its MSHR).
    * - row write and result
      - row buffer write, two-entry result register
      - register
+
+A pass that the row read stage cannot take in its cycle waits in a one-pass
+entry between select and row read. The select stage moves on while that entry
+is empty, so its ready is a register and the row read's stall (the bank grant
+against the line engine, the MSHR buffer clash, the row buffer space) never
+reaches select and arbitration. A pass that finds the row read stage free goes
+straight in, so the entry adds no latency. The row read stage takes the
+waiting pass first, and the select stage holds while the entry is full.
 
 The six clients are arbitrated round robin into a two-entry client slice
 (``bft_skid``), and a client's ready is its grant while the slice has room,
@@ -218,8 +227,8 @@ time.
   the MSHR-buffer reads run at one a cycle.
 
 Each engine access to a data bank follows two rules. The row must be free: no
-pass in the row read or compute stage and no row-buffer entry holds that
-array row. This covers passes on a victim that were accepted before its
+pass in the pass entry, the row read or the compute stage and no row-buffer
+entry holds that array row. This covers passes on a victim that were accepted before its
 eviction and are still in flight, and rows of a CLEAN that have not drained.
 The bank must be free in that cycle. A bank goes, in order, to an engine access
 that has waited three cycles, the row read of a pass, a row-buffer drain, the
@@ -477,11 +486,12 @@ test when requests or results wait and nothing is accepted or answered for
        to its client once, written data checked
 
 Bound checkers (``bft_mapc_check``, ``bft_mapc_mshr_check``,
-``bft_mapc_line_check``, ``bft_ddr_arb_check``) cover the client, result and
+``bft_mapc_line_check``, ``bft_mapc_pass_check``, ``bft_ddr_arb_check``) cover the client, result and
 DDR handshakes, one grant a cycle, no ready in reset, the sticky fatal status,
 one MSHR per segment, list replay order, MSHR free only when drained, the pool
 and MSHR counts, one access per bank a cycle with the line engine only on
-rows that no pass or buffer entry holds, and W beats against the burst
+rows that no pass or buffer entry holds, the pass entry held until the row
+read takes it, and W beats against the burst
 length.
 
 The throughput tests first warm 512 segments, then offer one request a cycle
@@ -500,18 +510,18 @@ the hit rate leaves 0.85 to 0.95. Measured by ``make unit-mapc``:
    * - host LOOKUP, UPDATE, CAS
      - 0.73
      - 0.88
-     - 23.5
-     - 0.97
+     - 23.0
+     - 0.96
    * - reads only
      - 0.73
-     - 0.89
-     - 22.5
-     - 0.70
-   * - all writes (UPDATE and CAS)
-     - 0.69
      - 0.88
-     - 22.1
-     - 1.18
+     - 22.8
+     - 0.71
+   * - all writes (UPDATE and CAS)
+     - 0.68
+     - 0.88
+     - 22.5
+     - 1.20
 
 A one-unit read command needs one request and a one-unit write two (the
 UPDATE and the flip CAS), so one command every 4 cycles needs 0.25 to 0.5

@@ -108,6 +108,8 @@ var
   dirty: array[way_t] of boolean;
   wb_pending: array[seg_t] of boolean;
   stage: array[stage_t] of op_r;
+  -- the pass entry between select and row read
+  pentry: op_r;
   mshr: array[mshr_t] of mshr_r;
   txn: array[txn_t] of txn_r;
   req: array[id_t] of req_r;
@@ -233,9 +235,17 @@ begin
   return false;
 end;
 
--- A row is held while a pass in the row read, compute or row write stage uses it
-function row_held(st: array[stage_t] of op_r; w: way_t; r: row_t): boolean;
+-- A row is held while a pass in the pass entry, row read, compute or row write
+-- stage uses it
+function row_held(st: array[stage_t] of op_r; sk: op_r; w: way_t; r: row_t): boolean;
 begin
+  if sk.valid then
+    if is_request(sk.kind) & !sk.bypass then
+      if sk.way = w & sk.row = r then
+        return true;
+      end;
+    end;
+  end;
   for i: stage_t do
     if i >= 4 then
       if st[i].valid then
@@ -392,6 +402,7 @@ end;
 function quiet(): boolean;
 begin
   return (forall i: stage_t do !stage[i].valid end)
+    & !pentry.valid
     & (forall m: mshr_t do mshr[m].st = M_FREE end)
     & (forall t: txn_t do !txn[t].valid end);
 end;
@@ -430,6 +441,7 @@ begin
   for i: stage_t do
     clear_op(stage[i]);
   end;
+  clear_op(pentry);
   for m: mshr_t do
     clear_mshr(m);
   end;
@@ -518,6 +530,8 @@ ruleset c: choice_t; d: txn_opt_t; stall: boolean do
       empty: seg_data_t;
       start: array[way_t] of seg_data_t;
       before: array[stage_t] of op_r;
+      pentry_start: op_r;
+      sel_out: op_r;
       mshr_start: array[mshr_t] of mshr_r;
       tv_start: array[way_t] of boolean;
       ts_start: array[way_t] of seg_t;
@@ -525,6 +539,7 @@ ruleset c: choice_t; d: txn_opt_t; stall: boolean do
     undefine empty;
     start := arr;
     before := stage;
+    pentry_start := pentry;
     hold4 := false;
     s6_writes := false;
 
@@ -655,8 +670,10 @@ ruleset c: choice_t; d: txn_opt_t; stall: boolean do
       end;
 
       -- Select: acts on what the compare stage registered. It is the only
-      -- stage that changes tags and MSHRs, events included.
-      if stage[3].valid & !hold4 then
+      -- stage that changes tags and MSHRs, events included. It waits only
+      -- while the pass entry is full.
+      clear_op(sel_out);
+      if stage[3].valid & !pentry.valid then
         o := stage[3];
         if is_event(o.kind) then
           m := o.mshr;
@@ -721,7 +738,7 @@ ruleset c: choice_t; d: txn_opt_t; stall: boolean do
               if o.kind = K_UPDATE | o.kind = K_GCCAS then
                 dirty[w] := true;
               end;
-              ns[4] := o;
+              sel_out := o;
             else
               m := 0;
               while mshr[m].st != M_FREE do
@@ -747,12 +764,24 @@ ruleset c: choice_t; d: txn_opt_t; stall: boolean do
             end;
           end;
         else
-          ns[4] := o;
+          sel_out := o;
         end;
       end;
-      if hold4 then
-        ns[3] := stage[3];
-        hold3 := true;
+      if pentry.valid then
+        if !hold4 then
+          ns[4] := pentry;
+          clear_op(pentry);
+        end;
+        if stage[3].valid then
+          ns[3] := stage[3];
+          hold3 := true;
+        end;
+      elsif sel_out.valid then
+        if hold4 then
+          pentry := sel_out;
+        else
+          ns[4] := sel_out;
+        end;
       end;
 
       -- Compare: registers the MSHR match and the tag hit as the operation
@@ -891,7 +920,8 @@ ruleset c: choice_t; d: txn_opt_t; stall: boolean do
 
     -- Line engine: one write-back row read and one fill row write, each in a bank
     -- that the row read and the row write of the passes leave free, and only on
-    -- a row that no pass in the row read, compute or row write stage holds. Each
+    -- a row that no pass in the pass entry, row read, compute or row write stage
+    -- holds. Each
     -- side serves one MSHR at a time, so a write-back can wait behind another.
     rd4 := false;
     if before[4].valid & !hold4 then
@@ -911,7 +941,7 @@ ruleset c: choice_t; d: txn_opt_t; stall: boolean do
           wb_seen := true;
           wb_row := mshr[k].wb_rows;
           if !bank_busy(before, rd4, s6_writes, wb_row)
-             & !row_held(before, mshr[k].way, wb_row) then
+             & !row_held(before, pentry_start, mshr[k].way, wb_row) then
             mshr[k].wb_buf[wb_row] := start[mshr[k].way][wb_row];
             mshr[k].wb_rows := mshr[k].wb_rows + 1;
             eng_w := true;
@@ -925,7 +955,7 @@ ruleset c: choice_t; d: txn_opt_t; stall: boolean do
           fill_seen := true;
           fill_row := mshr[k].fill_rows;
           if !bank_busy(before, rd4, s6_writes, fill_row) & !(eng_w & eng_bank = fill_row)
-             & !row_held(before, mshr[k].way, fill_row) then
+             & !row_held(before, pentry_start, mshr[k].way, fill_row) then
             arr[mshr[k].way][fill_row] := mshr[k].fill[fill_row];
             mshr[k].fill_rows := mshr[k].fill_rows + 1;
             -- the line becomes valid only when the fill event passes select

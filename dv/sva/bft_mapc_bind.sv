@@ -99,3 +99,18 @@ bind bft_mapc_data bft_mapc_line_check u_line_check (
     .mb_we      (mb_we),
     .mb_bank    (mb_bank)
 );
+
+bind bft_mapc bft_mapc_pass_check u_pass_check (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .pe_valid(pe_valid_reg),
+    .pe_arow (pe_arow_reg),
+    .p_valid (p_valid),
+    .p_ready (p_ready),
+    .d_valid (d_valid),
+    .d_ready (d_ready),
+    .lw_grant(lw_grant),
+    .lw_arow (lw_arow),
+    .la_grant(la_grant),
+    .la_arow (la_arow)
+);

@@ -274,6 +274,28 @@ module bft_mapc (
   wire [MW-1:0] p_bidx;
   wire p_hrel;
 
+  // passes into the row read stage
+  wire d_valid;
+  wire d_ready;
+  wire [`BFT_MAPC_PK_W-1:0] d_kind;
+  wire [`BFT_MAPC_RS_W-1:0] d_src;
+  wire [`BFT_MAPC_AROW_W-1:0] d_arow;
+  wire [MW-1:0] d_mshr;
+  wire [OW-1:0] d_opb;
+  wire d_res;
+  wire d_last;
+  wire d_rbw;
+  wire d_wpush;
+  wire d_cpush;
+  wire [`BFT_SEG_W-1:0] d_wseg;
+  wire [RW-1:0] d_wrow;
+  wire [RW-1:0] d_wlen;
+  wire [`BFT_MAPC_BK_W-1:0] d_bkind;
+  wire [MW-1:0] d_bidx;
+  wire d_hrel;
+  wire lw_held;
+  wire la_held;
+
   // data path and DDR side
   wire mb_we;
   wire [1:0] mb_bank;
@@ -784,28 +806,106 @@ module bft_mapc (
   wire all_mres_ready = cmd_mres_ready && wbuf_mres_ready && trim_mres_ready &&
       jrnl_mres_ready && gc_mres_ready && csr_mres_ready;
 
+  // -------------------------------------------------------------------------
+  // Pass entry
+  // -------------------------------------------------------------------------
+  // A pass that the row read stage cannot take waits in one entry, so the
+  // select stage sees a registered ready and the bank grant of the row read
+  // never reaches select and arbitration. The line engine treats the entry's
+  // row like one in the row read stage.
+  reg pe_valid_reg;
+  reg [`BFT_MAPC_PK_W-1:0] pe_kind_reg;
+  reg [`BFT_MAPC_RS_W-1:0] pe_src_reg;
+  reg [`BFT_MAPC_AROW_W-1:0] pe_arow_reg;
+  reg [MW-1:0] pe_mshr_reg;
+  reg [OW-1:0] pe_opb_reg;
+  reg pe_res_reg;
+  reg pe_last_reg;
+  reg pe_rbw_reg;
+  reg pe_wpush_reg;
+  reg pe_cpush_reg;
+  reg [`BFT_SEG_W-1:0] pe_wseg_reg;
+  reg [RW-1:0] pe_wrow_reg;
+  reg [RW-1:0] pe_wlen_reg;
+  reg [`BFT_MAPC_BK_W-1:0] pe_bkind_reg;
+  reg [MW-1:0] pe_bidx_reg;
+  reg pe_hrel_reg;
+
+  assign p_ready = !pe_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pe_valid_reg <= 1'b0;
+    end else begin
+      pe_valid_reg <= (pe_valid_reg || p_valid) && !d_ready;
+    end
+  end
+
+  // the entry copies every offered pass and keeps it while the row read is busy
+  always @(posedge clk) begin
+    if (!pe_valid_reg) begin
+      pe_kind_reg  <= p_kind;
+      pe_src_reg   <= p_src;
+      pe_arow_reg  <= p_arow;
+      pe_mshr_reg  <= p_mshr;
+      pe_opb_reg   <= sel_opb;
+      pe_res_reg   <= p_res;
+      pe_last_reg  <= p_last;
+      pe_rbw_reg   <= p_rbw;
+      pe_wpush_reg <= p_wpush;
+      pe_cpush_reg <= p_cpush;
+      pe_wseg_reg  <= p_wseg;
+      pe_wrow_reg  <= p_wrow;
+      pe_wlen_reg  <= p_wlen;
+      pe_bkind_reg <= p_bkind;
+      pe_bidx_reg  <= p_bidx;
+      pe_hrel_reg  <= p_hrel;
+    end
+  end
+
+  assign d_valid = pe_valid_reg || p_valid;
+  assign d_kind  = pe_valid_reg ? pe_kind_reg : p_kind;
+  assign d_src   = pe_valid_reg ? pe_src_reg : p_src;
+  assign d_arow  = pe_valid_reg ? pe_arow_reg : p_arow;
+  assign d_mshr  = pe_valid_reg ? pe_mshr_reg : p_mshr;
+  assign d_opb   = pe_valid_reg ? pe_opb_reg : sel_opb;
+  assign d_res   = pe_valid_reg ? pe_res_reg : p_res;
+  assign d_last  = pe_valid_reg ? pe_last_reg : p_last;
+  assign d_rbw   = pe_valid_reg ? pe_rbw_reg : p_rbw;
+  assign d_wpush = pe_valid_reg ? pe_wpush_reg : p_wpush;
+  assign d_cpush = pe_valid_reg ? pe_cpush_reg : p_cpush;
+  assign d_wseg  = pe_valid_reg ? pe_wseg_reg : p_wseg;
+  assign d_wrow  = pe_valid_reg ? pe_wrow_reg : p_wrow;
+  assign d_wlen  = pe_valid_reg ? pe_wlen_reg : p_wlen;
+  assign d_bkind = pe_valid_reg ? pe_bkind_reg : p_bkind;
+  assign d_bidx  = pe_valid_reg ? pe_bidx_reg : p_bidx;
+  assign d_hrel  = pe_valid_reg ? pe_hrel_reg : p_hrel;
+
+  assign lw_held = pe_valid_reg && pe_arow_reg == lw_arow;
+  assign la_held = pe_valid_reg && pe_arow_reg == la_arow;
+
   bft_mapc_data u_data (
       .clk          (clk),
       .rst_n        (rst_n),
-      .p_valid      (p_valid),
-      .p_ready      (p_ready),
-      .p_kind       (p_kind),
-      .p_src        (p_src),
-      .p_arow       (p_arow),
-      .p_mshr       (p_mshr),
-      .p_opb        (sel_opb),
-      .p_res        (p_res),
-      .p_last       (p_last),
-      .p_rbw        (p_rbw),
-      .p_wpush      (p_wpush),
-      .p_cpush      (p_cpush),
-      .p_wseg       (p_wseg),
-      .p_wrow       (p_wrow),
-      .p_wlen       (p_wlen),
-      .p_bkind      (p_bkind),
-      .p_bidx       (p_bidx),
-      .p_hrel       (p_hrel),
-      .lw_valid     (lw_valid),
+      .p_valid      (d_valid),
+      .p_ready      (d_ready),
+      .p_kind       (d_kind),
+      .p_src        (d_src),
+      .p_arow       (d_arow),
+      .p_mshr       (d_mshr),
+      .p_opb        (d_opb),
+      .p_res        (d_res),
+      .p_last       (d_last),
+      .p_rbw        (d_rbw),
+      .p_wpush      (d_wpush),
+      .p_cpush      (d_cpush),
+      .p_wseg       (d_wseg),
+      .p_wrow       (d_wrow),
+      .p_wlen       (d_wlen),
+      .p_bkind      (d_bkind),
+      .p_bidx       (d_bidx),
+      .p_hrel       (d_hrel),
+      .lw_valid     (lw_valid && !lw_held),
       .lw_arow      (lw_arow),
       .lw_urgent    (lw_urgent),
       .lw_grant     (lw_grant),
@@ -815,7 +915,7 @@ module bft_mapc (
       .lf_row       (lf_row),
       .lf_grant     (lf_grant),
       .lf_rdata     (lf_rdata),
-      .la_valid     (la_valid),
+      .la_valid     (la_valid && !la_held),
       .la_arow      (la_arow),
       .la_data      (la_data),
       .la_urgent    (la_urgent),

@@ -12,7 +12,7 @@ MAPC_RTL := $(addprefix $(MAPC_ROOT)/, rtl/mapc/bft_mapc.v rtl/mapc/bft_mapc_way
 MAPC_SVA := $(addprefix $(MAPC_ROOT)/dv/sva/, bft_hs_check.sv bft_fifo_check.sv \
 	bft_mapc_check.sv bft_mapc_mshr_check.sv bft_ddr_arb_check.sv bft_common_bind.sv \
 	bft_mapc_bind.sv bft_mapc_replay_check.sv bft_mapc_replay_bind.sv \
-	bft_mapc_line_check.sv bft_formal_mapc_check.sv bft_formal_mapc_bind.sv)
+	bft_mapc_line_check.sv bft_mapc_pass_check.sv bft_formal_mapc_check.sv bft_formal_mapc_bind.sv)
 MAPC_VFLAGS := --cc --exe --build -j 2 -O2 --assert --x-assign unique --x-initial unique \
 	-I$(MAPC_ROOT)/rtl/include -I$(MAPC_ROOT)/rtl/mapc -MAKEFLAGS OPT_FAST=-O1 \
 	-CFLAGS "-std=c++17 -I$(MAPC_TBDIR)"
