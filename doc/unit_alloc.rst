@@ -8,13 +8,49 @@ of every data superblock get its summary, the P2L area written to NAND. When a
 program completes it sends a flip per slot to ``bft_wbuf``, or places the
 units again after a program failure.
 
-The unit is split by function: ``bft_alloc`` keeps the contexts, the
-placement stages and the group table, ``bft_alloc_in`` the input queues and
-the stream map, ``bft_alloc_open`` the opener, ``bft_alloc_look`` the
-lookahead, ``bft_alloc_pad`` the flush and pad control, ``bft_alloc_issue`` the
-group ids and the issue queue, ``bft_alloc_trk`` the trackers and close,
-``bft_alloc_p2l`` the P2L log, ``bft_alloc_walk`` the status walker and
-``bft_alloc_mj`` the map/journal positions.
+The unit is split by function, one module per file:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - function
+   * - ``bft_alloc``
+     - top level, the flip count, the events and the fatal flag
+   * - ``bft_alloc_in``
+     - input queues, the retry queue and the stream map
+   * - ``bft_alloc_ctx``
+     - the eight contexts (cursor, lookahead results, summary phases and the
+       data positions left) and the pick of the unit placed in each cycle
+   * - ``bft_alloc_look``
+     - lookahead of the next good die and the first good die of a page
+   * - ``bft_alloc_place``
+     - the second placement stage, the group table, the unit table and the
+       group headers
+   * - ``bft_alloc_start``
+     - open requests, the map/journal successor, the bad-mark port and the
+       padding of data superblocks at a retired-die change
+   * - ``bft_alloc_open``
+     - the opener
+   * - ``bft_alloc_pad``
+     - flush and pad control
+   * - ``bft_alloc_issue``
+     - group ids and the issue queue
+   * - ``bft_alloc_trk``
+     - the trackers and the close
+   * - ``bft_alloc_p2l``
+     - the P2L log
+   * - ``bft_alloc_walk``
+     - the status walker
+   * - ``bft_alloc_mj``
+     - map/journal positions
+   * - ``bft_alloc_room``
+     - the host deficit for pacing
+
+The pick, the cursor of the picked context and the cursor update sit in one
+module, because the pick settles late in the cycle and drives every context
+field. ``bft_alloc_place`` only registers the picked unit and writes the
+tables in the next cycle.
 
 Open superblocks
 ----------------
@@ -173,7 +209,12 @@ one a cycle, and then issued. Padding starts:
   last relocations. Padding GC groups on every host stop would spend more
   space than GC frees.
 * when a group has been partial for ``reg_group_timeout`` cycles, counted from
-  its first unit (0 turns the timeout off).
+  its first unit (0 turns the timeout off). The placement decision settles
+  late in the cycle, so the timer takes its load value one cycle after the
+  first unit, and until then the loaded value stands in for it. The timers
+  and the loaded value each keep a zero flag in a flop, so the pad choice
+  needs no compare. The count is the same as with a load in the cycle of the
+  unit.
 * while ``mj_urgent`` is high, for the partial map/journal group, which is also
   marked urgent. ``bft_top`` drives this input from ``mj_pad`` of
   ``bft_jrnl``, which is high only until the forced unit has its position, so

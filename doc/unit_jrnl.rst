@@ -23,6 +23,9 @@ The unit is split into these modules:
      - record selection, append count, unit assembly, DDR staging writes
    * - bft_jrnl_units
      - ring bookkeeping, hand-off on jal, positions, durable count, urgency
+   * - bft_jrnl_restore
+     - the REPLAY modules below, their NAND reads on jop, DDR reads and
+       fills, and the extents seen by the load and the walk
    * - bft_jrnl_replay
      - REPLAY control: root search, format or rebuild, write-back, journal
        restart and the closing round
@@ -58,9 +61,11 @@ The unit is split into these modules:
      - SBT and config snapshot reads and their staging writes
    * - bft_jrnl_ckpt_root
      - root candidates, root header and CRC, root program and erase on jop
+   * - bft_jrnl_ddr_wr
+     - DDR write share of the journal, the checkpoint and the fill engine
    * - bft_jrnl
-     - the modules above, the fill request mux, the jal, map and DDR write
-       muxes and the events
+     - the modules above, the fill request mux, the jal, jop, map and DDR
+       read muxes and the events
 
 Records
 -------
@@ -293,6 +298,12 @@ with ``wl_ckpt_fail`` set in that case. The request is held until done and
 then dropped for at least one cycle. No test drives a full round yet, neither
 the unit testbench nor a top-level test. The marking walk and the two rounds
 are shared with the reclaim below, which the mj_reclaim test drives.
+
+The DDR pages that the full-round walk reads and the root staging page of the
+root search are sums of ``CKPT_BASE`` and a fixed offset. We keep them in
+registers, so that no add sits on the DDR read address or on ``jop_ref``. A
+write to ``CKPT_BASE`` reaches them one cycle later than the other users of
+the register.
 
 Map/journal reclaim
 ^^^^^^^^^^^^^^^^^^^

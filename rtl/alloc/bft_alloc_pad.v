@@ -28,9 +28,21 @@ module bft_alloc_pad (
   localparam MJ_INDEX = 6;
 
   reg [    23:0] osb_timer_reg  [0:OSBS-1];
+  reg [OSBS-1:0] timer_zero_reg;
   reg [OSBS-1:0] flush_req_reg;
   reg [     2:0] flush_hold_reg;
   reg [OSBS-1:0] pad_want;
+
+  // The timer load at the first unit of a group is applied a cycle late, because go settles
+  // too late in the cycle to steer 192 timer bits. Until then the loaded value stands in for
+  // the timer. Zero flags of both are kept in flops, so pad_want needs no compare.
+  reg            load_reg;
+  reg [     2:0] load_osb_reg;
+  reg [    23:0] load_value_reg;
+  reg            load_zero_reg;
+  reg [OSBS-1:0] timer_zero;
+  reg [    23:0] timer_now      [0:OSBS-1];
+  reg [    23:0] timer_next     [0:OSBS-1];
 
   localparam GC_HOT = 4;
   localparam GC_COLD = 5;
@@ -38,8 +50,10 @@ module bft_alloc_pad (
   integer osb;
   always @(*) begin
     for (osb = 0; osb < OSBS; osb = osb + 1) begin
+      timer_zero[osb] = (load_reg && (load_osb_reg == osb[2:0])) ? load_zero_reg :
+          timer_zero_reg[osb];
       pad_want[osb] = started[osb] && (((reg_group_timeout != 24'd0) &&
-          (osb_timer_reg[osb] == 24'd0)) || flush_req_reg[osb] ||
+          timer_zero[osb]) || flush_req_reg[osb] ||
           ((osb < GC_HOT) && pace_stop && host_idle) ||
           (((osb == GC_HOT) || (osb == GC_COLD)) && gc_pad) || ((osb == MJ_INDEX) && mj_urgent));
     end
@@ -59,9 +73,29 @@ module bft_alloc_pad (
 
   wire pad_flush_idle = (flush_hold_reg == 3'd0) && !wa_valid && !wq_valid;
 
+  // the timer counts from the first unit of a group
+  wire load_now = go && !started[go_osb];
+
+  always @(*) begin
+    for (osb = 0; osb < OSBS; osb = osb + 1) begin
+      timer_now[osb] = (load_reg && (load_osb_reg == osb[2:0])) ? load_value_reg :
+          osb_timer_reg[osb];
+      timer_next[osb] = (started[osb] && (timer_now[osb] != 24'd0)) ? timer_now[osb] - 1'b1 :
+          timer_now[osb];
+    end
+  end
+
+  always @(posedge clk) begin
+    load_osb_reg   <= go_osb;
+    load_value_reg <= reg_group_timeout;
+    load_zero_reg  <= (reg_group_timeout == 24'd0);
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       for (osb = 0; osb < OSBS; osb = osb + 1) osb_timer_reg[osb] <= 24'd0;
+      timer_zero_reg <= {OSBS{1'b1}};
+      load_reg       <= 1'b0;
       flush_req_reg  <= {OSBS{1'b0}};
       flush_hold_reg <= 3'd0;
     end else begin
@@ -69,18 +103,15 @@ module bft_alloc_pad (
       // flush requests hold until the units already on their way are placed
       if (flush_pad) flush_hold_reg <= 3'd7;
       else if (flush_hold_reg != 3'd0) flush_hold_reg <= flush_hold_reg - 1'b1;
+      load_reg <= load_now;
       for (osb = 0; osb < OSBS; osb = osb + 1) begin
         if (flush_pad && (osb < MJ_INDEX)) flush_req_reg[osb] <= 1'b1;
         else if (!started[osb] && pad_flush_idle) flush_req_reg[osb] <= 1'b0;
-        if (started[osb] && (osb_timer_reg[osb] != 24'd0))
-          osb_timer_reg[osb] <= osb_timer_reg[osb] - 1'b1;
+        osb_timer_reg[osb]  <= timer_next[osb];
+        timer_zero_reg[osb] <= (timer_next[osb] == 24'd0);
       end
 
-      // the timer counts from the first unit of a group
-      if (go) begin
-        if (!started[go_osb]) osb_timer_reg[go_osb] <= reg_group_timeout;
-        if (go_completes) flush_req_reg[go_osb] <= 1'b0;
-      end
+      if (go && go_completes) flush_req_reg[go_osb] <= 1'b0;
     end
   end
 

@@ -317,61 +317,9 @@ module bft_jrnl (
   wire                       ck_jst_valid;
   wire                       ck_jst_ready;
 
-  localparam [27:0] ROOT_STAGE_OFF = 28'd68;
-  wire                       search_start;
-  wire                       search_done;
-  wire                       search_found;
-  wire                       search_error;
   wire [                1:0] search_die;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [               11:0] search_page;
-  wire [              511:0] search_root;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [               47:0] search_next;
-  wire                       searching;
-  reg  [             2047:0] extent_used_reg;
-  reg  [             2047:0] extent_content_reg;
-  wire [               10:0] probe_extent;
-  wire                       loading;
-  wire                       walking;
-  wire                       load_start;
-  wire                       load_done;
-  wire                       load_failed;
-  wire                       walk_start;
-  wire                       walk_done;
-  reg                        read_error_reg;
   wire                       rebuild_round;
-  wire                       rpl_st_valid;
-  wire                       load_op_valid;
-  wire                       load_op_ready;
-  wire [     `BFT_PUA_W-1:0] load_op_pua;
-  wire [  `BFT_HANDLE_W-1:0] load_op_ref;
-  wire                       load_op_dir;
-  wire [               10:0] load_op_extent;
-  wire                       walk_op_valid;
-  wire                       walk_op_ready;
-  wire [     `BFT_PUA_W-1:0] walk_op_pua;
-  wire [  `BFT_HANDLE_W-1:0] walk_op_ref;
-  wire [                5:0] walk_op_tag;
-  wire                       srch_ar_valid;
-  wire                       srch_ar_ready;
-  wire [`BFT_DDR_ADDR_W-1:0] srch_ar_addr;
-  wire [ `BFT_DDR_LEN_W-1:0] srch_ar_len;
-  wire                       load_ar_valid;
-  wire                       load_ar_ready;
-  wire [`BFT_DDR_ADDR_W-1:0] load_ar_addr;
-  wire [ `BFT_DDR_LEN_W-1:0] load_ar_len;
-  wire                       walk_ar_valid;
-  wire                       walk_ar_ready;
-  wire [`BFT_DDR_ADDR_W-1:0] walk_ar_addr;
-  wire [ `BFT_DDR_LEN_W-1:0] walk_ar_len;
-  wire                       walk_map_valid;
-  wire                       walk_map_ready;
-  wire [     `BFT_MOP_W-1:0] walk_map_op;
-  wire [     `BFT_GMI_W-1:0] walk_map_gmi;
-  wire [     `BFT_PUA_W-1:0] walk_map_value;
-  wire                       walk_mark_valid;
-  wire                       load_mark_valid;
   wire                       marks_settled;
   wire                       full_mark_start;
   wire                       full_mark_reclaim;
@@ -401,61 +349,26 @@ module bft_jrnl (
   wire [               10:0] peek_row;
   wire                       peek_data_valid;
   wire [               63:0] peek_data;
-  wire [               16:0] load_mark_group;
-  wire [               16:0] walk_mark_group;
-  wire                       walk_sbrec_ready;
-  wire                       snapping;
-  wire                       scanning;
-  wire                       snap_start;
-  wire                       cld_start;
-  wire                       cld_over;
-  wire                       used_valid;
-  wire [               10:0] used_extent;
-  wire                       snap_done;
-  wire                       snap_failed;
-  wire                       sweep_start;
-  wire                       sweep_done;
-  wire                       scan_start;
-  wire                       scan_done;
-  wire                       scan_cnt_valid;
-  wire                       scan_cnt_ready;
-  wire [      `BFT_SB_W-1:0] scan_cnt_sb;
-  wire [  `BFT_VCOUNT_W-1:0] scan_cnt_add;
-  wire                       snap_op_valid;
-  wire                       snap_op_ready;
-  wire [     `BFT_PUA_W-1:0] snap_op_pua;
-  wire [  `BFT_HANDLE_W-1:0] snap_op_ref;
-  wire                       snap_ar_valid;
-  wire                       snap_ar_ready;
-  wire [`BFT_DDR_ADDR_W-1:0] snap_ar_addr;
-  wire [ `BFT_DDR_LEN_W-1:0] snap_ar_len;
-  wire                       scan_ar_valid;
-  wire                       scan_ar_ready;
-  wire [`BFT_DDR_ADDR_W-1:0] scan_ar_addr;
-  wire [ `BFT_DDR_LEN_W-1:0] scan_ar_len;
-  wire                       walk_sbrec_valid;
-  wire [     `BFT_REC_W-1:0] walk_sbrec_data;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [               31:0] walk_units;
-  wire [               31:0] walk_records;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire                       fmt_fill_valid;
-  wire                       fmt_fill_ready;
-  wire [               27:0] fmt_fill_page;
-  wire [               11:0] fmt_fill_count;
-  wire                       load_fill_valid;
-  wire                       load_fill_ready;
-  wire [               27:0] load_fill_page;
-  wire [               11:0] load_fill_count;
-  wire                       srch_op_valid;
-  wire                       srch_op_ready;
-  wire [     `BFT_PUA_W-1:0] srch_op_pua;
 
   wire                       rpl_fill_valid;
   wire                       rpl_fill_ready;
   wire [               27:0] rpl_fill_page;
   wire [               11:0] rpl_fill_count;
   wire                       rpl_fill_done;
+
+  wire                       rpl_reads;
+  wire                       rpl_op_valid;
+  wire [     `BFT_PUA_W-1:0] rpl_op_pua;
+  wire [  `BFT_HANDLE_W-1:0] rpl_op_ref;
+  wire [    `BFT_OPID_W-1:0] rpl_op_opid;
+  wire                       rpl_ar_busy;
+  wire                       rpl_ar_valid;
+  wire [`BFT_DDR_ADDR_W-1:0] rpl_ar_addr;
+  wire [ `BFT_DDR_LEN_W-1:0] rpl_ar_len;
+  wire                       rpl_mark_busy;
+  wire                       rpl_mark_valid;
+  wire [               16:0] rpl_mark_group;
+  wire [               27:0] search_seq;
 
   wire                       fill_aw_valid;
   wire                       fill_aw_ready;
@@ -565,9 +478,13 @@ module bft_jrnl (
       .issued_in_use   (issued_in_use)
   );
 
-  bft_jrnl_replay u_replay (
+  bft_jrnl_restore u_restore (
       .clk              (clk),
       .rst_n            (rst_n),
+      .reg_geom_dies    (reg_geom_dies),
+      .reg_geom_planes  (reg_geom_planes),
+      .reg_geom_pages   (reg_geom_pages),
+      .reg_l2p_base     (reg_l2p_base),
       .reg_ckpt_base    (reg_ckpt_base),
       .covered_extents  (covered_extents),
       .rpl_req_valid    (rpl_req_valid),
@@ -576,276 +493,84 @@ module bft_jrnl (
       .rpl_done_status  (rpl_done_status),
       .rpl_done_info    (rpl_done_info),
       .journal_idle     (collect_idle && ring_idle && !ckpt_busy && !cfgrec_valid),
-      .busy             (replay_busy),
-      .active           (replay_active),
+      .replay_busy      (replay_busy),
+      .replay_active    (replay_active),
       .jreset           (jreset),
-      .searching        (searching),
-      .loading          (loading),
-      .walking          (walking),
-      .search_start     (search_start),
-      .search_done      (search_done),
-      .search_found     (search_found),
-      .search_error     (search_error),
-      .search_seq       (search_root[87:64]),
-      .load_start       (load_start),
-      .load_done        (load_done),
-      .load_failed      (load_failed),
-      .walk_start       (walk_start),
-      .walk_done        (walk_done),
-      .snapping         (snapping),
-      .scanning         (scanning),
-      .snap_start       (snap_start),
-      .cld_start        (cld_start),
-      .cld_over         (cld_over),
-      .snap_done        (snap_done),
-      .snap_failed      (snap_failed),
-      .sweep_start      (sweep_start),
-      .sweep_done       (sweep_done),
-      .scan_start       (scan_start),
-      .scan_done        (scan_done),
-      .read_error       (read_error_reg),
-      .marks_settled    (marks_settled),
       .fmt_begin        (fmt_begin),
       .clear_done       (clear_done),
       .fmt_round        (fmt_round),
       .rebuild_round    (rebuild_round),
       .first_root_valid (first_root_valid),
       .first_root_status(first_root_status),
+      .marks_settled    (marks_settled),
+      .search_die       (search_die),
+      .search_seq       (search_seq),
+      .search_next      (search_next),
+      .rpl_mark_busy    (rpl_mark_busy),
+      .rpl_mark_valid   (rpl_mark_valid),
+      .rpl_mark_group   (rpl_mark_group),
+      .mark_room        (mark_room),
+      .peek_ready       (peek_ready),
+      .peek_valid       (peek_valid),
+      .peek_row         (peek_row),
+      .peek_data_valid  (peek_data_valid),
+      .peek_data        (peek_data),
       .fmt_start        (fmt_start),
       .fmt_done         (fmt_done),
-      .map_valid        (rpl_map_valid),
-      .map_ready        (rpl_map_ready),
-      .map_op           (rpl_map_op),
-      .map_gmi          (rpl_map_gmi),
-      .map_value        (rpl_map_value),
-      .map_expect       (rpl_map_expect),
-      .map_ctx          (rpl_map_ctx),
-      .walk_map_valid   (walk_map_valid),
-      .walk_map_ready   (walk_map_ready),
-      .walk_map_op      (walk_map_op),
-      .walk_map_gmi     (walk_map_gmi),
-      .walk_map_value   (walk_map_value),
+      .rpl_map_valid    (rpl_map_valid),
+      .rpl_map_ready    (rpl_map_ready),
+      .rpl_map_op       (rpl_map_op),
+      .rpl_map_gmi      (rpl_map_gmi),
+      .rpl_map_value    (rpl_map_value),
+      .rpl_map_expect   (rpl_map_expect),
+      .rpl_map_ctx      (rpl_map_ctx),
       .mres_valid       (mres_valid),
       .mres_client      (mres_client),
       .mres_op          (mres_op),
-      .fill_valid       (fmt_fill_valid),
-      .fill_ready       (fmt_fill_ready),
-      .fill_page        (fmt_fill_page),
-      .fill_count       (fmt_fill_count),
-      .fill_done        (rpl_fill_done)
-  );
-
-  bft_jrnl_rpl_roots u_rpl_roots (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .reg_geom_dies (reg_geom_dies),
-      .reg_geom_pages(reg_geom_pages),
-      .stage_page    (reg_ckpt_base + ROOT_STAGE_OFF),
-      .start         (search_start),
-      .done          (search_done),
-      .found         (search_found),
-      .found_die     (search_die),
-      .found_page    (search_page),
-      .found_root    (search_root),
-      .cand_next     (search_next),
-      .read_error    (search_error),
-      .op_valid      (srch_op_valid),
-      .op_ready      (srch_op_ready),
-      .op_pua        (srch_op_pua),
-      .st_valid      (rpl_st_valid && searching),
-      .st_status     (jst_status),
-      .ar_valid      (srch_ar_valid),
-      .ar_ready      (srch_ar_ready),
-      .ar_addr       (srch_ar_addr),
-      .ar_len        (srch_ar_len),
-      .r_valid       (m_ddr_r_valid && searching),
-      .r_data        (m_ddr_r_data),
-      .r_last        (m_ddr_r_last),
-      .r_err         (m_ddr_r_err)
-  );
-
-  bft_jrnl_rpl_load u_rpl_load (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .reg_ckpt_base(reg_ckpt_base),
-      .reg_l2p_base (reg_l2p_base),
-      .start        (load_start),
-      .extents      (search_root[235:224]),
-      .index_pua0   (search_root[287:256]),
-      .index_pua1   (search_root[319:288]),
-      .done         (load_done),
-      .failed       (load_failed),
-      .op_valid     (load_op_valid),
-      .op_ready     (load_op_ready),
-      .op_pua       (load_op_pua),
-      .op_ref       (load_op_ref),
-      .op_dir       (load_op_dir),
-      .op_extent    (load_op_extent),
-      .st_valid     (rpl_st_valid && loading),
-      .st_status    (jst_status),
-      .ar_valid     (load_ar_valid),
-      .ar_ready     (load_ar_ready),
-      .ar_addr      (load_ar_addr),
-      .ar_len       (load_ar_len),
-      .r_valid      (m_ddr_r_valid && loading),
-      .r_data       (m_ddr_r_data),
-      .fill_valid   (load_fill_valid),
-      .fill_ready   (load_fill_ready),
-      .fill_page    (load_fill_page),
-      .fill_count   (load_fill_count),
-      .fill_done    (rpl_fill_done),
-      .probe_used   (extent_used_reg[load_op_extent]),
-      .mark_valid   (load_mark_valid),
-      .mark_group   (load_mark_group),
-      .mark_room    (mark_room)
-  );
-
-  bft_jrnl_rpl_walk u_rpl_walk (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .reg_geom_dies  (reg_geom_dies),
-      .reg_geom_planes(reg_geom_planes),
-      .reg_geom_pages (reg_geom_pages),
-      .reg_ckpt_base  (reg_ckpt_base),
-      .start          (walk_start),
-      .start_pua      (search_root[127:96]),
-      .start_seq      (search_root[159:128]),
-      .start_record   (search_root[191:160]),
-      .done           (walk_done),
-      .units_applied  (walk_units),
-      .records_applied(walk_records),
-      .op_valid       (walk_op_valid),
-      .op_ready       (walk_op_ready),
-      .op_pua         (walk_op_pua),
-      .op_ref         (walk_op_ref),
-      .op_tag         (walk_op_tag),
-      .st_valid       (rpl_st_valid && walking),
-      .st_tag         (jst_opid[5:0]),
-      .st_status      (jst_status),
-      .ar_valid       (walk_ar_valid),
-      .ar_ready       (walk_ar_ready),
-      .ar_addr        (walk_ar_addr),
-      .ar_len         (walk_ar_len),
-      .r_valid        (m_ddr_r_valid && walking),
-      .r_data         (m_ddr_r_data),
-      .map_valid      (walk_map_valid),
-      .map_ready      (walk_map_ready),
-      .map_op         (walk_map_op),
-      .map_gmi        (walk_map_gmi),
-      .map_value      (walk_map_value),
-      .mark_valid     (walk_mark_valid),
-      .mark_group     (walk_mark_group),
-      .mark_room      (mark_room),
-      .crep_valid     (crep_valid),
-      .crep_ready     (crep_ready),
-      .crep_data      (crep_data),
-      .sbrec_valid    (walk_sbrec_valid),
-      .sbrec_ready    (walk_sbrec_ready),
-      .sbrec_data     (walk_sbrec_data)
-  );
-
-  bft_jrnl_rpl_snap u_rpl_snap (
-      .clk(clk),
-      .rst_n(rst_n),
-      .reg_ckpt_base(reg_ckpt_base),
-      .load_start(snap_start),
-      .sbt_pua0(search_root[351:320]),
-      .sbt_pua1(search_root[383:352]),
-      .cfg_pua0(search_root[415:384]),
-      .cfg_pua1(search_root[447:416]),
-      .load_done(snap_done),
-      .failed(snap_failed),
-      .cld_start(cld_start),
-      .cld_over(cld_over),
-      .used_valid(used_valid),
-      .used_extent(used_extent),
-      .mark_full     (extent_used_reg[cld_addr[10:0] - 11'd32] ||
-                      extent_content_reg[cld_addr[10:0] - 11'd32]),
-      .sweep_start(sweep_start),
-      .sweep_done(sweep_done),
-      .op_valid(snap_op_valid),
-      .op_ready(snap_op_ready),
-      .op_pua(snap_op_pua),
-      .op_ref(snap_op_ref),
-      .st_valid(rpl_st_valid && snapping),
-      .st_status(jst_status),
-      .ar_valid(snap_ar_valid),
-      .ar_ready(snap_ar_ready),
-      .ar_addr(snap_ar_addr),
-      .ar_len(snap_ar_len),
-      .r_valid(m_ddr_r_valid && snapping),
-      .r_data(m_ddr_r_data),
-      .sbrec_valid(walk_sbrec_valid),
-      .sbrec_ready(walk_sbrec_ready),
-      .sbrec_data(walk_sbrec_data),
-      .cld_valid(cld_valid),
-      .cld_ready(cld_ready),
-      .cld_addr(cld_addr),
-      .cld_data(cld_data),
-      .cld_epoch(cld_epoch),
-      .cld_done(cld_done),
-      .sld_valid(sld_valid),
-      .sld_ready(sld_ready),
-      .sld_sb(sld_sb),
-      .sld_state(sld_state),
-      .sld_ecount(sld_ecount),
-      .sld_unclean(sld_unclean),
-      .sld_sum_ok(sld_sum_ok),
-      .sld_sum_pua(sld_sum_pua),
-      .cnt_valid(scan_cnt_valid),
-      .cnt_ready(scan_cnt_ready),
-      .cnt_sb(scan_cnt_sb),
-      .cnt_add(scan_cnt_add),
-      .rcnt_valid(rcnt_valid),
-      .rcnt_ready(rcnt_ready),
-      .rcnt_sb(rcnt_sb),
-      .rcnt_add(rcnt_add)
-  );
-
-  // Extents that a namespace of the config snapshot uses: the load fills them
-  // even without a directory unit.
-  always @(posedge clk) begin
-    if (!rst_n || search_start) extent_used_reg <= 2048'd0;
-    else if (used_valid) extent_used_reg[used_extent] <= 1'b1;
-  end
-
-  // Extents with NAND entries after the walk: a directory unit, or a map set.
-  // The count rebuild reads only these.
-  always @(posedge clk) begin
-    if (!rst_n || search_start) begin
-      extent_content_reg <= 2048'd0;
-    end else begin
-      if (loading && load_op_valid && load_op_ready && load_op_dir)
-        extent_content_reg[load_op_extent] <= 1'b1;
-      if (walk_map_valid && walk_map_ready && walk_map_op == `BFT_MOP_RAW_WRITE)
-        extent_content_reg[walk_map_gmi[30:20]] <= 1'b1;
-    end
-  end
-
-  bft_jrnl_rpl_scan u_rpl_scan (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .reg_l2p_base  (reg_l2p_base),
-      .start         (scan_start),
-      .extents       (search_root[235:224]),
-      .probe_extent  (probe_extent),
-      .probe_content (extent_content_reg[probe_extent]),
-      .done          (scan_done),
-      .row_valid     (peek_valid),
-      .row_ready     (peek_ready),
-      .row_index     (peek_row),
-      .row_data_valid(peek_data_valid),
-      .row_data      (peek_data),
-      .ar_valid      (scan_ar_valid),
-      .ar_ready      (scan_ar_ready),
-      .ar_addr       (scan_ar_addr),
-      .ar_len        (scan_ar_len),
-      .r_valid       (m_ddr_r_valid && scanning),
-      .r_data        (m_ddr_r_data),
-      .rcnt_valid    (scan_cnt_valid),
-      .rcnt_ready    (scan_cnt_ready),
-      .rcnt_sb       (scan_cnt_sb),
-      .rcnt_add      (scan_cnt_add)
+      .rpl_fill_valid   (rpl_fill_valid),
+      .rpl_fill_ready   (rpl_fill_ready),
+      .rpl_fill_page    (rpl_fill_page),
+      .rpl_fill_count   (rpl_fill_count),
+      .rpl_fill_done    (rpl_fill_done),
+      .rpl_reads        (rpl_reads),
+      .rpl_op_valid     (rpl_op_valid),
+      .rpl_op_pua       (rpl_op_pua),
+      .rpl_op_ref       (rpl_op_ref),
+      .rpl_op_opid      (rpl_op_opid),
+      .jop_ready        (jop_ready),
+      .jst_valid        (jst_valid),
+      .jst_opid         (jst_opid),
+      .jst_status       (jst_status),
+      .rpl_ar_busy      (rpl_ar_busy),
+      .rpl_ar_valid     (rpl_ar_valid),
+      .rpl_ar_addr      (rpl_ar_addr),
+      .rpl_ar_len       (rpl_ar_len),
+      .m_ddr_ar_ready   (m_ddr_ar_ready),
+      .m_ddr_r_valid    (m_ddr_r_valid),
+      .m_ddr_r_data     (m_ddr_r_data),
+      .m_ddr_r_last     (m_ddr_r_last),
+      .m_ddr_r_err      (m_ddr_r_err),
+      .cld_valid        (cld_valid),
+      .cld_ready        (cld_ready),
+      .cld_addr         (cld_addr),
+      .cld_data         (cld_data),
+      .cld_epoch        (cld_epoch),
+      .cld_done         (cld_done),
+      .crep_valid       (crep_valid),
+      .crep_ready       (crep_ready),
+      .crep_data        (crep_data),
+      .sld_valid        (sld_valid),
+      .sld_ready        (sld_ready),
+      .sld_sb           (sld_sb),
+      .sld_state        (sld_state),
+      .sld_ecount       (sld_ecount),
+      .sld_unclean      (sld_unclean),
+      .sld_sum_ok       (sld_sum_ok),
+      .sld_sum_pua      (sld_sum_pua),
+      .rcnt_valid       (rcnt_valid),
+      .rcnt_ready       (rcnt_ready),
+      .rcnt_sb          (rcnt_sb),
+      .rcnt_add         (rcnt_add)
   );
 
   // the superblock that the map/journal stream opens next, as last recorded
@@ -862,53 +587,26 @@ module bft_jrnl (
     end
   end
 
-  // DDR read errors during REPLAY fail it
-  always @(posedge clk) begin
-    if (!rst_n) read_error_reg <= 1'b0;
-    else if (rpl_req_valid && rpl_req_ready) read_error_reg <= 1'b0;
-    else if (m_ddr_r_valid && m_ddr_r_err) read_error_reg <= 1'b1;
-  end
-
   // -------------------------------------------------------------------------
-  // jop: REPLAY's reads while it runs, the rounds otherwise. Op id bit 12
-  // marks a replay read, so its status never reaches the root logic.
+  // jop: REPLAY's reads while it runs, the rounds otherwise
   // -------------------------------------------------------------------------
-  wire rpl_reads = searching || loading || snapping || walking;
-  wire [`BFT_PUA_W-1:0] rpl_op_pua = searching ? srch_op_pua : loading ? load_op_pua :
-                                     snapping ? snap_op_pua : walk_op_pua;
-  wire [`BFT_HANDLE_W-1:0] rpl_op_ref = searching ? {4'd0, reg_ckpt_base + ROOT_STAGE_OFF} :
-                                        loading ? load_op_ref : snapping ? snap_op_ref : walk_op_ref;
-  wire rpl_op_valid = (searching && srch_op_valid) || (loading && load_op_valid) ||
-                      (snapping && snap_op_valid) || (walking && walk_op_valid);
-
-  assign jop_valid = rpl_reads ? rpl_op_valid : ck_jop_valid;
-  assign jop_kind = rpl_reads ? `BFT_NK_READ : ck_jop_kind;
-  assign jop_pua = rpl_reads ? rpl_op_pua : ck_jop_pua;
-  assign jop_pmask = rpl_reads ? 4'b0001 : ck_jop_pmask;
-  assign jop_ref = rpl_reads ? rpl_op_ref : ck_jop_ref;
-  assign jop_opid      = rpl_reads ? {`BFT_OIC_JRNL, 1'b1, 6'd0, walking ? walk_op_tag : 6'd0} : ck_jop_opid;
-  assign jop_urgent = !rpl_reads && ck_jop_urgent;
-  assign srch_op_ready = searching && jop_ready;
-  assign load_op_ready = loading && jop_ready;
-  assign walk_op_ready = walking && jop_ready;
-  assign snap_op_ready = snapping && jop_ready;
+  assign jop_valid    = rpl_reads ? rpl_op_valid : ck_jop_valid;
+  assign jop_kind     = rpl_reads ? `BFT_NK_READ : ck_jop_kind;
+  assign jop_pua      = rpl_reads ? rpl_op_pua : ck_jop_pua;
+  assign jop_pmask    = rpl_reads ? 4'b0001 : ck_jop_pmask;
+  assign jop_ref      = rpl_reads ? rpl_op_ref : ck_jop_ref;
+  assign jop_opid     = rpl_reads ? rpl_op_opid : ck_jop_opid;
+  assign jop_urgent   = !rpl_reads && ck_jop_urgent;
   assign ck_jop_ready = !rpl_reads && jop_ready;
-  assign rpl_st_valid = jst_valid && jst_opid[12];
   assign ck_jst_valid = jst_valid && !jst_opid[12];
-  assign jst_ready = ck_jst_ready;
+  assign jst_ready    = ck_jst_ready;
 
   // DDR reads: one REPLAY phase at a time, or the marks of a full round,
   // which never runs during REPLAY
-  assign m_ddr_ar_valid = (searching && srch_ar_valid) || (loading && load_ar_valid) ||
-                          (snapping && snap_ar_valid) || (walking && walk_ar_valid) ||
-                          (scanning && scan_ar_valid) || (full_busy && full_ar_valid);
-  assign m_ddr_ar_addr  = searching ? srch_ar_addr : loading ? load_ar_addr :
-                          snapping ? snap_ar_addr : walking ? walk_ar_addr :
-                          scanning ? scan_ar_addr : full_ar_addr;
-  assign m_ddr_ar_len   = searching ? srch_ar_len : loading ? load_ar_len :
-                          snapping ? snap_ar_len : walking ? walk_ar_len :
-                          scanning ? scan_ar_len : full_ar_len;
-  assign full_ar_ready = full_busy && !replay_active && m_ddr_ar_ready;
+  assign m_ddr_ar_valid = rpl_ar_valid || (full_busy && full_ar_valid);
+  assign m_ddr_ar_addr  = rpl_ar_busy ? rpl_ar_addr : full_ar_addr;
+  assign m_ddr_ar_len   = rpl_ar_busy ? rpl_ar_len : full_ar_len;
+  assign full_ar_ready  = full_busy && !replay_active && m_ddr_ar_ready;
 
   // full rounds: the retired candidates and, while a drain asks, its die
   assign root_avoid = root_retired |
@@ -959,19 +657,6 @@ module bft_jrnl (
       .overflow      (reclaim_overflow)
   );
 
-  assign snap_ar_ready   = snapping && m_ddr_ar_ready;
-  assign scan_ar_ready   = scanning && m_ddr_ar_ready;
-  assign srch_ar_ready   = searching && m_ddr_ar_ready;
-  assign load_ar_ready   = loading && m_ddr_ar_ready;
-  assign walk_ar_ready   = walking && m_ddr_ar_ready;
-
-  // fills: the format's or the load's
-  assign rpl_fill_valid  = fmt_fill_valid || load_fill_valid;
-  assign rpl_fill_page   = load_fill_valid ? load_fill_page : fmt_fill_page;
-  assign rpl_fill_count  = load_fill_valid ? load_fill_count : fmt_fill_count;
-  assign fmt_fill_ready  = rpl_fill_ready && !load_fill_valid;
-  assign load_fill_ready = rpl_fill_ready;
-
   bft_jrnl_ckpt u_ckpt (
       .clk(clk),
       .rst_n(rst_n),
@@ -988,7 +673,7 @@ module bft_jrnl (
       .next_map_valid(next_map_valid_reg),
       .next_map_sb(next_map_sb_reg),
       .resume_die(search_die),
-      .resume_seq(search_root[91:64]),
+      .resume_seq(search_seq),
       .resume_next(search_next),
       .first_root_valid(first_root_valid),
       .first_root_status(first_root_status),
@@ -1024,9 +709,8 @@ module bft_jrnl (
       .durable_count(jrnl_durable_count),
       .open_slot(open_slot),
       .open_seq(open_seq),
-      .mark_valid       (loading ? load_mark_valid : walking ? walk_mark_valid :
-                         (mark_valid || full_mark_valid)),
-      .mark_group       (loading ? load_mark_group : walking ? walk_mark_group :
+      .mark_valid       (rpl_mark_busy ? rpl_mark_valid : (mark_valid || full_mark_valid)),
+      .mark_group       (rpl_mark_busy ? rpl_mark_group :
                          mark_valid ? mres_gmi[30:14] : full_mark_group),
       .mark_room(mark_room),
       .force_out(force_ckpt),
@@ -1171,169 +855,54 @@ module bft_jrnl (
   end
 
   // -------------------------------------------------------------------------
-  // DDR writes, shared by the journal, the checkpoint and the fill engine in
-  // that priority. The sources send W beats only after their address was
-  // taken, but bft_ddr_arb takes an address only together with its first
-  // beat, so addresses are taken here into a two-entry queue and leave from
-  // it. W beats and B responses follow address order, which two owner queues
-  // record.
+  // DDR writes
   // -------------------------------------------------------------------------
-  localparam ORDER_DEPTH = 32;
-  localparam [1:0] OWN_COL = 2'd0;
-  localparam [1:0] OWN_CK = 2'd1;
-  localparam [1:0] OWN_FILL = 2'd2;
-
-  wire [1:0] aw_owner = col_aw_valid ? OWN_COL : ck_aw_valid ? OWN_CK : OWN_FILL;
-  wire       w_order_room;
-  wire       b_order_room;
-  wire       aw_room;
-  wire       order_room = w_order_room && b_order_room && aw_room;
-  reg        owner_aw_valid;
-  always @(*) begin
-    case (aw_owner)
-      OWN_COL: owner_aw_valid = col_aw_valid;
-      OWN_CK:  owner_aw_valid = ck_aw_valid;
-      default: owner_aw_valid = fill_aw_valid;
-    endcase
-  end
-  wire       share_aw_valid = order_room && owner_aw_valid;
-  wire       share_aw_fire = share_aw_valid;
-  wire       w_head_valid;
-  wire [1:0] w_head_owner;
-  wire       b_head_valid;
-  wire [1:0] b_head_owner;
-  reg        head_w_valid;
-  reg        head_w_last;
-  always @(*) begin
-    case (w_head_owner)
-      OWN_COL: begin
-        head_w_valid = col_w_valid;
-        head_w_last  = col_w_last;
-      end
-      OWN_CK: begin
-        head_w_valid = ck_w_valid;
-        head_w_last  = ck_w_last;
-      end
-      default: begin
-        head_w_valid = fill_w_valid;
-        head_w_last  = fill_w_last;
-      end
-    endcase
-  end
-  wire       share_w_valid = w_head_valid && head_w_valid;
-  wire       share_w_end = share_w_valid && m_ddr_w_ready && head_w_last;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [5:0] w_order_count;
-  wire [5:0] b_order_count;
-  wire       b_head_unused;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  bft_fifo #(
-      .WIDTH(2),
-      .DEPTH(ORDER_DEPTH)
-  ) u_w_order (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(share_aw_fire),
-      .s_ready(w_order_room),
-      .s_data (aw_owner),
-      .m_valid(w_head_valid),
-      .m_ready(share_w_end),
-      .m_data (w_head_owner),
-      .count  (w_order_count)
+  bft_jrnl_ddr_wr u_ddr_wr (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .col_aw_valid  (col_aw_valid),
+      .col_aw_ready  (col_aw_ready),
+      .col_aw_addr   (col_aw_addr),
+      .col_aw_len    (col_aw_len),
+      .col_w_valid   (col_w_valid),
+      .col_w_ready   (col_w_ready),
+      .col_w_data    (col_w_data),
+      .col_w_strb    (col_w_strb),
+      .col_w_last    (col_w_last),
+      .col_b_valid   (col_b_valid),
+      .col_b_ready   (col_b_ready),
+      .ck_aw_valid   (ck_aw_valid),
+      .ck_aw_ready   (ck_aw_ready),
+      .ck_aw_addr    (ck_aw_addr),
+      .ck_aw_len     (ck_aw_len),
+      .ck_w_valid    (ck_w_valid),
+      .ck_w_ready    (ck_w_ready),
+      .ck_w_data     (ck_w_data),
+      .ck_w_strb     (ck_w_strb),
+      .ck_w_last     (ck_w_last),
+      .ck_b_valid    (ck_b_valid),
+      .fill_aw_valid (fill_aw_valid),
+      .fill_aw_ready (fill_aw_ready),
+      .fill_aw_addr  (fill_aw_addr),
+      .fill_aw_len   (fill_aw_len),
+      .fill_w_valid  (fill_w_valid),
+      .fill_w_ready  (fill_w_ready),
+      .fill_w_data   (fill_w_data),
+      .fill_w_strb   (fill_w_strb),
+      .fill_w_last   (fill_w_last),
+      .fill_b_valid  (fill_b_valid),
+      .m_ddr_aw_valid(m_ddr_aw_valid),
+      .m_ddr_aw_ready(m_ddr_aw_ready),
+      .m_ddr_aw_addr (m_ddr_aw_addr),
+      .m_ddr_aw_len  (m_ddr_aw_len),
+      .m_ddr_w_valid (m_ddr_w_valid),
+      .m_ddr_w_ready (m_ddr_w_ready),
+      .m_ddr_w_data  (m_ddr_w_data),
+      .m_ddr_w_strb  (m_ddr_w_strb),
+      .m_ddr_w_last  (m_ddr_w_last),
+      .m_ddr_b_valid (m_ddr_b_valid),
+      .m_ddr_b_ready (m_ddr_b_ready)
   );
-
-  bft_fifo #(
-      .WIDTH(2),
-      .DEPTH(ORDER_DEPTH)
-  ) u_b_order (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(share_aw_fire),
-      .s_ready(b_order_room),
-      .s_data (aw_owner),
-      .m_valid(b_head_valid),
-      .m_ready(m_ddr_b_valid),
-      .m_data (b_head_owner),
-      .count  (b_order_count)
-  );
-
-  assign b_head_unused = b_head_valid;
-
-  reg [`BFT_DDR_ADDR_W-1:0] share_aw_addr;
-  reg [ `BFT_DDR_LEN_W-1:0] share_aw_len;
-  always @(*) begin
-    case (aw_owner)
-      OWN_COL: begin
-        share_aw_addr = col_aw_addr;
-        share_aw_len  = col_aw_len;
-      end
-      OWN_CK: begin
-        share_aw_addr = ck_aw_addr;
-        share_aw_len  = ck_aw_len;
-      end
-      default: begin
-        share_aw_addr = fill_aw_addr;
-        share_aw_len  = fill_aw_len;
-      end
-    endcase
-  end
-
-  reg [`BFT_DDR_DATA_W-1:0] share_w_data;
-  reg [`BFT_DDR_STRB_W-1:0] share_w_strb;
-  always @(*) begin
-    case (w_head_owner)
-      OWN_COL: begin
-        share_w_data = col_w_data;
-        share_w_strb = col_w_strb;
-      end
-      OWN_CK: begin
-        share_w_data = ck_w_data;
-        share_w_strb = ck_w_strb;
-      end
-      default: begin
-        share_w_data = fill_w_data;
-        share_w_strb = fill_w_strb;
-      end
-    endcase
-  end
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [1:0] aw_queue_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  bft_fifo #(
-      .WIDTH(`BFT_DDR_ADDR_W + `BFT_DDR_LEN_W),
-      .DEPTH(2)
-  ) u_aw_queue (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(share_aw_fire),
-      .s_ready(aw_room),
-      .s_data ({share_aw_addr, share_aw_len}),
-      .m_valid(m_ddr_aw_valid),
-      .m_ready(m_ddr_aw_ready),
-      .m_data ({m_ddr_aw_addr, m_ddr_aw_len}),
-      .count  (aw_queue_count)
-  );
-
-  assign m_ddr_w_valid = share_w_valid;
-  assign m_ddr_w_data  = share_w_data;
-  assign m_ddr_w_strb  = share_w_strb;
-  assign m_ddr_w_last  = head_w_last;
-  assign m_ddr_b_ready = col_b_ready;
-
-  wire aw_grant = order_room;
-  wire w_grant = m_ddr_w_ready && w_head_valid;
-  assign col_aw_ready  = aw_grant && (aw_owner == OWN_COL);
-  assign ck_aw_ready   = aw_grant && (aw_owner == OWN_CK);
-  assign fill_aw_ready = aw_grant && (aw_owner == OWN_FILL);
-  assign col_w_ready   = w_grant && (w_head_owner == OWN_COL);
-  assign ck_w_ready    = w_grant && (w_head_owner == OWN_CK);
-  assign fill_w_ready  = w_grant && (w_head_owner == OWN_FILL);
-  assign col_b_valid   = m_ddr_b_valid && (b_head_owner == OWN_COL);
-  assign ck_b_valid    = m_ddr_b_valid && (b_head_owner == OWN_CK);
-  assign fill_b_valid  = m_ddr_b_valid && (b_head_owner == OWN_FILL);
 
   // the root search takes every read beat as it comes
   assign m_ddr_r_ready = rst_n;

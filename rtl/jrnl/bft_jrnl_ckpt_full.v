@@ -59,13 +59,20 @@ module bft_jrnl_ckpt_full (
   reg  [`BFT_SB_W-1:0] target_reg;
   reg                  dir_hit_reg;
 
-  wire [         27:0] index_page = reg_ckpt_base + INDEX_OFF + {27'd0, extent_reg[10]};
-  wire [         27:0] dir_page = reg_ckpt_base + DIR_OFF + {16'd0, extent_reg};
+  reg  [         27:0] index_page_reg;
+  reg  [         27:0] dir_page_reg;
+
+  // Both pages are registered, so the adds stay off the DDR address path. The extent only
+  // changes on the way into S_EXTENT, so it has settled for a cycle before every ask.
+  always @(posedge clk) begin
+    index_page_reg <= reg_ckpt_base + INDEX_OFF + {27'd0, extent_reg[10]};
+    dir_page_reg   <= reg_ckpt_base + DIR_OFF + {16'd0, extent_reg};
+  end
 
   assign busy = (state_reg != S_IDLE);
   assign ar_valid = (state_reg == S_IASK) || (state_reg == S_GASK);
-  assign ar_addr    = (state_reg == S_IASK) ? {index_page, extent_reg[9:3], 5'd0} :
-                                              {dir_page, group_reg, 1'b0, 5'd0};
+  assign ar_addr    = (state_reg == S_IASK) ? {index_page_reg, extent_reg[9:3], 5'd0} :
+                                              {dir_page_reg, group_reg, 1'b0, 5'd0};
   assign ar_len = (state_reg == S_IASK) ? `BFT_DDR_LEN_W'd0 : `BFT_DDR_LEN_W'd1;
   assign mark_valid = (state_reg == S_MARK) && mark_room && !mark_other;
   assign mark_group = {extent_reg[10:0], group_reg};

@@ -107,10 +107,25 @@ module bft_jrnl_rpl_load (
 
   // index word k sits in index unit k[11:10], beat k[9:3]; directory word j
   // of extent k in page 128 + k, beat j[9:3]
-  wire [27:0] iword_page = reg_ckpt_base + INDEX_OFF + {27'd0, extent_reg[10]};
   wire [27:0] dir_page = reg_ckpt_base + DIR_OFF + {16'd0, extent_reg};
+
+  // The read address takes the CKPT_BASE sums from registers, so no add of that port
+  // sits on the DDR address.
+  reg  [27:0] index_base_reg;
+  reg  [27:0] index_next_reg;
+  reg  [27:0] dir_base_reg;
+
+  always @(posedge clk) begin
+    index_base_reg <= reg_ckpt_base + INDEX_OFF;
+    index_next_reg <= reg_ckpt_base + INDEX_OFF + 28'd1;
+    dir_base_reg   <= reg_ckpt_base + DIR_OFF;
+  end
+
+  wire [27:0] iword_page = extent_reg[10] ? index_next_reg : index_base_reg;
+  wire [27:0] dir_read_page = dir_base_reg + {16'd0, extent_reg};
+
   assign ar_addr = (state_reg == ST_IWORD) ? {iword_page, extent_reg[9:3], 5'd0} :
-                                             {dir_page, word_reg[9:3], 5'd0};
+                                             {dir_read_page, word_reg[9:3], 5'd0};
 
   reg [31:0] beat_word;
   integer i;

@@ -224,8 +224,21 @@ module bft_jrnl_rpl_snap (
                              (addr_reg == RETIRED_ADDR);
 
   assign ar_valid = (state_reg == ST_SBT_AR) || (state_reg == ST_CFG_AR) || (state_reg == ST_USE_AR);
+  // The snapshot pages come from registers, so no add of CKPT_BASE sits on the DDR address.
+  reg  [27:0] snap_page0_reg;
+  reg  [27:0] snap_page1_reg;
+  reg  [27:0] snap_page2_reg;
+  reg  [27:0] snap_page3_reg;
+
+  always @(posedge clk) begin
+    snap_page0_reg <= reg_ckpt_base + SNAP_OFF;
+    snap_page1_reg <= reg_ckpt_base + SNAP_OFF + 28'd1;
+    snap_page2_reg <= reg_ckpt_base + SNAP_OFF + 28'd2;
+    snap_page3_reg <= reg_ckpt_base + SNAP_OFF + 28'd3;
+  end
+
   // use pass: beats 0 to 7 of config unit 0, then beats 0 to 127 of unit 1
-  wire [27:0] use_page = reg_ckpt_base + SNAP_OFF + ((beat_reg < 8'd8) ? 28'd2 : 28'd3);
+  wire [27:0] use_page = (beat_reg < 8'd8) ? snap_page2_reg : snap_page3_reg;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ 7:0] table_beat = beat_reg - 8'd8;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -233,8 +246,8 @@ module bft_jrnl_rpl_snap (
   assign ar_len = `BFT_DDR_LEN_W'd0;
   assign ar_addr  = (state_reg == ST_USE_AR) ? {use_page, use_beat, 5'd0} :
                     (state_reg == ST_SBT_AR) ?
-                    {reg_ckpt_base + SNAP_OFF + {27'd0, beat_reg[7]}, beat_reg[6:0], 5'd0} :
-                    {reg_ckpt_base + SNAP_OFF + 28'd2 + {27'd0, cfg_byte[12]}, cfg_byte[11:5], 5'd0};
+                    {beat_reg[7] ? snap_page1_reg : snap_page0_reg, beat_reg[6:0], 5'd0} :
+                    {cfg_byte[12] ? snap_page3_reg : snap_page2_reg, cfg_byte[11:5], 5'd0};
 
   // Extents in use: the extent table entries that lie in an active
   // namespace's range name them. Namespace n's range is [base, base + count)

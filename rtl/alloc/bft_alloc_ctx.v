@@ -1,0 +1,660 @@
+// Allocator open superblock contexts and the unit pick: the cursor, lookahead and summary state
+// of the eight streams. One unit a cycle is picked from the retry queue, a pad, a summary pass, a
+// map/journal copy or unit, the GC queue or the host queue, in that priority, takes the cursor of
+// its context and moves it to the next unit, plane, good die or page. A data context counts the
+// positions left before its summary, then marks them, waits for the P2L responses and places it.
+`include "bft_defs.vh"
+
+module bft_alloc_ctx (
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire                     active,
+    input  wire [             11:0] reg_geom_pages,
+    input  wire [             27:0] reg_p2l_base,
+    input  wire [`BFT_HANDLE_W-1:0] reg_pad_handle,
+    input  wire                     issue_room,
+    input  wire                     p2l_room,
+    // sources
+    input  wire                     rt_valid,
+    input  wire [   `BFT_OSB_W-1:0] rt_osb,
+    input  wire [  `BFT_SLOT_W-1:0] rt_slot,
+    input  wire [   `BFT_GMI_W-1:0] rt_gmi,
+    input  wire [`BFT_HANDLE_W-1:0] rt_ref,
+    input  wire                     pad_any,
+    input  wire [   `BFT_OSB_W-1:0] pad_osb,
+    input  wire                     cp_valid,
+    input  wire [`BFT_HANDLE_W-1:0] cp_ref,
+    input  wire [              7:0] cp_id,
+    input  wire [             31:0] cp_orig,
+    input  wire                     jq_valid,
+    input  wire [`BFT_HANDLE_W-1:0] jq_ref,
+    input  wire [              7:0] jq_id,
+    input  wire                     jq_urgent,
+    input  wire                     gq_valid,
+    input  wire [  `BFT_SLOT_W-1:0] gq_slot,
+    input  wire [`BFT_HANDLE_W-1:0] gq_handle,
+    input  wire [   `BFT_GMI_W-1:0] gq_gmi,
+    input  wire [   `BFT_OSB_W-1:0] gq_osb,
+    input  wire                     wq_valid,
+    input  wire [  `BFT_SLOT_W-1:0] wq_slot,
+    input  wire [`BFT_HANDLE_W-1:0] wq_handle,
+    input  wire [   `BFT_GMI_W-1:0] wq_gmi,
+    input  wire [   `BFT_OSB_W-1:0] wq_osb,
+    input  wire                     mj_jal_ok,
+    input  wire                     mj_copy_ok,
+    input  wire [             31:0] mj_next_pos,
+    input  wire                     mj_urgent,
+    // opener and context commit
+    input  wire                     start_valid,
+    input  wire [   `BFT_OSB_W-1:0] start_osb,
+    input  wire                     mj_pre_start,
+    input  wire                     open_abort,
+    input  wire                     commit_valid,
+    input  wire [              3:0] commit_area,
+    input  wire                     close_valid,
+    input  wire [              3:0] close_area,
+    input  wire                     ctx_commit,
+    input  wire [   `BFT_OSB_W-1:0] ctx_osb,
+    input  wire [    `BFT_SB_W-1:0] ctx_sb,
+    input  wire [              3:0] ctx_trk,
+    input  wire [`BFT_BADMAP_W-1:0] ctx_good,
+    input  wire [   `BFT_DIE_W-1:0] ctx_first_die,
+    input  wire [  `BFT_PLANES-1:0] ctx_first_pmask,
+    input  wire                     ctx_empty,
+    input  wire [             23:0] ctx_data_units,
+    // group ids, failed blocks and P2L areas
+    input  wire                     grp_assign,
+    input  wire [   `BFT_OSB_W-1:0] assign_osb,
+    input  wire [ `BFT_GROUP_W-1:0] grp_next,
+    input  wire                     bad_valid,
+    input  wire [    `BFT_SB_W-1:0] bad_sb,
+    input  wire [   `BFT_DIE_W-1:0] bad_die,
+    input  wire [ `BFT_PLANE_W-1:0] bad_plane,
+    input  wire [              7:0] p2l_busy,
+    // context flags
+    output wire                     mj_open,
+    output reg  [              7:0] osb_closed,
+    output reg  [              7:0] osb_ready,
+    output reg  [              7:0] osb_data_ok,
+    output wire [              7:0] osb_started,
+    output wire [              7:0] osb_copy,
+    output reg  [              7:0] need_group,
+    output wire [             15:0] area_busy,
+    output wire                     mj_half,
+    // the unit placed this cycle
+    output wire                     go,
+    output wire                     go_retry,
+    output wire                     go_copy,
+    output wire                     go_jal,
+    output wire                     go_gc,
+    output wire                     go_wa,
+    output wire                     go_mj,
+    output reg  [   `BFT_OSB_W-1:0] sel_osb,
+    output reg  [              1:0] sel_kind,
+    output reg  [  `BFT_SLOT_W-1:0] sel_slot,
+    output reg  [   `BFT_GMI_W-1:0] sel_gmi,
+    output reg  [`BFT_HANDLE_W-1:0] sel_ref,
+    output reg  [              7:0] sel_id,
+    output reg                      sel_copy,
+    output reg  [  `BFT_PCLS_W-1:0] sel_class,
+    output wire                     sel_mark,
+    output wire                     sel_place,
+    output wire                     sel_beat_end,
+    output wire                     sel_sum_first,
+    output wire                     sel_sum_short,
+    output wire                     sb_full,
+    output wire                     new_urgent,
+    output wire [              4:0] new_mjcnt,
+    output wire [             31:0] new_posfirst,
+    output wire                     new_copies,
+    output wire [             31:0] new_orig,
+    output wire [   `BFT_DIE_W-1:0] cur_die,
+    output wire [ `BFT_PLANE_W-1:0] cur_plane,
+    output wire [  `BFT_UNIT_W-1:0] cur_unit,
+    output wire [  `BFT_PAGE_W-1:0] cur_page,
+    output wire [  `BFT_PLANES-1:0] cur_pmask,
+    output wire [    `BFT_SB_W-1:0] cur_sb,
+    output wire [ `BFT_GROUP_W-1:0] cur_grp,
+    output wire [              3:0] cur_trk,
+    output wire                     cur_copy,
+    output wire                     cur_completes,
+    // data positions of the host contexts
+    output reg  [             23:0] host_room0,
+    output reg  [             23:0] host_room1,
+    output reg  [             23:0] host_room2,
+    output reg  [             23:0] host_room3
+);
+
+  localparam OSBS = 8;
+  localparam MJ_INDEX = 6;
+
+  localparam KIND_DATA = 2'd0;
+  localparam KIND_PAD = 2'd1;
+  localparam KIND_MJ = 2'd2;
+  localparam KIND_SUM = 2'd3;
+
+  localparam OS_CLOSED = 2'd0;
+  localparam OS_OPENING = 2'd1;
+  localparam OS_OPEN = 2'd2;
+
+  // summary phases of a data context
+  localparam PH_DATA = 2'd0;
+  localparam PH_MARK = 2'd1;
+  localparam PH_WAIT = 2'd2;
+  localparam PH_PLACE = 2'd3;
+
+  // cursor and lookahead
+  reg [              1:0] osb_state_reg      [0:OSBS-1];
+  reg [    `BFT_SB_W-1:0] osb_sb_reg         [0:OSBS-1];
+  reg [              3:0] osb_trk_reg        [0:OSBS-1];
+  reg [`BFT_BADMAP_W-1:0] osb_good_reg       [0:OSBS-1];
+  reg [  `BFT_PAGE_W-1:0] osb_page_reg       [0:OSBS-1];
+  reg [   `BFT_DIE_W-1:0] osb_die_reg        [0:OSBS-1];
+  reg [  `BFT_PLANES-1:0] osb_pmask_reg      [0:OSBS-1];
+  reg [ `BFT_PLANE_W-1:0] osb_plane_reg      [0:OSBS-1];
+  reg [  `BFT_UNIT_W-1:0] osb_unit_reg       [0:OSBS-1];
+  reg [   `BFT_DIE_W-1:0] osb_next_die_reg   [0:OSBS-1];
+  reg [  `BFT_PLANES-1:0] osb_next_pmask_reg [0:OSBS-1];
+  reg [   `BFT_DIE_W-1:0] osb_first_die_reg  [0:OSBS-1];
+  reg [  `BFT_PLANES-1:0] osb_first_pmask_reg[0:OSBS-1];
+  reg [ `BFT_GROUP_W-1:0] osb_grp_reg        [0:OSBS-1];
+  reg [              4:0] osb_mjcnt_reg      [0:OSBS-1];
+  reg [             31:0] osb_posfirst_reg   [0:OSBS-1];
+  reg [         OSBS-1:0] osb_next_valid_reg;
+  reg [         OSBS-1:0] osb_look_valid_reg;
+  reg [         OSBS-1:0] osb_look_pend_reg;
+  reg [         OSBS-1:0] osb_grp_valid_reg;
+  reg [         OSBS-1:0] osb_started_reg;
+  reg [         OSBS-1:0] osb_urgent_reg;
+
+  // summary state of the data contexts
+  reg [              1:0] osb_phase_reg      [0:OSBS-1];
+  reg [             23:0] osb_left_reg       [0:OSBS-1];
+  reg [  `BFT_PAGE_W-1:0] osb_sumk_reg       [0:OSBS-1];
+  reg [`BFT_HANDLE_W-1:0] osb_sumref_reg     [0:OSBS-1];
+  reg [         OSBS-1:0] osb_copy_reg;
+  reg [         OSBS-1:0] osb_saved_reg;
+  reg [  `BFT_PAGE_W-1:0] osb_save_page_reg  [0:OSBS-1];
+  reg [   `BFT_DIE_W-1:0] osb_save_die_reg   [0:OSBS-1];
+  reg [  `BFT_PLANES-1:0] osb_save_pmask_reg [0:OSBS-1];
+  reg [ `BFT_PLANE_W-1:0] osb_save_plane_reg [0:OSBS-1];
+  reg [  `BFT_UNIT_W-1:0] osb_save_unit_reg  [0:OSBS-1];
+  reg [             15:0] area_busy_reg;
+
+  function [`BFT_PLANE_W-1:0] low_plane;
+    input [`BFT_PLANES-1:0] mask;
+    integer plane;
+    begin
+      low_plane = {`BFT_PLANE_W{1'b0}};
+      for (plane = `BFT_PLANES - 1; plane >= 0; plane = plane - 1) begin
+        if (mask[plane]) low_plane = plane[`BFT_PLANE_W-1:0];
+      end
+    end
+  endfunction
+
+  assign osb_started = osb_started_reg;
+  assign osb_copy    = osb_copy_reg;
+  assign area_busy   = area_busy_reg;
+  assign mj_half     = (osb_page_reg[`BFT_OSB_MJ] >= {1'b0, reg_geom_pages[11:1]});
+
+  // per-context readiness
+  reg     [       OSBS-1:0] osb_open;
+  reg     [       OSBS-1:0] osb_completes;
+  reg     [       OSBS-1:0] osb_sum_en;
+  reg     [       OSBS-1:0] osb_sum_go;
+  reg     [       OSBS-1:0] bad_hit;
+  reg     [`BFT_PLANES-1:0] above_mask;
+
+  integer                   osb;
+  integer                   plane_index;
+  always @(*) begin
+    for (osb = 0; osb < OSBS; osb = osb + 1) begin
+      for (plane_index = 0; plane_index < `BFT_PLANES; plane_index = plane_index + 1) begin
+        above_mask[plane_index] = (plane_index > osb_plane_reg[osb]);
+      end
+      osb_open[osb] = (osb_state_reg[osb] == OS_OPEN);
+      osb_closed[osb] = (osb_state_reg[osb] == OS_CLOSED);
+      osb_completes[osb] = (osb_unit_reg[osb] == 2'd3) && !(|(osb_pmask_reg[osb] & above_mask));
+      // A context places nothing in the cycle a failed block leaves its map,
+      // so the positions taken out are counted against a cursor at rest.
+      bad_hit[osb] = bad_valid && osb_open[osb] && (osb_sb_reg[osb] == bad_sb) &&
+          (osb_phase_reg[osb] == PH_DATA);
+      osb_ready[osb] = osb_open[osb] && osb_grp_valid_reg[osb] && !bad_hit[osb] &&
+          (osb_look_valid_reg[osb] || !osb_completes[osb]);
+      osb_sum_en[osb] = (osb < MJ_INDEX);
+      osb_data_ok[osb] = !osb_sum_en[osb] ||
+          ((osb_phase_reg[osb] == PH_DATA) && (osb_left_reg[osb] != 24'd0));
+      osb_sum_go[osb] = osb_sum_en[osb] && osb_ready[osb] &&
+          ((osb_phase_reg[osb] == PH_MARK) || (osb_phase_reg[osb] == PH_PLACE));
+      need_group[osb] = osb_open[osb] && !osb_grp_valid_reg[osb];
+    end
+  end
+
+  assign mj_open = osb_open[`BFT_OSB_MJ];
+
+  // summary pick
+  reg     [ `BFT_OSB_W-1:0] sum_osb;
+  wire                      sum_valid;
+  wire                      sum_mark;
+  wire                      sum_place;
+  wire                      sum_more;
+  wire    [`BFT_HANDLE_W-1:0] sum_ref;
+
+  integer sum_pick;
+  always @(*) begin
+    sum_osb = {`BFT_OSB_W{1'b0}};
+    for (sum_pick = OSBS - 1; sum_pick >= 0; sum_pick = sum_pick - 1) begin
+      if (osb_sum_go[sum_pick]) sum_osb = sum_pick[`BFT_OSB_W-1:0];
+    end
+  end
+
+  assign sum_valid = |osb_sum_go;
+  assign sum_mark  = (osb_phase_reg[sum_osb] == PH_MARK);
+  assign sum_place = (osb_phase_reg[sum_osb] == PH_PLACE);
+  assign sum_more  = (osb_sumk_reg[sum_osb] < reg_geom_pages);
+  assign sum_ref   = osb_sumref_reg[sum_osb];
+
+  // cursor of the chosen context
+  wire                      cur_next_valid;
+  wire    [            4:0] cur_mjcnt;
+  wire    [           31:0] cur_posfirst;
+  wire                      cur_urgent;
+  wire    [`BFT_PAGE_W-1:0] cur_sumk;
+  wire                      cur_last_page;
+  reg     [`BFT_PLANE_W-1:0] cur_next_plane;
+
+  assign cur_next_valid = osb_next_valid_reg[sel_osb];
+  assign cur_die       = osb_die_reg[sel_osb];
+  assign cur_plane     = osb_plane_reg[sel_osb];
+  assign cur_unit      = osb_unit_reg[sel_osb];
+  assign cur_page      = osb_page_reg[sel_osb];
+  assign cur_pmask     = osb_pmask_reg[sel_osb];
+  assign cur_sb        = osb_sb_reg[sel_osb];
+  assign cur_grp       = osb_grp_reg[sel_osb];
+  assign cur_trk       = osb_trk_reg[sel_osb];
+  assign cur_mjcnt     = osb_mjcnt_reg[sel_osb];
+  assign cur_posfirst  = osb_posfirst_reg[sel_osb];
+  assign cur_urgent    = osb_urgent_reg[sel_osb];
+  assign cur_copy      = osb_copy_reg[sel_osb];
+  assign cur_sumk      = osb_sumk_reg[sel_osb];
+  assign cur_completes = osb_completes[sel_osb];
+  assign cur_last_page = (cur_page + 1'b1 == reg_geom_pages);
+
+  integer next_plane;
+  always @(*) begin
+    cur_next_plane = {`BFT_PLANE_W{1'b0}};
+    for (next_plane = `BFT_PLANES - 1; next_plane >= 0; next_plane = next_plane - 1) begin
+      if (cur_pmask[next_plane] && (next_plane > cur_plane))
+        cur_next_plane = next_plane[`BFT_PLANE_W-1:0];
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Placement: pick one unit
+  // -------------------------------------------------------------------------
+  wire place_ok = active && issue_room && p2l_room;
+  wire go_data;
+
+  assign go_retry = place_ok && rt_valid && osb_ready[rt_osb] && osb_data_ok[rt_osb];
+  wire go_pad = place_ok && !go_retry && pad_any;
+  wire go_sum = place_ok && !go_retry && !go_pad && sum_valid;
+  assign go_copy = place_ok && !go_retry && !go_pad && !go_sum && cp_valid && mj_copy_ok &&
+      osb_ready[`BFT_OSB_MJ];
+  assign go_jal = place_ok && !go_retry && !go_pad && !go_sum && !go_copy && jq_valid &&
+      mj_jal_ok && osb_ready[`BFT_OSB_MJ];
+  // Host and GC heads are taken on their own, so either may wait for its
+  // superblock without holding up the other.
+  assign go_gc = place_ok && !go_retry && !go_pad && !go_sum && !go_copy && !go_jal && gq_valid &&
+      osb_ready[gq_osb] && osb_data_ok[gq_osb];
+  assign go_wa = place_ok && !go_retry && !go_pad && !go_sum && !go_copy && !go_jal && !go_gc &&
+      wq_valid && osb_ready[wq_osb] && osb_data_ok[wq_osb];
+  assign go = go_retry || go_pad || go_sum || go_copy || go_jal || go_gc || go_wa;
+  assign go_data = go_retry || go_pad || go_gc || go_wa;
+
+  reg sel_urgent;
+
+  assign sel_mark  = go_sum && sum_mark;
+  assign sel_place = go_sum && sum_place;
+
+  always @(*) begin
+    sel_osb    = wq_osb;
+    sel_kind   = KIND_DATA;
+    sel_slot   = wq_slot;
+    sel_gmi    = wq_gmi;
+    sel_ref    = wq_handle;
+    sel_id     = jq_id;
+    sel_urgent = 1'b0;
+    sel_copy   = 1'b0;
+    if (go_retry) begin
+      sel_osb  = rt_osb;
+      sel_slot = rt_slot;
+      sel_gmi  = rt_gmi;
+      sel_ref  = rt_ref;
+    end else if (go_pad) begin
+      sel_osb  = pad_osb;
+      sel_kind = KIND_PAD;
+      sel_ref  = reg_pad_handle;
+    end else if (go_sum) begin
+      // positions past the last summary unit, if any, are padded
+      sel_osb  = sum_osb;
+      sel_kind = (sum_mark || sum_more) ? KIND_SUM : KIND_PAD;
+      sel_ref  = sum_more ? sum_ref : reg_pad_handle;
+    end else if (go_copy) begin
+      sel_osb    = `BFT_OSB_MJ;
+      sel_kind   = KIND_MJ;
+      sel_ref    = cp_ref;
+      sel_id     = cp_id;
+      sel_urgent = 1'b1;
+      sel_copy   = 1'b1;
+    end else if (go_jal) begin
+      sel_osb    = `BFT_OSB_MJ;
+      sel_kind   = KIND_MJ;
+      sel_ref    = jq_ref;
+      sel_urgent = jq_urgent;
+    end else if (go_gc) begin
+      sel_osb  = gq_osb;
+      sel_slot = gq_slot;
+      sel_gmi  = gq_gmi;
+      sel_ref  = gq_handle;
+    end
+  end
+
+  // Close the P2L beat at the end of each plane pair that the group leaves.
+  assign sel_beat_end = (cur_unit == 2'd3) &&
+      (cur_plane[0] || cur_completes || (cur_next_plane[1] != cur_plane[1]));
+  wire sel_mj = (sel_kind == KIND_MJ);
+  assign go_mj        = go && sel_mj;
+  assign new_mjcnt    = cur_mjcnt + {4'd0, sel_mj};
+  assign new_posfirst = (sel_mj && (cur_mjcnt == 5'd0)) ? mj_next_pos : cur_posfirst;
+  assign new_urgent   = cur_urgent || sel_urgent || ((sel_osb == `BFT_OSB_MJ) && mj_urgent);
+  assign sb_full = cur_completes && !cur_next_valid && cur_last_page;
+
+  // oldest source among the recovery copies of the group
+  reg         mj_copies_reg;
+  reg  [31:0] mj_orig_reg;
+  wire [31:0] orig_diff = cp_orig - mj_orig_reg;
+
+  assign new_copies = mj_copies_reg || sel_copy;
+  assign new_orig = (sel_copy && (!mj_copies_reg || orig_diff[31])) ? cp_orig : mj_orig_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mj_copies_reg <= 1'b0;
+    end else begin
+      if (ctx_commit && (ctx_osb == `BFT_OSB_MJ)) mj_copies_reg <= 1'b0;
+      if (go && (sel_osb == `BFT_OSB_MJ)) begin
+        mj_copies_reg <= new_copies && !cur_completes;
+        mj_orig_reg   <= new_orig;
+      end
+    end
+  end
+
+  always @(*) begin
+    if (sel_osb == `BFT_OSB_MJ) sel_class = `BFT_PCLS_MJ;
+    else if ((sel_osb == `BFT_OSB_GC_HOT) || (sel_osb == `BFT_OSB_GC_COLD))
+      sel_class = `BFT_PCLS_GC;
+    else sel_class = `BFT_PCLS_HOST;
+  end
+
+  assign sel_sum_first = sel_place && (cur_sumk == {`BFT_PAGE_W{1'b0}});
+  assign sel_sum_short = sel_place && sb_full && (cur_sumk + 1'b1 < reg_geom_pages);
+
+  // -------------------------------------------------------------------------
+  // Lookahead
+  // -------------------------------------------------------------------------
+  reg                       look_pick_found;
+  reg     [ `BFT_OSB_W-1:0] look_pick;
+  reg     [       OSBS-1:0] look_restart;
+  reg     [       OSBS-1:0] sum_restore;
+  wire                      look_valid;
+  wire    [ `BFT_OSB_W-1:0] look_osb;
+  wire                      look_next_found;
+  wire    [ `BFT_DIE_W-1:0] look_next_die;
+  wire    [`BFT_PLANES-1:0] look_next_pmask;
+  wire    [ `BFT_DIE_W-1:0] look_first_die;
+  wire    [`BFT_PLANES-1:0] look_first_pmask;
+
+  integer                   look_index;
+  always @(*) begin
+    for (look_index = 0; look_index < OSBS; look_index = look_index + 1) begin
+      sum_restore[look_index] = osb_sum_en[look_index] &&
+          (osb_phase_reg[look_index] == PH_WAIT) && !p2l_busy[look_index];
+      look_restart[look_index] = bad_hit[look_index] || sum_restore[look_index] ||
+          (go && cur_completes && (sel_osb == look_index[2:0])) ||
+          (ctx_commit && (ctx_osb == look_index[2:0]));
+    end
+  end
+
+  always @(*) begin
+    look_pick_found = 1'b0;
+    look_pick       = {`BFT_OSB_W{1'b0}};
+    for (look_index = OSBS - 1; look_index >= 0; look_index = look_index - 1) begin
+      if (osb_look_pend_reg[look_index] && osb_open[look_index]) begin
+        look_pick_found = 1'b1;
+        look_pick       = look_index[`BFT_OSB_W-1:0];
+      end
+    end
+  end
+
+  bft_alloc_look u_look (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .pick_valid        (look_pick_found),
+      .pick_osb          (look_pick),
+      .pick_good         (osb_good_reg[look_pick]),
+      .pick_die          (osb_die_reg[look_pick]),
+      .restart           (look_restart),
+      .result_valid      (look_valid),
+      .result_osb        (look_osb),
+      .result_next_found (look_next_found),
+      .result_next_die   (look_next_die),
+      .result_next_pmask (look_next_pmask),
+      .result_first_die  (look_first_die),
+      .result_first_pmask(look_first_pmask)
+  );
+
+  // -------------------------------------------------------------------------
+  // Data positions left before the summary
+  // -------------------------------------------------------------------------
+  // A block that fails mid-superblock takes its later pages out of the
+  // positions still ahead, so the summary still lands on the last ones.
+  reg [23:0] left_next [0:OSBS-1];
+  reg [13:0] removed;
+  reg [24:0] left_diff;
+
+  always @(*) begin
+    for (osb = 0; osb < OSBS; osb = osb + 1) begin
+      removed = 14'd0;
+      if (bad_hit[osb] && osb_good_reg[osb][{bad_die, bad_plane}]) begin
+        removed = {reg_geom_pages - 12'd1 - osb_page_reg[osb], 2'b00} +
+            ((bad_die > osb_die_reg[osb]) ? 14'd4 : 14'd0);
+      end
+      left_diff = {1'b0, osb_left_reg[osb]} - {11'd0, removed} -
+          {24'd0, go_data && (sel_osb == osb[2:0])};
+      left_next[osb] = left_diff[24] ? 24'd0 : left_diff[23:0];
+    end
+  end
+
+  // host positions for pacing
+  always @(*) begin
+    host_room0 = (osb_open[0] && (osb_phase_reg[0] == PH_DATA)) ? osb_left_reg[0] : 24'd0;
+    host_room1 = (osb_open[1] && (osb_phase_reg[1] == PH_DATA)) ? osb_left_reg[1] : 24'd0;
+    host_room2 = (osb_open[2] && (osb_phase_reg[2] == PH_DATA)) ? osb_left_reg[2] : 24'd0;
+    host_room3 = (osb_open[3] && (osb_phase_reg[3] == PH_DATA)) ? osb_left_reg[3] : 24'd0;
+  end
+
+  // -------------------------------------------------------------------------
+  // Context updates
+  // -------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (osb = 0; osb < OSBS; osb = osb + 1) begin
+        osb_state_reg[osb] <= OS_CLOSED;
+        osb_mjcnt_reg[osb] <= 5'd0;
+        osb_phase_reg[osb] <= PH_DATA;
+        osb_left_reg[osb]  <= 24'd0;
+      end
+      osb_next_valid_reg <= {OSBS{1'b0}};
+      osb_look_valid_reg <= {OSBS{1'b0}};
+      osb_look_pend_reg  <= {OSBS{1'b0}};
+      osb_grp_valid_reg  <= {OSBS{1'b0}};
+      osb_started_reg    <= {OSBS{1'b0}};
+      osb_urgent_reg     <= {OSBS{1'b0}};
+      osb_copy_reg       <= {OSBS{1'b1}};
+      osb_saved_reg      <= {OSBS{1'b0}};
+      area_busy_reg      <= 16'd0;
+    end else begin
+      // opener; a successor's open leaves the open map/journal context alone
+      if (start_valid && !mj_pre_start) osb_state_reg[start_osb] <= OS_OPENING;
+      if (open_abort) osb_state_reg[start_osb] <= OS_CLOSED;
+
+      // P2L areas
+      if (close_valid) area_busy_reg[close_area] <= 1'b0;
+      if (commit_valid) area_busy_reg[commit_area] <= 1'b1;
+
+      // lookahead pick and result
+      if (look_pick_found) osb_look_pend_reg[look_pick] <= 1'b0;
+      if (look_valid && !osb_look_pend_reg[look_osb]) begin
+        osb_look_valid_reg[look_osb]  <= 1'b1;
+        osb_next_valid_reg[look_osb]  <= look_next_found;
+        osb_next_die_reg[look_osb]    <= look_next_die;
+        osb_next_pmask_reg[look_osb]  <= look_next_pmask;
+        osb_first_die_reg[look_osb]   <= look_first_die;
+        osb_first_pmask_reg[look_osb] <= look_first_pmask;
+      end
+
+      // group id
+      if (grp_assign) begin
+        osb_grp_valid_reg[assign_osb] <= 1'b1;
+        osb_grp_reg[assign_osb]       <= grp_next;
+      end
+
+      // A failed block leaves the good map and later groups see it after a
+      // fresh lookahead. Once the summary has started the map stays as it was,
+      // so both summary passes walk the same positions.
+      if (bad_valid) begin
+        for (osb = 0; osb < OSBS; osb = osb + 1) begin
+          if (bad_hit[osb]) begin
+            osb_good_reg[osb][{bad_die, bad_plane}] <= 1'b0;
+            osb_look_valid_reg[osb]                 <= 1'b0;
+            osb_look_pend_reg[osb]                  <= 1'b1;
+          end
+        end
+      end
+
+      // summary phases: mark the P2L words, wait for their responses, place
+      for (osb = 0; osb < OSBS; osb = osb + 1) begin
+        if (osb_sum_en[osb]) begin
+          osb_left_reg[osb] <= left_next[osb];
+          if (osb_open[osb] && (osb_phase_reg[osb] == PH_DATA) && (left_next[osb] == 24'd0))
+            osb_phase_reg[osb] <= PH_MARK;
+          if (sum_restore[osb]) begin
+            osb_phase_reg[osb] <= PH_PLACE;
+            osb_page_reg[osb] <= osb_save_page_reg[osb];
+            osb_die_reg[osb] <= osb_save_die_reg[osb];
+            osb_pmask_reg[osb] <= osb_save_pmask_reg[osb];
+            osb_plane_reg[osb] <= osb_save_plane_reg[osb];
+            osb_unit_reg[osb] <= osb_save_unit_reg[osb];
+            osb_look_valid_reg[osb] <= 1'b0;
+            osb_look_pend_reg[osb] <= 1'b1;
+            osb_sumk_reg[osb] <= {`BFT_PAGE_W{1'b0}};
+            osb_sumref_reg[osb] <= {
+              4'd0, reg_p2l_base + {12'd0, osb[2:0], osb_copy_reg[osb], 12'd0}
+            };
+          end
+        end
+      end
+
+      // placement: the cursor moves for every unit, marking ones included
+      if (go) begin
+        if (!cur_completes) begin
+          if (cur_unit != 2'd3) begin
+            osb_unit_reg[sel_osb] <= cur_unit + 1'b1;
+          end else begin
+            osb_unit_reg[sel_osb]  <= {`BFT_UNIT_W{1'b0}};
+            osb_plane_reg[sel_osb] <= cur_next_plane;
+          end
+        end else begin
+          osb_unit_reg[sel_osb]       <= {`BFT_UNIT_W{1'b0}};
+          osb_look_valid_reg[sel_osb] <= 1'b0;
+          osb_look_pend_reg[sel_osb]  <= 1'b1;
+          if (cur_next_valid) begin
+            osb_die_reg[sel_osb]   <= osb_next_die_reg[sel_osb];
+            osb_pmask_reg[sel_osb] <= osb_next_pmask_reg[sel_osb];
+            osb_plane_reg[sel_osb] <= low_plane(osb_next_pmask_reg[sel_osb]);
+          end else if (!cur_last_page) begin
+            osb_page_reg[sel_osb]  <= cur_page + 1'b1;
+            osb_die_reg[sel_osb]   <= osb_first_die_reg[sel_osb];
+            osb_pmask_reg[sel_osb] <= osb_first_pmask_reg[sel_osb];
+            osb_plane_reg[sel_osb] <= low_plane(osb_first_pmask_reg[sel_osb]);
+          end else if (sel_mark) begin
+            osb_phase_reg[sel_osb] <= PH_WAIT;
+          end else begin
+            osb_state_reg[sel_osb] <= OS_CLOSED;
+          end
+        end
+
+        if (!sel_mark) begin
+          if (!cur_completes) begin
+            osb_started_reg[sel_osb]  <= 1'b1;
+            osb_urgent_reg[sel_osb]   <= new_urgent;
+            osb_mjcnt_reg[sel_osb]    <= new_mjcnt;
+            osb_posfirst_reg[sel_osb] <= new_posfirst;
+          end else begin
+            osb_started_reg[sel_osb]   <= 1'b0;
+            osb_urgent_reg[sel_osb]    <= 1'b0;
+            osb_mjcnt_reg[sel_osb]     <= 5'd0;
+            osb_grp_valid_reg[sel_osb] <= 1'b0;
+          end
+        end
+
+        // the first marked position is where summary unit 0 goes
+        if (sel_mark && !osb_saved_reg[sel_osb]) begin
+          osb_saved_reg[sel_osb]      <= 1'b1;
+          osb_save_page_reg[sel_osb]  <= cur_page;
+          osb_save_die_reg[sel_osb]   <= cur_die;
+          osb_save_pmask_reg[sel_osb] <= cur_pmask;
+          osb_save_plane_reg[sel_osb] <= cur_plane;
+          osb_save_unit_reg[sel_osb]  <= cur_unit;
+        end
+
+        if (sel_place) begin
+          osb_sumk_reg[sel_osb]   <= osb_sumk_reg[sel_osb] + 1'b1;
+          osb_sumref_reg[sel_osb] <= osb_sumref_reg[sel_osb] + 1'b1;
+        end
+      end
+
+      if (ctx_commit) begin
+        osb_state_reg[ctx_osb]      <= ctx_empty ? OS_CLOSED : OS_OPEN;
+        osb_page_reg[ctx_osb]       <= {`BFT_PAGE_W{1'b0}};
+        osb_die_reg[ctx_osb]        <= ctx_first_die;
+        osb_pmask_reg[ctx_osb]      <= ctx_first_pmask;
+        osb_plane_reg[ctx_osb]      <= low_plane(ctx_first_pmask);
+        osb_unit_reg[ctx_osb]       <= {`BFT_UNIT_W{1'b0}};
+        osb_look_valid_reg[ctx_osb] <= 1'b0;
+        osb_look_pend_reg[ctx_osb]  <= 1'b1;
+        osb_started_reg[ctx_osb]    <= 1'b0;
+        osb_urgent_reg[ctx_osb]     <= 1'b0;
+        osb_mjcnt_reg[ctx_osb]      <= 5'd0;
+        osb_copy_reg[ctx_osb]       <= !osb_copy_reg[ctx_osb];
+        osb_phase_reg[ctx_osb]      <= PH_DATA;
+        osb_left_reg[ctx_osb]       <= ctx_data_units;
+        osb_saved_reg[ctx_osb]      <= 1'b0;
+      end
+    end
+  end
+
+  // data-only context fields
+  always @(posedge clk) begin
+    if (ctx_commit) begin
+      osb_sb_reg[ctx_osb]   <= ctx_sb;
+      osb_trk_reg[ctx_osb]  <= ctx_trk;
+      osb_good_reg[ctx_osb] <= ctx_good;
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ok = &{1'b0, orig_diff[30:0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
