@@ -6,7 +6,8 @@ They worked concrete cases through it (operations meeting on one state, full
 queues, errors and resets in mid-operation) and recomputed its budgets. Every
 fault below was shown with a failing case, and the plan was fixed. The last
 column names the test or run that covers the fault, or says that none exists
-yet. Rows DR-16 to DR-21 come from a second review of the plan.
+yet. Rows DR-16 to DR-21 come from a second review of the plan, and DR-22
+and DR-23 from a review of the capacity rule and host pacing.
 
 .. list-table::
    :header-rows: 1
@@ -199,3 +200,52 @@ yet. Rows DR-16 to DR-21 come from a second review of the plan.
      - cfg/grow_after_shrink (a grow waits for the release and fills only
        above the mark), cfg/replay_ports (an unmapping range loaded from the
        snapshot or replayed restarts its unmap); top/dr21_shrink_grow
+   * - DR-22
+     - A full drive under a capacity rule that holds out only the reserve
+       never gets free superblocks above GC_TUNE high, so GC copies full
+       victims that free nothing and pacing stops every WRITE.
+     - critical
+     - The rule also holds out the free superblocks up to the high level
+       that pacing applies, and keeps a spare of g units per data
+       superblock so that by pigeonhole a victim always frees the GC gain.
+       NS_CREATE, a grow, GC_TUNE and DIE_RETIRE are checked against it, a
+       USER_CAPACITY that breaks it holds host commands off, and a drive
+       that falls below it by grown bad blocks is write-protected at a
+       floor of a quarter of the spare.
+     - cfg/capacity_rule (creates, grows, GC_TUNE and DIE_RETIRE at and past
+       the limit, status and write-protect after bad blocks and retired
+       superblocks), csr/capacity, cmd_in/error_completions (WRITE_PROTECT);
+       the top-level tests of the rule are written from the interface
+       specification. Bad blocks do not reach the rule yet (the superblock
+       table has no count of them)
+   * - DR-23
+     - Credits earned by GC admit a 256-unit WRITE on a stream with 16 units
+       of room. A GC stream takes the last superblock above the reserve, the
+       other 240 slots wait for a superblock the pool refuses, and their
+       previous values pin every victim. A DIE_RETIRE drain can also take the
+       last GC reserve superblock.
+     - critical
+     - Credits only against room already bound to the stream, and the drain
+       is paced like host writes and never takes the GC reserve. A READ or
+       WRITE that cannot enter its queue waits on s_cmd, so a held WRITE
+       never keeps the old bank of a commit.
+     - top/dr17_reserve_streams and top/dr01_pacing_stop at the tightest
+       legal pool, DIE_RETIRE under randwrite at the tightest legal pool;
+       cmd_in/paced_write_flip
+   * - DR-26
+     - With the way compare and the hit select in separate stages, a fill's
+       last row lands, the line becomes valid and MSHR ``m`` is released in
+       the cycle an UPDATE that matched ``m`` moves from compare to select.
+       The UPDATE joins a free or reused MSHR, and its write is lost or
+       lands in another segment.
+     - critical
+     - Every change of a tag, the line state or an MSHR, the fill's valid
+       line and the MSHR release included, enters arbitration as an event
+       and is made in the select stage. The change that select makes in a
+       cycle is forwarded into the compare result registered in that cycle.
+       The pipeline model carries the new stage and the events.
+     - make model (mapc_pipeline with the select stage; the copy without the
+       forward fails); mapc/dr26_fill_stage (a fill landing, its fill event
+       and its release meet an UPDATE in arbitration, tag read, compare and
+       select, checked against the map model; a copy of the RTL without the
+       release forward fails it)

@@ -115,8 +115,12 @@ units and unit i uses handle ``buf + i``. TRIM carries 1 to 65,536 units.
 FLUSH ignores namespace, LBA, count and buffer, and is global.
 
 ``s_cmd_ready`` is low during reset, while the block initialises its tables
-after reset, and until a REPLAY has completed (``cfg_io_enable`` in the status
-register). After that the block accepts a burst of commands at one a cycle.
+after reset, until a REPLAY has completed, and while USER_CAPACITY breaks the
+capacity rule (HOST_ENABLE in the IO_ENABLE register shows both). After
+that the block accepts a burst of commands at one a cycle. A READ or WRITE
+waits on ``s_cmd`` while the commands of its kind before it fill the block's
+queue for that kind, which happens when pacing holds WRITEs or when READs
+wait for them, and the commands behind it wait with it.
 
 Completion records
 ------------------
@@ -165,9 +169,18 @@ Completion records
    * - 5
      - DUP_TAG
      - the tag is already in flight; the command in flight is unaffected
+   * - 6
+     - WRITE_PROTECT
+     - WRITE or TRIM while the active sizes are above CAP_FLOOR (see
+       `Spare and write-protect`_). It is checked after DUP_TAG, FATAL and
+       BAD_OPCODE and before every other status
    * - 7
      - FATAL
      - the block saw an AXI error and refuses commands until reset
+   * - 8
+     - NOT_READY
+     - a command left translation without its answer. A working block
+       never reports it, so the testbench treats it as a fault
 
 .. list-table:: READ_UNIT outcome
    :header-rows: 1
@@ -337,12 +350,15 @@ nothing.
    * - NS_CREATE, NS_RESIZE or NS_DELETE of a namespace that is being
        deleted (its unmap not yet released)
      - BUSY
-   * - NS_CREATE or a grow that would take the active sizes past the user
-       capacity register, or needs more extents than are free
+   * - NS_CREATE or a grow that would take the active sizes past
+       USER_CAPACITY or CAP_LIMIT (see `Capacity rule`_), or needs more
+       extents than are free
      - NO_CAPACITY
    * - GC_TUNE with low not below high, reserve not below low, or policy
        above 1
      - BAD_ARG
+   * - GC_TUNE whose levels give a capacity limit below USER_CAPACITY
+     - NO_CAPACITY
 
 NS_RESIZE to a larger size (a grow, or the same size) has the map pages of the
 new range filled with UNMAPPED before it commits, so the new range reads
@@ -359,6 +375,204 @@ GC_TUNE sets the free-superblock levels at which GC starts (low) and stops
 (high), the reserve below which host writes stop, and the victim policy. The
 values take effect at its commit. After reset they are low 8, high 12,
 reserve 3 and greedy, which suit the small geometry of 128 superblocks.
+
+Capacity rule
+~~~~~~~~~~~~~
+
+GC can only keep up if the data superblocks always hold a victim worth
+collecting, so the block bounds the units that namespaces may hold. The bound
+is called the capacity limit. It is computed from the programmed geometry,
+the retired dies, the superblock table, MJ_RECLAIM and the committed GC_TUNE,
+with these quantities:
+
+.. list-table::
+   :header-rows: 1
+
+   * - symbol
+     - value
+   * - K
+     - blocks of a superblock in service: (GEOM_DIES less the retired dies
+       below GEOM_DIES) x GEOM_PLANES
+   * - N
+     - nominal units of a superblock: K x GEOM_PAGES x 4
+   * - D
+     - nominal data units of a superblock: N - GEOM_PAGES, because one unit
+       of every page row holds the summary
+   * - g
+     - the GC minimum gain in data units: floor(N / 16), the normal share of
+       a victim request (see the GC unit description)
+   * - G
+     - pool superblocks: superblocks 1 to GEOM_BLOCKS - 1 that are not
+       RETIRED
+   * - B
+     - bad blocks of the pool superblocks, counted only on dies in service
+       and planes below GEOM_PLANES
+   * - U
+     - raw good data units: (G x K - B) x GEOM_PAGES x 4 - G x GEOM_PAGES
+   * - h
+     - the high level GC works toward: max(high, reserve + 3, 5) of the
+       committed GC_TUNE, which is the level that GC pacing applies after
+       its own floors
+   * - H
+     - superblocks held out of the data pool: 10 + MJ_RECLAIM + h
+   * - P
+     - data superblocks: G - H
+
+The held superblocks are the four host streams, the two GC streams, the
+map/journal stream and its successor (which is also the journal reserve), two
+victims in flight, the MAPJ superblocks that MJ_RECLAIM keeps, and the free
+superblocks up to h. Each of them is counted at the nominal D, so bad blocks
+among them can only make the limit safer. Then
+
+   CAP_LIMIT = U - H x D - P x g, or 0 when that is negative or P is not
+   above 0.
+
+The spare P x g is what makes a victim always worth taking. The valid units
+sit in at most the user capacity C, and the good data units of the P data
+superblocks are at least U - H x D. If C is at most U - H x D - P x g, the
+data superblocks have at least P x g units that hold nothing, so by
+pigeonhole one of them has at least g, and that superblock passes the gain
+check of a normal victim request (valid count at most D - g). Greedy GC
+therefore frees at least g units with every victim and the pool can always
+climb back to h.
+
+The rule holds when USER_CAPACITY is at most CAP_LIMIT. The block enforces
+it as follows.
+
+* NS_CREATE and a grow complete NO_CAPACITY when the active sizes with the
+  new size pass USER_CAPACITY or CAP_LIMIT.
+* GC_TUNE completes NO_CAPACITY when USER_CAPACITY is above the limit
+  computed with its own levels. The argument checks (BAD_ARG) come first.
+* DIE_RETIRE completes NO_CAPACITY when USER_CAPACITY is above the limit
+  computed with the die retired, after the checks of its own table.
+* While USER_CAPACITY is above CAP_LIMIT, CAP_STATUS.USER_OVER is set, the
+  CAP_USER interrupt is raised and ``s_cmd_ready`` stays low, so no host
+  command is accepted. Commands already accepted go on, and config
+  operations, GC and checkpoints go on. REPLAY completes as usual and the
+  IO_ENABLE register reads 1, but HOST_ENABLE (bit 1) reads 0. Writing a
+  legal USER_CAPACITY, or a GC_TUNE or MJ_RECLAIM that makes the value legal,
+  opens ``s_cmd`` again.
+
+Each operation's capacity check starts a fresh computation after the
+operation leaves the queue, so it sees the inputs of that moment. Besides
+these, the limit is recomputed continuously from the committed state. A pass
+takes at most 256 cycles, so CAP_LIMIT, CAP_FLOOR and the CAP_STATUS bits
+follow a change of an input (a register write, a commit, a grown bad block or
+a retired superblock) within 512 cycles.
+
+For example, the small geometry (8 dies, 4 planes, 128 blocks, 16 pages, no
+bad blocks, MJ_RECLAIM 1) has K = 32, N = 2,048, D = 2,032, g = 128 and
+G = 127. The WA measurement runs GC_TUNE low 6, high 8, reserve 4, so h = 8
+and its namespace of 202,752 units is legal:
+
+.. list-table::
+   :header-rows: 1
+
+   * - geometry
+     - GC_TUNE
+     - h
+     - H
+     - P
+     - CAP_LIMIT
+   * - small
+     - reset (8, 12, 3)
+     - 12
+     - 23
+     - 104
+     - 198,016
+   * - small
+     - low 4, high 5, reserve 2, the tightest
+     - 5
+     - 16
+     - 111
+     - 211,344
+   * - small
+     - low 6, high 8, reserve 4 (WA measurement)
+     - 8
+     - 19
+     - 108
+     - 205,632
+   * - default (64 dies, 4 planes, 1,024 blocks, 2,304 pages)
+     - reset
+     - 12
+     - 23
+     - 1,000
+     - 2,209,536,000
+   * - default
+     - the tightest
+     - 5
+     - 16
+     - 1,007
+     - 2,225,002,752
+   * - 16 blocks per plane, 4 pages (15 pool superblocks of 508 data units)
+     - reset
+     - 12
+     - 23
+     - -8
+     - 0
+   * - 16 blocks per plane, 4 pages
+     - the tightest
+     - 5
+     - 16
+     - -1
+     - 0
+   * - 32 blocks per plane, 4 pages (31 pool superblocks)
+     - reset
+     - 12
+     - 23
+     - 8
+     - 3,808
+   * - 32 blocks per plane, 4 pages
+     - the tightest
+     - 5
+     - 16
+     - 15
+     - 7,140
+
+At the default geometry D = 2,356,992 and g = 147,456, and both limits are
+above the USER_CAPACITY reset value of 2,013,265,920 (the 7.5 GB map). A pool
+of 15 superblocks holds out more superblocks than it has, so no namespace is
+legal on it at any GC_TUNE, and the smallest pool that runs one at the
+tightest levels has 17 superblocks.
+
+Spare and write-protect
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Grown bad blocks and retired superblocks lower U and G while the drive runs,
+so the namespaces already created can end up above the rule. The active sizes
+(ACTIVE_UNITS, the sum of the sizes of the active namespaces as committed,
+lowered by a shrink or a delete at its commit) are compared with two levels:
+
+.. list-table::
+   :header-rows: 1
+
+   * - condition
+     - outcome
+   * - ACTIVE_UNITS at most CAP_LIMIT
+     - normal operation
+   * - ACTIVE_UNITS above CAP_LIMIT
+     - CAP_STATUS.SPARE_LOW is set and the SPARE_LOW interrupt raised
+   * - ACTIVE_UNITS above CAP_FLOOR
+     - also CAP_STATUS.WRITE_PROTECT and the WRITE_PROTECT interrupt. Every
+       WRITE and TRIM that passes decode completes DONE with status
+       WRITE_PROTECT (6) and changes nothing
+
+CAP_FLOOR is U - H x D - P x floor(g / 4), or 0 when that is negative or P is
+not above 0. It keeps a quarter of the spare, which is what GC needs for the
+sixty-fourth gain it accepts while pacing holds the host at the floor, so the
+block still frees space at the floor. READs, FLUSH, CHECKPOINT and REPLAY go
+on while write-protected, and so do WRITEs and TRIMs already accepted. A
+FLUSH completes as usual. NS_RESIZE to a smaller size and NS_DELETE are
+allowed and lower ACTIVE_UNITS, and the write-protect ends when ACTIVE_UNITS
+is at most CAP_FLOOR again (within 512 cycles). Both interrupts are level
+sources.
+
+For example, the small geometry at the reset GC_TUNE has CAP_FLOOR =
+104 x 2,032 - 104 x 32 = 208,000. A namespace of 198,016 units (the limit) becomes
+SPARE_LOW with the first grown bad block, which takes 64 data units, and
+write-protected once 9,984 more units are lost, for example after 157 grown
+bad blocks or five retired superblocks.
+
 
 DIE_RETIRE takes a die out of service while I/O runs. Its checks are made in
 the order of the table below, and a refused DIE_RETIRE changes nothing and does
@@ -396,6 +610,9 @@ completes and posts no completion.
    * - a drain is running, or the completion of the previous DIE_RETIRE is
        not yet posted
      - BUSY
+   * - USER_CAPACITY above the capacity limit computed with the die
+       retired (see `Capacity rule`_)
+     - NO_CAPACITY
 
 A power cut during a commit recovers either the old or the new configuration,
 depending on whether the config record is in the durable journal. A removed

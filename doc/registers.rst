@@ -191,7 +191,12 @@ Configuration
      - 23:0
      - RW
      - 262,144
-     - fewest cycles between two wear-leveling nominations
+     - fewest cycles between two wear-leveling nominations. With wear
+       leveling enabled, the erase-count spread over the superblocks that
+       hold host or GC data or are free stays at most the WL_CTRL threshold
+       plus 4, provided that no superblock is erased more than once in
+       WL_RATE cycles and each wear-leveling victim starts within WL_RATE
+       cycles of its nomination
    * - 0x070
      - MJ_RECLAIM
      - 3:0
@@ -214,8 +219,8 @@ Interrupts
 
 The ``irq`` output is ``|(IRQ_STATUS & IRQ_MASK)``. A pulse source is
 registered once on its way in, so its status bit is set two cycles after the
-pulse, and it stays set until software writes 1 to it. A level source (CFGC
-and FATAL) sets its status bit again in every cycle in which it is present, so
+pulse, and it stays set until software writes 1 to it. A level source (CFGC,
+FATAL, CAP_USER, SPARE_LOW and WRITE_PROTECT) sets its status bit again in every cycle in which it is present, so
 clearing it takes effect only once the cause has gone (the FIFO is empty, or
 the block is reset). IRQ_RAW shows the sources as they reach the status
 register in the current cycle, which for a pulse source is normally 0.
@@ -291,6 +296,18 @@ register in the current cycle, which for a pulse source is normally 0.
      - DRAIN_DONE
      - pulse
      - a die drain finished (DRAIN_STATUS done is set at the same time)
+   * - 11
+     - CAP_USER
+     - level
+     - CAP_STATUS.USER_OVER, so host commands are held off
+   * - 12
+     - SPARE_LOW
+     - level
+     - CAP_STATUS.SPARE_LOW
+   * - 13
+     - WRITE_PROTECT
+     - level
+     - CAP_STATUS.WRITE_PROTECT
 
 Event counters
 --------------
@@ -437,8 +454,9 @@ Status
      - current configuration epoch
    * - 0x204
      - IO_ENABLE
-     - 0
-     - host commands are accepted (set by a successful REPLAY)
+     - 1, 0
+     - I/O is enabled (0, set by a successful REPLAY), and host commands are
+       accepted (1, HOST_ENABLE: bit 0 set and CAP_STATUS.USER_OVER clear)
    * - 0x208
      - FREE_SBS
      - 10:0
@@ -478,6 +496,26 @@ Status
      - 15:0
      - highest minus lowest erase count over the superblocks that are
        neither reserved nor retired, from the last whole sweep pass
+   * - 0x22C
+     - CAP_LIMIT
+     - 31:0
+     - the capacity limit of the committed configuration (the interface
+       specification, "Capacity rule")
+   * - 0x230
+     - CAP_FLOOR
+     - 31:0
+     - the active sizes above which WRITEs and TRIMs are refused
+   * - 0x234
+     - ACTIVE_UNITS
+     - 31:0
+     - sum of the sizes of the active namespaces
+   * - 0x238
+     - CAP_STATUS
+     - 3:0
+     - USER_OVER (0, USER_CAPACITY above CAP_LIMIT), SPARE_LOW (1,
+       ACTIVE_UNITS above CAP_LIMIT), WRITE_PROTECT (2, ACTIVE_UNITS above
+       CAP_FLOOR) and VALID (3, a whole pass has run since reset; the other
+       bits and the three registers above read 0 until then)
 
 All status registers are read-only and read 0 in the cycle after reset.
 

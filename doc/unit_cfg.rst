@@ -27,7 +27,18 @@ The unit is split into these modules:
    * - module
      - contents
    * - ``bft_cfg``
-     - queue, control, release, snapshot loads, config record
+     - queue, namespace entry writes, config record, the other modules
+   * - ``bft_cfg_ctl``
+     - operation state machine: checks, commit, durability, release,
+       checkpoint and replay requests, snapshot loads
+   * - ``bft_cfg_epoch``
+     - epoch, bank select and the bank copy after a flip, GC tuning, active
+       size total, the pulses after a commit
+   * - ``bft_cfg_walk``
+     - extent table walks (list moves, compaction, copy back, release) and
+       the sharing of the extent read port
+   * - ``bft_cfg_cap``
+     - capacity limit and write-protect floor
    * - ``bft_cfg_extents``
      - free-extent bitmap, find of the lowest free group, extent takes
    * - ``bft_cfg_cpl``
@@ -167,16 +178,16 @@ Operations
    * - NS_CREATE
      - I/O enabled (else BAD_STATE); namespace not being deleted (else BUSY);
        namespace inactive and size above 0 (else BAD_ARG); active sizes plus
-       the new size at most ``reg_user_capacity`` and enough free extents
-       (else NO_CAPACITY)
+       the new size at most ``reg_user_capacity`` and at most the capacity
+       limit, and enough free extents (else NO_CAPACITY)
      - takes ceil(size / 2^20) extents, has their needed map pages filled,
        commits
      - new epoch
    * - NS_RESIZE
      - I/O enabled (else BAD_STATE); namespace not being deleted (else BUSY);
        namespace active and size above 0 (else BAD_ARG); for a grow, active
-       sizes with the new size at most ``reg_user_capacity`` and enough free
-       extents (else NO_CAPACITY)
+       sizes with the new size at most ``reg_user_capacity`` and at most the
+       capacity limit, and enough free extents (else NO_CAPACITY)
      - a grow fills the pages of its old last extent up to the new size, takes
        and fills new extents as a create does, and commits; a shrink commits at
        once and flags [new size, old size) unmapping
@@ -188,7 +199,8 @@ Operations
      - new epoch
    * - GC_TUNE
      - I/O enabled (else BAD_STATE); low below high, reserve below low and
-       policy 0 or 1 (else BAD_ARG)
+       policy 0 or 1 (else BAD_ARG); ``reg_user_capacity`` at most the
+       capacity limit with the new levels (else NO_CAPACITY)
      - commits; ``gc_low``, ``gc_high``, ``gc_reserve`` and ``gc_policy``
        change in the cycle after the flip
      - new epoch
@@ -209,7 +221,8 @@ Operations
    * - DIE_RETIRE
      - I/O enabled (else BAD_STATE), then the check of ``bft_wl``
        (``ret_chk``), then BUSY while the previous DIE_RETIRE has not posted
-       its completion
+       its completion, then ``reg_user_capacity`` at most the capacity limit
+       with the die retired (else NO_CAPACITY)
      - commits, pulses ``ret_commit`` and ``dret`` in the cycle after the
        flip, and leaves the unit once the record is durable; the completion
        is posted from its own slot when ``drain_done`` has also come
@@ -238,6 +251,67 @@ before REPLAY has enabled I/O, because the journal is not running then.
 
 The GC tuning values reset to low 8, high 12, reserve 3 and greedy, which suit
 the small geometry of 128 superblocks.
+
+Capacity limit
+--------------
+
+The capacity rule of the interface specification is computed by
+``bft_cfg_cap`` in passes of 36 cycles, one add per cycle and no divide. A
+pass latches its inputs, counts the retired dies below ``reg_geom_dies``
+eight a cycle, forms the blocks of a superblock in service with two shifts
+and an add (planes are 1 to 4), multiplies that and the pool's bad-block
+count by the page count one page bit a cycle, derives D, g and the data
+superblocks P, and finally multiplies P by D - g and by D - floor(g / 4), one
+bit of P a cycle. The bad units (bad blocks x pages x 4) are subtracted from
+both products, and a negative result or a P at or below 0 gives 0.
+
+Passes run back to back on the committed GC tuning and the current inputs,
+and their results drive ``cap_limit``, ``cap_floor`` and, a cycle later, the
+three status bits: USER_OVER (``reg_user_capacity`` above the limit),
+SPARE_LOW and WRITE_PROTECT (the active size total above the limit or the
+floor). ``cfg_host_enable`` is ``cfg_io_enable`` while a pass has completed
+and USER_OVER is clear, and ``bft_cmd_in`` takes host commands on it, while
+every other unit keeps using ``cfg_io_enable``. ``cfg_write_protect`` makes
+``bft_cmd_in`` refuse WRITEs and TRIMs.
+
+An operation that needs the check (a create, a grow, a GC_TUNE, a
+DIE_RETIRE) moves to state CAP after its other checks and pulses a request
+with the levels it would commit (GC_TUNE) or the die it would retire. The
+request is served by the next pass that starts after it, so the answer uses
+the inputs of that moment, and it arrives at most about 80 cycles later in
+CAP_WAIT. A create or a grow then compares its new total with both
+``reg_user_capacity`` and the limit in CHECK, and a GC_TUNE or DIE_RETIRE
+completes NO_CAPACITY when ``reg_user_capacity`` is above it. Replayed
+records skip the check, because they were checked when they first
+committed.
+
+The pool counts come in on ``pool_bad_blocks`` (bad blocks of the pool
+superblocks on dies in service) and ``pool_retired`` (superblocks in state
+RETIRED). ``bft_sbt`` does not count them yet, so the top level ties both to
+0 and the limit is that of a drive without bad blocks.
+
+.. list-table:: capacity ports
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - meaning
+   * - ``reg_geom_dies``, ``reg_geom_planes``, ``reg_geom_blocks``,
+       ``reg_geom_pages``, ``reg_mj_reclaim``
+     - in
+     - the registers of the same names
+   * - ``pool_bad_blocks``, ``pool_retired``
+     - in
+     - pool counts of the superblock table
+   * - ``cap_limit``, ``cap_floor``, ``cap_active``
+     - out
+     - CAP_LIMIT, CAP_FLOOR and ACTIVE_UNITS
+   * - ``cap_status``
+     - out
+     - VALID, WRITE_PROTECT, SPARE_LOW and USER_OVER in bits 3 to 0
+   * - ``cfg_host_enable``, ``cfg_write_protect``
+     - out
+     - acceptance of host commands, and the refusal of WRITE and TRIM
 
 Commit
 ------
@@ -713,6 +787,13 @@ and committed GC tuning that always satisfies its checks.
        GC tuning and marks, replayed create, grow, shrink, release, GC_TUNE
        and STREAM_MAP records, then the restarted unmaps and new operations
        on the rebuilt free bitmap
+   * - capacity_rule
+     - on the small geometry: a create at the limit and one unit past it,
+       GC_TUNE and DIE_RETIRE refused by the limit with their levels or die,
+       a grow at the limit of the tightest levels and one unit past it, then
+       bad blocks and retired superblocks driven on the pool inputs; the
+       limit, floor, active total, status bits, host enable and
+       write-protect are checked against the model after each step
    * - die_retire
      - DIE_RETIRE before REPLAY and with every check status of a responder
        in the role of ``bft_wl``, a retire whose drain is held while a second
@@ -723,10 +804,16 @@ and committed GC tuning that always satisfies its checks.
        ``drain_done``, and the retired-mask snapshot entry is requested at
        random throughout
 
-At seed 11 all twenty-two tests pass.
-create_capacity_default makes 1,925 fills, clean_marks makes 26 fills of
-16,655 pages, snapshot_port answers 27,751 requests beside 141,016 checked
-translations with the longest wait 2,047 cycles (the sweep),
-resize_random makes 64 commits, 354 unmap pieces, 33 releases and 822
-old-bank translations, and
-compaction packs the table twice beside 52,150 checked translations.
+The model computes the capacity limit from the formula of the interface
+specification and refuses creates, grows, GC_TUNE and DIE_RETIRE by it, so
+every test checks the NO_CAPACITY decisions of the unit. The other tests run
+the default geometry, where the limit only binds for high GC levels.
+
+At seed 11 all twenty-three tests pass.
+create_capacity_default makes 1,969 fills, clean_marks makes 26 fills of
+16,655 pages, snapshot_port answers 10,152 requests beside 52,466 checked
+translations with the longest wait 2,042 cycles (the sweep),
+resize_random makes 48 commits, 89 unmap pieces, 29 releases and 518
+old-bank translations, compaction packs the table twice beside 51,078
+checked translations, and capacity_rule sees 6 OK and 6 NO_CAPACITY
+completions.

@@ -95,7 +95,17 @@ Acceptance and errors
 
 ``s_cmd_ready`` is low in reset, for the 1,024 cycles after reset that the
 unit-count table and the read-pool free list need to initialise, and while
-``cfg_io_enable`` is low. Decode picks the first matching status in this
+``cfg_io_enable`` is low (the top level connects it to ``cfg_host_enable``
+of ``bft_cfg``, which is also low while USER_CAPACITY breaks the capacity
+rule). It is also low for a READ or a WRITE on ``s_cmd`` unless its queue
+had room, in the previous cycle, for it behind every command of its kind in
+the queue, in the reservations and in stage A. A WRITE that pacing holds,
+and a READ queued behind one on the same granule, therefore wait on
+``s_cmd`` and not in stage A, where after a flip they would hold
+``xlat_old_wait`` high and keep ``bft_cfg`` from copying the bank, which
+delays the next commit by as long as pacing lasts. The only combinational
+path from ``s_cmd_data`` to ``s_cmd_ready`` is this opcode compare. A TRIM
+or FLUSH can still wait in stage A for a trim entry or a flush generation. Decode picks the first matching status in this
 order, and every command that fails gets one DONE record with that status and
 changes no state.
 
@@ -113,6 +123,9 @@ changes no state.
      - D
    * - BAD_OPCODE
      - opcode is not READ, WRITE, TRIM or FLUSH
+     - D
+   * - WRITE_PROTECT
+     - WRITE or TRIM while ``cfg_write_protect`` is high
      - D
    * - BAD_COUNT
      - READ or WRITE of more than 256 units
@@ -418,7 +431,11 @@ testbench also checks rules 2 and 3 directly on the map model: a TRIM on
 that replaces an older-generation unit that is not yet durable. A FLUSH must
 see ``flush_pad`` within 100 cycles of its older WRITEs being acknowledged,
 and its DONE must find every older unit flipped with its journal record
-durable and every older TRIM finished.
+durable and every older TRIM finished. The error test also runs WRITE, TRIM,
+READ and FLUSH with ``cfg_write_protect`` high, and paced_write_flip holds
+pacing off while 24 WRITEs and 24 READs of the same LBAs arrive, flips the
+bank, and requires
+``xlat_old_wait`` to stay low from eight cycles after the flip.
 
 Measured on the testbench with a 12-cycle map model and no other stalls:
 

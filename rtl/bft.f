@@ -19,6 +19,7 @@ rtl/jrnl/bft_jrnl_rpl_walk.v
 rtl/jrnl/bft_jrnl_rpl_snap.v
 rtl/jrnl/bft_jrnl_rpl_scan.v
 rtl/jrnl/bft_jrnl_replay.v
+rtl/jrnl/bft_jrnl_restore.v
 rtl/jrnl/bft_jrnl_ckpt_dirty.v
 rtl/jrnl/bft_jrnl_ckpt_full.v
 rtl/jrnl/bft_jrnl_reclaim.v
@@ -28,6 +29,7 @@ rtl/jrnl/bft_jrnl_ckpt_snap.v
 rtl/jrnl/bft_jrnl_ckpt_root.v
 rtl/jrnl/bft_jrnl_ckpt.v
 rtl/jrnl/bft_jrnl_fill.v
+rtl/jrnl/bft_jrnl_ddr_wr.v
 rtl/jrnl/bft_jrnl.v
 rtl/cfg/bft_cfg_tables.v
 rtl/cfg/bft_cfg_clean.v
@@ -35,6 +37,10 @@ rtl/cfg/bft_cfg_snap.v
 rtl/cfg/bft_cfg_unmap.v
 rtl/cfg/bft_cfg_extents.v
 rtl/cfg/bft_cfg_cpl.v
+rtl/cfg/bft_cfg_epoch.v
+rtl/cfg/bft_cfg_walk.v
+rtl/cfg/bft_cfg_ctl.v
+rtl/cfg/bft_cfg_cap.v
 rtl/cfg/bft_cfg.v
 rtl/csr/bft_csr.v
 rtl/trim/bft_trim_fence.v
@@ -52,6 +58,9 @@ rtl/alloc/bft_alloc_trk.v
 rtl/alloc/bft_alloc_look.v
 rtl/alloc/bft_alloc_pad.v
 rtl/alloc/bft_alloc_room.v
+rtl/alloc/bft_alloc_ctx.v
+rtl/alloc/bft_alloc_place.v
+rtl/alloc/bft_alloc_start.v
 rtl/alloc/bft_alloc.v
 rtl/cmd_in/bft_cmd_queue.v
 rtl/cmd_in/bft_cmd_trim.v

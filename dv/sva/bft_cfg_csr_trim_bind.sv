@@ -10,7 +10,7 @@ bind bft_cfg bft_cfg_check #(
     .cfgrec_ready  (cfgrec_ready),
     .flip          (flip),
     .replay_flip   (replay_flip),
-    .cld_apply     (state_reg == 6'd32),
+    .cld_apply     (cld_apply),
     .cfg_epoch     (cfg_epoch),
     .cfg_bank      (cfg_bank),
     .cfg_io_enable (cfg_io_enable),
@@ -19,18 +19,18 @@ bind bft_cfg bft_cfg_check #(
     .xlat_rsp_valid(xlat_rsp_valid),
     .xlat_old_wait (xlat_old_wait),
     .build_valid   (build_valid),
-    .sync_pending  (sync_pending_reg),
+    .sync_pending  (sync_pending),
     .sync_valid    (sync_do),
     .free_count    (free_count),
     .free_map      (free_map),
-    .used_count    (used_reg),
+    .used_count    (used_count),
     .xfill_valid   (xfill_valid),
     .xfill_ready   (xfill_ready),
     .xfill_extent  (xfill_extent),
     .xfill_first   (xfill_first),
     .xfill_end     (xfill_end),
     .xfill_done    (xfill_done),
-    .create_commit (flip && ((kind_reg == 3'd1) || (kind_reg == 3'd2))),
+    .create_commit (flip && ((kind == 3'd1) || (kind == 3'd2))),
     .clean_idle    (clean_idle),
     .csnap_valid   (csnap_valid),
     .csnap_addr    (csnap_addr),
@@ -106,7 +106,7 @@ bind bft_cfg bft_hs_check #(
 );
 
 bind bft_csr bft_csr_check #(
-    .IRQS(11)
+    .IRQS(14)
 ) u_csr_check (
     .clk          (clk),
     .rst_n        (rst_n),

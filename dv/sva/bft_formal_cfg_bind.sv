@@ -17,11 +17,11 @@ bind bft_cfg bft_formal_cfg_check u_formal_cfg_check (
     .cfgrec_valid   (cfgrec_valid),
     .cfgrec_ready   (cfgrec_ready),
     .cfgrec_data    (cfgrec_data),
-    .state          (state_reg),
-    .release_path   (release_path_reg),
+    .state          (ctl_state),
+    .release_path   (release_path),
     .replay_flip    (replay_flip),
     .post_op        (op_leave),
-    .sync_pending   (sync_pending_reg),
+    .sync_pending   (sync_pending),
     .build_valid    (build_valid),
     .build_banks    (build_banks)
 );

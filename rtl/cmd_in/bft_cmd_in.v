@@ -25,6 +25,7 @@ module bft_cmd_in (
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                      cfg_bank,
     input  wire                      cfg_io_enable,
+    input  wire                      cfg_write_protect,
     input  wire                      mapc_fatal,
     // translation
     output wire                      xlat_valid,
@@ -231,7 +232,16 @@ module bft_cmd_in (
   reg                       a_bank_reg;
   wire                      d_advance;
 
-  assign s_cmd_ready = rst_n && !init_active_reg && cfg_io_enable && (!a_valid_reg || d_advance);
+  // A READ or WRITE is taken only while its queue has room behind every command of its kind
+  // already past A, so one that waits for pacing or for an older command waits on s_cmd. In A
+  // it would keep the old bank after a flip and hold up the bank copy, and with it the next
+  // commit.
+  reg write_room_reg;
+  reg read_room_reg;
+  wire s_cmd_write = (s_cmd_data[`BFT_CMD_OPC] == `BFT_OPC_WRITE);
+  wire s_cmd_read = (s_cmd_data[`BFT_CMD_OPC] == `BFT_OPC_READ);
+  assign s_cmd_ready = rst_n && !init_active_reg && cfg_io_enable && (!a_valid_reg || d_advance) &&
+                       (!s_cmd_write || write_room_reg) && (!s_cmd_read || read_room_reg);
   wire cmd_fire = s_cmd_valid && s_cmd_ready;
 
   always @(posedge clk) begin
@@ -271,6 +281,7 @@ module bft_cmd_in (
   wire [3:0] d_status = d_dup ? `BFT_ST_DUP_TAG :
                         mapc_fatal ? `BFT_ST_FATAL :
                         !(d_read || d_write || d_trim || d_flush) ? `BFT_ST_BAD_OPCODE :
+                        (cfg_write_protect && (d_write || d_trim)) ? `BFT_ST_WRITE_PROTECT :
                         d_bad_count ? `BFT_ST_BAD_COUNT : `BFT_ST_OK;
   wire d_ok = (d_status == `BFT_ST_OK);
   wire d_flush_ok = d_ok && d_flush;
@@ -414,6 +425,21 @@ module bft_cmd_in (
     x1_cross_reg    <= x_cross && !x_overflow_reg;
     x1_count0_reg   <= x_cross ? x_head_units : x_all_units;
     x1_count1_reg   <= x_tail_units;
+  end
+
+  // queue room for the next cycle's acceptance, counting the command in A and the one taken now
+  wire [QA_W+1:0] write_held = {1'b0, wq_count} + {1'b0, resv_write_reg} +
+      {{(QA_W + 1) {1'b0}}, a_valid_reg && d_write} + {{(QA_W + 1) {1'b0}}, cmd_fire && s_cmd_write};
+  wire [QA_W+1:0] read_held = {1'b0, rq_count} + {1'b0, resv_read_reg} +
+      {{(QA_W + 1) {1'b0}}, a_valid_reg && d_read} + {{(QA_W + 1) {1'b0}}, cmd_fire && s_cmd_read};
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_room_reg <= 1'b0;
+      read_room_reg  <= 1'b0;
+    end else begin
+      write_room_reg <= (write_held < `BFT_CIN_QDEPTH);
+      read_room_reg  <= (read_held < `BFT_CIN_QDEPTH);
+    end
   end
 
   // queue and error-queue reservations held from decode to the tracker

@@ -104,7 +104,14 @@ module bft_csr (
     input wire [   `BFT_DIE_W-1:0] drain_die,
     input wire [             15:0] drain_left,
     input wire [    `BFT_DIES-1:0] retired_mask,
-    input wire [`BFT_WL_EVT_W-1:0] wl_events
+    input wire [`BFT_WL_EVT_W-1:0] wl_events,
+
+    // capacity rule
+    input wire [31:0] cap_limit,
+    input wire [31:0] cap_floor,
+    input wire [31:0] cap_active,
+    input wire [ 3:0] cap_status,
+    input wire        cfg_host_enable
 );
 
   // register offsets
@@ -149,6 +156,10 @@ module bft_csr (
   localparam [11:0] A_RETIRED_LO = 12'h220;
   localparam [11:0] A_RETIRED_HI = 12'h224;
   localparam [11:0] A_WL_SPREAD = 12'h228;
+  localparam [11:0] A_CAP_LIMIT = 12'h22C;
+  localparam [11:0] A_CAP_FLOOR = 12'h230;
+  localparam [11:0] A_ACTIVE_UNITS = 12'h234;
+  localparam [11:0] A_CAP_STATUS = 12'h238;
   localparam [11:0] A_DBG_SBT_CTRL = 12'h300;
   localparam [11:0] A_DBG_SBT_LO = 12'h304;
   localparam [11:0] A_DBG_SBT_HI = 12'h308;
@@ -163,7 +174,7 @@ module bft_csr (
   // wear-leveling counters sit at 0x500 + 8 * index
   localparam [3:0] A_WL_CNT_PAGE = 4'h5;
   localparam WL_COUNTERS = 4;
-  localparam IRQS = 11;
+  localparam IRQS = 14;
 
   localparam [31:0] ID_VALUE = 32'h4246_544C;
   localparam [31:0] VERSION_VALUE = 32'h0001_0000;
@@ -382,6 +393,7 @@ module bft_csr (
 
   // bits 2 to 10 of the interrupt sources are pulses
   wire [IRQS-1:0] pulse_irq_next = {
+    3'b000,
     wl_events[`BFT_LEV_DRAIN_DONE],
     cfg_events[`BFT_FEV_UNMAP_DONE],
     cfg_events[`BFT_FEV_COMMIT],
@@ -511,7 +523,9 @@ module bft_csr (
   // interrupts
   reg [IRQS-1:0] irq_status_reg;
   reg [IRQS-1:0] irq_mask_reg;
-  wire [IRQS-1:0] irq_raw = pulse_irq_reg | {{(IRQS - 2) {1'b0}}, fatal_reg, cfifo_valid};
+  // capacity sources are levels, like CFGC and FATAL
+  wire [IRQS-1:0] irq_raw = pulse_irq_reg |
+      {cap_status[2:0], {(IRQS - 5) {1'b0}}, fatal_reg, cfifo_valid};
   wire [IRQS-1:0] irq_clear =
       (apb_write && (s_apb_paddr == A_IRQ_STATUS)) ? wdata[IRQS-1:0] : {IRQS{1'b0}};
 
@@ -639,7 +653,7 @@ module bft_csr (
       A_IRQ_MASK: read_data = {{(32 - IRQS) {1'b0}}, irq_mask_reg};
       A_IRQ_RAW: read_data = {{(32 - IRQS) {1'b0}}, irq_raw};
       A_CFG_EPOCH: read_data = {{(32 - `BFT_EPOCH_W) {1'b0}}, cfg_epoch};
-      A_IO_ENABLE: read_data = {31'd0, cfg_io_enable};
+      A_IO_ENABLE: read_data = {30'd0, cfg_host_enable, cfg_io_enable};
       A_FREE_SBS: read_data = {{(31 - `BFT_SB_W) {1'b0}}, sbt_free_count};
       A_LIVE_SLOTS: read_data = {{(31 - `BFT_SLOT_W) {1'b0}}, wbuf_live_count};
       A_JRNL_APPEND: read_data = jrnl_append_count;
@@ -652,6 +666,10 @@ module bft_csr (
       A_RETIRED_LO: read_data = retired_mask[31:0];
       A_RETIRED_HI: read_data = retired_mask[63:32];
       A_WL_SPREAD: read_data = {16'd0, wl_spread};
+      A_CAP_LIMIT: read_data = cap_limit;
+      A_CAP_FLOOR: read_data = cap_floor;
+      A_ACTIVE_UNITS: read_data = cap_status[3] ? cap_active : 32'd0;
+      A_CAP_STATUS: read_data = {28'd0, cap_status};
       A_DBG_SBT_CTRL:
       read_data = {sbt_done_reg, sbt_busy_reg, {(30 - `BFT_SB_W) {1'b0}}, sbt_sb_reg};
       A_DBG_SBT_LO: read_data = sbt_data_reg[31:0];

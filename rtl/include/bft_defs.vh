@@ -133,8 +133,10 @@
 `define BFT_ST_LBA_RANGE 4'd3
 `define BFT_ST_BAD_COUNT 4'd4
 `define BFT_ST_DUP_TAG 4'd5
-`define BFT_ST_NOT_READY 4'd6
+`define BFT_ST_WRITE_PROTECT 4'd6
 `define BFT_ST_FATAL 4'd7
+// A command that leaves translation without its answer; a working block never reports it
+`define BFT_ST_NOT_READY 4'd8
 
 // Read unit outcome
 `define BFT_RU_NAND 4'd0

@@ -118,6 +118,12 @@ module bft_top (
   wire [    `BFT_EPOCH_W-1:0] cfg_epoch;
   wire                        cfg_bank;
   wire                        cfg_io_enable;
+  wire                        cfg_host_enable;
+  wire                        cfg_write_protect;
+  wire [                31:0] cap_limit;
+  wire [                31:0] cap_floor;
+  wire [                31:0] cap_active;
+  wire [                 3:0] cap_status;
   wire                        xlat_valid;
   wire                        xlat_bank;
   wire                        xlat_old_wait;
@@ -742,7 +748,12 @@ module bft_top (
       .drain_die          (drain_die),
       .drain_left         (drain_left),
       .retired_mask       (cfg_retired_mask),
-      .wl_events          (wl_events)
+      .wl_events          (wl_events),
+      .cap_limit          (cap_limit),
+      .cap_floor          (cap_floor),
+      .cap_active         (cap_active),
+      .cap_status         (cap_status),
+      .cfg_host_enable    (cfg_host_enable)
   );
 
   bft_cfg u_cfg (
@@ -752,6 +763,20 @@ module bft_top (
       .s_cfg_ready       (s_cfg_ready),
       .s_cfg_data        (s_cfg_data),
       .reg_user_capacity (reg_user_capacity),
+      .reg_geom_dies     (reg_geom_dies),
+      .reg_geom_planes   (reg_geom_planes),
+      .reg_geom_blocks   (reg_geom_blocks),
+      .reg_geom_pages    (reg_geom_pages),
+      .reg_mj_reclaim    (reg_mj_reclaim),
+      // the superblock table does not count its bad blocks and retired superblocks yet
+      .pool_bad_blocks   (18'd0),
+      .pool_retired      (11'd0),
+      .cap_limit         (cap_limit),
+      .cap_floor         (cap_floor),
+      .cap_active        (cap_active),
+      .cap_status        (cap_status),
+      .cfg_host_enable   (cfg_host_enable),
+      .cfg_write_protect (cfg_write_protect),
       .cfg_epoch         (cfg_epoch),
       .cfg_bank          (cfg_bank),
       .cfg_io_enable     (cfg_io_enable),
@@ -841,7 +866,8 @@ module bft_top (
       .m_cpl_data        (m_cpl_data),
       .cfg_epoch         (cfg_epoch),
       .cfg_bank          (cfg_bank),
-      .cfg_io_enable     (cfg_io_enable),
+      .cfg_io_enable     (cfg_host_enable),
+      .cfg_write_protect (cfg_write_protect),
       .mapc_fatal        (ddr_fatal),
       .xlat_valid        (xlat_valid),
       .xlat_bank         (xlat_bank),

@@ -124,7 +124,7 @@
 #define BFT_REG_IRQ_RAW 0x088u
 #define BFT_REG_IRQ_STATUS_RESET 0x00000000u
 #define BFT_REG_IRQ_MASK_RESET 0x00000000u
-#define BFT_IRQ_ALL 0x000007FFu
+#define BFT_IRQ_ALL 0x00003FFFu
 #define BFT_IRQ_CFGC (1u << 0)
 #define BFT_IRQ_FATAL (1u << 1)
 #define BFT_IRQ_DUP_TAG (1u << 2)
@@ -136,6 +136,9 @@
 #define BFT_IRQ_CFG_COMMIT (1u << 8)
 #define BFT_IRQ_UNMAP_DONE (1u << 9)
 #define BFT_IRQ_DRAIN_DONE (1u << 10)
+#define BFT_IRQ_CAP_USER (1u << 11)
+#define BFT_IRQ_SPARE_LOW (1u << 12)
+#define BFT_IRQ_WRITE_PROTECT (1u << 13)
 
 /* Event counters: 64 bits, LO at the offset and HI at offset + 4; reading LO latches HI */
 #define BFT_REG_CNT_BASE 0x100u
@@ -184,7 +187,9 @@
 #define BFT_REG_CFG_EPOCH 0x200u
 #define BFT_REG_CFG_EPOCH_MASK 0x000000FFu
 #define BFT_REG_IO_ENABLE 0x204u
-#define BFT_REG_IO_ENABLE_MASK 0x00000001u
+#define BFT_REG_IO_ENABLE_MASK 0x00000003u
+#define BFT_IO_ENABLE_IO (1u << 0)
+#define BFT_IO_ENABLE_HOST (1u << 1)
 #define BFT_REG_FREE_SBS 0x208u
 #define BFT_REG_FREE_SBS_MASK 0x000007FFu
 #define BFT_REG_LIVE_SLOTS 0x20Cu
@@ -201,6 +206,14 @@
 #define BFT_REG_RETIRED_HI 0x224u
 #define BFT_REG_WL_SPREAD 0x228u
 #define BFT_REG_WL_SPREAD_MASK 0x0000FFFFu
+#define BFT_REG_CAP_LIMIT 0x22Cu
+#define BFT_REG_CAP_FLOOR 0x230u
+#define BFT_REG_ACTIVE_UNITS 0x234u
+#define BFT_REG_CAP_STATUS 0x238u
+#define BFT_CAP_USER_OVER (1u << 0)
+#define BFT_CAP_SPARE_LOW (1u << 1)
+#define BFT_CAP_WRITE_PROTECT (1u << 2)
+#define BFT_CAP_VALID (1u << 3)
 
 /* Debug window: superblock table entry */
 #define BFT_REG_DBG_SBT_CTRL 0x300u

@@ -102,9 +102,9 @@ bind bft_cfg bft_formal_cfg_epoch_prop u_formal_prop (
     .cfgrec_valid(cfgrec_valid),
     .cfgrec_ready(cfgrec_ready),
     .cfgrec_data (cfgrec_data),
-    .state       (state_reg),
-    .release_path(release_path_reg),
-    .replay      (replay_reg),
+    .state       (ctl_state),
+    .release_path(release_path),
+    .replay      (replay),
     .post_op     (op_leave),
     .build_valid (build_valid),
     .build_banks (build_banks)

@@ -1,4 +1,5 @@
 // Unit testbench of bft_cfg against a transaction-level model of the config queue
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -188,6 +189,41 @@ class Model {
   uint32_t capacity = 0x78000000u;
   uint64_t compactions = 0;
 
+  // capacity rule inputs: geometry, MJ_RECLAIM, pool counts and the retired dies
+  int geom_dies = 64, geom_planes = 4, geom_blocks = 1024, geom_pages = 2304;
+  int mj_reclaim = 1;
+  int64_t pool_bad = 0, pool_retired = 0;
+  uint64_t rule_mask = 0;
+
+  // the capacity limit of the interface specification, for GC levels hi and rs and
+  // the retired dies in mask
+  int64_t rule(unsigned hi, unsigned rs, uint64_t mask) const {
+    int retired = 0;
+    for (int d = 0; d < geom_dies; d++) retired += (mask >> d) & 1;
+    int64_t k = int64_t(geom_dies - retired) * geom_planes;
+    int64_t n = k * geom_pages * 4, dunits = n - geom_pages, g = n / 16;
+    int64_t pool = geom_blocks - 1 - pool_retired;
+    int64_t u = (pool * k - pool_bad) * geom_pages * 4 - pool * geom_pages;
+    int64_t h = std::max<int64_t>(hi, std::max<int64_t>(int64_t(rs) + 3, 5));
+    int64_t held = 10 + mj_reclaim + h, data = pool - held;
+    int64_t lim = u - held * dunits - data * g;
+    return (data <= 0 || lim < 0) ? 0 : lim;
+  }
+  int64_t rule_floor() const {
+    const Gc &c = committed->gc;
+    int retired = 0;
+    for (int d = 0; d < geom_dies; d++) retired += (rule_mask >> d) & 1;
+    int64_t k = int64_t(geom_dies - retired) * geom_planes;
+    int64_t n = k * geom_pages * 4, dunits = n - geom_pages, g = n / 16;
+    int64_t pool = geom_blocks - 1 - pool_retired;
+    int64_t u = (pool * k - pool_bad) * geom_pages * 4 - pool * geom_pages;
+    int64_t h = std::max<int64_t>(c.high, std::max<int64_t>(int64_t(c.reserve) + 3, 5));
+    int64_t held = 10 + mj_reclaim + h, data = pool - held;
+    int64_t lim = u - held * dunits - data * (g / 4);
+    return (data <= 0 || lim < 0) ? 0 : lim;
+  }
+  int64_t rule_now() const { return rule(committed->gc.high, committed->gc.reserve, rule_mask); }
+
   // DIE_RETIRE: what the check in bft_wl answers, the drain and the completion slot
   int dies = 8;
   uint64_t ret_mask = 0;
@@ -237,7 +273,8 @@ class Model {
         if (!io) status = CS_BAD_STATE;
         else if (old.end != 0 && !old.active) status = CS_BUSY;
         else if (old.active || d.arg0 == 0) status = CS_BAD_ARG;
-        else if (total + d.arg0 > capacity || need > uint32_t(free_count))
+        else if (total + d.arg0 > capacity || need > uint32_t(free_count) ||
+                 (!replay && int64_t(total + d.arg0) > rule_now()))
           status = CS_NO_CAPACITY;
         if (status != CS_OK) return false;
         if (next->used + int(need) > kExtents) {
@@ -272,7 +309,8 @@ class Model {
           uint32_t count = uint32_t(old.extents.size());
           uint32_t add = want - count;
           bool relocate = add > 0 && old.base + int(count) != next->used;
-          if (total - old.size + d.arg0 > capacity || add > uint32_t(free_count)) {
+          if (total - old.size + d.arg0 > capacity || add > uint32_t(free_count) ||
+              (!replay && int64_t(total - old.size + d.arg0) > rule_now())) {
             status = CS_NO_CAPACITY;
             return false;
           }
@@ -315,6 +353,7 @@ class Model {
         uint8_t lo = uint8_t(d.arg0), hi = uint8_t(d.arg0 >> 8), rs = uint8_t(d.arg0 >> 16);
         if (!io) status = CS_BAD_STATE;
         else if (lo >= hi || rs >= lo || d.arg1 > 1) status = CS_BAD_ARG;
+        else if (!replay && int64_t(capacity) > rule(hi, rs, rule_mask)) status = CS_NO_CAPACITY;
         if (status != CS_OK) return false;
         next->gc = {lo, hi, rs, uint8_t(d.arg1)};
         arg = (d.arg0 & 0xFFFFFFu) | ((d.arg1 & 1u) << 24);
@@ -402,6 +441,10 @@ class Model {
         else if (drain_run) chk_status = CS_BUSY;
         else chk_status = CS_OK;
         c.status = (chk_status == CS_OK && retire_wait) ? uint8_t(CS_BUSY) : chk_status;
+        if (c.status == CS_OK &&
+            int64_t(capacity) > rule(committed->gc.high, committed->gc.reserve,
+                                     rule_mask | (1ull << (die & 63))))
+          c.status = CS_NO_CAPACITY;
         if (c.status != CS_OK) break;
         Commit m{0, nullptr, false, 0, 0, d.seq, {}};
         uint8_t st;
@@ -505,6 +548,24 @@ class Tb {
 
   void fail(const std::string &why) {
     if (error.empty()) error = "cycle " + std::to_string(cycle) + ": " + why;
+  }
+
+  void drive_geometry() {
+    dut->reg_geom_dies = model.geom_dies;
+    dut->reg_geom_planes = model.geom_planes;
+    dut->reg_geom_blocks = model.geom_blocks;
+    dut->reg_geom_pages = model.geom_pages;
+    dut->reg_mj_reclaim = model.mj_reclaim;
+    dut->pool_bad_blocks = uint32_t(model.pool_bad);
+    dut->pool_retired = uint32_t(model.pool_retired);
+  }
+
+  void set_geometry(int dies, int planes, int blocks, int pages) {
+    model.geom_dies = dies;
+    model.geom_planes = planes;
+    model.geom_blocks = blocks;
+    model.geom_pages = pages;
+    drive_geometry();
   }
 
   void set_capacity(uint32_t cap) {
@@ -834,7 +895,10 @@ class Tb {
     dut->ret_chk_status = 0;
     dut->retired_mask = 0;
     dut->drain_done = 0;
+    model.rule_mask = 0;
+    drive_geometry();
   }
+
 
   void tick_raw() {
     dut->clk = 0;
@@ -1270,6 +1334,7 @@ class Tb {
   void set_mask(uint64_t m) {
     mask_before = mask_now;
     mask_now = m;
+    model.rule_mask = m;
     mask_at = cycle;
   }
 
@@ -2016,6 +2081,71 @@ void test_errors(uint64_t seed) {
   report("errors", tb, extra);
 }
 
+// the capacity outputs after 600 quiet cycles, against the rule of the model
+void check_capacity(Tb &tb, const char *when) {
+  tb.run(600);
+  if (!tb.ok()) return;
+  int64_t lim = tb.model.rule_now(), flo = tb.model.rule_floor();
+  uint64_t act = tb.model.total;
+  unsigned st = 8u | (uint64_t(tb.model.capacity) > uint64_t(lim) ? 1u : 0u) |
+                (int64_t(act) > lim ? 2u : 0u) | (int64_t(act) > flo ? 4u : 0u);
+  if (tb.dut->cap_limit != uint32_t(lim) || tb.dut->cap_floor != uint32_t(flo) ||
+      tb.dut->cap_active != uint32_t(act) || tb.dut->cap_status != st) {
+    char buf[300];
+    snprintf(buf, sizeof buf, "%s: limit %u floor %u active %u status %x, expected %lld %lld %llu %x",
+             when, tb.dut->cap_limit, tb.dut->cap_floor, tb.dut->cap_active, tb.dut->cap_status,
+             (long long)lim, (long long)flo, (unsigned long long)act, st);
+    tb.fail(buf);
+  }
+  bool host = tb.model.io_enable && !(st & 1u);
+  if (tb.dut->cfg_host_enable != host) tb.fail(std::string(when) + ": host enable differs");
+  if (tb.dut->cfg_write_protect != ((st >> 2) & 1u)) tb.fail(std::string(when) + ": write-protect differs");
+}
+
+// the capacity rule on the small geometry: creates, grows, GC_TUNE and DIE_RETIRE at and past
+// the limit, then grown bad blocks and retired superblocks below the rule and the floor
+void test_capacity_rule(uint64_t seed) {
+  Tb tb(seed);
+  tb.set_geometry(8, 4, 128, 16);
+  start(tb);
+  tb.set_capacity(0x78000000u);
+  check_capacity(tb, "after replay");
+  tb.op(OP_NS_CREATE, 0, 198016);     // at the limit of the reset levels
+  tb.op(OP_NS_CREATE, 1, 1);          // past it
+  tb.gc_tune(4, 5, 2, 0);             // USER_CAPACITY above the limit of these levels
+  tb.run_until_idle(200000);
+  check_capacity(tb, "user capacity over");
+  tb.set_capacity(198016);
+  tb.gc_tune(4, 5, 2, 0);
+  tb.run_until_idle(200000);
+  tb.set_capacity(211344);
+  tb.op(OP_NS_RESIZE, 0, 211344);     // at the limit of the tightest levels
+  tb.op(OP_NS_RESIZE, 0, 211345);
+  tb.run_until_idle(200000);
+  check_capacity(tb, "tightest levels");
+  tb.set_capacity(198016);
+  tb.gc_tune(6, 8, 4, 0);
+  tb.gc_tune(8, 13, 3, 0);            // 196,112 is below USER_CAPACITY
+  tb.op(OP_DIE_RETIRE, 0, 3);         // seven dies leave 179,712
+  tb.run_until_idle(200000);
+  check_capacity(tb, "spare low");
+  tb.model.pool_bad = 100;            // 6,400 data units grown bad
+  tb.drive_geometry();
+  check_capacity(tb, "write-protect");
+  tb.op(OP_NS_RESIZE, 0, 100000);     // a shrink is allowed and ends the write-protect
+  tb.run_until_settled(2000000);
+  check_capacity(tb, "after the shrink");
+  tb.model.pool_retired = 110;        // no data superblock left
+  tb.drive_geometry();
+  check_capacity(tb, "pool gone");
+  tb.op(OP_NS_CREATE, 2, 1);
+  tb.run_until_idle(20000);
+  char extra[160];
+  snprintf(extra, sizeof extra, "OK %u NO_CAPACITY %u", unsigned(tb.statuses_seen[0]),
+           unsigned(tb.statuses_seen[3]));
+  report("capacity_rule", tb, extra);
+}
+
 // DIE_RETIRE: the check statuses, a commit that leaves the queue while its drain runs, the
 // completion once durable and drained, the mask in the snapshot, and both replay paths
 void test_die_retire(uint64_t seed) {
@@ -2287,6 +2417,7 @@ int main(int argc, char **argv) {
   test_replay_ports(seed + 20);
   test_compaction(seed + 21);
   test_die_retire(seed + 22);
+  test_capacity_rule(seed + 23);
 
   int failed = 0;
   for (const Result &r : results) failed += r.pass ? 0 : 1;

@@ -9,7 +9,7 @@ namespace ref {
 // codes from the shared definitions
 enum { OPC_READ = 1, OPC_WRITE = 2, OPC_TRIM = 3, OPC_FLUSH = 4 };
 enum { ST_OK = 0, ST_BAD_OPCODE = 1, ST_NS_INACTIVE = 2, ST_LBA_RANGE = 3, ST_BAD_COUNT = 4,
-       ST_DUP_TAG = 5, ST_NOT_READY = 6, ST_FATAL = 7 };
+       ST_DUP_TAG = 5, ST_WRITE_PROTECT = 6, ST_FATAL = 7 };
 enum { RU_NAND = 0, RU_HIT = 1, RU_ZERO = 2, RU_MEDIA = 3 };
 enum { CPLT_DONE = 1, CPLT_UNIT = 2, CPLT_RELEASE = 3 };
 constexpr uint32_t EXTENT_SHIFT = 20;
@@ -51,12 +51,13 @@ class HostMap {
   }
 };
 
-// Status of a command at acceptance: tag, fatal, opcode and count first, then
+// Status of a command at acceptance: tag, fatal, opcode, write-protect and count first, then
 // the namespace and range of the epoch it was accepted in
-inline int decode_status(int opc, uint32_t cnt_minus1, bool dup, bool fatal) {
+inline int decode_status(int opc, uint32_t cnt_minus1, bool dup, bool fatal, bool protect = false) {
   if (dup) return ST_DUP_TAG;
   if (fatal) return ST_FATAL;
   if (opc < OPC_READ || opc > OPC_FLUSH) return ST_BAD_OPCODE;
+  if (protect && (opc == OPC_WRITE || opc == OPC_TRIM)) return ST_WRITE_PROTECT;
   if ((opc == OPC_READ || opc == OPC_WRITE) && cnt_minus1 + 1 > MAX_XFER) return ST_BAD_COUNT;
   return ST_OK;
 }

@@ -121,7 +121,7 @@ class Tb {
   // configuration and host
   NsTable banks[2];
   int cfg_bank = 0;
-  bool io_enable = true, fatal = false;
+  bool io_enable = true, fatal = false, write_protect = false;
   std::vector<std::unique_ptr<Cmd>> cmds;
   std::deque<Cmd*> to_send;
   Cmd* offer = nullptr;
@@ -264,6 +264,7 @@ class Tb {
     injected.clear();
     trims.clear();
     fatal = false;
+    write_protect = false;
     cfg_bank = 0;
     io_enable = true;
     dup_wanted = false;
@@ -357,7 +358,7 @@ class Tb {
     }
     live[c->tag] = c;
     upd_emitted[c->tag] = 0;
-    c->exp_status = decode_status(c->opc, c->cnt, false, fatal);
+    c->exp_status = decode_status(c->opc, c->cnt, false, fatal, write_protect);
     if (c->exp_status == ST_OK && c->opc != OPC_FLUSH)
       c->exp_status = range_status(t, c->ns, c->lba, c->cnt);
     if (c->exp_status != ST_OK) return;
@@ -514,6 +515,7 @@ class Tb {
     top->cfg_epoch = cfg_bank;
     top->cfg_bank = cfg_bank;
     top->cfg_io_enable = io_enable;
+    top->cfg_write_protect = write_protect;
     top->mapc_fatal = fatal;
     top->pace_allow = u() < k.p_pace;
     top->m_cpl_ready = u() < k.p_cpl_ready;
@@ -1350,6 +1352,16 @@ int main(int argc, char** argv) {
     tb.send(tb.make(OPC_WRITE, 1, 0, 0));
     tb.drain(20000);
     tb.fatal = false;
+    // write-protect: WRITE and TRIM refused, READ and FLUSH go on
+    tb.write_protect = true;
+    tb.send(tb.make(OPC_WRITE, 1, 0x40, 3));
+    tb.send(tb.make(OPC_TRIM, 1, 0x40, 3));
+    tb.send(tb.make(OPC_READ, 1, 0x40, 3));
+    tb.send(tb.make(OPC_FLUSH, 0, 0, 0));
+    tb.send(tb.make(OPC_WRITE, 1, 0, 300));
+    tb.send(tb.make(9, 1, 0, 0));
+    tb.drain(20000);
+    tb.write_protect = false;
     // I/O disabled: nothing is accepted
     tb.io_enable = false;
     uint64_t before = tb.accepted;
@@ -1368,6 +1380,32 @@ int main(int argc, char** argv) {
     tb.preseed(1, 0x2000, 0x300, 8, true);
     tb.stream(3000, 48, [&](int i) { return random_cmd(tb, i, true); }, 2000000);
     report(tb, "backpressure");
+  }
+
+  // WRITEs held by pacing, and READs behind them on the same LBAs, wait on s_cmd, so a flip
+  // never finds an old-bank command in acceptance for more than a few cycles and the bank
+  // copy is not held up
+  {
+    Knobs k;
+    k.p_pace = 0.0;
+    tb.start(85, k);
+    tb.run(1100);
+    for (int i = 0; i < 24; i++) {
+      tb.send(tb.make(OPC_WRITE, 1, 0x3000 + 4 * uint32_t(i), 3));
+      tb.send(tb.make(OPC_READ, 1, 0x3000 + 4 * uint32_t(i), 3));
+    }
+    tb.run(400);
+    tb.cfg_bank = 1;
+    tb.run(8);
+    uint64_t held = 0;
+    for (int i = 0; i < 400; i++) {
+      tb.tick();
+      held += tb.top->xlat_old_wait;
+    }
+    if (tb.failure.empty() && held) tb.fail("xlat_old_wait high for %llu cycles after a flip", (unsigned long long)held);
+    tb.k.p_pace = 1.0;
+    tb.drain(200000);
+    report(tb, "paced_write_flip");
   }
 
   // reset in mid-traffic, then traffic again from the first cycle after reset

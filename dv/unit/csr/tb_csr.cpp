@@ -179,6 +179,11 @@ class Tb {
     dut->drain_die = 0;
     dut->drain_left = 0;
     dut->retired_mask = 0;
+    dut->cap_limit = 0;
+    dut->cap_floor = 0;
+    dut->cap_active = 0;
+    dut->cap_status = 0;
+    dut->cfg_host_enable = 0;
   }
 
   void reset(int cycles) {
@@ -440,7 +445,8 @@ void test_write_readback(uint64_t seed) {
   const uint32_t status_regs[] = {BFT_REG_CFG_EPOCH,    BFT_REG_IO_ENABLE,   BFT_REG_FREE_SBS,
                                   BFT_REG_LIVE_SLOTS,   BFT_REG_JRNL_APPEND, BFT_REG_JRNL_DURABLE,
                                   BFT_REG_MJ_DURABLE_POS, BFT_REG_DRAIN_STATUS, BFT_REG_RETIRED_LO,
-                                  BFT_REG_RETIRED_HI,     BFT_REG_WL_SPREAD};
+                                  BFT_REG_RETIRED_HI,     BFT_REG_WL_SPREAD,   BFT_REG_CAP_LIMIT,
+                                  BFT_REG_CAP_FLOOR,      BFT_REG_ACTIVE_UNITS, BFT_REG_CAP_STATUS};
   for (uint32_t a : status_regs) mapped.insert(a);
   for (uint32_t c : kCounters) {
     mapped.insert(BFT_CNT_LO(c));
@@ -516,7 +522,7 @@ void test_write_readback(uint64_t seed) {
   tb.expect(tb.rd(BFT_REG_LIVE_SLOTS) == 0x1ABC, "LIVE_SLOTS");
   tb.expect(tb.rd(BFT_REG_FREE_SBS) == 0x3FF, "FREE_SBS");
   tb.expect(tb.rd(BFT_REG_CFG_EPOCH) == 0x5A, "CFG_EPOCH");
-  tb.expect(tb.rd(BFT_REG_IO_ENABLE) == 1, "IO_ENABLE");
+  tb.expect(tb.rd(BFT_REG_IO_ENABLE) == BFT_IO_ENABLE_IO, "IO_ENABLE");
   tb.expect(tb.rd(BFT_REG_JRNL_APPEND) == 0x12345678, "JRNL_APPEND");
   tb.expect(tb.rd(BFT_REG_JRNL_DURABLE) == 0x9ABCDEF0u, "JRNL_DURABLE");
   tb.expect(tb.rd(BFT_REG_MJ_DURABLE_POS) == 0x0F0F0F0F, "MJ_DURABLE_POS");
@@ -881,6 +887,46 @@ void test_wear_leveling(uint64_t seed) {
   report("wear_leveling", tb);
 }
 
+// capacity registers, HOST_ENABLE and the three level interrupts of the capacity rule
+void test_capacity(uint64_t seed) {
+  Tb tb(seed);
+  tb.reset(2);
+  tb.dut->cap_limit = 198016;
+  tb.dut->cap_floor = 208000;
+  tb.dut->cap_active = 200000;
+  tb.dut->cap_status = 0x2;
+  tb.run(1);
+  tb.expect(tb.rd(BFT_REG_CAP_LIMIT) == 198016, "CAP_LIMIT");
+  tb.expect(tb.rd(BFT_REG_CAP_FLOOR) == 208000, "CAP_FLOOR");
+  tb.expect(tb.rd(BFT_REG_ACTIVE_UNITS) == 0, "ACTIVE_UNITS before a whole pass");
+  tb.dut->cap_status = BFT_CAP_VALID | BFT_CAP_SPARE_LOW;
+  tb.set_status(0, 0, 0, true, 0, 0, 0);
+  tb.run(1);
+  tb.expect(tb.rd(BFT_REG_ACTIVE_UNITS) == 200000, "ACTIVE_UNITS");
+  tb.expect(tb.rd(BFT_REG_CAP_STATUS) == (BFT_CAP_VALID | BFT_CAP_SPARE_LOW), "CAP_STATUS");
+  tb.expect(tb.rd(BFT_REG_IO_ENABLE) == BFT_IO_ENABLE_IO, "IO_ENABLE without HOST_ENABLE");
+  tb.dut->cfg_host_enable = 1;
+  tb.run(1);
+  tb.expect(tb.rd(BFT_REG_IO_ENABLE) == (BFT_IO_ENABLE_IO | BFT_IO_ENABLE_HOST), "IO_ENABLE");
+  tb.wr(BFT_REG_IRQ_MASK, BFT_IRQ_SPARE_LOW);
+  tb.run(2);
+  tb.expect(tb.rd(BFT_REG_IRQ_RAW) == BFT_IRQ_SPARE_LOW, "IRQ_RAW with SPARE_LOW");
+  tb.expect(tb.irq_level(), "SPARE_LOW irq");
+  tb.wr(BFT_REG_IRQ_STATUS, BFT_IRQ_SPARE_LOW);
+  tb.expect(tb.rd(BFT_REG_IRQ_STATUS) == BFT_IRQ_SPARE_LOW, "a level source clears while present");
+  tb.dut->cap_status = BFT_CAP_VALID | BFT_CAP_USER_OVER | BFT_CAP_SPARE_LOW | BFT_CAP_WRITE_PROTECT;
+  tb.run(2);
+  tb.expect(tb.rd(BFT_REG_IRQ_STATUS) ==
+                (BFT_IRQ_CAP_USER | BFT_IRQ_SPARE_LOW | BFT_IRQ_WRITE_PROTECT),
+            "capacity interrupts");
+  tb.dut->cap_status = BFT_CAP_VALID;
+  tb.run(1);
+  tb.wr(BFT_REG_IRQ_STATUS, BFT_IRQ_ALL);
+  tb.expect(tb.rd(BFT_REG_IRQ_STATUS) == 0, "capacity interrupts cleared once gone");
+  tb.expect(!tb.irq_level(), "irq after the clear");
+  report("capacity", tb);
+}
+
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   Verilated::threadContextp()->errorLimit(1000000);
@@ -899,6 +945,7 @@ int main(int argc, char **argv) {
   test_bad_load(seed + 8);
   test_reset_mid_traffic(seed + 9);
   test_wear_leveling(seed + 10);
+  test_capacity(seed + 11);
   int failed = 0;
   for (const Result &r : results) failed += r.pass ? 0 : 1;
   printf("csr: %zu tests, %d failed\n", results.size(), failed);
