@@ -104,16 +104,44 @@ next one waits for a fresh pass. For example, with the default threshold of
 64 and a pass that sees erase counts from 3 to 70, the spread is 67 and the
 coldest CLOSED superblock of that pass (say superblock 17 with 3 erases) is
 named. ``bft_sbt`` takes it only if it is still CLOSED with no pending flip.
-If it has changed in the meantime the answer is ``wlv_taken`` low and nothing
-is counted. A taken one is relocated in full through the cold GC stream and
-counted in WL_MOVES when ``wlv_done`` comes. ``bft_gc`` holds a wear-leveling
+If it has changed in the meantime the answer is ``wlv_taken`` low, nothing
+is counted, and the rate timer is cleared, because nothing was moved and the
+next pass should be free to name another superblock. A taken one is
+relocated in full through the cold GC stream and counted in WL_MOVES when
+``wlv_done`` comes. ``bft_gc`` holds a wear-leveling
 victim back while GC runs for space (from below GC_TUNE low until above high),
 because both GC contexts are needed then, and sends it once the pool has
 recovered. A drain victim is never held back.
 
-The free pool already hands out low erase counts to host streams and high
-ones to the cold GC stream, so the cold data we move lands on worn
-superblocks and the superblock we empty goes back to the pool for hot data.
+The free pool hands out by erase count (see the superblock table's Free
+pool): host, hot GC and map/journal takes get the least worn free
+superblock class and the cold GC stream the most worn. ``bft_gc`` sends a
+named victim's units to the cold stream, so the cold data we move lands on
+the most worn free superblock, and the superblock we empty goes back to the
+pool below the mean, where the next host take picks it up.
+
+Bound on the spread
+~~~~~~~~~~~~~~~~~~~
+
+With wear leveling enabled, the erase-count spread over the superblocks that
+hold host or GC data or are free stays at most the WL_CTRL threshold plus 4,
+provided that no superblock is erased more than once in WL_RATE cycles and
+that each wear-leveling victim starts within WL_RATE cycles of its
+nomination. The margin of four erases is made up as follows:
+
+#. the pass that first shows a spread above the threshold ends up to one
+   pass after the spread got there, and the hottest superblock can be erased
+   once in that time,
+#. the rate timer can still be running then, for at most WL_RATE cycles,
+#. the move takes about one superblock of relocation, during which the
+   hottest superblock can be erased again,
+#. the cold data lands on the most worn free superblock, which can lie one
+   erase below the top.
+
+For example, with a threshold of 4 and WL_RATE at 20,000 cycles, a workload
+that erases no superblock more often than every 20,000 cycles keeps the
+spread within 8. Map/journal superblocks are outside the bound, because a
+closed one keeps its erase count until it is reclaimed.
 
 Retired dies in the allocator and the table
 --------------------------------------------
@@ -255,8 +283,15 @@ at the pool floors (FREE_SBS 2), because every drained superblock keeps 444
 valid units, which fill the data positions of a superblock laid out on seven
 dies, so relocating such a victim frees nothing. dr20_retire_cut recovers the new configuration after a cut in
 the middle of the drain and restarts the drain, which stops at the floors the
-same way. The wear-leveling tests wl_static_skew and wl_grown_bad do not reach
-their checks yet: host writes stall at the
-pool floors (FREE_SBS 2) before the hot superblocks wear, which is the open
-GC fault listed in the README, and a wear-leveling victim is held back while
-GC runs, so WL_MOVES stays at zero in those runs.
+same way.
+
+wl_static_skew (seed 61) writes the cold half of a 1,536-unit namespace once
+(about three of the 15 superblocks of 256 units) and then rewrites the other
+half, with a threshold of 4, WL_RATE at 20,000 cycles and the bound above
+(8). It fails after 4,096 hot units at cycle 1,694,101 with
+erase counts from 1 to 10 (superblock 3, which holds cold data, is the
+coldest). GC runs for space for nearly the whole test, so ``bft_gc`` keeps
+the wear-leveling victim back and the cold superblocks are not moved in
+time, whatever the pool hands out. The wear classes of the free pool and the
+rate rule for refused nominations did not change this result. wl_grown_bad
+was not run again.

@@ -323,7 +323,7 @@ module bft_sbt_check (
   a_dbg_asked :
   assert property (@(posedge clk) disable iff (!rst_n) dbg_sbt_done |-> dbg_open_reg);
 
-  // map/journal release: held until taken, and it finds a MAPJ row with no count two
+  // map/journal release: held until taken, and it finds a MAPJ row with no count three
   // cycles later, at the table result
   a_mjrel_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -331,7 +331,7 @@ module bft_sbt_check (
 
   a_mjrel_mapj :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mjrel_valid && mjrel_ready |-> ##2 res_valid && res_op == OP_CLOSE &&
-      res_sb == $past(mjrel_sb, 2) && res_old[25:22] == ST_MAPJ && old_count == 22'd0);
+      mjrel_valid && mjrel_ready |-> ##3 res_valid && res_op == OP_CLOSE &&
+      res_sb == $past(mjrel_sb, 3) && res_old[25:22] == ST_MAPJ && old_count == 22'd0);
 
 endmodule

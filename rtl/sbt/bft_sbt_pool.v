@@ -1,12 +1,11 @@
 // Free pool of the superblock table.
-// Free superblocks sit in two 1,024-bit bitmaps, low and high erase count, split at the
-// running mean erase count; host streams take from low and the cold GC stream from high,
-// each falling back to the other. A take finds the first set bit with the pipelined
-// find-first, marks the row taken and, if the superblock is unclean, erases every good
-// (die, plane mask) of it before handing it out with got. A superblock that loses its last
-// good block is retired and the take moves on to the next free one. A host take is granted
-// only above the host floor, a GC take above the GC floor, and a map/journal take while any
-// superblock is free.
+// Free superblocks sit in four 1,024-bit bitmaps by erase count against the running mean:
+// below it, at it, one above and further above. Host, hot GC and map/journal takes use the
+// lowest class that holds a superblock and the cold GC stream the highest, so cold data lands
+// on worn blocks from the first take on. The age sweep refiles each free superblock it passes,
+// which keeps the classes right as the mean rises. A take latches the chosen class, finds its
+// first superblock, marks the row taken and erases it first if it is unclean. A superblock
+// that loses its last good block is retired and the take moves on to the next free one.
 `include "bft_defs.vh"
 `include "bft_sbt_defs.vh"
 
@@ -35,6 +34,10 @@ module bft_sbt_pool (
     input  wire [    `BFT_SB_W-1:0] ld_sb,
     input  wire                     ld_free,
     input  wire [`BFT_ECOUNT_W-1:0] ld_ecount,
+    input  wire                     swp_valid,
+    input  wire [    `BFT_SB_W-1:0] swp_sb,
+    input  wire                     swp_free,
+    input  wire [`BFT_ECOUNT_W-1:0] swp_ecount,
     output wire                     tbl_valid,
     input  wire                     tbl_ready,
     output wire [   `BFT_STO_W-1:0] tbl_op,
@@ -76,16 +79,26 @@ module bft_sbt_pool (
   localparam SBS = `BFT_SBS;
   localparam [3:0] P_IDLE = 4'd0;
   localparam [3:0] P_FIND = 4'd1;
-  localparam [3:0] P_FWAIT = 4'd2;
-  localparam [3:0] P_EMPTY = 4'd3;
-  localparam [3:0] P_TAKE = 4'd4;
-  localparam [3:0] P_TRES = 4'd5;
-  localparam [3:0] P_ERASE = 4'd6;
-  localparam [3:0] P_GOT = 4'd7;
+  localparam [3:0] P_FFS = 4'd2;
+  localparam [3:0] P_FWAIT = 4'd3;
+  localparam [3:0] P_EMPTY = 4'd4;
+  localparam [3:0] P_TAKE = 4'd5;
+  localparam [3:0] P_TRES = 4'd6;
+  localparam [3:0] P_ERASE = 4'd7;
+  localparam [3:0] P_GOT = 4'd8;
+
+  // erase-count classes against the mean
+  localparam [1:0] E_BELOW = 2'd0;
+  localparam [1:0] E_MEAN = 2'd1;
+  localparam [1:0] E_NEXT = 2'd2;
+  localparam [1:0] E_ABOVE = 2'd3;
 
   reg  [              3:0] state_reg;
-  reg  [          SBS-1:0] low_reg;
-  reg  [          SBS-1:0] high_reg;
+  reg  [          SBS-1:0] below_reg;
+  reg  [          SBS-1:0] at_mean_reg;
+  reg  [          SBS-1:0] next_reg;
+  reg  [          SBS-1:0] above_reg;
+  reg  [          SBS-1:0] find_reg;
   reg  [      `BFT_SB_W:0] free_count_reg;
   reg                      cold_reg;
   reg  [    `BFT_SB_W-1:0] sb_reg;
@@ -95,46 +108,47 @@ module bft_sbt_pool (
   wire [             10:0] pool_size = (geom_blocks == 11'd0) ? 11'd0 : geom_blocks - 11'd1;
 
   // -------------------------------------------------------------------------
-  // Find-first over both bitmaps
+  // Class choice and find-first. The class is chosen from the bitmaps as they are when the
+  // take starts and its bitmap is latched, so the find-first sees a registered vector. A
+  // superblock refiled meanwhile is still free, and the pick clears it from every class.
   // -------------------------------------------------------------------------
-  wire                     low_out_valid;
-  wire                     low_found;
-  wire [    `BFT_SB_W-1:0] low_index;
-  // the two finders run in step, so one valid serves both
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                     high_out_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire                     high_found;
-  wire [    `BFT_SB_W-1:0] high_index;
+  wire                     below_any = |below_reg;
+  wire                     at_mean_any = |at_mean_reg;
+  wire                     next_any = |next_reg;
+  wire                     above_any = |above_reg;
+
+  reg  [          SBS-1:0] class_pick;
+  always @(*) begin
+    if (cold_reg) begin
+      class_pick = above_any ? above_reg : next_any ? next_reg :
+                   at_mean_any ? at_mean_reg : below_reg;
+    end else begin
+      class_pick = below_any ? below_reg : at_mean_any ? at_mean_reg :
+                   next_any ? next_reg : above_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (state_reg == P_FIND) find_reg <= class_pick;
+  end
+
+  wire                 pick_valid;
+  wire                 pick_found;
+  wire [`BFT_SB_W-1:0] pick_sb;
 
   bft_ffs #(
       .N(SBS)
-  ) u_low_ffs (
+  ) u_ffs (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (state_reg == P_FIND),
-      .in_vector(low_reg),
-      .out_valid(low_out_valid),
-      .out_found(low_found),
-      .out_index(low_index)
+      .in_valid (state_reg == P_FFS),
+      .in_vector(find_reg),
+      .out_valid(pick_valid),
+      .out_found(pick_found),
+      .out_index(pick_sb)
   );
 
-  bft_ffs #(
-      .N(SBS)
-  ) u_high_ffs (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (state_reg == P_FIND),
-      .in_vector(high_reg),
-      .out_valid(high_out_valid),
-      .out_found(high_found),
-      .out_index(high_index)
-  );
-
-  wire                     use_high = cold_reg ? high_found : !low_found;
-  wire                     pick_found = low_found || high_found;
-  wire [    `BFT_SB_W-1:0] pick_sb = use_high ? high_index : low_index;
-  wire                     picked = (state_reg == P_FWAIT) && low_out_valid && pick_found;
+  wire                     picked = (state_reg == P_FWAIT) && pick_valid && pick_found;
 
   // -------------------------------------------------------------------------
   // Take sequence, with the erase of an unclean superblock
@@ -211,9 +225,10 @@ module bft_sbt_pool (
             state_reg <= P_FIND;
           end
         end
-        P_FIND:  state_reg <= P_FWAIT;
+        P_FIND:  state_reg <= P_FFS;
+        P_FFS:   state_reg <= P_FWAIT;
         P_FWAIT: begin
-          if (low_out_valid) state_reg <= pick_found ? P_TAKE : P_EMPTY;
+          if (pick_valid) state_reg <= pick_found ? P_TAKE : P_EMPTY;
         end
         P_EMPTY: begin
           if (free_count_reg != {(`BFT_SB_W + 1) {1'b0}}) state_reg <= P_FIND;
@@ -231,16 +246,22 @@ module bft_sbt_pool (
     if (picked) sb_reg <= pick_sb;
   end
 
-  reg [`BFT_SB_W:0] take_floor;
+  // The three floor comparisons run side by side and take_class only picks one, so the class
+  // from bft_alloc passes two gates on its way back as take_ready.
+  wire host_room = free_count_reg > floor_host;
+  wire gc_room = free_count_reg > floor_gc;
+  wire any_room = free_count_reg != {(`BFT_SB_W + 1) {1'b0}};
+  reg  class_room;
   always @(*) begin
     case (take_class)
-      `BFT_TKC_HOST: take_floor = floor_host;
-      `BFT_TKC_GC:   take_floor = floor_gc;
-      default:       take_floor = {(`BFT_SB_W + 1) {1'b0}};
+      `BFT_TKC_HOST: class_room = host_room;
+      `BFT_TKC_GC:   class_room = gc_room;
+      default:       class_room = any_room;
     endcase
   end
 
-  assign take_ready = enable && (state_reg == P_IDLE) && (free_count_reg > take_floor);
+  wire take_open = enable && (state_reg == P_IDLE);
+  assign take_ready = take_open && class_room;
   assign quiet = (state_reg == P_IDLE) || (state_reg == P_EMPTY);
   assign got_valid = state_reg == P_GOT;
   assign got_sb = sb_reg;
@@ -254,9 +275,38 @@ module bft_sbt_pool (
   // The mean is the floor of the pool's total erase count over its size. Erases and loaded
   // erase counts go into an accumulator that gives back one pool size a cycle, each time
   // raising the mean by one.
-  wire ret_high = ret_ecount > mean_reg;
-  wire ld_high = ld_ecount > mean_reg;
-  wire ld_was_free = low_reg[ld_sb] || high_reg[ld_sb];
+  reg [`BFT_ECOUNT_W:0] mean_next_reg;
+
+  function [1:0] wear_class;
+    input [`BFT_ECOUNT_W-1:0] ecount;
+    input [`BFT_ECOUNT_W-1:0] mean;
+    input [`BFT_ECOUNT_W:0] mean_next;
+    begin
+      if (ecount < mean) wear_class = E_BELOW;
+      else if (ecount == mean) wear_class = E_MEAN;
+      else if ({1'b0, ecount} == mean_next) wear_class = E_NEXT;
+      else wear_class = E_ABOVE;
+    end
+  endfunction
+
+  wire [1:0] ret_class = wear_class(ret_ecount, mean_reg, mean_next_reg);
+  wire [1:0] ld_class = wear_class(ld_ecount, mean_reg, mean_next_reg);
+
+  // the sweep refiles a superblock that is still in the pool; a pick of it wins
+  reg swp_valid_reg;
+  reg [`BFT_SB_W-1:0] swp_sb_reg;
+  reg [1:0] swp_class_reg;
+  always @(posedge clk) begin
+    if (!rst_n) swp_valid_reg <= 1'b0;
+    else swp_valid_reg <= swp_valid && swp_free;
+    swp_sb_reg    <= swp_sb;
+    swp_class_reg <= wear_class(swp_ecount, mean_reg, mean_next_reg);
+  end
+  wire swp_in_pool = below_reg[swp_sb_reg] || at_mean_reg[swp_sb_reg] || next_reg[swp_sb_reg] ||
+                     above_reg[swp_sb_reg];
+  wire refile = swp_valid_reg && swp_in_pool && !(picked && (pick_sb == swp_sb_reg));
+
+  wire ld_was_free = below_reg[ld_sb] || at_mean_reg[ld_sb] || next_reg[ld_sb] || above_reg[ld_sb];
   wire [26:0] acc_add = {26'd0, erased_now} + {26'd0, ret_valid} +
                         (ld_valid ? {11'd0, ld_ecount} : 27'd0);
   wire acc_wrap = (pool_size != 11'd0) && (mean_acc_reg >= {16'd0, pool_size});
@@ -266,35 +316,56 @@ module bft_sbt_pool (
   integer i;
   always @(posedge clk) begin
     if (!rst_n) begin
-      low_reg        <= {SBS{1'b0}};
-      high_reg       <= {SBS{1'b0}};
+      below_reg      <= {SBS{1'b0}};
+      at_mean_reg    <= {SBS{1'b0}};
+      next_reg       <= {SBS{1'b0}};
+      above_reg      <= {SBS{1'b0}};
       free_count_reg <= {(`BFT_SB_W + 1) {1'b0}};
       mean_reg       <= {`BFT_ECOUNT_W{1'b0}};
+      mean_next_reg  <= {{`BFT_ECOUNT_W{1'b0}}, 1'b1};
       mean_acc_reg   <= 27'd0;
     end else if (fmt_apply) begin
       for (i = 0; i < SBS; i = i + 1) begin
-        low_reg[i] <= (i != 0) && ($unsigned(i) < {21'd0, geom_blocks});
+        at_mean_reg[i] <= (i != 0) && ($unsigned(i) < {21'd0, geom_blocks});
       end
-      high_reg       <= {SBS{1'b0}};
+      below_reg      <= {SBS{1'b0}};
+      next_reg       <= {SBS{1'b0}};
+      above_reg      <= {SBS{1'b0}};
       free_count_reg <= pool_size;
       mean_reg       <= {`BFT_ECOUNT_W{1'b0}};
+      mean_next_reg  <= {{`BFT_ECOUNT_W{1'b0}}, 1'b1};
       mean_acc_reg   <= 27'd0;
     end else begin
+      if (refile) begin
+        below_reg[swp_sb_reg]   <= swp_class_reg == E_BELOW;
+        at_mean_reg[swp_sb_reg] <= swp_class_reg == E_MEAN;
+        next_reg[swp_sb_reg]    <= swp_class_reg == E_NEXT;
+        above_reg[swp_sb_reg]   <= swp_class_reg == E_ABOVE;
+      end
       if (picked) begin
-        if (use_high) high_reg[pick_sb] <= 1'b0;
-        else low_reg[pick_sb] <= 1'b0;
+        below_reg[pick_sb]   <= 1'b0;
+        at_mean_reg[pick_sb] <= 1'b0;
+        next_reg[pick_sb]    <= 1'b0;
+        above_reg[pick_sb]   <= 1'b0;
       end
       if (ret_valid) begin
-        if (ret_high) high_reg[ret_sb] <= 1'b1;
-        else low_reg[ret_sb] <= 1'b1;
+        below_reg[ret_sb]   <= ret_class == E_BELOW;
+        at_mean_reg[ret_sb] <= ret_class == E_MEAN;
+        next_reg[ret_sb]    <= ret_class == E_NEXT;
+        above_reg[ret_sb]   <= ret_class == E_ABOVE;
       end
       if (ld_valid) begin
-        low_reg[ld_sb]  <= ld_free && !ld_high;
-        high_reg[ld_sb] <= ld_free && ld_high;
+        below_reg[ld_sb]   <= ld_free && (ld_class == E_BELOW);
+        at_mean_reg[ld_sb] <= ld_free && (ld_class == E_MEAN);
+        next_reg[ld_sb]    <= ld_free && (ld_class == E_NEXT);
+        above_reg[ld_sb]   <= ld_free && (ld_class == E_ABOVE);
       end
       free_count_reg <= free_count_reg + free_up - free_down;
       mean_acc_reg   <= mean_acc_reg + acc_add - (acc_wrap ? {16'd0, pool_size} : 27'd0);
-      if (acc_wrap && mean_reg != {`BFT_ECOUNT_W{1'b1}}) mean_reg <= mean_reg + 16'd1;
+      if (acc_wrap && mean_reg != {`BFT_ECOUNT_W{1'b1}}) begin
+        mean_reg      <= mean_reg + 16'd1;
+        mean_next_reg <= mean_next_reg + 17'd1;
+      end
     end
   end
 

@@ -1,10 +1,11 @@
 // Superblock table: one 112-bit row per superblock in a two-port RAM, updated by a
-// read-modify-write pipeline that takes one operation a cycle. The row is read in the issue
-// cycle, lands in stage one and is modified and written in stage two. An operation that
-// follows another on the same superblock within two cycles takes the newer row from stage
-// two or from the row just written instead of the stale RAM data. Rows never written since
-// reset or the last format read as their format value, held as a 1,024-bit live mask.
-// Stage three presents each written row with its old value to the victim index.
+// read-modify-write pipeline that takes one operation a cycle. An operation is registered in
+// stage zero, which reads the row, so the RAM address comes from a flop and not from the
+// arbitration. The row lands in stage one and is modified and written in stage two. An
+// operation that follows another on the same superblock within two cycles takes the newer
+// row from stage two or from the row just written instead of the stale RAM data. Rows never
+// written since reset or the last format read as their format value, held as a 1,024-bit
+// live mask. Stage three presents each written row with its old value to the victim index.
 `include "bft_defs.vh"
 `include "bft_sbt_defs.vh"
 
@@ -42,6 +43,11 @@ module bft_sbt_table #(
 
   reg  [       SBS-1:0] live_reg;
 
+  reg                   s0_valid_reg;
+  reg  [`BFT_STO_W-1:0] s0_op_reg;
+  reg  [ `BFT_SB_W-1:0] s0_sb_reg;
+  reg  [`BFT_STA_W-1:0] s0_arg_reg;
+
   reg                   s1_valid_reg;
   reg  [`BFT_STO_W-1:0] s1_op_reg;
   reg  [ `BFT_SB_W-1:0] s1_sb_reg;
@@ -71,8 +77,8 @@ module bft_sbt_table #(
       .DEPTH(SBS)
   ) u_rows (
       .clk    (clk),
-      .rd_en  (op_valid),
-      .rd_addr(op_sb),
+      .rd_en  (s0_valid_reg),
+      .rd_addr(s0_sb_reg),
       .rd_data(ram_row),
       .wr_en  (s2_write),
       .wr_addr(s2_sb_reg),
@@ -202,12 +208,14 @@ module bft_sbt_table #(
   // -------------------------------------------------------------------------
   always @(posedge clk) begin
     if (!rst_n) begin
+      s0_valid_reg <= 1'b0;
       s1_valid_reg <= 1'b0;
       s2_valid_reg <= 1'b0;
       s3_valid_reg <= 1'b0;
       live_reg     <= {SBS{1'b0}};
     end else begin
-      s1_valid_reg <= op_valid;
+      s0_valid_reg <= op_valid;
+      s1_valid_reg <= s0_valid_reg;
       s2_valid_reg <= s1_valid_reg;
       s3_valid_reg <= s2_write;
       if (fmt_clear) live_reg <= {SBS{1'b0}};
@@ -216,9 +224,12 @@ module bft_sbt_table #(
   end
 
   always @(posedge clk) begin
-    s1_op_reg  <= op_code;
-    s1_sb_reg  <= op_sb;
-    s1_arg_reg <= op_arg;
+    s0_op_reg  <= op_code;
+    s0_sb_reg  <= op_sb;
+    s0_arg_reg <= op_arg;
+    s1_op_reg  <= s0_op_reg;
+    s1_sb_reg  <= s0_sb_reg;
+    s1_arg_reg <= s0_arg_reg;
     s2_op_reg  <= s1_op_reg;
     s2_sb_reg  <= s1_sb_reg;
     s2_arg_reg <= s1_arg_reg;
@@ -239,6 +250,6 @@ module bft_sbt_table #(
   assign wb_sb     = s3_sb_reg;
   assign wb_old    = s3_old_reg;
   assign wb_new    = s3_row_reg;
-  assign busy      = s1_valid_reg || s2_valid_reg || s3_valid_reg;
+  assign busy      = s0_valid_reg || s1_valid_reg || s2_valid_reg || s3_valid_reg;
 
 endmodule

@@ -179,9 +179,9 @@ module bft_sbt_vix (
       .count  (move_count)
   );
 
-  // Each operation in the table pipeline, the registered move, the held move and the one
-  // being issued may each add one to the queue.
-  assign room          = move_count <= 4'd2;
+  // Each of the four operations in the table pipeline, the registered move, the held move and
+  // the one being issued may each add one to the queue.
+  assign room          = move_count <= 4'd1;
   assign move_overflow = hold_flush && !move_in_ready;
   wire moves_pending = in_valid_reg || hold_valid_reg || move_valid;
 

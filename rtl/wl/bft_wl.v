@@ -190,14 +190,17 @@ module bft_wl (
   end
 
   // -------------------------------------------------------------------------
-  // Rate timer: no nomination until it has run down
+  // Rate timer: no nomination until it has run down. A nomination that bft_sbt
+  // refuses moved nothing, so it gives the timer back.
   // -------------------------------------------------------------------------
   reg  [23:0] rate_reg;
   wire        nominate;
+  wire        refused;
 
   always @(posedge clk) begin
     if (!rst_n) rate_reg <= 24'd0;
     else if (nominate) rate_reg <= reg_wl_rate;
+    else if (refused) rate_reg <= 24'd0;
     else if (rate_reg != 24'd0) rate_reg <= rate_reg - 24'd1;
   end
 
@@ -280,6 +283,7 @@ module bft_wl (
   // a drained superblock moves the pointer on; one that was not taken is looked at again
   wire req_back = req_busy_reg && wlv_done;
   wire drain_back = req_back && req_drain_reg;
+  assign refused = req_back && !req_drain_reg && !wlv_taken;
   wire walk_step = walk_skip || (drain_back && wlv_taken);
 
   assign nominate = !req_busy_reg && (drain_state_reg == D_IDLE) && cfg_io_enable &&

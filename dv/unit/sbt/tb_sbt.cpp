@@ -1673,6 +1673,52 @@ void test_sld_rcnt() {
   report("sld_rcnt", strf("(%u closed superblocks loaded and chosen)", chosen));
 }
 
+// Free-pool order by erase count: superblocks loaded free with spread erase counts; once a sweep
+// pass has refiled them, host takes come from the lowest class against the mean (below it, at it,
+// one above, further above) and cold takes from the highest
+void test_wear_order() {
+  Geometry g;
+  g.blocks = 24;
+  Env e(g, 79);
+  e.format();
+  uint64_t sum = 0;
+  for (unsigned sb = 1; sb < g.blocks; sb++) {
+    unsigned ec = unsigned(e.rng() % 13);
+    sum += ec;
+    e.ldq.push_back({sb, kFree, ec, false, false, 0});
+  }
+  e.drain_counts();
+  unsigned mean = unsigned(sum / (g.blocks - 1));
+  auto wear_class = [&](unsigned ec) { return ec < mean ? 0u : ec == mean ? 1u : ec == mean + 1 ? 2u : 3u; };
+  // two whole sweep passes, so every loaded superblock has been refiled against the final mean
+  e.run(int(2 * 8 * g.blocks + 64));
+  unsigned host = 0, cold = 0;
+  while (!e.m.free.empty() && g_fail.empty()) {
+    bool want_cold = (host + cold) % 3 == 2;
+    unsigned lo = 3, hi = 0;
+    for (unsigned sb : e.m.free) {
+      lo = std::min(lo, wear_class(e.m.ecount[sb]));
+      hi = std::max(hi, wear_class(e.m.ecount[sb]));
+    }
+    e.take_class = want_cold ? kGc : kHost;
+    e.take_cold = want_cold;
+    e.take_on = true;
+    size_t before = e.got.size();
+    if (!e.wait([&] { return e.got.size() > before; }, 3000)) {
+      fail("take never answered");
+      break;
+    }
+    unsigned sb = e.got.back(), c = wear_class(e.m.ecount[sb]);
+    if (c != (want_cold ? hi : lo))
+      fail(strf("%s take got superblock %u with %u erases (class %u), classes %u to %u free, mean %u",
+                want_cold ? "cold" : "host", sb, e.m.ecount[sb], c, lo, hi, mean));
+    (want_cold ? cold : host)++;
+  }
+  e.take_cold = false;
+  e.audit("wear_order");
+  report("wear_order", strf("(%u host and %u cold takes, mean %u)", host, cold, mean));
+}
+
 // bft_gc's bad-map read port
 void test_gbad() {
   Geometry g;
@@ -1995,6 +2041,7 @@ int main(int argc, char** argv) {
   if (want("take_beside_gc_erase")) test_take_beside_gc_erase();
   if (want("floors")) test_floors();
   if (want("sld_rcnt")) test_sld_rcnt();
+  if (want("wear_order")) test_wear_order();
   if (want("gbad")) test_gbad();
   if (want("reset_victims")) test_reset_victims();
   if (want("index_burst")) test_index_burst();

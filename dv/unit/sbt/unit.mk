@@ -9,6 +9,8 @@ SBT_SRCS  := rtl/common/bft_fifo.v rtl/common/bft_rr_arb.v rtl/common/bft_ffs.v 
              rtl/sbt/bft_sbt_gce.v rtl/sbt/bft_sbt.v
 SBT_SVA   := dv/sva/bft_hs_check.sv dv/sva/bft_fifo_check.sv dv/sva/bft_common_bind.sv \
              dv/sva/bft_sbt_check.sv dv/sva/bft_sched_check.sv dv/sva/bft_sbt_sched_bind.sv
+SBT_SVA += dv/sva/bft_formal_id_owner_check.sv dv/sva/bft_formal_id_owner_bind.sv \
+	dv/sva/bft_formal_victim_bound_check.sv dv/sva/bft_formal_victim_bound_bind.sv
 
 .PHONY: unit-sbt
 unit-sbt: $(SBT_BUILD)/Vbft_sbt

@@ -271,6 +271,9 @@ class Tb {
           if (pending_taken) model.step();
         } else if (pending_taken) {
           expect_events[kEvMove]++;
+        } else {
+          // a refused nomination gives the rate timer back
+          last_rate = 0;
         }
         model.busy = false;
         model.busy_drain = false;
