@@ -8,8 +8,20 @@ sby_file=$dir/$proof.sby
 tasks=$(sed -n '/^\[tasks\]/,/^\[/p' "$sby_file" | grep -v '^\[' | grep -v '^$')
 tasks=${tasks:-prove}
 
+# value of an option or engine line, task-specific lines first
+setting() {
+  local section=$1 key=$2 task=$3
+  local lines
+  lines=$(sed -n "/^\[$section\]/,/^\[/p" "$sby_file" | grep -v '^\[' | grep -v '^$')
+  local line
+  line=$(echo "$lines" | grep -E "^$task: ${key}" | head -1)
+  [ -n "$line" ] || line=$(echo "$lines" | grep -vE '^[a-z_]+: ' | grep -E "^${key}" | head -1)
+  echo "$line" | sed "s/^$task: //"
+}
+
 start=$(date +%s)
 verdict=PASS
+summary=""
 for task in $tasks; do
   task_arg=$task
   grep -q '^\[tasks\]' "$sby_file" || task_arg=
@@ -20,17 +32,29 @@ for task in $tasks; do
     verdict=FAIL
     echo "formal: $proof task $task returned ${status:-no status}, see $out/${proof}_$task.log"
   fi
+
+  engine=$(setting engines '' "$task")
+  mode=$(setting options 'mode ' "$task" | awk '{print $2}')
+  depth=$(setting options 'depth ' "$task" | awk '{print $2}')
+  case "$mode" in
+    prove)
+      if echo "$engine" | grep -q pdr; then
+        bound="unbounded (pdr)"
+      else
+        bound="unbounded (k-induction, k=${depth:-20})"
+      fi
+      ;;
+    cover) bound="cover, depth ${depth:-20}" ;;
+    *) bound="bounded, depth ${depth:-20}" ;;
+  esac
+  [ -n "$summary" ] && summary="$summary; "
+  if [ -n "$task_arg" ]; then
+    summary="$summary$task: $engine $bound"
+  else
+    summary="$summary$engine $bound"
+  fi
 done
 seconds=$(($(date +%s) - start))
 
-engine=$(sed -n '/^\[engines\]/,/^\[/p' "$sby_file" | grep -v '^\[' | grep -v '^$' | head -1 |
-  sed 's/^[a-z]*: //')
-mode=$(grep -E '^(prove: )?mode ' "$sby_file" | head -1 | awk '{print $NF}')
-depth=$(grep -E '^(prove: )?depth ' "$sby_file" | head -1 | awk '{print $NF}')
-if [ "$mode" = "prove" ]; then
-  bound="unbounded (k-induction, k=$depth)"
-else
-  bound="bounded, depth $depth"
-fi
-echo "formal: $proof $verdict $engine $bound ${seconds}s"
+echo "formal: $proof $verdict $summary ${seconds}s"
 [ "$verdict" = "PASS" ]
