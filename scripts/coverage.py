@@ -22,6 +22,7 @@ CHECKER_UNIT = {
     "rpl_walk": "jrnl",
     "formal_mapc": "mapc",
     "formal_cfg": "cfg",
+    "take": "sbt",
 }
 
 

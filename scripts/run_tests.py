@@ -162,7 +162,8 @@ def main():
             try:
                 with open(log, "w") as out:
                     code = subprocess.run(["make", "--no-print-directory", "sim", "SIM_DIR=" + args.sim_dir,
-                                           "SIM_JOBS=%d" % got], stdout=out, stderr=subprocess.STDOUT).returncode
+                                           "SIM_JOBS=%d" % got,
+                                           "SIM_COV=%d" % int(args.coverage)], stdout=out, stderr=subprocess.STDOUT).returncode
             finally:
                 run.slots.give(got)
             if code != 0 or not os.path.exists(sim_bin):

@@ -1,4 +1,5 @@
 // bressay_sim: command line of the Bressay-FTL testbench
+#include <algorithm>
 #include <chrono>
 #include <cstdlib>
 #include <cstring>
@@ -44,7 +45,8 @@ void usage() {
       "  --ns-units N, --user-capacity N, --group-timeout N, --bad-blocks N, --blocks N,\n"
       "  --flush-every N, --t-prog N, --t-read N, --t-erase N, --t-xfer N, --no-audit, --tag NAME,\n"
       "  --model-only             with --report wa, run the GC model alone\n"
-      "  --fast-nand              tR 500, tPROG 2,000, tBERS 5,000 and a 16-cycle transfer\n");
+      "  --fast-nand              tR 500, tPROG 2,000, tBERS 5,000 and a 16-cycle transfer\n"
+      "  --quick-nand             tR 100, tPROG 400, tBERS 1,000 and a 4-cycle transfer\n");
 }
 
 uint64_t num(const char* s) { return strtoull(s, nullptr, 0); }
@@ -124,6 +126,13 @@ int main(int argc, char** argv) {
       o.timing.t_erase = 5000;
       o.timing.t_xfer = 16;
     }
+    else if (a == "--quick-nand") {
+      // A twentieth of the default times, still slower than the block's own pipeline
+      o.timing.t_read = 100;
+      o.timing.t_prog = 400;
+      o.timing.t_erase = 1000;
+      o.timing.t_xfer = 4;
+    }
     else if (a == "--boot-wait") o.boot_wait = unsigned(num(val()));
     else if (a == "--model-only") model_only = true;
     else if (a == "--tag") g_target = val();
@@ -147,11 +156,16 @@ int main(int argc, char** argv) {
     fprintf(stderr, "bressay_sim: --geom must be small or default\n");
     return 2;
   }
-  bool ns_given = false, cap_given = false;
+  bool ns_given = false, cap_given = false, watchdog_given = false;
   for (int i = 1; i < argc; i++) {
     ns_given |= !strcmp(argv[i], "--ns-units");
     cap_given |= !strcmp(argv[i], "--user-capacity");
+    watchdog_given |= !strcmp(argv[i], "--max-cycles");
   }
+  // A power-cut run lasts about a REPLAY (up to a million cycles at the default NAND times) and a
+  // gap per cut, so its watchdog scales with the cuts
+  if (o.test.empty() && !watchdog_given && (o.powercuts || o.reconfig_every))
+    o.max_cycles = std::max<uint64_t>(o.max_cycles, (o.powercuts + 1) * (1500000 + 2 * o.cut_every) + 2 * o.run_cycles);
   bool wa_run = false;
   for (auto& r : o.report) wa_run |= r == "wa";
   if (wa_run && !ns_given && !cap_given) {
@@ -161,8 +175,9 @@ int main(int argc, char** argv) {
   } else if (o.geom == "default" && !cap_given) {
     o.user_capacity = 0x100000;
   } else if ((o.reconfig_every || o.powercuts) && !cap_given) {
-    // Room for namespaces of their own extent each, all below the extents a root covers
-    o.user_capacity = 0x800000;
+    // As large as the capacity rule allows at every GC_TUNE the run sends
+    Geometry g;
+    o.user_capacity = reconfig_capacity(g);
   }
   if ((o.reconfig_every || o.powercuts) && o.test.empty() && o.workload != "mixed70") {
     fprintf(stderr, "bressay_sim: --reconfig-every and --powercuts run the mixed70 workload\n");

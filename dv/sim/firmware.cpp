@@ -1,4 +1,6 @@
 // Firmware model: APB programming, config queue and debug window
+#include <algorithm>
+
 #include "bft_regs.h"
 #include "harness.h"
 
@@ -104,7 +106,10 @@ CfgPtr Firmware::cfg_post(unsigned op, unsigned ns, uint32_t a0, uint32_t a1, ui
   c->t_post = env_.cycle;
   unsigned low = a0 & 0xFF, high = (a0 >> 8) & 0xFF, reserve = (a0 >> 16) & 0xFF;
   if (op == kCfgStreamMap) c->expect = a0 < 16 && a1 < 4 ? kCfgsOk : kCfgsBadArg;
-  if (op == kCfgGcTune) c->expect = a1 <= 1 && reserve < low && low < high ? kCfgsOk : kCfgsBadArg;
+  if (op == kCfgGcTune) {
+    c->expect = a1 <= 1 && reserve < low && low < high ? kCfgsOk : kCfgsBadArg;
+    if (c->expect == kCfgsOk && limit_for(a0) < env_.opt.user_capacity) c->expect = kCfgsNoCapacity;
+  }
   if (op == kCfgCheckpoint) c->expect = kCfgsOk;
   if (op == kCfgDieRetire) c->expect = a0 >= env_.geom.dies ? kCfgsBadArg : RefModel::kUnspecified;
   if (op > kCfgReplay) c->expect = kCfgsBadOp;
@@ -278,6 +283,12 @@ void Firmware::bring_up(bool create_ns, bool recover) {
   env_.host.enabled = true;
   env_.extent_map.clear();
   if (recover) return;
+  // A USER_CAPACITY legal only at other levels waits for its GC_TUNE before the namespace
+  if (env_.opt.boot_gc_tune) {
+    uint64_t t = cfg(kCfgGcTune, 0, env_.opt.boot_gc_tune, env_.opt.boot_gc_policy);
+    if (cfgc_status(t) != kCfgsOk) throw TestFail(strf("GC_TUNE 0x%06x at boot completed with status %u",
+                                                       env_.opt.boot_gc_tune, cfgc_status(t)));
+  }
   unmaps_known = true;
   unmaps_expected = 0;
   unmapping.clear();
@@ -291,6 +302,31 @@ void Firmware::ns_create(unsigned ns, uint64_t units, unsigned expect) {
   if (cfgc_status(c) != expect)
     g_check.fail("cfg", strf("NS_CREATE ns %u of %llu units completed with status %u, expected %u", ns,
                              (unsigned long long)units, cfgc_status(c), expect));
+}
+
+uint64_t capacity_limit(const Geometry& g, unsigned dies_in_service, unsigned bad_blocks, unsigned mj_reclaim,
+                        unsigned low, unsigned high, unsigned reserve) {
+  (void)low;
+  int64_t k = int64_t(dies_in_service) * g.planes;
+  int64_t n = k * g.pages * 4;
+  int64_t d = n - g.pages;
+  int64_t gain = n / 16;
+  int64_t pool = int64_t(g.blocks) - 1;
+  int64_t u = (pool * k - int64_t(bad_blocks)) * g.pages * 4 - pool * g.pages;
+  int64_t h = std::max<int64_t>({int64_t(high), int64_t(reserve) + 3, 5});
+  int64_t held = 10 + int64_t(mj_reclaim) + h;
+  int64_t data = pool - held;
+  if (data <= 0) return 0;
+  int64_t limit = u - held * d - data * gain;
+  return limit > 0 ? uint64_t(limit) : 0;
+}
+
+uint64_t Firmware::limit_for(uint32_t tune) const {
+  unsigned bad = 0;
+  for (auto& b : env_.nand.factory_bad_list())
+    if (b[2] > 0 && b[2] < env_.geom.blocks && b[0] < env_.geom.dies) bad++;
+  return capacity_limit(env_.geom, env_.geom.dies - dies_retired, bad, BFT_REG_MJ_RECLAIM_RESET, tune & 0xFF,
+                        (tune >> 8) & 0xFF, (tune >> 16) & 0xFF);
 }
 
 void Firmware::clean_all() {

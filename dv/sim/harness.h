@@ -61,8 +61,15 @@ struct Options {
   unsigned boot_wait = 0;
   bool log_ports = false;  // cycles between s_cfg_ready and the first APB access
   bool audit = true;
+  uint32_t boot_gc_tune = 0;     // GC_TUNE word sent after REPLAY and before NS_CREATE, 0 for none
+  unsigned boot_gc_policy = 0;
   NandTiming timing;
 };
+
+// Capacity limit of the interface specification (Capacity rule) for a geometry, the dies in
+// service, the bad blocks of the pool superblocks, MJ_RECLAIM and the GC_TUNE levels
+uint64_t capacity_limit(const Geometry& g, unsigned dies_in_service, unsigned bad_blocks, unsigned mj_reclaim,
+                        unsigned low, unsigned high, unsigned reserve);
 
 // One host command and what the host learns about it
 struct Cmd {
@@ -229,6 +236,10 @@ class Firmware {
     uint32_t valid, state, unclean, erases, bad;
   };
   SbEntry sb_entry(unsigned sb);
+
+  // Capacity limit of the levels of a GC_TUNE word, with the dies retired so far
+  uint64_t limit_for(uint32_t tune) const;
+  unsigned dies_retired = 0;
 
   uint32_t l2p_base = 0x0010000;  // bits 39:12
   uint32_t pad_handle = 0xBFFF0000u;

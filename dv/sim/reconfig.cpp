@@ -141,6 +141,9 @@ void ReconfigRun::cut_and_recover(Env& e) {
     }
   }
   if (g_check.failed()) throw TestFail(g_check.first());
+  // The invariants after every recovery, not only at the end of the run
+  e.audit(strf("after cut %llu", (unsigned long long)e.cuts));
+  if (g_check.failed()) throw TestFail(g_check.first());
   next_cut_plan(e);
 }
 
@@ -245,6 +248,10 @@ void ReconfigRun::report(Env& e, const std::string& target) const {
 }
 
 // Commit cycles of every operation that completed OK, and UNSUPPORTED ones named
+uint64_t reconfig_capacity(const Geometry& g) {
+  return capacity_limit(g, g.dies, 0, BFT_REG_MJ_RECLAIM_RESET, 13, 22, 6) & ~uint64_t(0xFFF);
+}
+
 std::vector<std::string> commit_faults(const Env& e, uint64_t limit) {
   std::vector<std::string> out;
   for (auto& c : e.fw.done_ops) {

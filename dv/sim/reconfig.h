@@ -56,6 +56,10 @@ class ReconfigRun {
 
 CfgPtr random_config(Env& e, Rng& rng, bool checkpoint);
 std::vector<std::string> commit_faults(const Env& e, uint64_t limit);
+
+// USER_CAPACITY of the runs: the capacity limit at the highest GC_TUNE level that random_config
+// sends (high 22), so that every GC_TUNE it sends is legal
+uint64_t reconfig_capacity(const Geometry& g);
 std::string op_label(unsigned op);
 
 }  // namespace bft

@@ -318,6 +318,7 @@ void GcModel::collect() {
       }
     }
     if (victim < 0) return;
+    victims_++;
     std::vector<uint32_t> live;
     for (uint32_t l : contents_[victim])
       if (l != ~0u) live.push_back(l);
@@ -334,6 +335,7 @@ void GcModel::collect() {
 void GcModel::host_write(uint32_t lba) {
   host_units_++;
   program(lba, false);
+  free_sum_ += free_.size();
 }
 
 }  // namespace bft

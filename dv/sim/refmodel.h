@@ -136,6 +136,9 @@ class GcModel {
   void mark() {
     mark_host_ = host_units_;
     mark_nand_ = nand_units_;
+    mark_relocated_ = relocated_;
+    mark_victims_ = victims_;
+    mark_free_sum_ = free_sum_;
   }
   double wa_since_mark() const {
     return host_units_ > mark_host_ ? double(nand_units_ - mark_nand_) / double(host_units_ - mark_host_) : 0;
@@ -144,6 +147,12 @@ class GcModel {
   uint64_t nand_units() const { return nand_units_; }
   uint64_t relocated() const { return relocated_; }
   unsigned usable_sbs() const { return unsigned(cap_.size()) - 1; }
+  // Since the mark: victims, units relocated and the mean free superblocks seen by a host write
+  uint64_t victims_since_mark() const { return victims_ - mark_victims_; }
+  uint64_t relocated_since_mark() const { return relocated_ - mark_relocated_; }
+  double mean_free_since_mark() const {
+    return host_units_ > mark_host_ ? double(free_sum_ - mark_free_sum_) / double(host_units_ - mark_host_) : 0;
+  }
 
  private:
   void program(uint32_t lba, bool gc);
@@ -160,6 +169,8 @@ class GcModel {
   unsigned host_fill_ = 0, gc_fill_ = 0;
   uint64_t host_units_ = 0, nand_units_ = 0, relocated_ = 0, clock_ = 0;
   uint64_t mark_host_ = 0, mark_nand_ = 0;
+  uint64_t victims_ = 0, free_sum_ = 0;
+  uint64_t mark_relocated_ = 0, mark_victims_ = 0, mark_free_sum_ = 0;
 };
 
 }  // namespace bft

@@ -22,13 +22,17 @@ uint64_t counter(Env& e, uint32_t off, const char* name) {
   return (uint64_t(hi) << 32) | lo;
 }
 
-void small_pool(Env& e, uint64_t ns_units, unsigned pages) {
-  e.opt.blocks = 16;
-  e.geom.blocks = 16;
+uint64_t small_pool(Env& e, unsigned pages, unsigned retire_dies, unsigned bad_blocks) {
+  e.opt.blocks = kPoolBlocks;
+  e.geom.blocks = kPoolBlocks;
   e.geom.pages = pages;
   e.nand.set_geometry(e.geom);
-  e.opt.user_capacity = ns_units;
-  e.opt.ns_units = ns_units;
+  uint64_t cap = capacity_limit(e.geom, e.geom.dies - retire_dies, bad_blocks, BFT_REG_MJ_RECLAIM_RESET, kTightLow,
+                                kTightHigh, kTightReserve);
+  e.opt.user_capacity = cap;
+  e.opt.ns_units = cap;
+  e.opt.boot_gc_tune = tune_word(kTightLow, kTightHigh, kTightReserve);
+  return cap;
 }
 
 uint32_t tune_word(unsigned low, unsigned high, unsigned reserve) { return low | (high << 8) | (reserve << 16); }

@@ -14,9 +14,13 @@ void require(bool cond, const std::string& msg);
 uint32_t reg(Env& e, uint32_t addr, const char* name);
 uint64_t counter(Env& e, uint32_t off, const char* name);
 
-// A geometry of 15 data superblocks of 512 units (128 with two pages), so GC runs after a few
-// thousand writes
-void small_pool(Env& e, uint64_t ns_units = 0x1000, unsigned pages = 4);
+// The tightest legal pool: 19 pool superblocks of 512 units (256 with two pages), GC_TUNE low 4,
+// high 5, reserve 2 sent at boot, and namespace 1 as large as the capacity rule allows, exactly
+// the minimum spare. With retire_dies, room is kept for that many DIE_RETIREs; with bad_blocks, for
+// that many grown bad blocks. Returns the capacity.
+constexpr unsigned kPoolBlocks = 20;
+constexpr unsigned kTightLow = 4, kTightHigh = 5, kTightReserve = 2;
+uint64_t small_pool(Env& e, unsigned pages = 4, unsigned retire_dies = 0, unsigned bad_blocks = 0);
 
 uint32_t tune_word(unsigned low, unsigned high, unsigned reserve);
 void gc_tune(Env& e, unsigned low, unsigned high, unsigned reserve, unsigned policy = 0);

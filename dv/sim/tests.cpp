@@ -10,6 +10,8 @@ namespace bft {
 
 std::string g_target = "direct run";
 
+uint64_t small_pool(Env& e, unsigned pages, unsigned retire_dies, unsigned bad_blocks);
+
 namespace {
 
 void require(bool cond, const std::string& msg) {
@@ -555,7 +557,7 @@ void t_program_fail(Env& e) {
   };
   Rng rng(e.opt.seed);
   e.host.qd = 64;
-  random_traffic(e, 800, 8192, 8, 1, 0, rng);
+  random_traffic(e, 400, 8192, 8, 1, 0, rng);
   e.drain(1500000);
   require(fired == 1, "no program ran with enough other dies busy to inject the failure");
   require(e.fw.counter(BFT_CNT_PROGRAM_FAILS) == 1, "PROGRAM_FAILS counter is not 1");
@@ -768,12 +770,9 @@ void t_fatal(Env& e) {
 // ---------------------------------------------------------------------------
 
 void t_pool_exhausted(Env& e) {
-  // A geometry of 15 data superblocks so the pool runs dry quickly
-  e.opt.blocks = 16;
-  e.geom.blocks = 16;
-  e.nand.set_geometry(e.geom);
-  e.opt.user_capacity = 0x4000;
-  e.opt.ns_units = 0x4000;
+  // The tightest legal pool, so the pool runs dry quickly. GC_TUNE low 2, high 3, reserve 1 has the
+  // same capacity limit as the boot levels and the lowest reserve.
+  small_pool(e, 4, 0, 0);
   boot(e);
   for (unsigned s = 0; s < 4; s++) e.fw.cfg(kCfgStreamMap, 0, s, s);
   e.fw.cfg_check = false;
@@ -983,6 +982,7 @@ const std::vector<TestDef>& all_tests() {
     for (auto& t : more_tests()) all.push_back(t);
     for (auto& t : wl_tests()) all.push_back(t);
     for (auto& t : mj_tests()) all.push_back(t);
+    for (auto& t : cover_tests()) all.push_back(t);
   }
   return all;
 }

@@ -77,6 +77,17 @@ void fill_random(Env& e, uint64_t units, Rng& rng, unsigned streams = 1, unsigne
   }
 }
 
+// Random writes until GC has relocated a unit. At the tightest capacity the superblocks held out of
+// the data pool start free, so GC starts only after about four fills of the namespace.
+void fill_to_gc(Env& e, Rng& rng, unsigned streams = 1, unsigned flush_pct = 0) {
+  uint64_t limit = 12 * e.ref.ns_size(1), n = 0;
+  while (e.nand.stats.units_gc == 0) {
+    require(n < limit, strf("GC relocated nothing in %llu random writes", (unsigned long long)n));
+    fill_random(e, 128, rng, streams, flush_pct);
+    n += 128;
+  }
+}
+
 // Cut now and recover, with REPLAY itself cut after replay_cut cycles if non-zero
 void cut_recover(Env& e, const std::string& label, uint64_t replay_cut = 0) {
   e.power_cut();
@@ -104,6 +115,13 @@ void run_cut(Env& e, const std::string& label, const std::function<void()>& body
   cut_recover(e, label);
 }
 
+// 256 pages per block, so that a namespace of more than one extent (2^20 units) is legal under the
+// capacity rule: 0x300000 units against a limit of 3,168,256 at the reset GC_TUNE
+void wide_geometry(Env& e) {
+  e.geom.pages = 256;
+  e.nand.set_geometry(e.geom);
+}
+
 uint64_t token_lba_latest(Env& e, const Data& d, unsigned& ns, uint32_t& lba) {
   const TokenInfo* ti = d.kind == Data::kToken ? e.ref.token_info(d.token) : nullptr;
   if (!ti) return 0;
@@ -121,7 +139,6 @@ uint64_t token_lba_latest(Env& e, const Data& d, unsigned& ns, uint32_t& lba) {
 void t_gc_race(Env& e) {
   small_pool(e);
   boot(e);
-  gc_tune(e, 5, 7, 3);
   Rng rng(e.opt.seed);
   e.host.qd = 64;
   unsigned after_read[2] = {0, 0}, after_program[2] = {0, 0};
@@ -150,9 +167,14 @@ void t_gc_race(Env& e) {
       }
     }
   };
-  fill_random(e, e.ref.ns_size(1), rng);
+  fill_to_gc(e, rng);
+  // Armed for two fills, and on until every race order has occurred twice
   arm = true;
-  fill_random(e, e.ref.ns_size(1), rng);
+  fill_random(e, 2 * e.ref.ns_size(1), rng);
+  for (uint64_t n = 0; n < 10 * e.ref.ns_size(1); n += 256) {
+    if (after_read[0] >= 2 && after_read[1] >= 2 && after_program[0] >= 2 && after_program[1] >= 2) break;
+    fill_random(e, 256, rng);
+  }
   arm = false;
   e.on_nand_op = nullptr;
   e.drain(2000000);
@@ -168,7 +190,6 @@ void t_gc_race(Env& e) {
 void t_gc_program_fail(Env& e) {
   small_pool(e);
   boot(e);
-  gc_tune(e, 5, 7, 3);
   Rng rng(e.opt.seed);
   e.host.qd = 64;
   int failed_sb = -1;
@@ -189,7 +210,8 @@ void t_gc_program_fail(Env& e) {
   };
   fill_random(e, e.ref.ns_size(1) / 2, rng, 1, 1);
   require(failed_sb >= 0, "no program ran with enough dies busy to inject the failure");
-  fill_random(e, e.ref.ns_size(1) * 2, rng, 1, 1);
+  fill_to_gc(e, rng, 1, 1);
+  fill_random(e, e.ref.ns_size(1), rng, 1, 1);
   e.drain(2000000);
   e.faults.program_hook = nullptr;
   e.on_nand_op = nullptr;
@@ -201,11 +223,11 @@ void t_gc_program_fail(Env& e) {
 void t_gc_checkpoint(Env& e) {
   small_pool(e);
   boot(e);
-  gc_tune(e, 5, 7, 3);
   Rng rng(e.opt.seed);
   e.host.qd = 48;
   std::vector<CfgPtr> rounds;
   uint64_t size = e.ref.ns_size(1);
+  fill_to_gc(e, rng, 2, 2);
   for (int phase = 0; phase < 6; phase++) {
     rounds.push_back(e.fw.cfg_post(kCfgCheckpoint));
     fill_random(e, size / 3, rng, 2, 2);
@@ -228,16 +250,33 @@ void t_gc_checkpoint(Env& e) {
 void t_gc_tune_traffic(Env& e) {
   small_pool(e);
   boot(e);
-  gc_tune(e, 5, 7, 3);
   Rng rng(e.opt.seed);
   e.host.qd = 64;
+  fill_to_gc(e, rng);
+  // At the tightest capacity only levels with a high level of 5 are legal; one GC_TUNE above it
+  // must be refused with the configuration unchanged
   for (int i = 0; i < 6; i++) {
-    unsigned reserve = 2 + unsigned(rng.below(2));
-    unsigned low = reserve + 1 + unsigned(rng.below(3));
-    CfgPtr c = e.fw.cfg_post(kCfgGcTune, 0, tune_word(low, low + 1 + unsigned(rng.below(3)), reserve), i & 1);
+    unsigned reserve = 1 + unsigned(rng.below(2));
+    unsigned low = reserve + 1 + unsigned(rng.below(4 - reserve));
+    unsigned high = low + 1 + unsigned(rng.below(5 - low));
+    bool refused = i == 3;
+    if (refused) {
+      reserve = 3;
+      low = 5;
+      high = 7;
+    }
+    uint32_t epoch0 = e.fw.read(BFT_REG_CFG_EPOCH);
+    CfgPtr c = e.fw.cfg_post(kCfgGcTune, 0, tune_word(low, high, reserve), i & 1);
     fill_random(e, e.ref.ns_size(1) / 3, rng);
     e.fw.poll_completions();
-    require(c->done && c->status() == kCfgsOk, strf("GC_TUNE %d did not complete OK under traffic", i));
+    unsigned want = refused ? kCfgsNoCapacity : kCfgsOk;
+    require(c->done && c->status() == want, strf("GC_TUNE %d (low %u, high %u, reserve %u) completed with status %u "
+                                                 "under traffic, expected %u",
+                                                 i, low, high, reserve, c->done ? c->status() : 99u, want));
+    if (refused) {
+      require(e.fw.read(BFT_REG_CFG_EPOCH) == epoch0, "a GC_TUNE refused by the capacity rule advanced the epoch");
+      continue;
+    }
     require(c->t_done - c->t_accept <= 50000,
             strf("GC_TUNE took %llu cycles to commit", (unsigned long long)(c->t_done - c->t_accept)));
   }
@@ -252,10 +291,13 @@ void t_dr01_pacing_stop(Env& e) {
   e.opt.group_timeout = BFT_REG_GROUP_TIMEOUT_MASK;
   boot(e);
   for (unsigned s = 0; s < 4; s++) e.fw.cfg(kCfgStreamMap, 0, s, s);
-  gc_tune(e, 4, 5, 3);
   Rng rng(e.opt.seed);
   e.host.qd = 64;
+  fill_to_gc(e, rng, 4);
   fill_random(e, 2 * e.ref.ns_size(1), rng, 4);
+  // With the group timeout off, the last partial groups wait for a FLUSH once the writes stop
+  auto f = e.host.flush();
+  e.wait_done(f, 800000);
   e.drain(2000000);
   e.audit("end");
 }
@@ -265,7 +307,6 @@ void t_dr01_pacing_stop(Env& e) {
 void t_dr05_held_relocation(Env& e) {
   small_pool(e);
   boot(e);
-  gc_tune(e, 5, 7, 3);
   Rng rng(e.opt.seed);
   e.host.qd = 64;
   int victim = -1;
@@ -284,7 +325,7 @@ void t_dr05_held_relocation(Env& e) {
     if (victim < 0 && gc_read(e, op)) victim = int(op.pua.block);
     if (op.kind == kNkErase && int(op.pua.block) == victim && held && now < hold_until) early_erase = true;
   };
-  fill_random(e, e.ref.ns_size(1) * 3 / 2, rng);
+  fill_to_gc(e, rng);
   require(held && victim >= 0, "GC never relocated a unit");
   // Overwrite everything still live in the victim
   std::vector<uint32_t> live;
@@ -312,8 +353,7 @@ void t_dr17_reserve_streams(Env& e) {
   boot(e);
   e.fw.cfg(kCfgStreamMap, 0, 0, 0);
   e.fw.cfg(kCfgStreamMap, 0, 1, 1);
-  const unsigned reserve = 3;
-  gc_tune(e, 5, 7, reserve);
+  const unsigned reserve = kTightReserve;
   Rng rng(e.opt.seed);
   e.host.qd = 64;
   uint64_t t0 = e.cycle;
@@ -334,7 +374,6 @@ void t_dr17_reserve_streams(Env& e) {
 void t_dr18_fail_queued(Env& e) {
   small_pool(e);
   boot(e);
-  gc_tune(e, 5, 7, 3);
   Rng rng(e.opt.seed);
   e.host.qd = 64;
   int sb = -1;
@@ -372,7 +411,7 @@ void t_dr18_fail_queued(Env& e) {
 
 // Every config operation in turn under mixed traffic aimed at the namespace edges
 void t_reconfig_traffic(Env& e) {
-  e.opt.user_capacity = 0x800000;
+  e.opt.user_capacity = reconfig_capacity(e.geom);
   boot(e);
   ReconfigPlan p;
   p.reconfig_every = 12000;
@@ -419,7 +458,7 @@ void t_shrink_inflight(Env& e) {
 
 // Delete with reads and TRIMs of the namespace in flight; a new namespace of the same number reads ZERO
 void t_delete_inflight(Env& e) {
-  e.opt.user_capacity = 0x300000;
+  e.opt.user_capacity = 0x30000;
   boot(e);
   e.fw.ns_create(2, 0x10000);
   e.host.qd = 64;
@@ -456,7 +495,7 @@ void t_delete_inflight(Env& e) {
 
 // Several operations queued back to back without waiting
 void t_cfg_back_to_back(Env& e) {
-  e.opt.user_capacity = 0x300000;
+  e.opt.user_capacity = 0x30000;
   boot(e);
   uint32_t epoch0 = e.fw.read(BFT_REG_CFG_EPOCH);
   std::vector<CfgPtr> ops = {
@@ -513,7 +552,6 @@ void t_cfg_backpressure(Env& e) {
 
 // Every config completion status, with the configuration unchanged by each error
 void t_cfg_errors(Env& e) {
-  e.opt.user_capacity = 0x40000;
   boot(e);
   e.fw.cfg_check = false;
   uint32_t epoch0 = e.fw.read(BFT_REG_CFG_EPOCH);
@@ -537,6 +575,7 @@ void t_cfg_errors(Env& e) {
       {kCfgGcTune, 0, tune_word(9, 5, 4), 0, kCfgsBadArg, "GC_TUNE with low above high"},
       {kCfgGcTune, 0, tune_word(5, 9, 5), 0, kCfgsBadArg, "GC_TUNE with reserve equal to low"},
       {kCfgGcTune, 0, tune_word(5, 9, 4), 2, kCfgsBadArg, "GC_TUNE with policy 2"},
+      {kCfgGcTune, 0, tune_word(10, 48, 4), 0, kCfgsNoCapacity, "GC_TUNE whose high level breaks the capacity rule"},
       {kCfgStreamMap, 0, 16, 0, kCfgsBadArg, "STREAM_MAP of stream 16"},
       {kCfgStreamMap, 0, 1, 4, kCfgsBadArg, "STREAM_MAP to open superblock 4"},
       {kCfgReplay, 0, 0, 0, kCfgsBadState, "REPLAY with I/O enabled"},
@@ -558,11 +597,12 @@ void t_cfg_errors(Env& e) {
 
 // Commits while reads keep every die busy, erases run and pacing holds writes (DR-07, DR-15)
 void t_commit_busy(Env& e) {
-  small_pool(e, 0x1000, 4);
-  e.opt.user_capacity = 0x300000;
+  // Namespace 1 leaves room for the namespace 2 that the run creates. The pool sits at the GC
+  // levels after the fill, so erases and pacing are active during the commits.
+  uint64_t cap = small_pool(e);
+  e.opt.ns_units = cap - 0x100;
   boot(e);
-  // GC runs from early on, so erases and pacing are active during the commits
-  gc_tune(e, 10, 12, 3);
+  const uint32_t hot = uint32_t(e.opt.ns_units) - 0x200;
   Rng rng(e.opt.seed);
   e.host.qd = 128;
   fill_random(e, e.ref.ns_size(1), rng);
@@ -570,7 +610,7 @@ void t_commit_busy(Env& e) {
   const unsigned seq[] = {kCfgNsCreate, kCfgNsResize, kCfgGcTune, kCfgNsResize, kCfgNsDelete};
   for (unsigned op : seq) {
     CfgPtr c;
-    if (op == kCfgNsCreate) c = e.fw.cfg_post(op, 2, 0x2000);
+    if (op == kCfgNsCreate) c = e.fw.cfg_post(op, 2, 0x100);
     if (op == kCfgNsResize && ops.size() >= 2) {
       // A resize behind an unreleased shrink waits in the queue by design; that wait is not the commit
       uint64_t t0 = e.cycle;
@@ -579,14 +619,14 @@ void t_commit_busy(Env& e) {
         e.run(2000);
       }
     }
-    if (op == kCfgNsResize) c = e.fw.cfg_post(op, 1, ops.size() < 2 ? 0xC00 : 0xE00);
-    if (op == kCfgGcTune) c = e.fw.cfg_post(op, 0, tune_word(10, 12, 3), 1);
+    if (op == kCfgNsResize) c = e.fw.cfg_post(op, 1, ops.size() < 2 ? hot : hot + 0x100);
+    if (op == kCfgGcTune) c = e.fw.cfg_post(op, 0, tune_word(kTightLow, kTightHigh, kTightReserve), 1);
     if (op == kCfgNsDelete) c = e.fw.cfg_post(op, 2);
     ops.push_back(c);
     uint64_t t0 = e.cycle;
     while (!c->done) {
       if (e.host.pending() == 0 && e.host.in_flight() < e.host.qd) {
-        uint32_t l = uint32_t(rng.below(0xC00));
+        uint32_t l = uint32_t(rng.below(hot));
         if (rng.percent(70))
           e.host.read(1, l, 1);
         else
@@ -610,6 +650,7 @@ void t_commit_busy(Env& e) {
 
 // No map-set record of the grown range comes before the grow's CONFIG record in the journal
 void t_epoch_record_order(Env& e) {
+  wide_geometry(e);
   e.opt.user_capacity = 0x300000;
   boot(e);
   e.fw.ns_create(2, 0x100000);
@@ -676,6 +717,7 @@ void write_flush(Env& e, unsigned ns, uint32_t lba, uint32_t n, unsigned rounds,
 
 // Cut during NS_RESIZE with new-epoch writes and FLUSH in flight; after REPLAY, NS_CREATE reads ZERO (DR-12)
 void t_dr12_resize_cut(Env& e) {
+  wide_geometry(e);
   e.opt.user_capacity = 0x300000;
   boot(e);
   Rng rng(e.opt.seed);
@@ -851,6 +893,7 @@ void t_dr02_ckpt_copy(Env& e) {
 
 // Shrink inside one extent then grow: the regrown range reads ZERO, with and without a cut (DR-21)
 void t_dr21_shrink_grow(Env& e) {
+  wide_geometry(e);
   e.opt.user_capacity = 0x300000;
   boot(e);
   Rng rng(e.opt.seed);
@@ -880,6 +923,160 @@ void t_powercut_rand(Env& e) {
   run.run(e);
   e.audit("end");
   run.report(e, "test-top");
+}
+
+// ---------------------------------------------------------------------------
+// Capacity rule
+// ---------------------------------------------------------------------------
+
+// Configurations that break the capacity rule: REPLAY completes and IO_ENABLE reads 1, but
+// HOST_ENABLE, CAP_STATUS.USER_OVER and the CAP_USER interrupt hold the host off, and NS_CREATE and
+// the GC_TUNEs complete NO_CAPACITY with the epoch unchanged. These are the pools of 15 superblocks
+// and the user capacities that the small-pool and namespace tests used before the rule.
+void t_cap_refusal(Env& outer) {
+  struct Case {
+    unsigned blocks, pages;
+    std::vector<uint32_t> capacities;
+    std::vector<uint32_t> tunes;
+    bool reopen;  // then a legal USER_CAPACITY opens s_cmd
+  };
+  const Case cases[] = {
+      {16, 4, {0x1000, 0x800, 0xC00, 0x300000},
+       {tune_word(5, 7, 3), tune_word(4, 5, 3), tune_word(10, 12, 3), tune_word(4, 5, 2)}, false},
+      {16, 2, {0x600}, {tune_word(5, 7, 3), tune_word(4, 5, 2)}, false},
+      {16, 16, {0x4000}, {tune_word(2, 3, 1), tune_word(8, 12, 3)}, false},
+      {128, 16, {0x800000, 0x300000, 0x40000}, {tune_word(4, 5, 2)}, true},
+  };
+  for (const Case& k : cases) {
+    Options o = outer.opt;
+    o.blocks = k.blocks;
+    o.user_capacity = k.capacities[0];
+    Env e(o);
+    e.geom.pages = k.pages;
+    e.nand.set_geometry(e.geom);
+    e.fw.cfg_check = false;
+    e.fw.reset_apply(16);
+    e.fw.bring_up(false);
+    std::string where = strf("%u blocks, %u pages", k.blocks, k.pages);
+    uint32_t io = reg(e, BFT_REG_IO_ENABLE, "IO_ENABLE");
+    require(io == BFT_IO_ENABLE_IO, strf("%s, USER_CAPACITY 0x%x: IO_ENABLE reads 0x%x after REPLAY, expected I/O "
+                                         "enabled and HOST_ENABLE clear",
+                                         where.c_str(), k.capacities[0], io));
+    uint32_t epoch0 = reg(e, BFT_REG_CFG_EPOCH, "CFG_EPOCH");
+    Cmd probe;
+    probe.opc = kOpcRead;
+    probe.lenient = true;
+    CmdPtr held = e.host.submit(probe);
+    for (uint32_t cap : k.capacities) {
+      uint64_t limit = e.fw.limit_for(tune_word(8, 12, 3));
+      e.opt.user_capacity = cap;
+      e.fw.write(BFT_REG_USER_CAPACITY, cap);
+      e.run(600);
+      uint32_t st = reg(e, BFT_REG_CAP_STATUS, "CAP_STATUS");
+      uint32_t lim = reg(e, BFT_REG_CAP_LIMIT, "CAP_LIMIT");
+      require((st & BFT_CAP_VALID) && (st & BFT_CAP_USER_OVER),
+              strf("%s, USER_CAPACITY 0x%x above a limit of %llu: CAP_STATUS reads 0x%x", where.c_str(), cap,
+                   (unsigned long long)limit, st));
+      require(lim == limit, strf("%s: CAP_LIMIT reads %u, the capacity rule gives %llu", where.c_str(), lim,
+                                 (unsigned long long)limit));
+      require(reg(e, BFT_REG_IRQ_STATUS, "IRQ_STATUS") & BFT_IRQ_CAP_USER,
+              strf("%s, USER_CAPACITY 0x%x: no CAP_USER interrupt", where.c_str(), cap));
+      require(!(reg(e, BFT_REG_IO_ENABLE, "IO_ENABLE") & BFT_IO_ENABLE_HOST),
+              strf("%s, USER_CAPACITY 0x%x: HOST_ENABLE is set", where.c_str(), cap));
+      unsigned c = Firmware::cfgc_status(e.fw.cfg(kCfgNsCreate, 1, cap));
+      require(c == kCfgsNoCapacity, strf("%s: NS_CREATE of 0x%x units with USER_CAPACITY 0x%x above the limit "
+                                         "completed with status %u, expected NO_CAPACITY",
+                                         where.c_str(), cap, cap, c));
+      for (uint32_t t : k.tunes) {
+        unsigned want = e.fw.limit_for(t) < cap ? kCfgsNoCapacity : kCfgsOk;
+        unsigned g = Firmware::cfgc_status(e.fw.cfg(kCfgGcTune, 0, t, 0));
+        require(g == want, strf("%s, USER_CAPACITY 0x%x: GC_TUNE 0x%06x completed with status %u, expected %u",
+                                where.c_str(), cap, t, g, want));
+        require(want == kCfgsNoCapacity, strf("%s: GC_TUNE 0x%06x would make USER_CAPACITY 0x%x legal", where.c_str(),
+                                              t, cap));
+      }
+      require(!held->accepted, strf("%s, USER_CAPACITY 0x%x: s_cmd accepted a command", where.c_str(), cap));
+    }
+    require(reg(e, BFT_REG_CFG_EPOCH, "CFG_EPOCH") == epoch0,
+            strf("%s: a refused operation advanced the epoch", where.c_str()));
+    require(reg(e, BFT_REG_ACTIVE_UNITS, "ACTIVE_UNITS") == 0, strf("%s: ACTIVE_UNITS is not 0", where.c_str()));
+    if (k.reopen) {
+      // A legal value opens s_cmd; the READ held until then finds no namespace
+      e.opt.user_capacity = 0x20000;
+      e.fw.write(BFT_REG_USER_CAPACITY, 0x20000);
+      e.run_until([&] { return held->done; }, 2000, "the held READ once USER_CAPACITY is legal");
+      require(held->status == kStNsInactive, strf("the held READ completed with status %u", held->status));
+      require(reg(e, BFT_REG_IO_ENABLE, "IO_ENABLE") == (BFT_IO_ENABLE_IO | BFT_IO_ENABLE_HOST),
+              "HOST_ENABLE is clear with a legal USER_CAPACITY");
+      e.fw.cfg_check = true;
+      e.fw.ns_create(1, 0x20000);
+      e.host.write(1, 0x1FFFF, 1);
+      e.drain();
+      e.audit("legal capacity");
+    }
+    g_check.note(strf("%s: every refusal as the capacity rule gives", where.c_str()));
+  }
+  g_check.set_cycle(&outer.cycle);
+}
+
+// ---------------------------------------------------------------------------
+// Default geometry
+// ---------------------------------------------------------------------------
+
+// The default geometry of 64 dies, 4 planes, 1,024 blocks and 2,304 pages. WRITEs, READs, TRIMs and
+// FLUSHes go to LBAs spread over a namespace of one extent. A namespace of the whole user capacity
+// would need its 2^31 map entries filled with UNMAPPED before it commits, about 250 million cycles,
+// so this test takes one extent.
+void t_default_geometry(Env& e) {
+  e.geom.dies = 64;
+  e.geom.planes = 4;
+  e.geom.blocks = 1024;
+  e.geom.pages = 2304;
+  e.nand.set_geometry(e.geom);
+  e.opt.user_capacity = 0x100000;
+  e.opt.ns_units = e.opt.user_capacity;
+  boot(e);
+  require(reg(e, BFT_REG_GEOM_PAGES, "GEOM_PAGES") == 2304, "GEOM_PAGES does not hold 2,304");
+  Rng rng(e.opt.seed);
+  e.host.qd = 64;
+  const uint32_t size = uint32_t(e.ref.ns_size(1));
+
+  // Spread over the range: both ends, every 1/64 of it and random LBAs
+  std::vector<uint32_t> lbas = {0, 1, size - 1, size - 2, size / 2, 0x7FFFF, 0x80000};
+  for (unsigned i = 0; i < 64; i++) lbas.push_back(uint32_t((uint64_t(size) * i) / 64 + rng.below(size / 64)));
+  for (uint32_t l : lbas) e.host.write(1, std::min(l, size - 8), 8, unsigned(rng.below(4)));
+  auto f = e.host.flush();
+  e.wait_done(f, 2000000);
+  for (uint32_t l : lbas) e.host.read(1, std::min(l, size - 8), 8);
+  e.drain(2000000);
+  for (unsigned i = 0; i < 16; i++) e.host.trim(1, lbas[rng.below(lbas.size())] & ~7u, 4);
+  for (unsigned i = 0; i < 200; i++) {
+    uint32_t l = uint32_t(rng.below(size - 4));
+    if (rng.percent(50))
+      e.host.write(1, l, 1 + uint32_t(rng.below(4)), unsigned(rng.below(4)));
+    else
+      e.host.read(1, l, 1 + uint32_t(rng.below(4)));
+  }
+  f = e.host.flush();
+  e.wait_done(f, 2000000);
+  for (uint32_t l : lbas) e.host.read(1, std::min(l, size - 8), 8);
+  e.drain(2000000);
+
+  // Widest fields: the positions that the map holds for the data written
+  uint64_t base = uint64_t(e.fw.l2p_base) << 12;
+  e.fw.clean_all();
+  unsigned top_die = 0, top_page = 0, top_block = 0;
+  for (uint32_t l : lbas)
+    for (uint32_t i = 0; i < 8; i++) {
+      uint32_t v = e.ddr.read32(base + 4ull * (std::min(l, size - 8) + i));
+      if (v == kMapUnmapped || map_is_special(v)) continue;
+      Pua p = Pua::decode(v);
+      top_die = std::max(top_die, p.die);
+      top_page = std::max(top_page, p.page);
+      top_block = std::max(top_block, p.block);
+    }
+  g_check.note(strf("highest die %u, block %u and page %u in the map", top_die, top_block, top_page));
+  e.audit("end");
 }
 
 // ---------------------------------------------------------------------------
@@ -946,17 +1143,23 @@ void m_throughput_mixed(Env& e) {
 // small pool and keeps GC busy with 10% of the commands; the READs go to a second namespace that is
 // never written, 90% of them in 512 hot segments, so the map cache and not NAND sets the pace.
 void m_throughput_gc(Env& e) {
-  small_pool(e, 0x4000, 16);
-  e.opt.user_capacity = 0x200000;
+  // 39 pool superblocks of 16 pages at the tightest GC_TUNE: a limit of 43,792 units, of which the
+  // READ namespace takes 0x9000 (512 hot segments and 64 cold ones)
+  small_pool(e, 16);
+  e.opt.blocks = e.geom.blocks = 40;
+  e.nand.set_geometry(e.geom);
+  e.opt.user_capacity = capacity_limit(e.geom, e.geom.dies, 0, BFT_REG_MJ_RECLAIM_RESET, kTightLow, kTightHigh,
+                                       kTightReserve);
+  const uint32_t read_units = 0x9000;
+  e.opt.ns_units = e.opt.user_capacity - read_units;
   e.opt.ddr_latency = 220;
   e.ddr.set_latency(220);
   boot(e);
-  e.fw.ns_create(2, 0x80000);
-  gc_tune(e, 8, 12, 3);
+  e.fw.ns_create(2, read_units);
   Rng rng(e.opt.seed);
   e.host.qd = 128;
   fill_random(e, e.ref.ns_size(1) * 3 / 2, rng);
-  const uint32_t hot = 512, cold = uint32_t(0x80000 / 64) - hot;
+  const uint32_t hot = 512, cold = read_units / 64 - hot;
   for (uint32_t s = 0; s < hot; s++) e.host.read(2, s * 64, 1);
   e.drain(2000000);
   uint64_t units_gc0 = e.nand.stats.units_gc, rb0 = e.ddr.stats.rbeats, t0 = e.cycle, a0 = e.host.stats.accepted;
@@ -1000,7 +1203,7 @@ void m_reconfig(Env& e) {
   size_t base_n = 0;
   {
     Env b(base_opt);
-    b.opt.user_capacity = 0x800000;
+    b.opt.user_capacity = reconfig_capacity(b.geom);
     boot(b);
     ReconfigPlan p;
     p.cycles = cycles;
@@ -1013,7 +1216,7 @@ void m_reconfig(Env& e) {
     base_n = lat.size();
   }
   g_check.set_cycle(&e.cycle);
-  e.opt.user_capacity = 0x800000;
+  e.opt.user_capacity = reconfig_capacity(e.geom);
   boot(e);
   ReconfigPlan p;
   p.cycles = cycles;
@@ -1079,6 +1282,10 @@ const std::vector<TestDef>& more_tests() {
       {"dr21_shrink_grow", "grow after shrink reads ZERO, with and without a cut", t_dr21_shrink_grow},
       {"powercut_rand_1", "three random power cuts with commits under mixed traffic", t_powercut_rand},
       {"powercut_rand_2", "three random power cuts with commits under mixed traffic (second seed)", t_powercut_rand},
+      {"cap_refusal", "configurations past the capacity rule: no host I/O, NS_CREATE and GC_TUNE refused",
+       t_cap_refusal},
+      {"default_geometry", "64 dies, 1,024 blocks, 2,304 pages: I/O over the whole range, widest fields",
+       t_default_geometry},
       {"measure_throughput_write", "translated WRITEs per cycle at 90% hits", m_throughput_write},
       {"measure_throughput_mixed", "translated mixed 70/30 commands per cycle at 90% hits", m_throughput_mixed},
       {"measure_throughput_gc", "translated commands per cycle while GC relocates", m_throughput_gc},

@@ -263,9 +263,8 @@ void cut_recover(Env& e, const std::string& label) {
 // superblocks, then rounds with the host stopped: the MAPJ superblocks must come down to the reclaim
 // limit, oldest first, without the free pool ever running dry
 void t_mj_reclaim_rounds(Env& e) {
-  small_pool(e, 0x800);
+  small_pool(e);
   boot(e);
-  gc_tune(e, 5, 7, 3);
   unsigned limit = reclaim_limit(e);
   Rng rng(e.opt.seed);
   e.host.qd = 32;
@@ -303,9 +302,8 @@ void t_mj_reclaim_rounds(Env& e) {
 // As above, then power cuts at random points of the rounds that follow each host stop. Every flushed
 // write must come back and the audit must pass after each REPLAY.
 void t_mj_reclaim_cut(Env& e) {
-  small_pool(e, 0x800);
+  small_pool(e);
   boot(e);
-  gc_tune(e, 5, 7, 3);
   Rng rng(e.opt.seed);
   e.host.qd = 32;
   MjWatch mj;
@@ -351,17 +349,17 @@ void t_mj_reclaim_cut(Env& e) {
 // GC goes quiet
 // ---------------------------------------------------------------------------
 
-// Two fills of random overwrites with GC running, then the host stops. NAND and GC must go quiet
-// within kBound cycles: no NAND transfer and no new GC victim for kWindow cycles. At --fast-nand a
-// victim of 512 units relocates in about 100,000 cycles, so 3,000,000 cycles allow the pool to climb
-// from the reserve past the high watermark several times over. The window is far above the group
-// timeout (16,384), the longest a partial group can wait.
+// Random overwrites until GC runs and one fill more, then the host stops. NAND and GC must go
+// quiet within kBound cycles: no NAND transfer and no new GC victim for kWindow cycles. A victim of
+// 512 units relocates in about 50 program times, so the window covers several victims and at least
+// four group timeouts (16,384 cycles, the longest a partial group can wait), and the bound allows
+// the pool to climb from the reserve past the high level several times over.
 void t_gc_idle_quiet(Env& e) {
-  const uint64_t kBound = 3000000, kWindow = 300000, kSample = 8192;
-  small_pool(e, 0x1000);
+  const uint64_t kWindow = std::max<uint64_t>(4 * 16384, 150 * e.opt.timing.t_prog), kBound = 10 * kWindow;
+  const uint64_t kSample = 8192;
+  small_pool(e);
   boot(e);
-  const unsigned low = 5, high = 7, reserve = 3;
-  gc_tune(e, low, high, reserve);
+  const unsigned low = kTightLow, high = kTightHigh;
   Rng rng(e.opt.seed);
   e.host.qd = 64;
 
@@ -379,7 +377,10 @@ void t_gc_idle_quiet(Env& e) {
   uint64_t size = e.ref.ns_size(1), written = 0;
   Stall stall;
   stall.start(e);
-  while (written < 2 * size) {
+  // Until GC has relocated, then one more fill
+  uint64_t goal = 2 * size;
+  while (written < goal) {
+    if (e.nand.stats.units_gc == 0) goal = written + size;
     if (!e.host.pending() && e.host.in_flight() < e.host.qd) {
       e.host.write(1, uint32_t(rng.below(size)), 1);
       written++;
@@ -430,7 +431,7 @@ void t_gc_idle_quiet(Env& e) {
 // later journal unit land on other dies; a FLUSH; a power cut before the drain ends. REPLAY must walk
 // past the erased position on the retired die, keep every flushed write and keep the die retired.
 void t_dr19_retire_walk_cut(Env& e) {
-  small_pool(e, 0xC00);
+  small_pool(e, 4, 1);
   boot(e);
   Rng rng(e.opt.seed);
   e.host.qd = 32;

@@ -46,14 +46,17 @@ std::string sbt_dump(Env& e) {
   return s;
 }
 
-// Status of a DIE_RETIRE: NO_CAPACITY when fewer than two dies would be left or the user capacity
-// exceeds the raw units of the dies left
+// Status of a DIE_RETIRE: NO_CAPACITY when fewer than two dies would be left, the user capacity
+// exceeds the raw units of the dies left, or it breaks the capacity rule with the die retired
 unsigned retire_expect(Env& e, unsigned die, uint64_t retired, bool drain_running) {
   if (die >= e.geom.dies) return kCfgsBadArg;
   if ((retired >> die) & 1) return kCfgsBadState;
   unsigned left = e.geom.dies - unsigned(__builtin_popcountll(retired)) - 1;
   uint64_t raw_left = uint64_t(left) * e.geom.planes * e.geom.blocks * e.geom.pages * 4;
-  if (left < 2 || e.opt.user_capacity > raw_left) return kCfgsNoCapacity;
+  uint32_t tune = e.fw.gc_tune_arg0 ? uint32_t(e.fw.gc_tune_arg0) : tune_word(8, 12, 3);
+  uint64_t limit = capacity_limit(e.geom, left, 0, BFT_REG_MJ_RECLAIM_RESET, tune & 0xFF, (tune >> 8) & 0xFF,
+                                  (tune >> 16) & 0xFF);
+  if (left < 2 || e.opt.user_capacity > raw_left || e.opt.user_capacity > limit) return kCfgsNoCapacity;
   return drain_running ? kCfgsBusy : kCfgsOk;
 }
 
@@ -237,9 +240,8 @@ Wear nand_wear(Env& e) {
 // Two pages per block make superblocks of 256 units, so the hot ones climb fast.
 void t_wl_static_skew(Env& e) {
   const unsigned kThreshold = 4, kMargin = 4, kRate = 20000;
-  small_pool(e, 0x600, 2);
+  small_pool(e, 2);
   boot(e);
-  gc_tune(e, 5, 7, 3);
   uint32_t ctrl = reg(e, BFT_REG_WL_CTRL, "WL_CTRL");
   require((ctrl & 0xFFFF) == 64 && ((ctrl >> 16) & 1), strf("WL_CTRL resets to 0x%08x, expected threshold 64 and "
                                                              "enable",
@@ -252,14 +254,17 @@ void t_wl_static_skew(Env& e) {
 
   Rng rng(e.opt.seed);
   e.host.qd = 48;
-  const uint32_t cold = 0x300, size = uint32_t(e.ref.ns_size(1));
+  const uint32_t size = uint32_t(e.ref.ns_size(1)), cold = size / 2;
   fill_once(e, 0, cold);
 
   // Hot rewrites, sampled every 512 units
   unsigned worst = 0, samples = 0;
   uint64_t units = 0, next_sample = 512, target = 24000;
   uint64_t last_units = e.host.stats.units_written, last_move = e.cycle;
-  while (units < target) {
+  // The run stops once the hottest superblock has the erases that a run without wear leveling would
+  // need to fail; further hot writes repeat the same comparison
+  bool hot_enough = false;
+  while (units < target && !hot_enough) {
     if (!e.host.pending() && e.host.in_flight() < e.host.qd) {
       if (rng.percent(1))
         e.host.flush();
@@ -284,6 +289,7 @@ void t_wl_static_skew(Env& e) {
       unsigned spread = w.max - w.min;
       worst = std::max(worst, spread);
       samples++;
+      hot_enough = w.max >= kThreshold + kMargin + 2;
       if (spread > kThreshold + kMargin)
         g_check.fail("wear", strf("after %llu hot units the erase counts span %u to %u (superblock %d coldest), "
                                   "above threshold %u plus margin %u",
@@ -316,9 +322,9 @@ void t_wl_static_skew(Env& e) {
 // superblock and never on a root candidate. Every acknowledged write reads back, and GROWN_BAD
 // equals the distinct blocks that failed.
 void t_wl_grown_bad(Env& e) {
-  small_pool(e, 0xC00);
+  // Room for every failure the run injects, so the grown bad blocks never take it below the rule
+  small_pool(e, 4, 0, 10);
   boot(e);
-  gc_tune(e, 5, 7, 3);
   Rng rng(e.opt.seed), frng(e.opt.seed * 7 + 1);
   e.host.qd = 48;
   std::set<std::array<unsigned, 3>> failed;
@@ -408,9 +414,8 @@ void dead_die_cycle(Env& e, unsigned die, DieWatch& watch, const std::string& la
 // DIE_RETIRE of die 5 under mixed traffic with GC; the die is then unreadable across a power cycle (DR-20)
 void t_dr20_retire_io(Env& e) {
   const unsigned die = 5;
-  small_pool(e, 0xC00);
+  small_pool(e, 4, 1);
   boot(e);
-  gc_tune(e, 5, 7, 3);
   Rng rng(e.opt.seed);
   e.host.qd = 48;
   fill_once(e, 0, uint32_t(e.ref.ns_size(1)));
@@ -435,9 +440,8 @@ void t_dr20_retire_io(Env& e) {
 // DIE_RETIRE of the die that holds the superblock GC is copying: it is drained twice over, and the
 // victim's erase skips the retired die
 void t_dr20_retire_victim(Env& e) {
-  small_pool(e, 0xC00);
+  small_pool(e, 4, 1);
   boot(e);
-  gc_tune(e, 5, 7, 3);
   Rng rng(e.opt.seed);
   e.host.qd = 48;
   int victim = -1;
@@ -471,7 +475,7 @@ void t_dr20_retire_victim(Env& e) {
 // DIE_RETIRE of the root candidate die that holds the newest root; the die is then unreadable
 // across a power cycle and REPLAY must find a valid root elsewhere
 void t_dr20_retire_root(Env& e) {
-  small_pool(e, 0xC00);
+  small_pool(e, 4, 1);
   boot(e);
   Rng rng(e.opt.seed);
   e.host.qd = 48;
@@ -505,9 +509,8 @@ void t_dr20_retire_root(Env& e) {
 // DIE_RETIRE completes) or the new one (die retired and its drain finished), never data loss.
 void t_dr20_retire_cut(Env& e) {
   const unsigned die = 6;
-  small_pool(e, 0xC00);
+  small_pool(e, 4, 1);
   boot(e);
-  gc_tune(e, 5, 7, 3);
   Rng rng(e.opt.seed);
   e.host.qd = 48;
   fill_once(e, 0, uint32_t(e.ref.ns_size(1)));
@@ -560,9 +563,12 @@ void t_dr20_retire_cut(Env& e) {
 
 // Every error status of DIE_RETIRE, with the configuration unchanged
 void t_wl_retire_errors(Env& e) {
-  small_pool(e, 0xC00);
-  // Capacity above what seven dies hold, so any single retire is refused
-  e.opt.user_capacity = 7 * 4 * 16 * 4 * 4 + 0x100;
+  // USER_CAPACITY at the limit of eight dies and namespace 1 at the limit of seven, so a retire is
+  // refused by the capacity rule until USER_CAPACITY is lowered
+  uint64_t seven = small_pool(e, 4, 1);
+  uint64_t eight = small_pool(e, 4, 0);
+  e.opt.ns_units = seven;
+  e.opt.user_capacity = eight;
   auto expect = [&](const char* what, unsigned st, unsigned want) {
     if (st != want) g_check.fail("cfg", strf("%s completed with status %u, expected %u", what, st, want));
   };
@@ -578,15 +584,15 @@ void t_wl_retire_errors(Env& e) {
   uint32_t epoch0 = e.fw.read(BFT_REG_CFG_EPOCH);
   expect("DIE_RETIRE of die 8 of 8", Firmware::cfgc_status(e.fw.cfg(kCfgDieRetire, 0, 8)), kCfgsBadArg);
   expect("DIE_RETIRE of die 63", Firmware::cfgc_status(e.fw.cfg(kCfgDieRetire, 0, 63)), kCfgsBadArg);
-  expect("DIE_RETIRE with the user capacity above seven dies",
+  expect("DIE_RETIRE with the user capacity above the capacity limit of seven dies",
          Firmware::cfgc_status(e.fw.cfg(kCfgDieRetire, 0, 2)), kCfgsNoCapacity);
   require(e.fw.read(BFT_REG_CFG_EPOCH) == epoch0, "a refused DIE_RETIRE advanced the epoch");
   require(retired_mask(e) == 0, "a refused DIE_RETIRE set the RETIRED mask");
 
   // Room for one retire, then the die again, a second drain while one runs
-  e.opt.user_capacity = 0xC00;
+  e.opt.user_capacity = seven;
   reg_write(e, BFT_REG_USER_CAPACITY, uint32_t(e.opt.user_capacity), "USER_CAPACITY");
-  fill_once(e, 0, 0xC00);
+  fill_once(e, 0, uint32_t(seven));
   CfgPtr first = retire_post(e, 6, 0);
   CfgPtr second = retire_post(e, 7, 0, true);
   e.run_until(

@@ -257,7 +257,7 @@ void run_wa(Env& e, const Options& o, uint64_t units) {
   uint64_t st = Firmware::cfgc_status(e.fw.cfg_wait(c->seq));
   GcModel model(wa_model_config(e, e.ref.ns_size(1)));
   uint64_t warm = e.ref.ns_size(1);
-  model_units_after(e, o.workload, units, model, warm);
+  uint64_t model_after = model_units_after(e, o.workload, units, model, warm);
   printf("REPORT wa model %.4f over %llu host units, %.4f after the first fill (%llu relocated), %u data "
          "superblocks, namespace %llu units, reserve 4, %s (%s)\n",
          model.wa(), (unsigned long long)model.host_units(), model.wa_since_mark(),
@@ -266,12 +266,46 @@ void run_wa(Env& e, const Options& o, uint64_t units) {
   if (st != kCfgsOk)
     throw TestFail(strf("WA not measurable: GC_TUNE completed with status %llu%s", (unsigned long long)st,
                         st == kCfgsUnsupported ? " (GC not built)" : ""));
+  // Superblocks that hold no host or GC data (free, taken and still empty, or map/journal), from the
+  // programs and erases the NAND model sees, sampled every 4,096 cycles over the second fill
+  std::vector<uint64_t> from_handle(e.geom.blocks, 0), from_ddr(e.geom.blocks, 0);
+  uint64_t held_sum = 0, mj_sum = 0, samples = 0;
+  bool window = false;
+  e.on_nand_op = [&](const NandOp& op, uint64_t) {
+    if (op.pua.block >= e.geom.blocks) return;
+    if (op.kind == kNkErase) {
+      from_handle[op.pua.block] = 0;
+      from_ddr[op.pua.block] = 0;
+    } else if (op.kind == kNkProgram) {
+      for (auto& r : op.refs) (r.first ? from_ddr : from_handle)[op.pua.block]++;
+    }
+  };
+  e.on_tick = [&] {
+    if (!window || (e.cycle & 4095)) return;
+    samples++;
+    for (unsigned sb = 1; sb < e.geom.blocks; sb++) {
+      if (from_handle[sb] == 0 && from_ddr[sb] == 0)
+        held_sum++;
+      else if (from_ddr[sb] > from_handle[sb]) {
+        held_sum++;
+        mj_sum++;
+      }
+    }
+  };
   Nand::Stats at;
-  uint64_t host_at = 0;
+  uint64_t host_at = 0, victims_at = 0, relocated_at = 0;
   run_workload(e, o.workload, 0, units, nullptr, warm, [&] {
     at = e.nand.stats;
     host_at = e.host.stats.units_written;
+    victims_at = e.fw.counter(BFT_CNT_GC_VICTIMS);
+    relocated_at = e.fw.counter(BFT_CNT_GC_RELOCATED);
+    window = true;
   });
+  window = false;
+  e.on_tick = nullptr;
+  e.on_nand_op = nullptr;
+  uint64_t victims_win = e.fw.counter(BFT_CNT_GC_VICTIMS) - victims_at;
+  uint64_t relocated_win = e.fw.counter(BFT_CNT_GC_RELOCATED) - relocated_at;
   if (o.audit) e.audit("end of workload");
   const Nand::Stats& s = e.nand.stats;
   double host = double(e.host.stats.units_written);
@@ -285,6 +319,20 @@ void run_wa(Env& e, const Options& o, uint64_t units) {
          wa_all, (unsigned long long)e.host.stats.units_written, wa_win, (unsigned long long)s.units_programmed,
          (unsigned long long)s.units_from_handle, (unsigned long long)s.units_gc, (unsigned long long)s.units_pad,
          (unsigned long long)s.units_journal, (unsigned long long)other_ddr, g_target.c_str());
+  uint64_t win_ddr = (s.units_from_ddr - at.units_from_ddr) - (s.units_journal - at.units_journal);
+  printf("REPORT wa window rtl host %.0f programmed %.0f relocated %llu padding %llu journal %llu checkpoint, summary "
+         "and root %llu victims %llu relocated per victim %.1f held out %.2f (map/journal %.2f) (%s)\n",
+         host_win, prog_win, (unsigned long long)(s.units_gc - at.units_gc),
+         (unsigned long long)(s.units_pad - at.units_pad), (unsigned long long)(s.units_journal - at.units_journal),
+         (unsigned long long)win_ddr, (unsigned long long)victims_win,
+         victims_win ? double(relocated_win) / double(victims_win) : 0.0,
+         samples ? double(held_sum) / double(samples) : 0.0, samples ? double(mj_sum) / double(samples) : 0.0,
+         g_target.c_str());
+  printf("REPORT wa window model host %llu relocated %llu victims %llu relocated per victim %.1f free %.2f (%s)\n",
+         (unsigned long long)model_after, (unsigned long long)model.relocated_since_mark(),
+         (unsigned long long)model.victims_since_mark(),
+         model.victims_since_mark() ? double(model.relocated_since_mark()) / double(model.victims_since_mark()) : 0.0,
+         model.mean_free_since_mark(), g_target.c_str());
   double ratio = model.wa_since_mark() > 0 ? wa_win / model.wa_since_mark() : 0;
   printf("MEASURE WA after the first fill, %s = %.4f, model %.4f, ratio %.3f, target at most 1.10 (make %s)\n", policy,
          wa_win, model.wa_since_mark(), ratio, g_target.c_str());

@@ -17,7 +17,8 @@ bind bft_cmd_in bft_cover_cmd_in_check u_cover (
     .flush_pad    (flush_pad),
     .pace_allow   (pace_allow),
     .wslot_valid  (wslot_valid),
-    .wslot_ready  (wslot_ready)
+    .wslot_ready  (wslot_ready),
+    .write_paced  (u_issue.wq_valid && u_issue.wq_clear && u_issue.wop_s_ready && !pace_allow)
 );
 
 bind bft_cmd_rpool bft_cover_rpool_check #(
@@ -106,8 +107,13 @@ bind bft_sbt bft_cover_sbt_check u_cover (
     .vic_rsp_none (vic_rsp_none),
     .vic_rsp_cold (vic_rsp_cold),
     .vzero_valid  (vzero_valid),
-    .mjrel_fire   (mjrel_valid && mjrel_ready),
-    .take_wait    (take_valid && !take_ready)
+    .mjrel_fire   (mjrel_valid && mjrel_ready)
+);
+
+bind bft_alloc_open bft_cover_take_check u_cover (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .take_held((state_reg == ST_TAKE) && !take_ready)
 );
 
 bind bft_gc bft_cover_gc_check u_cover (

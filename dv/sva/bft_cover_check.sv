@@ -17,7 +17,8 @@ module bft_cover_cmd_in_check (
     input wire                  flush_pad,
     input wire                  pace_allow,
     input wire                  wslot_valid,
-    input wire                  wslot_ready
+    input wire                  wslot_ready,
+    input wire                  write_paced
 );
 
   wire        cmd_fire = s_cmd_valid && s_cmd_ready;
@@ -76,7 +77,7 @@ module bft_cover_cmd_in_check (
   c_flush_pad :
   cover property (@(posedge clk) disable iff (!rst_n) flush_pad);
   c_pacing_holds_write :
-  cover property (@(posedge clk) disable iff (!rst_n) !pace_allow && wslot_ready);
+  cover property (@(posedge clk) disable iff (!rst_n) write_paced);
   c_slots_exhausted :
   cover property (@(posedge clk) disable iff (!rst_n) wslot_ready && !wslot_valid);
 
@@ -334,8 +335,7 @@ module bft_cover_sbt_check (
     input wire                      vic_rsp_none,
     input wire                      vic_rsp_cold,
     input wire                      vzero_valid,
-    input wire                      mjrel_fire,
-    input wire                      take_wait
+    input wire                      mjrel_fire
 );
 
   c_erase_fail :
@@ -356,9 +356,6 @@ module bft_cover_sbt_check (
   cover property (@(posedge clk) disable iff (!rst_n) vzero_valid);
   c_map_sb_reclaimed :
   cover property (@(posedge clk) disable iff (!rst_n) mjrel_fire);
-  c_take_waits :
-  cover property (@(posedge clk) disable iff (!rst_n) take_wait);
-
 endmodule
 
 // Garbage collector: victims, relocation outcomes, pacing and the rule 6 gate
@@ -713,5 +710,18 @@ module bft_cover_top_check (
   // no disable here, because the point is the reset itself
   c_reset_in_traffic :
   cover property (@(posedge clk) rst_n && writes_live ##1 !rst_n);
+
+endmodule
+
+// A take that the pool holds at its floor. The opener offers a host or GC take only while
+// take_ready is high, so the wait is seen in the opener's take state, not on the handshake.
+module bft_cover_take_check (
+    input wire clk,
+    input wire rst_n,
+    input wire take_held
+);
+
+  c_take_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) take_held);
 
 endmodule
