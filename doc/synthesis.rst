@@ -38,6 +38,62 @@ the two-port register files 128x64 and 64x64). Smaller arrays stay in flops.
 Results
 -------
 
+Unit runs on the RTL of this tree
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The units changed for timing were each synthesized alone with ``make synth
+SYNTH_TOP=<unit>``. Each figure is the worst slack before the flow's repair
+step buffers high-fanout nets, so a path that is mostly one unbuffered net is
+listed as failing here.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - before (ps)
+     - now (ps)
+     - worst path now
+   * - bft_mapc
+     - -930
+     - -151.5 (190,626 cells, 121,957 um2, 867 failing endpoints)
+     - the MSHR read by index in the select stage, the select commit, then
+       arbitration into the replay engine registers. Compare and select are
+       separate stages and a pass entry sits between select and row read
+   * - bft_wbuf
+     - -2,150.8
+     - +102.1 (48,645 cells, 94,137 um2, 320 macros)
+     - an input-to-output path, ``mres_client`` to ``tdrop_ready``
+   * - bft_gc
+     - -346.2
+     - +113.5 (53,945 cells, 17,638 um2, 38 macros)
+     - the geometry page count into the scan beat-buffer count
+   * - bft_alloc
+     - -633.8
+     - -794.2 (1,207 failing endpoints)
+     - ``u_pad/timer_zero_reg`` and the cursor registers, most paths starting
+       at the ``reg_group_timeout`` input. The group timers themselves now
+       meet timing. The last change to the zero flag was not synthesized
+   * - bft_jrnl
+     - -432.3
+     - -320.2 (50 failing endpoints)
+     - input-to-output paths from CKPT_BASE through the REPLAY walk's address
+       adders, which have 20% of the cycle
+   * - bft_cfg
+     - +68
+     - -187.4 (128 failing endpoints)
+     - the namespace select of the unmap engine into the extent snapshot RAM
+       address, whose last gate drives 32 macro pins unbuffered (1,048 ps)
+   * - bft_sbt
+     - -158.9
+     - -199.5
+     - ``take_ready``, an input-to-output path through the three pool floor
+       compares; the table RAM address now comes from a register (+443 ps)
+
+``bft_cmd_in`` was not synthesized again after its change.
+
+Runs before this tree
+~~~~~~~~~~~~~~~~~~~~~
+
 Each unit top alone, at full size:
 
 .. list-table::

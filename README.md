@@ -91,6 +91,13 @@ checkpoints. It moves addresses and buffer handles, never data.
   shrink or a delete is unmapped in the background through the trim engine,
   after every older command, and its extents are freed once that unmap is
   durable. CHECKPOINT reports its start and its root.
+- A capacity rule: the block computes the largest user capacity that lets GC
+  always make progress (held superblocks and a spare that guarantees the GC
+  gain), refuses NS_CREATE, a grow, GC_TUNE and DIE_RETIRE past it with
+  NO_CAPACITY, holds host commands off while USER_CAPACITY breaks it, and
+  write-protects WRITEs and TRIMs at a floor below it while READs go on.
+- The free pool hands superblocks out by erase count: host, hot GC and
+  map/journal streams take the least worn, the cold GC stream the most.
 - Static wear leveling from a tap on the superblock table's age sweep: when
   the erase-count spread passes a threshold, the coldest CLOSED superblock is
   named to GC as a victim, at a register-set rate. Grown bad blocks and
@@ -130,15 +137,19 @@ make lint elab test
 `make lint` runs Verilator `-Wall` and slang on the design, `make elab` has
 Yosys elaborate the whole design and fail on any latch, combinational loop,
 undriven or multiply driven net, and `make test` runs every unit testbench and
-the top-level tests and prints a closing `N passed, M failed` line. `.ci/run`
-installs what is missing and runs the test command, then `make formal`
-(SymbiYosys proofs of the relocation compare-and-swap and the epoch commit)
-and the mutants. Other targets: `make model` (Murphi models, needs the
-`rumur` package), `make mutants`, `make mutants-eqv`, `make measure` (the
-union of the `measure-*` targets, each of which fails on a crash, a missing
-figure or a missed target), `make synth` (Yosys and OpenSTA on ASAP7, see
-`doc/synthesis.rst`) and `make pnr`. The harness is run directly as, for
-example,
+the top-level list on one pool of CPU slots and prints a closing
+`N passed, M failed` line. The top-level harness counts line, branch and
+cover-point coverage, so `make coverage` afterwards only merges and reports
+what the tests left. `.ci/run` installs what is missing and runs four timed
+stages: the test command, `make coverage`, `make formal` (five SymbiYosys
+proofs, side by side) and `make mutants mutants-eqv`.
+
+Outside CI: `make model` (Murphi models, needs the `rumur` package),
+`make measure` (the union of the `measure-*` targets, each of which fails on a
+crash, a missing figure or a missed target), `make soak` (the power-cut soak
+on three seeds), `make synth` (Yosys and OpenSTA on ASAP7, see
+`doc/synthesis.rst`) and `make pnr` (the stock OpenROAD flow, unit by unit,
+see below). The harness is run directly as, for example,
 
 ```
 build/sim/bressay_sim --geom small --workload randwrite --fills 2 --seed 11 --report wa
@@ -146,7 +157,8 @@ build/sim/bressay_sim --workload mixed70 --reconfig-every 100000 --powercuts 50 
 ```
 
 Verilator 5.052, Yosys with slang, slang, SymbiYosys with yices, g++ and
-Python 3 are needed.
+Python 3 are needed, and the OpenROAD flow scripts with ASAP7 for `synth`
+and `pnr`.
 
 ## Measured results
 
