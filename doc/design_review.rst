@@ -7,7 +7,8 @@ queues, errors and resets in mid-operation) and recomputed its budgets. Every
 fault below was shown with a failing case, and the plan was fixed. The last
 column names the test or run that covers the fault, or says that none exists
 yet. Rows DR-16 to DR-21 come from a second review of the plan, and DR-22
-and DR-23 from a review of the capacity rule and host pacing.
+to DR-26 from a review of the capacity rule, the summary address and the
+split of the map-cache way compare.
 
 .. list-table::
    :header-rows: 1
@@ -215,9 +216,11 @@ and DR-23 from a review of the capacity rule and host pacing.
      - cfg/capacity_rule (creates, grows, GC_TUNE and DIE_RETIRE at and past
        the limit, status and write-protect after bad blocks and retired
        superblocks), csr/capacity, cmd_in/error_completions (WRITE_PROTECT);
-       the top-level tests of the rule are written from the interface
-       specification. Bad blocks do not reach the rule yet (the superblock
-       table has no count of them)
+       top/cap_refusal (every earlier over-capacity configuration refused
+       unchanged) and every small-pool top-level test at the tightest legal
+       pool and GC_TUNE. Bad blocks do not reach the rule in the full design
+       yet, because the superblock table has no count of them, so the
+       top-level spare-low and write-protect case is not built
    * - DR-23
      - Credits earned by GC admit a 256-unit WRITE on a stream with 16 units
        of room. A GC stream takes the last superblock above the reserve, the
@@ -230,8 +233,28 @@ and DR-23 from a review of the capacity rule and host pacing.
        WRITE that cannot enter its queue waits on s_cmd, so a held WRITE
        never keeps the old bank of a commit.
      - top/dr17_reserve_streams and top/dr01_pacing_stop at the tightest
-       legal pool, DIE_RETIRE under randwrite at the tightest legal pool;
-       cmd_in/paced_write_flip
+       legal pool, top/dr20_retire_io (DIE_RETIRE under random writes at the
+       tightest legal pool); cmd_in/paced_write_flip
+   * - DR-24
+     - A closed superblock's summary program fails, or its die is retired.
+       Its last good positions, computed from the new bad map, now fall on
+       host data, and GC parses host data as P2L, so the victim never
+       empties.
+     - critical
+     - The summary address is kept in the superblock table, the close record
+       and the table snapshot, and a failed or retired summary is written
+       again on the map/journal stream with a journaled address. Not built
+       yet: a superblock whose summary failed is collected by the map scan
+     - none yet
+   * - DR-25
+     - After a cut, GC reads the summary positions of a superblock that was
+       open at the cut, finds them erased, and either hangs or falls back to
+       a 7.5 GB map scan per victim.
+     - critical
+     - REPLAY writes the rebuilt P2L of each superblock open at the cut on
+       the map/journal stream as its summary and sets its address. Not built
+       yet: such a superblock is collected by the map scan
+     - none yet
    * - DR-26
      - With the way compare and the hit select in separate stages, a fill's
        last row lands, the line becomes valid and MSHR ``m`` is released in

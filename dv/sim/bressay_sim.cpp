@@ -168,6 +168,11 @@ int main(int argc, char** argv) {
     o.max_cycles = std::max<uint64_t>(o.max_cycles, (o.powercuts + 1) * (1500000 + 2 * o.cut_every) + 2 * o.run_cycles);
   bool wa_run = false;
   for (auto& r : o.report) wa_run |= r == "wa";
+  // The WA run's GC_TUNE goes before NS_CREATE, because the namespace is legal only at its levels
+  if (wa_run) {
+    o.boot_gc_tune = 6 | (8 << 8) | (4 << 16);
+    o.boot_gc_policy = o.gc_policy;
+  }
   if (wa_run && !ns_given && !cap_given) {
     // The product's user share of raw capacity, 7.68 TB of 9.9 TB
     uint64_t raw = o.geom == "default" ? 64ull * 4 * 1024 * 2304 * 4 : 8ull * 4 * 128 * 16 * 4;
