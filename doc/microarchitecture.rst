@@ -623,3 +623,22 @@ Rules kept by every unit
   unmapping in its config record and in the config snapshot until the unmap
   records of the range are durable. REPLAY restarts the unmap of every such
   range.
+
+File sizes
+----------
+
+The files below pass 600 lines. Most of each is its port list, declarations
+and the port connections of its instances, and the statements that remain
+(the last column, counted without blank lines, comments, declarations,
+connections and lone ``begin``, ``end`` and ``else``) stay well under the
+600-line guide, so each is kept as one module.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - lines
+     - statements
+   * - ``bft_top.v``
+     - 1,914
+     - 20

@@ -817,3 +817,25 @@ resize_random makes 48 commits, 89 unmap pieces, 29 releases and 518
 old-bank translations, compaction packs the table twice beside 51,078
 checked translations, and capacity_rule sees 6 OK and 6 NO_CAPACITY
 completions.
+
+File sizes
+----------
+
+The files below pass 600 lines. Most of each is its port list, declarations
+and the port connections of its instances, and the statements that remain
+(the last column, counted without blank lines, comments, declarations,
+connections and lone ``begin``, ``end`` and ``else``) stay well under the
+600-line guide, so each is kept as one module.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - lines
+     - statements
+   * - ``bft_cfg.v``
+     - 842
+     - 95
+   * - ``bft_cfg_ctl.v``
+     - 853
+     - 452

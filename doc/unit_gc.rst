@@ -464,3 +464,22 @@ looked up as they came, a wrong word fails the lookup compare, and a missed
 live unit leaves the victim in its drain step. A victim whose summary was
 placed before a later program failure marked another block of it bad is
 walked with the final bad map.
+
+File sizes
+----------
+
+The files below pass 600 lines. Most of each is its port list, declarations
+and the port connections of its instances, and the statements that remain
+(the last column, counted without blank lines, comments, declarations,
+connections and lone ``begin``, ``end`` and ``else``) stay well under the
+600-line guide, so each is kept as one module.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - lines
+     - statements
+   * - ``bft_gc.v``
+     - 881
+     - 265

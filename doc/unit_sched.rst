@@ -363,3 +363,22 @@ allows only reads during a suspension flags that case.
 
 ``reg_geom_dies`` is not used: the queues need no geometry, and a die past it
 never receives work.
+
+File sizes
+----------
+
+The files below pass 600 lines. Most of each is its port list, declarations
+and the port connections of its instances, and the statements that remain
+(the last column, counted without blank lines, comments, declarations,
+connections and lone ``begin``, ``end`` and ``else``) stay well under the
+600-line guide, so each is kept as one module.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - lines
+     - statements
+   * - ``bft_sched.v``
+     - 630
+     - 193

@@ -414,3 +414,22 @@ always DEC, FLIP, LAND or MISS, and that no flip reads the flip info of a slot
 in the cycle its delayed init write lands. Handshake stability on ``wslot``, ``gslot``, ``wa``, ``wa_gc``, ``wbuf_map`` and ``wcnt`` is
 checked with ``bft_hs_check``. The unit test is shared with ``bft_alloc`` and described in
 :doc:`unit_alloc`.
+
+File sizes
+----------
+
+The files below pass 600 lines. Most of each is its port list, declarations
+and the port connections of its instances, and the statements that remain
+(the last column, counted without blank lines, comments, declarations,
+connections and lone ``begin``, ``end`` and ``else``) stay well under the
+600-line guide, so each is kept as one module.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - lines
+     - statements
+   * - ``bft_wbuf.v``
+     - 933
+     - 258
