@@ -86,13 +86,13 @@ measure-latency: $(SIM_BIN)
 	$(call sim_measure,$@,--test measure_hit_latency)
 
 measure-read: $(SIM_BIN)
-	$(call sim_measure,$@,--test measure_throughput --ddr-latency 220 --user-capacity 0x80000)
+	$(call sim_measure,$@,--test measure_throughput --ddr-latency 220 --user-capacity 0x30000)
 
 measure-write: $(SIM_BIN)
-	$(call sim_measure,$@,--test measure_throughput_write --user-capacity 0x80000 $(MEASURE_SHORT_NAND))
+	$(call sim_measure,$@,--test measure_throughput_write --user-capacity 0x30000 $(MEASURE_SHORT_NAND))
 
 measure-mixed: $(SIM_BIN)
-	$(call sim_measure,$@,--test measure_throughput_mixed --user-capacity 0x80000 $(MEASURE_SHORT_NAND))
+	$(call sim_measure,$@,--test measure_throughput_mixed --user-capacity 0x30000 $(MEASURE_SHORT_NAND))
 
 measure-gc-throughput: $(SIM_BIN)
 	$(call sim_measure,$@,--test measure_throughput_gc --fast-nand --max-cycles 20000000)
