@@ -148,7 +148,7 @@ Each unit top alone, at full size:
      - +39
      - ``make synth SYNTH_TOP=bft_ddr_arb``
 
-The whole design (``make synth``) on the RTL of this tree has 1,136,289 cells
+The whole design (``make synth``) on the RTL before the unit runs above had 1,136,289 cells
 and 786 macros (716 fakeregfile_128x64, 16 fakeregfile_64x64, 44
 fakeram7_256x256, 4 fakeram7_64x256, 4 fakeram7_256x34 and 2
 fakeram7_2048x39) in 482,558 um2, with a worst slack of -1,672 ps and 11,699

@@ -866,6 +866,32 @@ that needs no coverage (the soak builds its own that way).
 target, reads the output as it comes and stops at the first failing check or
 assertion, since one is enough for a kill.
 
+One run of ``.ci/run`` of this tree on the 8-core machine, while a synthesis
+and two long simulations ran beside it, gave these stage times. Its mutant
+stage failed on two table rows that pointed at lines moved by a change that
+was later taken back; the rows were put back on their lines, and both
+mutants were then killed (row 23) or proved equivalent (row 16) alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - seconds
+   * - test (lint 19, elab 56, units and 78 top-level tests)
+     - 1,660
+   * - coverage
+     - 8
+   * - formal (mapc_cas is the longest)
+     - 357
+   * - mutants
+     - 351
+   * - total
+     - 2,376
+
+It used 227 CPU-minutes, 156 of them in the top-level list. No run on two
+cores was made. At that CPU time it would take about 115 minutes there,
+too close to the 120-minute limit, so the list must get cheaper.
+
 Coverage
 --------
 
@@ -1004,11 +1030,9 @@ point, when a run does not pass or when no figure is produced.
 Results
 ~~~~~~~
 
-The figures below are from ``make coverage`` after a ``make test`` of this
-tree, with the list as it stood then: 74 passing tests, the two known failures
-left out, and two tests that are now in ``make test-long`` stopped by their
-watchdog and left out as well. The list now also holds cap_refusal and
-default_geometry.
+The figures below are from the ``make coverage`` stage of a ``.ci/run`` of
+this tree: the 76 passing tests of the list, with the two known failures left
+out.
 
 .. list-table::
    :header-rows: 1
@@ -1023,8 +1047,8 @@ default_geometry.
      - 96.6
    * - cfg
      - 44 of 44
-     - 442 of 522
-     - 85.9
+     - 443 of 522
+     - 86.0
    * - cmd_in
      - 77 of 77
      - 352 of 356
@@ -1035,8 +1059,8 @@ default_geometry.
      - 97.9
    * - csr
      - 17 of 17
-     - 123 of 142
-     - 88.1
+     - 127 of 142
+     - 90.6
    * - ddr_arb
      - 6 of 6
      - 28 of 31
@@ -1075,10 +1099,10 @@ default_geometry.
      - 97.5
    * - total
      - 789 of 789
-     - 4,417 of 4,658
-     - 95.6
+     - 4,422 of 4,658
+     - 95.7
 
-The total is 95.6% (lines 100.0%, branches 94.8%), above the 90% target,
+The total is 95.7% (lines 100.0%, branches 94.9%), above the 90% target,
 with 16 line and branch points excluded. Of the 175 cover points, 168 were
 hit and 7 are excluded with their reasons in
 ``dv/tests/cases/coverage_exclusions.txt``. The table gives the tests that

@@ -162,59 +162,62 @@ and `pnr`.
 
 ## Measured results
 
-Small geometry, default NAND times, no backpressure, as printed by the make
-target named in each row.
+Small geometry, no backpressure, as printed by the make target named in each
+row. A row marked "earlier RTL" was measured before the timing and capacity
+changes of this tree and was not run again.
 
 | figure | measured | target | make target |
 | --- | --- | --- | --- |
-| map-cache hit to m_nand READ header, idle die | 22 cycles | at most 24 | `make measure-latency` |
-| translated READ commands, 90% hits, 220-cycle DDR | 1.15 cycles each | at most 4 | `make measure-read` |
-| translated WRITE commands, 90% hits, 220-cycle DDR, short NAND times (tPROG 200) | 2.32 cycles each | at most 4 | `make measure-write` |
-| translated mixed 70/30 commands, same conditions | 1.44 cycles each | at most 4 | `make measure-mixed` |
+| map-cache hit to m_nand READ header, idle die | 23 cycles | at most 24 | `make measure-latency` |
+| translated READ commands, 90% hits, 220-cycle DDR | 1.29 cycles each | at most 4 | `make measure-read` |
+| translated WRITE commands, 90% hits, 220-cycle DDR, tPROG 200 | 2.89 cycles each | at most 4 | `make measure-write` |
+| translated mixed 70/30 commands, same conditions | 1.64 cycles each | at most 4 | `make measure-mixed` |
 | sequential 4 KiB READs in one granule, QD 64 | 1.00 cycle each | at most 4 | `make measure-read` |
-| s_cmd to map-cache request of a READ | 6 cycles | about 6 | `make unit-cmd_in` |
-| map cache at 90% hits, 220-cycle DDR, reads only | 0.83 operations a cycle | at least 0.25 | `make unit-mapc` |
-| map cache at 90% hits, 220-cycle DDR, UPDATE and CAS only | 0.70 operations a cycle | at least 0.5 | `make unit-mapc` |
-| victim selection, idle index | 15 cycles | bounded | `make unit-sbt` |
-| summary overhead, small geometry | 0.84% of programmed units | none | `make unit-wbuf_alloc` |
-| FLUSH after 64 random writes, median | 19,452 cycles | none | `make measure-flush` |
-| journal bytes per host unit, FLUSH every 256 commands | 21.3 | none | `make measure-journal` |
-| REPLAY rebuild, small geometry (34 extents, 136 journal units) | 3.59 million cycles | none | `make unit-jrnl` |
-| GC model WA, randwrite, 2 fills, seed 11, greedy | 1.211 | reference | `make measure-wa-greedy` |
-| block WA, greedy | 1.686 over the second fill against the model's 1.422 for the same fill, 1.186 x model, on the RTL before the map/journal reclaim and the GC victim rule (missed); cost-benefit not run | at most 1.10 x model | the command of `make measure-wa-greedy`, run directly |
-| p99.9 latency rise during a commit, longest commit, mixed 70/30 | p99.9 36,237 cycles for commands accepted during commits against 98,756 in the same run without reconfiguration, so no rise; longest commit 29,378 cycles | at most 4,096 and 50,000 cycles | `make measure-reconfig` |
-| synthesis, whole design at 575 MHz, slow corner | 1,136,289 cells, 786 macros, 482,558 um2, worst slack -1,672 ps (11,699 failing endpoints) | slack 0 | `make synth` |
+| map cache at 90% hits, 220-cycle DDR: mixed, reads, UPDATE and CAS | 0.727, 0.728 and 0.679 operations a cycle | at least 0.25 and 0.5 | `make unit-mapc` |
+| victim selection, idle index | 16 cycles | bounded (80) | `make unit-sbt` |
+| capacity limit, small geometry, reset and tightest GC_TUNE | 198,016 and 211,344 units | rule of `doc/interface.rst` | `make unit-cfg` |
+| capacity limit, default geometry, same | 2,209,536,000 and 2,225,002,752 units | same | `make unit-cfg` |
+| NS_CREATE commit, small pool at its limit, QD 128 mixed traffic | 61,469 cycles (missed) | at most 50,000 | `make test` (commit_busy) |
+| GC model WA, randwrite, 2 fills, seed 11, greedy, over the second fill | 1.4217 | reference | `make measure-wa-greedy` |
+| block WA, greedy, same run | 1.6225, 1.141 x model (missed), on this tree before the erase-class pool | at most 1.10 x model | `make measure-wa-greedy` |
+| block WA, cost-benefit | not run | at most 1.10 x model | `make measure-wa-cb` |
+| p99.9 latency rise during a commit, longest commit, mixed 70/30 | no rise, longest commit 29,378 cycles (earlier RTL) | at most 4,096 and 50,000 cycles | `make measure-reconfig` |
+| line and branch coverage of the top-level list | 95.7% (lines 100%, branches 94.9%), 168 of 175 cover points hit, 7 excluded with reasons | 90%, every point hit or excluded | `make coverage` |
+| layout of `bft_ddr_arb` (4,857 cells, 413 um2) | every net routed, no DRC violation, setup/hold slack +22.9/+24.9 ps at WC and +194.1/+44.1 ps at BC | all met | `make pnr` |
+| synthesis of the whole design at 575 MHz, slow corner | not run to its end on this tree; the earlier RTL gave 1,136,289 cells, 786 macros, 482,558 um2 and -1,672 ps | slack 0 | `make synth` |
 
-The synthesis row comes from a run on the RTL of this tree, and
-`doc/synthesis.rst` has the per-unit figures and the runs before. The formal proofs (`make
-formal`) pass: the relocation compare-and-swap on the map cache's data path,
-bounded at depth 8, and the epoch commit of `bft_cfg` by k-induction
-(`doc/formal.rst`).
+`doc/synthesis.rst` gives the unit figures of this tree. The five formal
+proofs (`make formal`) pass: the relocation compare-and-swap, bounded at depth
+8; the epoch commit of `bft_cfg` by k-induction; the command order and FLUSH
+rule of `bft_cmd_in`, bounded at depth 10; ownership of the write-buffer free
+list and of the free superblock pool by k-induction; and the victim answer
+bound, bounded at depth 24 (`doc/formal.rst`).
 
-Test status (`make test`): every unit testbench passes. Of the 68 top-level
-tests, the 7 listed in `dv/tests/cases/top_known.list` are known to fail, for
-the reasons given there and below, and the others pass. The Murphi models (`make model`,
-outside CI) run clean, each in under four minutes. Every one of the 30 mutants
-has a verdict from a `make mutants` run (two proved equivalent by
-`make mutants-eqv`, one waived in `dv/mutants/waivers.md`), and every unit's
-share is in CI.
+Test status: every unit testbench passes. Of the 78 top-level tests of the CI
+list, the 2 in `dv/tests/cases/top_known.list` fail for the reasons given
+there and below, and the others pass. The 2 tests of `make test-long` are
+outside CI for their length, and both pass there (403 and 396 CPU-seconds on the harness without coverage). One `.ci/run` of this tree on the 8-core machine, with other builds running beside it, took 2,376 s: test 1,660 s, coverage 8 s, formal 357 s and mutants 351 s, using 227 CPU-minutes in all (`doc/verification.rst`, Continuous integration).
 
 ## Known issues
 
 | item | reason |
 | --- | --- |
-| GC stalls host writes at the pool floors with four streams and after a drain | on the small test pool (15 superblocks of 508 data units, a 4,096-unit namespace) `dr01_pacing_stop` (four host streams open) and three of the `dr20_retire_*` tests after a die is drained stall with FREE_SBS 0 to 3. With four streams the dead units sit in the open host superblocks while the closed ones are nearly full, and one stream short of room stops the in-order write queue for every stream; per-stream admission would need a write queue per stream. After a drain the closed superblocks hold about as many valid units as a seven-die layout has positions, so victims free little (`dv/tests/known_failures.txt` has each case) |
-| three DIE_RETIRE top tests end in pool-floor stalls | the operation, its drain and its completion work (`wl_retire_errors`, `dr19_retire_walk_cut`), and `dr20_retire_victim` passes whole, the die made unreadable across a power cycle included. In `dr20_retire_root` the drain of the root die completes and, with the die made unreadable, REPLAY recovers every flushed write, before host writes stall at the pool floors; `dr20_retire_io` and `dr20_retire_cut` stall before the die is made unreadable. One earlier run showed the newest root on the retired die during a CHECKPOINT after the drain |
-| NS_RESIZE commit over 50,000 cycles in `commit_busy` | 113,278 cycles: about 58,800 wait for the bank sync behind an older-epoch WRITE held in the command front end while pacing stops writes, and about 54,400 for the config record to become durable, of which about 33,000 pass with nothing made durable. Holding `s_cmd_ready` for a WRITE while the write queue has no credit would remove the first part |
-| static wear leveling too slow in `wl_static_skew` | the hot writes complete, but after 4,096 hot units the erase counts span 1 to 10 against the test's bound of the threshold (4) plus a margin of 4, so the coldest superblock is not moved soon enough |
-| `wl_grown_bad` audit | background work does not stop through the six attempts of its phase 1 audit, so the count comparison is torn; it passed with the GC victim rule alone and fails since the parked map/journal superblock counts inside the reserve |
-| WA target missed | the command of `make measure-wa-greedy`, run directly, gave block WA 1.686 over the second fill against the model's 1.422, 1.186 times the model where the target is 1.10. That was before the map/journal reclaim and the GC victim rule, and it was not run again; `measure-wa-cb` was not run |
+| timing at 575 MHz | the whole design was not synthesized to its end on this tree (the run of the earlier RTL gave -1,672 ps). Each unit alone (`doc/synthesis.rst`): `bft_wbuf` +102 ps and `bft_gc` +114 ps now meet the clock. `bft_mapc` is at -151.5 ps after two attempts with its new structure (compare and select split, pass entry), on the MSHR read by index in the select stage. `bft_alloc` -794 ps (paths from the `reg_group_timeout` input through the group-timer load), `bft_jrnl` -320 ps (input-to-output CKPT_BASE address adds of the REPLAY walk), `bft_sbt` -200 ps (`take_ready` input to output), `bft_cfg` -187 ps (one unbuffered net on 32 macro pins, which the layout flow's repair would buffer) |
+| WA target missed, cost-benefit not measured | greedy 1.141 times the model (target 1.10), measured before the erase-class free pool. The gap, largest first: 0.117 of WA in extra relocation, 0.046 in padding, 0.034 in checkpoint, summary and root units (`doc/verification.rst`, Write amplification). Every closed superblock stays in age class 0 over the 6.6 million cycles of the run, so cost-benefit picks the greedy victims; its run was not made |
+| NS_CREATE commit over 50,000 cycles in `commit_busy` | 61,469 cycles, almost all of it waiting for the config record to become durable while the map/journal stream ahead of it makes nothing durable. The bank-sync wait is gone: paced commands now wait on `s_cmd` |
+| `dr20_retire_cut` stalls | after a cut during a DIE_RETIRE drain and REPLAY, host traffic stalls for 300,000 cycles at the pool floors (FREE_SBS 2) while the restarted drain waits to finish |
+| capacity rule does not see bad blocks | `bft_sbt` keeps no count of bad blocks or retired superblocks, so the limit is computed as if there were none, and grown bad blocks never raise spare-low or write-protect in the full design. Both work from the counts in the unit testbenches of `bft_cfg` and `bft_csr`; no top-level test of them exists |
+| summary addresses are not kept (DR-24, DR-25) | the superblock table has no summary address, so a superblock whose summary failed, one on a retired die, and every superblock found by REPLAY are relocated with a scan of the map region, which at the default geometry reads 7.5 GB per victim |
+| layout | `make pnr` lays out `bft_ddr_arb` alone, which passes. The other units and a reduced-size `bft_top` have not been laid out (about 30,000 cells route in an hour here, and the smallest other unit has 25,000), and the gate-level test and the reset-from-X check of a laid-out netlist are not built |
+| CI on two cores not measured, and likely too long there | the run here used 227 CPU-minutes, most of it the top-level list on the coverage harness (156 CPU-minutes), so on two cores it would take about 115 minutes, too close to the 120-minute limit. The CI list needs to get cheaper: a faster coverage harness or shorter recovery tests |
+| soak not complete | one seed of `make soak` reached 7 of its 50 power cuts, every recovery check and audit passing with no flushed write lost, before it was stopped for machine time; the three seeds take about an hour of CPU each and have not run to the end |
+| default-geometry test | `default_geometry` runs a namespace of one extent, because a namespace of the whole user capacity fills 2^31 map entries before it commits (about 250 million cycles), and it reaches die 9, block 5, page 0 rather than the top of the table |
+| coverage harness speed | the harness with coverage counters runs at about 2,400 cycles per CPU-second against about 6,000 without, mostly Verilator's out-of-line assertion-control calls and the line counters; the CI list costs about 150 CPU-minutes with them |
+| command-order checker in the `bft_cmd_in` unit testbench | its FLUSH accounting (`a_flush_room`) fires on the unit testbench's duplicate-tag traffic, so it is bound in the top-level testbench and the formal proof only |
+| map-cache pipeline model time | the model with the pass entry took 320 s with a load average of 30, over the five minutes that `make model` allows; it has not been run on a quiet machine |
+| wear leveling while GC runs for space | `bft_gc` holds a wear-leveling victim back while it collects for space, so under continuous hot writes no move happens; `wl_static_skew` passes because its writes leave GC room, and a change that releases the victim at the GC floor was tried and hung the pool |
 | map/journal reclaim rate | one reclaim frees one map/journal superblock per two rounds, so a stream that fills superblocks faster (many FLUSHes during long rounds) keeps more than `MJ_RECLAIM` closed until it slows down (`doc/unit_jrnl.rst`, Map/journal reclaim) |
-| timing at 575 MHz | `make synth` of the whole design gives a worst slack of -1,672 ps (`doc/synthesis.rst`). Its worst path, from `bft_wbuf` into the `bft_mapc` AXI engine, is mostly one unbuffered inverter with 66 loads (2,061 ps), which synthesis does not repair; the run before gave -868 ps. After two attempts `bft_wbuf` (-1,104 ps at its previous-value RAM addresses) and `bft_mapc` (-884 ps, one-stage way compare; -544 ps in its MSHR retry) still fail. `bft_sched`, `bft_trim` and `bft_csr` now meet the clock. `bft_alloc` (-397 ps), `bft_sbt` (-109 ps), `bft_cmd_in` (-101 ps), `bft_jrnl` (-81 ps), `bft_gc` (-66 ps) and `bft_cfg` (-51 ps) fail in the whole design and have had one attempt there |
-| coverage cover points and CI | `make coverage` gives 92.9% of line and branch points over the passing top tests, above the 90% target, but fails because 29 of 173 cover points are never hit (`doc/verification.rst`, Coverage); it ran on a build from before the map/journal reclaim and takes about 95 minutes, so it is not in CI. Layout (`make pnr`) has not been run |
-| files past the 600-line guide | `bft_alloc.v`, `bft_cfg.v` and `bft_jrnl.v`, each over 1,300 lines, about a third to a half of them logic; `bft_cfg.v` holds the operation state machine that the epoch proof and its checkers follow state by state |
-| REPLAY loads closed superblocks without their summaries | the SBT snapshot has no room for them, so GC relocates every closed superblock found by REPLAY with a map scan |
-| free pool hands out low-erase superblocks only until GC erases | the high bitmap fills only from GC erases above the mean |
+| LOST entries in the reference model | the reference model has no LOST state, so `cov_gc_uncorrectable` parks a copy of each lost token outside the geometry until its LBA is rewritten |
 | map-cache fill row check (model rule 21) is not reached in simulation | the unit testbench's DDR model returns one ID's reads in order, so a fill never lands while passes on its victim are stalled; the pipeline model checks the rule |
 | mutant 5 waived | reset value that is never read; its bounded proof did not finish |
 | config table compaction and unmap waits cost queue time | a create or grow that finds no room at the top of the packed extent table packs it first (about 4,096 cycles); an NS_RESIZE or NS_DELETE behind an unreleased shrink of its namespace waits at the head of the config queue |
