@@ -12,9 +12,11 @@ lines that hold that text now; --fix moves such a row to the nearest of them.
 import argparse
 import concurrent.futures
 import csv
+import ctypes
 import os
 import random
 import re
+import resource
 import shutil
 import signal
 import subprocess
@@ -24,6 +26,7 @@ import threading
 TABLE = "dv/mutants/mutants.tsv"
 TEST_FOR = {"wbuf": "unit-wbuf_alloc", "alloc": "unit-wbuf_alloc", "ddr_arb": "unit-mapc"}
 TIMEOUT_S = 1800
+PR_SET_CHILD_SUBREAPER = 36
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "active"]
 
 # Fixed operator list, tried in order from a random start for each line
@@ -233,6 +236,9 @@ def run(args):
         return 1
     base = os.path.abspath(os.path.join("build", "mutants"))
     os.makedirs(base, exist_ok=True)
+    # A run stopped early leaves its simulator orphaned. Adopting orphans and reaping them at the
+    # end puts their CPU time into ours, so that the CI stage time counts them too.
+    ctypes.CDLL(None).prctl(PR_SET_CHILD_SUBREAPER, 1, 0, 0, 0)
     killed = survived = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, verdict in pool.map(lambda r: run_one(r, base), rows):
@@ -241,7 +247,14 @@ def run(args):
                 killed += 1
             else:
                 survived += 1
-    print(f"mutants: {killed} killed, {survived} survived")
+    while True:
+        try:
+            os.waitpid(-1, 0)
+        except ChildProcessError:
+            break
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"mutants: {killed} killed, {survived} survived, "
+          f"{(usage.ru_utime + usage.ru_stime) / 60:.1f} CPU minutes")
     return 0 if survived == 0 else 1
 
 

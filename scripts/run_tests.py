@@ -34,6 +34,13 @@ def load_known(general, top):
     return known
 
 
+def run_timed(cmd, out):
+    """Run cmd to its end; its exit code and the CPU seconds of it and every child it waited for."""
+    proc = subprocess.Popen(cmd, stdout=out, stderr=subprocess.STDOUT)
+    _, status, usage = os.wait4(proc.pid, 0)
+    return os.waitstatus_to_exitcode(status), usage.ru_utime + usage.ru_stime
+
+
 class Slots:
     """CPU slots shared by builds and simulations; a job takes one or more."""
 
@@ -63,7 +70,9 @@ class Run:
         self.lock = threading.Lock()
         self.results = []   # (name, verdict, reason)
         self.problems = []  # (target, reason) for targets that ran no test or crashed
-        self.times = []     # (name, cpu seconds)
+        self.times = []     # (name, cpu seconds) of the top-level tests
+        self.unit_times = []  # (target, cpu seconds) of the make targets
+        self.build_cpu = None
         self.log_dir = os.path.join(args.build, "logs")
         os.makedirs(self.log_dir, exist_ok=True)
 
@@ -78,9 +87,8 @@ class Run:
         start = time.time()
         try:
             with open(log, "w") as out:
-                proc = subprocess.run(["make", "--no-print-directory", target, "BUILD=" + self.args.build,
-                                       "SIM_DIR=" + self.args.sim_dir],
-                                      stdout=out, stderr=subprocess.STDOUT)
+                code, cpu = run_timed(["make", "--no-print-directory", target, "BUILD=" + self.args.build,
+                                       "SIM_DIR=" + self.args.sim_dir], out)
         finally:
             self.slots.give(got)
         results, summary = [], None
@@ -93,16 +101,18 @@ class Run:
                 summary = plain.groups()
         # a target that prints only the plain closing line counts as one test
         if not results and summary:
-            verdict = "PASS" if int(summary[1]) == 0 and proc.returncode == 0 else "FAIL"
+            verdict = "PASS" if int(summary[1]) == 0 and code == 0 else "FAIL"
             results.append((target, verdict, f"{summary[0]} passed, {summary[1]} failed"))
         with self.lock:
             if not results:
-                self.problems.append((target, f"no test ran (exit {proc.returncode}), see {log}"))
-            elif proc.returncode != 0 and all(v == "PASS" for _, v, _ in results):
-                self.problems.append((target, f"exit {proc.returncode} after passing tests, see {log}"))
+                self.problems.append((target, f"no test ran (exit {code}), see {log}"))
+            elif code != 0 and all(v == "PASS" for _, v, _ in results):
+                self.problems.append((target, f"exit {code} after passing tests, see {log}"))
             self.results += results
-        self.note(f"done {target} in {time.time() - start:.0f} s")
-        return proc.returncode
+        with self.lock:
+            self.unit_times.append((target, cpu))
+        self.note(f"done {target} in {time.time() - start:.0f} s, {cpu:.0f} CPU s")
+        return code
 
     def top_test(self, words, sim_bin, coverage):
         name = words[0]
@@ -112,18 +122,15 @@ class Run:
             cmd.append("+verilator+coverage+file+" + os.path.join(self.args.sim_dir, "dat", name + ".dat"))
         try:
             with open(log, "w") as out:
-                proc = subprocess.Popen(cmd, stdout=out, stderr=subprocess.STDOUT)
-                _, status, usage = os.wait4(proc.pid, 0)
-                proc.returncode = os.waitstatus_to_exitcode(status)
+                code, cpu = run_timed(cmd, out)
         finally:
             self.slots.give(1)
-        cpu = usage.ru_utime + usage.ru_stime
         lines = [RESULT.match(l.rstrip("\n")) for l in open(log, errors="replace")]
         found = [m.groups() for m in lines if m]
         if not found:
-            found = [(f"top/{name}", "FAIL", f"no result line, exit {proc.returncode} (see {log})")]
-        elif proc.returncode != 0 and found[0][1] == "PASS":
-            found = [(found[0][0], "FAIL", f"exit {proc.returncode} after a PASS line (see {log})")]
+            found = [(f"top/{name}", "FAIL", f"no result line, exit {code} (see {log})")]
+        elif code != 0 and found[0][1] == "PASS":
+            found = [(found[0][0], "FAIL", f"exit {code} after a PASS line (see {log})")]
         with self.lock:
             self.results += found
             self.times.append((name, cpu))
@@ -161,9 +168,8 @@ def main():
             log = os.path.join(run.log_dir, "sim.log")
             try:
                 with open(log, "w") as out:
-                    code = subprocess.run(["make", "--no-print-directory", "sim", "SIM_DIR=" + args.sim_dir,
-                                           "SIM_JOBS=%d" % got,
-                                           "SIM_COV=%d" % int(args.coverage)], stdout=out, stderr=subprocess.STDOUT).returncode
+                    code, run.build_cpu = run_timed(["make", "--no-print-directory", "sim", "SIM_DIR=" + args.sim_dir,
+                                                     "SIM_JOBS=%d" % got, "SIM_COV=%d" % int(args.coverage)], out)
             finally:
                 run.slots.give(got)
             if code != 0 or not os.path.exists(sim_bin):
@@ -195,8 +201,10 @@ def main():
         top_thread.start()
         threads.append(top_thread)
 
+    # A unit target compiles on two threads but runs on one, so it takes one slot. With two, a core
+    # stood idle through every unit run, which on a two-core machine is half of it.
     for target in args.targets:
-        start(run.make_target, target, 2)
+        start(run.make_target, target, 1)
     for thread in threads:
         thread.join()
 
@@ -209,6 +217,12 @@ def main():
         else:
             failed.append((name, reason))
     failed += run.problems
+    if run.build_cpu is not None:
+        print(f"harness build: {run.build_cpu / 60:.1f} CPU minutes")
+    if run.unit_times:
+        total = sum(cpu for _, cpu in run.unit_times)
+        print(f"unit targets: {len(run.unit_times)}, {total / 60:.1f} CPU minutes "
+              f"({', '.join(f'{name} {cpu:.0f} s' for name, cpu in sorted(run.unit_times))})")
     if run.times:
         total = sum(cpu for _, cpu in run.times)
         slowest = max(run.times, key=lambda t: t[1])

@@ -23,7 +23,15 @@ JOBS ?= $(shell nproc)
 
 SIM_TRACE_FLAGS := $(if $(filter 1,$(SIM_TRACE)),--trace-fst -CFLAGS -DBFT_TRACE,)
 
-SIM_COV_FLAGS := $(if $(filter 1,$(SIM_COV)),--coverage-line --coverage-user,)
+SIM_COV_FLAGS := $(if $(filter 1,$(SIM_COV)),--coverage-line --coverage-user dv/sim/coverage.vlt,)
+
+# Every assertion and cover point asks the Verilator runtime each cycle whether it is enabled, and
+# at plain -O1 those out-of-line calls took a fifth of the run time. Link-time optimisation with
+# constant-argument cloning and small-function inlining folds most of them into loads.
+SIM_LTO ?= 1
+SIM_OPT_GLOBAL ?= -O2
+SIM_LTO_FLAGS := $(if $(filter 1,$(SIM_LTO)),-CFLAGS "-flto=$(SIM_JOBS) -fipa-cp -fipa-cp-clone \
+  -finline-small-functions" -LDFLAGS -flto=$(SIM_JOBS),)
 
 # The one-time set-up code (coverage point tables above all) is huge and runs once, so it is
 # compiled without optimisation; -O1 elsewhere runs as fast as -O2 here and builds sooner.
@@ -32,14 +40,15 @@ SIM_VFLAGS := --cc --exe --build -O1 -j $(SIM_JOBS) $(SIM_COV_FLAGS) \
   --top-module bft_top -Wno-fatal -Wno-lint -Wno-style \
   -f rtl/bft.f $(SIM_SVA) \
   -CFLAGS "-std=c++17 -I$(CURDIR)/dv/sim -I$(CURDIR)/sw/include" \
-  -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0" \
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=$(SIM_OPT_GLOBAL) OPT_SLOW=-O0" $(SIM_LTO_FLAGS) \
   $(SIM_TRACE_FLAGS) -Mdir $(SIM_DIR)/obj -o ../bressay_sim
 
 .PHONY: sim test-top measure sim-selftest
 
 sim: $(SIM_BIN)
 
-$(SIM_BIN): $(SIM_SRCS) $(SIM_HDRS) $(SIM_RTL) $(SIM_SVA) rtl/bft.f sw/include/bft_regs.h dv/sim/sim.mk
+$(SIM_BIN): $(SIM_SRCS) $(SIM_HDRS) $(SIM_RTL) $(SIM_SVA) rtl/bft.f sw/include/bft_regs.h dv/sim/sim.mk \
+  dv/sim/coverage.vlt
 	@mkdir -p $(SIM_DIR)
 	rm -rf $(SIM_DIR)/src && mkdir -p $(SIM_DIR)/src && cp -r rtl $(SIM_DIR)/src/
 	$(VERILATOR) $(SIM_VFLAGS) $(abspath $(SIM_SRCS))
