@@ -158,8 +158,22 @@ hold. Without this, a fill that landed and released MSHR ``m`` in the cycle an
 UPDATE that had matched ``m`` moved from compare to select would let the
 UPDATE join a free or reused MSHR and lose its write. Internal progress of an
 MSHR (read sent, data in, victim read out) does not pass the pipeline, because
-no compare result depends on it. The select stage reads the mode of a
-replayed request's MSHR directly.
+no compare result depends on it.
+
+The select stage reads the MSHR of a replay or an event (mode, way, rows,
+loaded and landed flags, and whether it may be freed) from a register copy,
+not from the 32 MSHRs by index, because that read ahead of the decision
+did not fit the cycle. The copy is loaded every cycle with the next state of
+the MSHR that select will hold: the one named by the compare stage when the
+operation moves on, else the one select keeps. Both candidates are read from
+the MSHR flops in parallel with the decision, this cycle's fetch, fill and
+hold progress is applied to them, and the select stage's own command is
+applied last, as in the MSHR update itself. So the copy always equals the
+MSHR, which an assertion checks every cycle. The freeable flag is kept
+conservative instead: anything that could end it in the cycle (an append, a
+verdict, a release, an allocation or the replay engine taking the MSHR)
+clears it, and a release event that finds it clear is dropped and offered
+again.
 
 The free MSHR for the next allocation, and the MSHR that the replay engine
 takes next, are picked a cycle ahead from registered flags. The free pick

@@ -58,7 +58,21 @@ bind bft_mapc_mshr bft_mapc_mshr_check u_mshr_check (
     .free_pick    (free_pick),
     .pool_free    (pool_free_reg),
     .pool_count   (pool_count_reg),
-    .free_count   (free_count_reg)
+    .free_count   (free_count_reg),
+    .mode         (mode_reg),
+    .way          (way_reg),
+    .first        (first_reg),
+    .last         (last_reg),
+    .loaded       (loaded_reg),
+    .landed       (landed_reg),
+    .freeable     (freeable),
+    .q_mode       (q_mode),
+    .q_way        (q_way),
+    .q_first      (q_first),
+    .q_last       (q_last),
+    .q_loaded     (q_loaded),
+    .q_landed     (q_landed),
+    .q_freeable   (q_freeable)
 );
 
 bind bft_ddr_arb bft_ddr_arb_check u_ddr_arb_check (

@@ -19,7 +19,21 @@ module bft_mapc_mshr_check (
     input wire [ 4:0] free_pick,
     input wire [63:0] pool_free,
     input wire [ 6:0] pool_count,
-    input wire [ 5:0] free_count
+    input wire [ 5:0] free_count,
+    input wire [ 2:0] mode         [0:31],
+    input wire [ 2:0] way          [0:31],
+    input wire [ 2:0] first        [0:31],
+    input wire [ 2:0] last         [0:31],
+    input wire [31:0] loaded,
+    input wire [31:0] landed,
+    input wire [31:0] freeable,
+    input wire [ 2:0] q_mode,
+    input wire [ 2:0] q_way,
+    input wire [ 2:0] q_first,
+    input wire [ 2:0] q_last,
+    input wire        q_loaded,
+    input wire        q_landed,
+    input wire        q_freeable
 );
 
   integer i;
@@ -72,6 +86,17 @@ module bft_mapc_mshr_check (
   a_list_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       consume |-> stamp_reg[consume_entry] > last_reg[verdict_idx]);
+
+  // the select-stage copy equals the MSHR it stands for, and never frees early
+  a_copy_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      q_mode == mode[verdict_idx] && q_loaded == loaded[verdict_idx] &&
+      q_landed == landed[verdict_idx]);
+  a_copy_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      q_way == way[verdict_idx] && q_first == first[verdict_idx] && q_last == last[verdict_idx]);
+  a_copy_freeable :
+  assert property (@(posedge clk) disable iff (!rst_n) q_freeable |-> freeable[verdict_idx]);
 
   // counters agree with the state they count
   a_pool_count :

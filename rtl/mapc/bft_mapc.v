@@ -128,6 +128,8 @@ module bft_mapc (
   wire cmp_walk;
   wire [SETW-1:0] cmp_set;
   wire [`BFT_SEG_W-1:0] cmp_seg;
+  wire [MW-1:0] cmp_mshr;
+  wire sel_load;
   wire sel_client;
   wire sel_walk;
   wire [SETW-1:0] sel_set;
@@ -512,6 +514,8 @@ module bft_mapc (
       .cmp_walk        (cmp_walk),
       .cmp_set         (cmp_set),
       .cmp_seg         (cmp_seg),
+      .cmp_mshr        (cmp_mshr),
+      .sel_load        (sel_load),
       .sel_client      (sel_client),
       .sel_walk        (sel_walk),
       .sel_set         (sel_set),
@@ -686,7 +690,8 @@ module bft_mapc (
       .cam_seg         (cmp_seg),
       .cam_hit         (cam_hit),
       .cam_idx         (cam_idx),
-      .q_idx           (verdict_idx),
+      .q_load          (sel_load),
+      .q_cmp_idx       (cmp_mshr),
       .q_mode          (q_mode),
       .q_way           (q_way),
       .q_loaded        (q_loaded),

@@ -14,11 +14,13 @@ module bft_mapc_mshr (
     input wire clk,
     input wire rst_n,
 
-    // segment match at the compare stage, state of one MSHR at the select stage
+    // segment match at the compare stage, and the select stage's MSHR from
+    // its register copy
     input  wire [        `BFT_SEG_W-1:0] cam_seg,
     output reg                           cam_hit,
     output reg  [  `BFT_MAPC_MSHR_W-1:0] cam_idx,
-    input  wire [  `BFT_MAPC_MSHR_W-1:0] q_idx,
+    input  wire                          q_load,
+    input  wire [  `BFT_MAPC_MSHR_W-1:0] q_cmp_idx,
     output wire [    `BFT_MAPC_MM_W-1:0] q_mode,
     output wire [   `BFT_MAPC_WAY_W-1:0] q_way,
     output wire                          q_loaded,
@@ -163,13 +165,6 @@ module bft_mapc_mshr (
   assign free_count = free_count_reg;
   assign pool_count = pool_count_reg;
   assign busy = |valid_reg;
-
-  assign q_mode = mode_reg[q_idx];
-  assign q_way = way_reg[q_idx];
-  assign q_loaded = loaded_reg[q_idx];
-  assign q_first = first_reg[q_idx];
-  assign q_last = last_reg[q_idx];
-  assign q_landed = landed_reg[q_idx];
 
   // segment match
   always @(*) begin
@@ -318,7 +313,6 @@ module bft_mapc_mshr (
     end
   end
 
-  assign q_freeable = freeable[q_idx];
   wire free_valid = cmd_release && freeable[verdict_idx];
   wire [MW-1:0] free_pick = verdict_idx;
   wire line_free = free_valid && mode_reg[verdict_idx] == `BFT_MAPC_MM_FILLED;
@@ -457,6 +451,141 @@ module bft_mapc_mshr (
       end
     end
   end
+
+  // -------------------------------------------------------------------------
+  // Select-stage copy of one MSHR
+  // -------------------------------------------------------------------------
+  // The select stage reads the MSHR of its operation from registers, so no
+  // 32-way read sits ahead of its decision. Each cycle the registers take the
+  // next state of the MSHR that select holds in the next cycle: the one at the
+  // compare index when the operation moves on, else the one select keeps. We
+  // read both candidates from the array and apply this cycle's writes from
+  // outside the select stage, then the select stage's own writes last, as the
+  // array update does.
+  reg [`BFT_MAPC_MM_W-1:0] cand_mode[0:1];
+  reg [`BFT_MAPC_WAY_W-1:0] cand_way[0:1];
+  reg [RW-1:0] cand_first[0:1];
+  reg [RW-1:0] cand_last[0:1];
+  reg [1:0] cand_loaded;
+  reg [1:0] cand_landed;
+  reg [1:0] cand_freeable;
+  reg [MW-1:0] cand_idx;
+  integer c;
+
+  always @(*) begin
+    for (c = 0; c < 2; c = c + 1) begin
+      cand_idx = (c == 0) ? q_cmp_idx : verdict_idx;
+      cand_mode[c] = mode_reg[cand_idx];
+      cand_way[c] = way_reg[cand_idx];
+      cand_first[c] = first_reg[cand_idx];
+      cand_last[c] = last_reg[cand_idx];
+      cand_loaded[c] = loaded_reg[cand_idx];
+      cand_landed[c] = landed_reg[cand_idx];
+      if (data_done && data_done_idx == cand_idx) begin
+        if (mode_reg[cand_idx] == `BFT_MAPC_MM_FILL_FETCH) begin
+          cand_mode[c] = `BFT_MAPC_MM_FILL_READY;
+        end else begin
+          cand_mode[c]   = `BFT_MAPC_MM_NA_READY;
+          cand_loaded[c] = 1'b1;
+        end
+      end
+      if (valid_reg[cand_idx] && mode_reg[cand_idx] == `BFT_MAPC_MM_NA_FETCH &&
+          none_reg[cand_idx] && !dep_reg[cand_idx] && hold_reg[cand_idx] == {HW{1'b0}}) begin
+        cand_mode[c] = `BFT_MAPC_MM_NA_READY;
+      end
+      if (fq_accept && fq_idx == cand_idx) cand_mode[c] = `BFT_MAPC_MM_FILL_PIPE;
+      if (fill_done && fill_done_idx == cand_idx) cand_landed[c] = 1'b1;
+
+      // Freeable only if nothing this cycle can end it. A false no only
+      // sends the release event round again.
+      cand_freeable[c] = freeable[cand_idx] &&
+          !(!eng_valid_reg && pick_valid_reg && pick_idx_reg == cand_idx);
+    end
+  end
+
+  // select-stage writes reach the copy when they target its next MSHR
+  wire next_is_verdict = !q_load || q_cmp_idx == verdict_idx;
+  wire next_is_free = q_load ? (q_cmp_idx == free_idx_reg) : (verdict_idx == free_idx_reg);
+  wire next_is_append = q_load ? (q_cmp_idx == append_idx) : (verdict_idx == append_idx);
+  wire next_pick = !q_load;
+
+  reg [`BFT_MAPC_MM_W-1:0] sq_mode_reg;
+  reg [`BFT_MAPC_WAY_W-1:0] sq_way_reg;
+  reg [RW-1:0] sq_first_reg;
+  reg [RW-1:0] sq_last_reg;
+  reg sq_loaded_reg;
+  reg sq_landed_reg;
+  reg sq_freeable_reg;
+
+  reg [`BFT_MAPC_MM_W-1:0] sq_mode;
+  reg [`BFT_MAPC_WAY_W-1:0] sq_way;
+  reg [RW-1:0] sq_first;
+  reg [RW-1:0] sq_last;
+  reg sq_loaded;
+  reg sq_landed;
+  reg sq_freeable;
+
+  always @(*) begin
+    sq_mode     = cand_mode[next_pick];
+    sq_way      = cand_way[next_pick];
+    sq_first    = cand_first[next_pick];
+    sq_last     = cand_last[next_pick];
+    sq_loaded   = cand_loaded[next_pick];
+    sq_landed   = cand_landed[next_pick];
+    sq_freeable = cand_freeable[next_pick];
+
+    if (next_is_verdict) begin
+      if (cmd_filled) begin
+        sq_mode   = `BFT_MAPC_MM_FILLED;
+        sq_landed = 1'b0;
+      end
+      if (cmd_unload) sq_loaded = 1'b0;
+      if (cmd_rearm || cmd_upgrade) begin
+        sq_mode   = cmd_rearm ? `BFT_MAPC_MM_NA_FETCH : `BFT_MAPC_MM_FILL_FETCH;
+        sq_way    = cmd_way;
+        sq_first  = cmd_first;
+        sq_last   = cmd_last;
+        sq_loaded = 1'b0;
+      end
+      if (cmd_wait) sq_mode = `BFT_MAPC_MM_WAIT;
+      if (cmd_verdict || cmd_release || cmd_filled) sq_freeable = 1'b0;
+    end
+    if (cmd_alloc && next_is_free) begin
+      sq_mode     = alloc_mode;
+      sq_way      = alloc_way;
+      sq_first    = alloc_first;
+      sq_last     = alloc_last;
+      sq_loaded   = 1'b0;
+      sq_landed   = 1'b0;
+      sq_freeable = 1'b0;
+    end
+    if (cmd_append && next_is_append) sq_freeable = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sq_mode_reg     <= `BFT_MAPC_MM_WAIT;
+      sq_loaded_reg   <= 1'b0;
+      sq_landed_reg   <= 1'b0;
+      sq_freeable_reg <= 1'b0;
+    end else begin
+      sq_mode_reg     <= sq_mode;
+      sq_loaded_reg   <= sq_loaded;
+      sq_landed_reg   <= sq_landed;
+      sq_freeable_reg <= sq_freeable;
+    end
+    sq_way_reg   <= sq_way;
+    sq_first_reg <= sq_first;
+    sq_last_reg  <= sq_last;
+  end
+
+  assign q_mode     = sq_mode_reg;
+  assign q_way      = sq_way_reg;
+  assign q_loaded   = sq_loaded_reg;
+  assign q_first    = sq_first_reg;
+  assign q_last     = sq_last_reg;
+  assign q_landed   = sq_landed_reg;
+  assign q_freeable = sq_freeable_reg;
 
   // lists
   always @(posedge clk) begin

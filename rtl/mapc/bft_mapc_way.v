@@ -24,6 +24,8 @@ module bft_mapc_way (
     output wire                        cmp_walk,
     output wire [ `BFT_MAPC_SET_W-1:0] cmp_set,
     output wire [      `BFT_SEG_W-1:0] cmp_seg,
+    output wire [`BFT_MAPC_MSHR_W-1:0] cmp_mshr,
+    output wire                        sel_load,
     output wire                        sel_client,
     output wire                        sel_walk,
     output wire [ `BFT_MAPC_SET_W-1:0] sel_set,
@@ -203,6 +205,7 @@ module bft_mapc_way (
   assign cmp_set = cmp_opb_reg[`BFT_MAPC_OPB_SET];
   assign cmp_client = cmp_valid_reg && cmp_src_reg == `BFT_MAPC_SRC_CLIENT;
   assign cmp_walk = cmp_valid_reg && cmp_src_reg == `BFT_MAPC_SRC_WALK;
+  assign cmp_mshr = cmp_mshr_reg;
 
   reg [7:0] cmp_eq;
   always @(*) begin
@@ -559,6 +562,7 @@ module bft_mapc_way (
   wire commit_more = commit && t_pass && t_first != t_last;
   wire exp_end = sel_exp_reg && p_ready && exp_row_reg == exp_last_reg;
   assign sel_free = !sel_valid_reg || (commit && !commit_more) || exp_end;
+  assign sel_load = cmp_valid_reg && sel_free;
 
   always @(posedge clk) begin
     if (!rst_n) begin
