@@ -32,11 +32,19 @@ module bft_alloc_pad (
   reg [OSBS-1:0] flush_req_reg;
   reg [     2:0] flush_hold_reg;
   reg [OSBS-1:0] pad_want;
+  reg            timeout_on_reg;
+  reg            host_pad_reg;
+  reg            gc_pad_reg;
+  reg            mj_pad_reg;
 
   // The timer load at the first unit of a group is applied a cycle late, because go settles
   // too late in the cycle to steer 192 timer bits. Until then the loaded value stands in for
-  // the timer. Zero flags of both are kept in flops, so pad_want needs no compare.
-  reg            load_reg;
+  // the timer. Zero flags of both are kept in flops, so pad_want needs no compare. Whether
+  // go started the group is decided a cycle late too, from the started flags of its cycle, and
+  // so is the flush clear of a completed group.
+  reg            go_reg;
+  reg            done_reg;
+  reg [OSBS-1:0] started_reg;
   reg [     2:0] load_osb_reg;
   reg [    23:0] load_value_reg;
   reg            load_zero_reg;
@@ -47,15 +55,18 @@ module bft_alloc_pad (
   localparam GC_HOT = 4;
   localparam GC_COLD = 5;
 
+  // the timer counts from the first unit of a group
+  wire load_now = go_reg && !started_reg[load_osb_reg];
+
   integer osb;
   always @(*) begin
     for (osb = 0; osb < OSBS; osb = osb + 1) begin
-      timer_zero[osb] = (load_reg && (load_osb_reg == osb[2:0])) ? load_zero_reg :
+      timer_zero[osb] = (load_now && (load_osb_reg == osb[2:0])) ? load_zero_reg :
           timer_zero_reg[osb];
-      pad_want[osb] = started[osb] && (((reg_group_timeout != 24'd0) &&
-          timer_zero[osb]) || flush_req_reg[osb] ||
-          ((osb < GC_HOT) && pace_stop && host_idle) ||
-          (((osb == GC_HOT) || (osb == GC_COLD)) && gc_pad) || ((osb == MJ_INDEX) && mj_urgent));
+      pad_want[osb] = started[osb] && ((timeout_on_reg && timer_zero[osb]) || flush_req_reg[osb] ||
+          ((osb < GC_HOT) && host_pad_reg) ||
+          (((osb == GC_HOT) || (osb == GC_COLD)) && gc_pad_reg) ||
+          ((osb == MJ_INDEX) && mj_pad_reg));
     end
   end
 
@@ -73,19 +84,34 @@ module bft_alloc_pad (
 
   wire pad_flush_idle = (flush_hold_reg == 3'd0) && !wa_valid && !wq_valid;
 
-  // the timer counts from the first unit of a group
-  wire load_now = go && !started[go_osb];
-
   always @(*) begin
     for (osb = 0; osb < OSBS; osb = osb + 1) begin
-      timer_now[osb] = (load_reg && (load_osb_reg == osb[2:0])) ? load_value_reg :
+      timer_now[osb] = (load_now && (load_osb_reg == osb[2:0])) ? load_value_reg :
           osb_timer_reg[osb];
       timer_next[osb] = (started[osb] && (timer_now[osb] != 24'd0)) ? timer_now[osb] - 1'b1 :
           timer_now[osb];
     end
   end
 
+  // Pad reasons are taken from flops, because they arrive late from other units and the pick
+  // steers the cursor registers of every stream. A pad a cycle late only issues a partial group
+  // a cycle later.
   always @(posedge clk) begin
+    if (!rst_n) begin
+      timeout_on_reg <= 1'b0;
+      host_pad_reg   <= 1'b0;
+      gc_pad_reg     <= 1'b0;
+      mj_pad_reg     <= 1'b0;
+    end else begin
+      timeout_on_reg <= (reg_group_timeout != 24'd0);
+      host_pad_reg   <= pace_stop && host_idle;
+      gc_pad_reg     <= gc_pad;
+      mj_pad_reg     <= mj_urgent;
+    end
+  end
+
+  always @(posedge clk) begin
+    started_reg    <= started;
     load_osb_reg   <= go_osb;
     load_value_reg <= reg_group_timeout;
     load_zero_reg  <= (reg_group_timeout == 24'd0);
@@ -95,7 +121,8 @@ module bft_alloc_pad (
     if (!rst_n) begin
       for (osb = 0; osb < OSBS; osb = osb + 1) osb_timer_reg[osb] <= 24'd0;
       timer_zero_reg <= {OSBS{1'b1}};
-      load_reg       <= 1'b0;
+      go_reg         <= 1'b0;
+      done_reg       <= 1'b0;
       flush_req_reg  <= {OSBS{1'b0}};
       flush_hold_reg <= 3'd0;
     end else begin
@@ -103,7 +130,8 @@ module bft_alloc_pad (
       // flush requests hold until the units already on their way are placed
       if (flush_pad) flush_hold_reg <= 3'd7;
       else if (flush_hold_reg != 3'd0) flush_hold_reg <= flush_hold_reg - 1'b1;
-      load_reg <= load_now;
+      go_reg   <= go;
+      done_reg <= go && go_completes;
       for (osb = 0; osb < OSBS; osb = osb + 1) begin
         if (flush_pad && (osb < MJ_INDEX)) flush_req_reg[osb] <= 1'b1;
         else if (!started[osb] && pad_flush_idle) flush_req_reg[osb] <= 1'b0;
@@ -111,7 +139,8 @@ module bft_alloc_pad (
         timer_zero_reg[osb] <= (timer_next[osb] == 24'd0);
       end
 
-      if (go && go_completes) flush_req_reg[go_osb] <= 1'b0;
+      // a flush that arrives in the cycle after the completion is kept
+      if (done_reg && !flush_pad) flush_req_reg[load_osb_reg] <= 1'b0;
     end
   end
 

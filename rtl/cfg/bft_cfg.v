@@ -591,6 +591,8 @@ module bft_cfg (
   );
 
   // unmap sequencer
+  wire unmap_table_change;
+
   bft_cfg_unmap u_unmap (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -600,6 +602,7 @@ module bft_cfg (
       .ns_size      (seq_size),
       .ns_base      (seq_base),
       .ns_end       (seq_end),
+      .table_change (unmap_table_change),
       .ext_rd_valid (seq_rd_valid),
       .ext_rd_grant (seq_rd_grant),
       .ext_rd_index (seq_rd_index),
@@ -743,6 +746,8 @@ module bft_cfg (
       build_end    = cld_entry[31:0];
     end
   end
+
+  assign unmap_table_change = flip || build_valid || sync_do || rpl_start;
 
   // snapshot reads
   wire [`BFT_NS_W-1:0] snap_ns;

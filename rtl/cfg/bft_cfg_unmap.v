@@ -18,6 +18,7 @@ module bft_cfg_unmap (
     input  wire [     `BFT_LBA_W-1:0] ns_size,
     input  wire [  `BFT_EXTENT_W-1:0] ns_base,
     input  wire [     `BFT_LBA_W-1:0] ns_end,
+    input  wire                       table_change,
 
     // extent table read, data the cycle after the grant
     output wire                     ext_rd_valid,
@@ -60,6 +61,8 @@ module bft_cfg_unmap (
   reg [`BFT_LBA_W-1:0] stop_reg;
   reg fence_reg;
   reg [12:0] outstanding_reg;
+  reg [EXT_W-1:0] index_reg;
+  reg index_fresh_reg;
 
   // lowest pending namespace
   reg [`BFT_NS_W-1:0] pick;
@@ -96,7 +99,7 @@ module bft_cfg_unmap (
           fence_reg <= 1'b1;
           state_reg <= U_READ;
         end
-        U_READ: if (ext_rd_grant) state_reg <= U_DATA;
+        U_READ: if (ext_rd_valid && ext_rd_grant) state_reg <= U_DATA;
         U_DATA: state_reg <= U_SEND;
         U_SEND: begin
           if (nsq_ready) begin
@@ -118,12 +121,26 @@ module bft_cfg_unmap (
       cursor_reg <= ns_size;
       end_reg    <= ns_end;
     end
-    if ((state_reg == U_READ) && ext_rd_grant) stop_reg <= stop;
+    if (ext_rd_valid && ext_rd_grant) stop_reg <= stop;
     if (state_reg == U_DATA) begin
       gmi_reg   <= {ext_rd_extent, cursor_reg[SHIFT-1:0]};
       count_reg <= stop_reg[20:0] - cursor_reg[20:0];
     end
     if (send_fire) cursor_reg <= stop_reg;
+  end
+
+  // The extent read address is registered, because the namespace select and
+  // the add would otherwise reach the 32 snapshot macro pins in one cycle.
+  // The base is taken live (a compaction can move the list while the unmap
+  // runs), so a read waits for an address computed after the last change of
+  // the namespace table or the bank.
+  always @(posedge clk) begin
+    index_reg <= ns_base + cursor_reg[SHIFT+EXT_W-1:SHIFT];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) index_fresh_reg <= 1'b0;
+    else index_fresh_reg <= (state_reg == U_READ) && !table_change;
   end
 
   // pieces handed over and not yet done
@@ -134,10 +151,8 @@ module bft_cfg_unmap (
   end
 
   assign ns            = ns_reg;
-  assign ext_rd_valid  = (state_reg == U_READ);
-  // the base is read live, because a compaction can move the list while the
-  // unmap runs; the position within the list never changes
-  assign ext_rd_index  = ns_base + cursor_reg[SHIFT+EXT_W-1:SHIFT];
+  assign ext_rd_valid  = (state_reg == U_READ) && index_fresh_reg;
+  assign ext_rd_index  = index_reg;
   assign nsq_valid     = (state_reg == U_SEND);
   assign nsq_gmi       = gmi_reg;
   assign nsq_count     = count_reg;
