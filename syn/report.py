@@ -88,9 +88,13 @@ def sections(path):
             found[name] = []
         elif name:
             found[name].append(line)
-    for need in ("setup_paths", "setup_endpoints", "summary", "end"):
-        if need not in found:
-            fail(f"{path}: section {need} missing")
+    need = ["setup_paths", "setup_endpoints", "summary", "end"]
+    # a run with the repair step must carry the second set of reports too
+    if "repair" in found:
+        need += ["repaired_setup_paths", "repaired_setup_endpoints", "repaired_summary"]
+    for name in need:
+        if name not in found:
+            fail(f"{path}: section {name} missing")
     return found
 
 
@@ -102,10 +106,10 @@ def group_name(endpoint):
     return base
 
 
-def parse_sta(path):
+def parse_sta(path, prefix=""):
     sec = sections(path)
     wns = tns = None
-    for line in sec["summary"]:
+    for line in sec[prefix + "summary"]:
         m = re.match(r"^worst slack(?: max)? (-?[\d.]+)$", line.strip())
         if m:
             wns = float(m.group(1))
@@ -121,7 +125,7 @@ def parse_sta(path):
     groups = OrderedDict()
     worst_by_unit = {}
     failing = 0
-    for line in sec["setup_endpoints"]:
+    for line in sec[prefix + "setup_endpoints"]:
         s = line.strip()
         if not s or s.startswith(("max_delay/setup", "Required", "Endpoint", "---", "Delay")):
             continue
@@ -138,7 +142,7 @@ def parse_sta(path):
                 groups[g] = (slack, groups.get(g, (0, 0))[1] + 1)
             else:
                 groups[g] = (groups[g][0], groups[g][1] + 1)
-    start = re.search(r"^Startpoint: (\S+)", "\n".join(sec["setup_paths"]), re.M)
+    start = re.search(r"^Startpoint: (\S+)", "\n".join(sec[prefix + "setup_paths"]), re.M)
     if wns < 0 and not start:
         fail(f"{path}: no worst path")
     return wns, tns, failing, groups, start.group(1) if start else "-", worst_by_unit
@@ -167,6 +171,18 @@ def main():
         out.append(f"  fails {slack:8.1f} ps  {count:5d} endpoints  {name}")
     if wns < 0:
         out.append(f"  worst path starts at {start}")
+    if "repair" in sections(a.sta):
+        note = [l.strip() for l in sections(a.sta)["repair"] if l.startswith("cells before")]
+        m = re.match(r"^cells before (\d+) after (\d+)$", note[0]) if note else None
+        if not m:
+            fail(f"{a.sta}: cannot parse the repair section")
+        rwns, rtns, rfailing, rgroups, rstart, _ = parse_sta(a.sta, "repaired_")
+        out.append(f"after repair_design: cells {m.group(2)} (from {m.group(1)}), "
+                   f"wns {rwns:.1f} ps, tns {rtns:.1f} ps, failing endpoints {rfailing}")
+        for name, (slack, count) in sorted(rgroups.items(), key=lambda kv: kv[1][0])[:25]:
+            out.append(f"  fails {slack:8.1f} ps  {count:5d} endpoints  {name}")
+        if rwns < 0:
+            out.append(f"  worst path starts at {rstart}")
     text = "\n".join(out)
     print(text)
     open(a.summary, "w").write(text + "\n")

@@ -7,7 +7,10 @@ build="${BUILD:-build}"
 jobs="${SYNTH_JOBS:-2}"
 
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow scripts}"
-for tool in yosys sta python3; do
+# design repair needs OpenROAD, plain timing runs in OpenSTA
+timer=sta
+[ "${STA_REPAIR:-0}" = 1 ] && timer=openroad
+for tool in yosys "$timer" python3; do
   command -v "$tool" > /dev/null || { echo "synth: $tool not found" >&2; exit 1; }
 done
 [ -f "$FLOW_HOME/Makefile" ] || { echo "synth: no flow Makefile in FLOW_HOME" >&2; exit 1; }
@@ -28,8 +31,8 @@ netlist=$(find "$work/results" -name 1_2_yosys.v | head -1)
 stat=$(find "$work/reports" -name synth_stat.txt | head -1)
 [ -n "$netlist" ] && [ -n "$stat" ] || { echo "synth: no netlist or cell report" >&2; exit 1; }
 
-DESIGN_NAME="$design" NETLIST="$netlist" REPO_DIR="$PWD" \
-  sta -exit -no_init -no_splash syn/sta.tcl > "$work/sta.log" 2>&1 ||
+DESIGN_NAME="$design" NETLIST="$netlist" REPO_DIR="$PWD" STA_REPAIR="${STA_REPAIR:-0}" \
+  "$timer" -exit -no_init -no_splash syn/sta.tcl > "$work/sta.log" 2>&1 ||
   { tail -20 "$work/sta.log" >&2; echo "synth: timing failed" >&2; exit 1; }
 
 python3 syn/report.py --design "$design" --stat "$stat" --sta "$work/sta.log" \
