@@ -102,7 +102,8 @@ the type.
      - 9:0 superblock, 12:10 open-superblock stream of bft_alloc, 57:13 zero
    * - 3
      - SB_CLOSE
-     - 9:0 superblock, 57:10 zero
+     - 9:0 superblock, 41:10 PUA of summary unit 0 (UNMAPPED when the
+       superblock closes without a summary), 57:42 zero
    * - 4
      - SB_ERASE
      - 9:0 superblock, 25:10 erase count after the erase, 57:26 zero
@@ -134,6 +135,11 @@ the type.
      - 41:10 checkpoint round number, counted from 0 after reset, 42 set
        when 9:0 holds the superblock of the latest NEXT_MAP_SB record
        appended before it, 57:43 zero (and 9:0 zero when 42 is clear)
+   * - 9
+     - SUMMARY_SET
+     - 9:0 superblock, 41:10 PUA of unit 0 of its summary written again on
+       the map/journal stream, 57:42 zero. It replaces the summary address
+       that the close record or an earlier SUMMARY_SET gave
 
 For example, a CAS that flips GMI 0x0123_4567 to PUA 0x8400_1A06 is journaled
 as ``0x8123_4567_8400_1A06``, stored as bytes ``06 1A 00 84 67 45 23 81``. A
@@ -174,9 +180,14 @@ whole extent is UNMAPPED. Every round writes both index units.
 SBT snapshot
 ------------
 
-The SBT snapshot is two 4 KiB units holding the 1,024 superblock entries as
-64-bit words, entry *b* at byte ``8 b`` of the 8 KiB pair (unit ``b >> 9``).
-Each entry is read from ``bft_sbt`` during the round:
+The SBT snapshot is three 4 KiB units. Units 0 and 1 hold the 1,024
+superblock entries as 64-bit words, entry *b* at byte ``8 b`` of the 8 KiB
+pair (unit ``b >> 9``). Unit 2 holds the summary address of superblock *b*
+as a 32-bit word at byte ``4 b``: the PUA of its summary unit 0, or UNMAPPED
+when it has none. Summary unit *k* lies *k* positions after unit 0 in the
+placement order of the superblock that holds unit 0, which is the
+superblock itself or, for a summary written again, a map/journal
+superblock. Each entry is read from ``bft_sbt`` during the round:
 
 .. list-table:: SBT snapshot entry
    :header-rows: 1
@@ -239,7 +250,7 @@ Root page
 
 A root is one 16 KiB page programmed to block 0, plane 0 of a root candidate
 (dies 0 to 3), at the next free page of that block. Its four 4 KiB units are
-identical copies. Bytes 0 to 63 of a unit hold the root, and bytes 64 to 4,095
+identical copies. Bytes 0 to 67 of a unit hold the root, and bytes 68 to 4,095
 are undefined and must be ignored.
 
 .. list-table:: root
@@ -250,7 +261,7 @@ are undefined and must be ignored.
    * - 0 to 3
      - magic 0x52544642 (``BFTR``)
    * - 4 to 7
-     - format version, 1
+     - format version, 2
    * - 8 to 11
      - root sequence: 1 for the first root after a format, then one more per
        root
@@ -274,8 +285,10 @@ are undefined and must be ignored.
    * - 56 to 59
      - flags: bit 0 set on the first root after a format, other bits zero
    * - 60 to 63
+     - PUA of SBT snapshot unit 2
+   * - 64 to 67
      - CRC-32 (IEEE 802.3, reflected, initial and final value 0xFFFF_FFFF) of
-       bytes 0 to 59
+       bytes 0 to 63
 
 A unit is a valid root when its magic, version and CRC are right. REPLAY
 reads every candidate block: it finds the first erased page by bisection
@@ -317,7 +330,9 @@ The checkpoint keeps its staging copies and its live directory in DDR at
      - config snapshot units 0 and 1
    * - 68 to 71
      - root staging, the four units of the root page
-   * - 72 to 125
+   * - 72
+     - SBT snapshot unit 2 (summary addresses)
+   * - 73 to 125
      - unused
    * - 126, 127
      - index units 0 and 1 (live, written in place)
@@ -330,5 +345,5 @@ last handed-over copy is durable. A format fills pages 126 to
 ``127 + extents`` with UNMAPPED, and nothing of the map region (map pages are
 filled when a namespace that needs them is created). REPLAY reads the index
 and directory units of the root back into pages 126 on, the snapshots into
-pages 64 to 67 and the root candidates' pages into page 68, and uses pages
+pages 64 to 67 and 72, the root candidates' pages into page 68, and uses pages
 0 to 63 as a ring for the journal units it walks.

@@ -437,6 +437,15 @@ Counters are read-only.
    * - 0x518
      - SB_RETIRED
      - superblocks retired because no good block was left
+   * - 0x520
+     - SUMMARY_SCANS
+     - victims whose P2L came from a scan of the map region, because their
+       summary read UNCORRECTABLE or they had no summary address
+   * - 0x528
+     - SUMMARY_WRITES
+     - summaries written on the map/journal stream: after a summary program
+       failure, for a die being retired, and for each superblock that REPLAY
+       found open
 
 Status
 ------

@@ -35,7 +35,7 @@ The unit is split by function, one module per file:
    * - ``bft_alloc_pad``
      - flush and pad control
    * - ``bft_alloc_issue``
-     - group ids and the issue queue
+     - group ids and the two issue queues
    * - ``bft_alloc_trk``
      - the trackers and the close
    * - ``bft_alloc_p2l``
@@ -74,7 +74,7 @@ Open superblocks
      - GC
    * - 6, map/journal
      - ``jal`` and recovery copies
-     - MJ
+     - none, its groups go on ``mjp``
    * - 7, spare
      - nothing yet
      - none
@@ -190,6 +190,15 @@ the cycle after the index. A second copy of the table keeps the slot, GMI and
 reference for the status walker, and a header per group keeps its context,
 die, plane mask, page, superblock and map/journal positions.
 
+A full group waits for ``bft_sched`` in one of two eight-entry issue queues.
+Host and GC groups leave on ``prg`` and map/journal groups on ``mjp``, and a
+unit is placed only while the queue of its group has at least two free
+entries. Under a read-heavy load a host group can wait at the head of its
+``bft_sched`` slice for several program times while its die queue is full.
+With one queue, the journal unit that a commit waited on sat behind such
+groups for about 40,000 cycles, so the map/journal stream has a queue and a
+port of its own.
+
 Partial groups
 --------------
 
@@ -294,7 +303,9 @@ the summary unit placed on it fails again.
 
 ``close`` carries ``close_sum_ok`` and ``close_sum_pua``, the PUA of summary
 unit 0. ``close_sum_ok`` is low if a group holding summary units failed or
-fewer than ``pages`` summary units were placed. A context opens a superblock on
+fewer than ``pages`` summary units were placed. The SB_CLOSE record carries
+the same address in bits 41:10, or UNMAPPED when ``close_sum_ok`` is low, so
+REPLAY can give the superblock its summary back. A context opens a superblock on
 the area it used two superblocks ago only once that superblock has closed, so
 an area is reused only after its summary has programmed or failed.
 
@@ -324,6 +335,16 @@ the good planes:
 * A summary unit of a failed group is not placed again. Its superblock closes
   with ``close_sum_ok`` low.
 
+The retry queue holds 32 units, and the walker reads a unit entry only while
+more than three places are free, so a whole failed group of 16 units always
+fits. This matters when the context has already started its summary. Its
+units then wait for the stream's next superblock, whose open can need an erase
+status that returns on a channel behind program statuses. If the walker
+stopped in mid-group for lack of room it would take no more statuses, the
+erase status would never arrive and the stream would hang. Two failed groups
+of one context in that window still fill the queue, so two program failures
+in quick succession on one stream can still hang it.
+
 The group id is then released. A superblock sends ``close`` and an SB_CLOSE
 record only when it is full, every group of it has returned and
 ``wcnt_flips`` from ``bft_wbuf`` has passed the count of flips the walker had
@@ -349,7 +370,7 @@ Map/journal positions
 
 Every ``jal`` unit and every recovery copy takes the next stream position when
 it is placed. Map/journal groups leave in placement order, so this is the
-order of hand-off to ``bft_sched``. After the ``prg`` transfer of a group,
+order of hand-off to ``bft_sched``. After the ``mjp`` transfer of a group,
 ``jpos`` pulses once per unit, a cycle apart, with the unit's jrnl id, position
 and PUA. ``mj_durable_pos`` is the first position not yet programmed, so every
 position below it is on NAND.
@@ -431,8 +452,11 @@ Ports of note
    * - port
      - notes
    * - ``prg``
-     - die, plane mask, block (the superblock), page, group, class, urgent.
-       A map/journal group waits for room in the four-entry ``jpos`` queue.
+     - host and GC groups: die, plane mask, block (the superblock), page,
+       group, class, urgent
+   * - ``mjp``
+     - map/journal groups, with the fields of ``prg`` less the class. A
+       group waits for room in the four-entry ``jpos`` queue.
    * - ``take_cold``
      - high only for the GC cold context
    * - ``close``
@@ -445,8 +469,8 @@ Ports of note
    * - ``alloc_fatal``
      - level, set by a DDR write error, cleared by reset
    * - ``arec``
-     - SB_OPEN {type 2, context, superblock} and SB_CLOSE {type 3,
-       superblock}, closes ahead of opens
+     - SB_OPEN {type 2, context, superblock} and SB_CLOSE {type 3, summary
+       unit 0 or UNMAPPED, superblock}, closes ahead of opens
    * - ``m_ddr_ar``, ``m_ddr_r``
      - unused, ``ar_valid`` low and ``r_ready`` high
    * - ``m_ddr_b``
@@ -465,12 +489,13 @@ Checks
 ``wa_gc`` only when the allocator does not hold it, that host slots come on
 ``wa`` and GC slots on ``wa_gc``, that every flip is for a held slot, that a
 group id is not issued twice before its status, that every status is for an
-issued group, that the plane mask is never empty, that only one ``take`` is
+issued group, that the plane mask is never empty, that no map/journal group
+comes on ``prg``, that only one ``take`` is
 outstanding and that ``mj_durable_pos`` never moves back. It also records the
 id and program status of every map/journal position and asserts that
 ``mj_durable_pos`` never passes a position unless it programmed or a later
 position below the prefix holds a programmed copy of the same unit. ``bft_hs_check``
-covers ``prg``, ``flip``, ``take``, ``badmark``, ``arec``, ``m_ddr_aw`` and
+covers ``prg``, ``mjp``, ``flip``, ``take``, ``badmark``, ``arec``, ``m_ddr_aw`` and
 ``m_ddr_w``.
 
 Unit test
@@ -493,7 +518,8 @@ models also check, in every test:
   references of P2L units 0, 1, 2 and so on of the area, go out only with no
   P2L write of the area outstanding, and that at close every P2L word of the
   superblock (data, padding and summary markers) is in DDR and
-  ``close_sum_ok`` and ``close_sum_pua`` match;
+  ``close_sum_ok`` and ``close_sum_pua`` match, and that the SB_CLOSE record
+  carries summary unit 0, or UNMAPPED without a good summary;
 * that each context alternates its two areas and reuses one only after the
   superblock that used it has closed, and that ``take_class`` matches the
   context;

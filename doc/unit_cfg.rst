@@ -102,7 +102,12 @@ the same entries again before the operation completes. A compaction costs
 about 2,048 cycles before the commit and as many after it, and no translation
 waits for it. The unmap sequencer reads the base of its namespace afresh for
 every piece, because a compaction can move the list under it, while the
-position within the list never changes.
+position within the list never changes. The sum of base and position goes
+into a register every cycle, and that register drives the read address, so
+the namespace select and the add never share a cycle with the 32 macro
+address pins of the third copies. The sequencer asks for the read only when
+the register was loaded after the last namespace entry write, bank copy or
+flip, which costs one cycle per piece and never reads a stale base.
 
 Extents are taken from a 2,048-bit free-extent bitmap, lowest free first, so
 replaying the same config records over the same snapshot picks the same
@@ -285,10 +290,11 @@ completes NO_CAPACITY when ``reg_user_capacity`` is above it. Replayed
 records skip the check, because they were checked when they first
 committed.
 
-The pool counts come in on ``pool_bad_blocks`` (bad blocks of the pool
-superblocks on dies in service) and ``pool_retired`` (superblocks in state
-RETIRED). ``bft_sbt`` does not count them yet, so the top level ties both to
-0 and the limit is that of a drive without bad blocks.
+The pool counts come in from ``bft_sbt`` on ``pool_bad_blocks`` (bad blocks
+of the pool superblocks on dies in service) and ``pool_retired`` (superblocks
+in state RETIRED). A pass takes whatever values they hold when it starts, so
+a grown bad block reaches CAP_LIMIT once the table has recounted its bad maps
+and the next pass has run.
 
 .. list-table:: capacity ports
    :header-rows: 1

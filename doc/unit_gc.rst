@@ -99,7 +99,8 @@ A victim goes through these steps:
 
    * - step
      - leaves when
-   * - bad-map read (``gbad``, a held request answered by ``gbad_done``)
+   * - bad-map read of the superblock that holds the summary (``gbad``, a
+       held request answered by ``gbad_done``)
      - done pulse
    * - summary walk
      - every summary unit has been issued
@@ -126,9 +127,13 @@ Summary walk
 
 Summary unit k holds the P2L words of page k and sits k positions after
 summary unit 0 (``vic_rsp_sum_pua``) in placement order: page by page, every
-good die in die order, every good plane, units 0 to 3. Blocks marked in the
-victim's bad map and dies and planes past the geometry are skipped, exactly as
-``bft_alloc`` stripes. The walker issues one read per summary unit with
+good die in die order, every good plane, units 0 to 3. The order is that of
+the superblock that holds unit 0, named by the block field of the address. That
+is the victim itself for a summary written at its close, or a map/journal
+superblock for a summary written again, whose units are one contiguous run of
+that superblock. We read that superblock's bad map, and blocks marked in it
+and dies and planes past the geometry are skipped, exactly as ``bft_alloc``
+stripes. The walker issues one read per summary unit with
 ``gcr_kind`` = DDR and reference = staging unit address + k, where the
 staging half h starts at unit address ``P2L_BASE`` + 0x10000 + h x 0x1000.
 Its op id is {GC_READ, 1, h, k[10:0]}, and at most 32 summary reads of a
@@ -138,8 +143,35 @@ For example, with 8 dies, 4 planes, plane 1 of die 2 bad and summary unit 0 at
 die 7, plane 3, page 15, unit 2, summary unit 1 is unit 3 of the same plane
 and summary unit 2 is die 0, plane 0, page 16, unit 0.
 
-An uncorrectable summary read turns the victim into a map-scan victim once
-every summary read is back.
+A victim without a summary address (``vic_rsp_sum_ok`` low) goes to the map
+scan at once. An uncorrectable summary read turns the victim into a map-scan
+victim once every summary read is back. Every victim that starts a map scan
+pulses ``BFT_GEV_SUM_SCAN``, which the SUMMARY_SCANS counter counts.
+
+The summary is what keeps GC cheap after a power cut. At the default geometry
+(64 dies, 4 planes, 1,024 blocks, 2,304 pages) a superblock holds 2,359,296
+units, and its P2L comes from one of two places:
+
+.. list-table::
+   :header-rows: 1
+
+   * - source
+     - NAND reads
+     - DDR beats streamed
+     - cycles at one beat a cycle
+   * - summary, 2,304 units of 4 KiB
+     - 2,304 (32 in flight, about 144,000 cycles at tR = 2,000)
+     - 294,912 (9 MiB)
+     - about 0.3 million, 0.5 ms at 575 MHz
+   * - map scan of the whole L2P (1.875 Gi entries, 7.5 GiB)
+     - none
+     - 251,658,240
+     - about 252 million, 0.44 s at 575 MHz, plus a CLEAN_ALL
+
+So the map scan costs about 850 times the summary read for every victim, and
+it also holds the shared AXI read channel for its whole length. Both are
+followed by the lookups of the units that pass the word filter, at most one a
+cycle, which the two sources share.
 
 Scan
 ----
@@ -293,7 +325,8 @@ Interfaces
      - a victim's count reached zero
    * - ``gbad``
      - held request, done pulse
-     - bad map of the victim, taken in the done cycle
+     - bad map of the superblock that holds the victim's summary, taken in
+       the done cycle
    * - ``gcnt``
      - valid/ready
      - one valid-count decrement for a LOST entry
@@ -329,7 +362,8 @@ Interfaces
      - pad the partial GC groups
    * - ``gc_events``
      - pulses
-     - VICTIM, RELOCATED, CAS_FAIL, LOST, PACE_STALL, ERASE
+     - VICTIM, RELOCATED, CAS_FAIL, LOST, PACE_STALL, ERASE, SUM_SCAN (a
+       victim starts a map scan)
 
 Checks
 ------
@@ -481,5 +515,5 @@ connections and lone ``begin``, ``end`` and ``else``) stay well under the
      - lines
      - statements
    * - ``bft_gc.v``
-     - 881
-     - 265
+     - 889
+     - 251

@@ -252,8 +252,8 @@ A round runs these steps:
    directory beats are acknowledged, the directory unit of that extent goes
    on jal, and when it retires its PUA goes into the index with a 4-byte
    strobed write.
-#. Once the snapshot beats are acknowledged, the four snapshot units go on
-   jal.
+#. Once the snapshot beats are acknowledged, the five snapshot units go on
+   jal: SBT units 0 and 1, config units 0 and 1, then SBT unit 2.
 #. With every map page, directory unit and snapshot unit retired, hand both
    index units to jal and wait until they retire.
 #. Stage the root (below), and program it once ``jrnl_durable_count`` has
@@ -411,9 +411,10 @@ which candidate holds the newest root.
 * When no good candidate can take the root, the round ends with status
   FATAL.
 
-The root is staged at ``CKPT_BASE + 68`` to ``+ 71``: the 64-byte header with
-its CRC (computed over 15 words, one a cycle) is written as two beats into
-each of the four units, so every unit is a copy. The program goes on jop as
+The root is staged at ``CKPT_BASE + 68`` to ``+ 71``: the 64-byte header and
+its CRC (computed over 16 words, one a cycle) are written as three beats into
+each of the four units, so every unit is a copy. The third beat carries only
+the CRC in its low word, and the rest of it is zero. The program goes on jop as
 kind PROGRAM, ``pua`` = die, plane 0, block 0, next page, unit 0, ``pmask``
 = 4'b0001, ``ref`` = ``CKPT_BASE + 68``, op id ``{JRNL, 10'd0, 1, die}``. An
 erase uses kind ERASE, page 0 and op id ``{JRNL, 10'd0, 0, die}``. Statuses
@@ -434,14 +435,18 @@ time:
 
 #. Root search. Each present candidate block is bisected for its first erased
    page, with single-unit NAND reads of plane 0, unit 0 into the root staging
-   unit and a two-beat DDR read of each (an unreadable page counts as
-   programmed, an all-ones page as erased). The block is then read down from
+   unit and a three-beat DDR read of each (an unreadable page counts as
+   programmed, an all-ones page as erased). A valid root has format version 2
+   and a good CRC over bytes 0 to 63. The block is then read down from
    the page below until a valid root turns up. The newest valid root over the
    candidates wins, and the first erased page of every candidate is kept for
    the root logic. With no valid root, REPLAY formats (below).
 #. ``fmt_start`` to ``bft_sbt`` and the bitmap clear start, as for a format.
-#. Snapshot load: the four snapshot units into pages 64 to 67. The SBT entries
-   go into a 1,024-entry shadow table (state, unclean, erase count). The
+#. Snapshot load: the five snapshot units into pages 64 to 67 and 72. The SBT
+   entries go into a 1,024-entry shadow table (state, unclean, erase count),
+   and SBT unit 2 into a 1,024 x 32-bit summary table, eight addresses a
+   beat. The pass over the shadow table writes UNMAPPED into every summary
+   entry first, so a root without unit 2 leaves no stale address. The
    namespace entries of the config snapshot and then its extent table are read
    once to find the extents that active namespaces use (entries [base, base +
    count) of each active namespace), one entry a cycle.
@@ -466,6 +471,8 @@ time:
    16-beat buffer, and one record is applied a cycle: map sets as RAW_WRITE
    and trims as UNMAP on ``jrnl_map_*`` (both mark their group dirty), CONFIG
    records on ``crep``, SB_OPEN, SB_CLOSE and SB_ERASE into the shadow table.
+   SB_CLOSE and SUMMARY_SET write the summary address that they carry into
+   the summary table, and SB_OPEN and SB_ERASE write UNMAPPED there.
    After a CONFIG record the walk waits until ``bft_cfg`` raises
    ``crep_ready`` again, so a create's map page fill is done before a later
    record touches the map, and the walk ends only once the last CONFIG record
@@ -483,8 +490,11 @@ time:
    The runs are summed per superblock into a 1,024-entry count table, which is
    cleared while the snapshots load.
 #. Sweep: every superblock goes to ``bft_sbt`` on ``sld`` with a zero count,
-   followed on ``rcnt`` by its rebuilt count when that is not zero. OPEN
-   becomes CLOSED with ``sld_sum_ok`` low (GC relocates it by a map scan). A
+   followed on ``rcnt`` by its rebuilt count when that is not zero. A CLOSED
+   or VICTIM superblock keeps the address of its summary table entry
+   (``sld_sum_ok`` high unless the entry is UNMAPPED), so GC reads its
+   summary as before the cut. OPEN and ERASING become CLOSED with
+   ``sld_sum_ok`` low (GC relocates them by a map scan). A
    FREE superblock that the rebuilt map points into becomes CLOSED as well,
    because its SB_OPEN record was lost to the cut and GC must not find it in
    the pool with data on it. Any other FREE superblock is marked unclean, so
@@ -541,8 +551,8 @@ the candidate states are unknown.
 Replay time
 ^^^^^^^^^^^
 
-On the small geometry the unit testbench measured 3.97 million cycles for a
-REPLAY with 34 covered extents (a capacity of two extents), 832 map pages,
+On the small geometry the unit testbench measured 3.46 million cycles for a
+REPLAY with 34 covered extents (a capacity of two extents), 784 map pages,
 43 journal units and two extents with entries (``make unit-jrnl``, test
 replay_rebuild_cut_s181, NAND reads of 40 to 440 cycles). The testbench's
 config snapshot has random namespaces that use most of the 34 extents, so
@@ -780,10 +790,13 @@ Ports
      - out
      - 1, 10
      - SBT snapshot request, held until ``ssnap_done``
-   * - ssnap_done, ssnap_data
+   * - ssnap_done, ssnap_data, ssnap_sum
      - in
-     - 1, 64
-     - answer pulse with the entry (layout in :doc:`formats`)
+     - 1, 64, 32
+     - answer pulse with the entry (layout in :doc:`formats`) and the
+       summary address (UNMAPPED without a summary). A round asks every
+       superblock twice, for the entry in SBT units 0 and 1 and then for the
+       summary address in unit 2
    * - csnap_valid, csnap_addr
      - out
      - 1, 12
@@ -883,7 +896,10 @@ pages from the durable stream, walks the journal from the root's start as
 :doc:`formats` describes, and compares every entry of the covered extents
 with the map model, where a live BUFRES(s) counts as slot s's previous value.
 It also checks both snapshots against the answers given in that round,
-including the clean marks in 64-page steps.
+including the clean marks in 64-page steps, and SBT unit 2 against the
+summary addresses of the second pass (the SBT model answers every request
+with its entry and a summary address that changes now and then, UNMAPPED in
+one case of four).
 
 The DDR model takes writes as ``bft_ddr_arb`` does: an address only while its
 first beat is offered and no other burst is open, and beats only for the open
@@ -904,7 +920,11 @@ CLEAN_ALL, and during REPLAY a COPY takes the map region. Models of
 later), ``crep``, ``sld`` and ``rcnt`` with random readies. The expected
 rebuild is computed from the NAND model before the cut by the rules of
 :doc:`formats`: the newest root, its checkpoint, the walk in stripe order,
-the snapshot entries and the counts of the rebuilt map.
+the snapshot entries, the summary address of every superblock loaded with
+``sld_sum_ok`` (from SBT unit 2, then SB_OPEN, SB_CLOSE, SB_ERASE and
+SUMMARY_SET records of the walk, kept for CLOSED and VICTIM) and the counts
+of the rebuilt map. The allocator model's side records mix SB_OPEN, SB_CLOSE
+and SUMMARY_SET with random arguments.
 
 The DDR model accepts writes to the map region only while a fill is
 outstanding and only inside its pages, and during REPLAY only in the
@@ -984,8 +1004,9 @@ Run it with ``make unit-jrnl``. It builds with ``--assert``,
        mid-REPLAY first). The map region must equal the map that the
        testbench rebuilds from NAND by the rules of :doc:`formats`; ``sld``,
        ``cld``, ``crep`` and ``rcnt`` must carry the snapshots, the walked
-       records and the counts of that map; then traffic, a round and
-       recovery
+       records and the counts of that map, and ``sld`` the summary address
+       of every CLOSED or VICTIM superblock that has one (165 of them in
+       s181, 147 in s182); then traffic, a round and recovery
    * - xfill
      - sixteen fills (one page, a whole extent, extent 2,047, page 1,023 and
        random short runs) under record traffic, with a checkpoint round
@@ -1050,8 +1071,11 @@ connections and lone ``begin``, ``end`` and ``else``) stay well under the
      - lines
      - statements
    * - ``bft_jrnl_ckpt.v``
-     - 813
-     - 241
+     - 818
+     - 224
    * - ``bft_jrnl.v``
-     - 946
-     - 90
+     - 948
+     - 84
+   * - ``bft_jrnl_rpl_snap.v``
+     - 678
+     - 291

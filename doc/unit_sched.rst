@@ -47,7 +47,7 @@ lists threaded through the slots:
    * - GC
      - ``prg`` with class GC
    * - map/journal
-     - ``prg`` with class MJ, ``jop`` PROGRAM
+     - ``mjp``, ``jop`` PROGRAM (``prg`` with class MJ is taken too)
    * - erase (one slot, no list)
      - ``ers``, ``jop`` ERASE
 
@@ -59,8 +59,14 @@ can enter the queue in either order. A die holds at most one queued erase.
 Sources and admission
 ---------------------
 
-Each of the five inputs is taken into its own two-entry slice, so every
-``*_ready`` is a flop and only says that the slice has room. The slice keeps
+Each of the six inputs is taken into its own two-entry slice, so every
+``*_ready`` is a flop and only says that the slice has room. Host and GC
+groups come on ``prg`` and map/journal groups on ``mjp``, with the same fields
+less the class. ``bft_alloc`` keeps a separate issue queue for each, because a
+program group waits at the head of its slice while its die queue is full, and
+under a read-heavy load the host groups of one die can wait there for several
+program times. A journal unit that a FLUSH or a commit waits on must not queue
+behind them. The slice keeps
 the decoded list, the payload and the die as two one-hots (channel and die
 within the channel). The head of each slice asks for its die, and each channel
 takes one enqueue a cycle, chosen round robin among the slice heads that
@@ -106,6 +112,17 @@ taken, and that read is always admitted, so a host read never stalls the reads
 of other dies in the slice. ``bft_cmd_in`` leaves a die out of its choice
 while a read for it is in its last two stages.
 
+An urgent map/journal group at the head of the ``mjp``, ``prg`` or ``jop``
+slice (urgent on its own or while ``mj_urgent`` is high) gets the next free
+slot of its die. While it waits, the die admits no GC or journal read and no
+host or GC program, and once its host credit has been spent (or was already
+clear) it gives no new one, so the slot kept for the host read is freed too.
+A credit that is still set is left alone, because ``bft_cmd_in`` may already
+have chosen the die on it. Without this rule host reads refill every slot
+that a read frees, and an urgent group for a die that the host keeps busy
+waits for as long as the host does. The group gets in after at most two read
+dispatches on its die. The hold ends when the group has been taken.
+
 Choosing the next action
 ------------------------
 
@@ -115,8 +132,8 @@ cycle before it dispatches, so an action that a status has made stale is
 dropped. The rules, in priority order, are:
 
 #. An idle die takes an urgent map/journal group first. A map/journal group
-   is urgent when any group in its list came with ``prg_urgent`` (or
-   ``jop_urgent``), or while ``mj_urgent`` is high. Everything ahead of an
+   is urgent when any group in its list came with ``mjp_urgent`` (or
+   ``prg_urgent`` or ``jop_urgent``), or while ``mj_urgent`` is high. Everything ahead of an
    urgent group in the list is urgent with it.
 #. A program or erase that has waited longer than ``reg_starve_limit``
    cycles behind reads goes before further reads.
@@ -132,7 +149,15 @@ dropped. The rules, in priority order, are:
    after the read in flight finishes.
 
 An urgent program is suspended by reads at most ``reg_urgent_suspends``
-times. After that the reads wait until it finishes.
+times. After that the reads wait until it finishes. A program that holds the
+die while an urgent group waits in its map/journal list is held to the same
+bound, counted from the first suspension after the urgent group arrived,
+because the urgent group can only start once that program has finished.
+Under a steady read stream such a program would otherwise run for only
+``reg_suspend_wait`` cycles between suspensions of ``reg_suspend_limit``
+cycles, and the urgent group behind it would wait for several program times.
+A running erase is not counted, since it is suspended for the urgent group at
+once.
 
 The share is kept per die with two credits. Each GC grant loads the GC credit
 with ``reg_host_share`` and each map/journal grant (not urgent) loads the map
@@ -184,7 +209,7 @@ output FIFO the cycle after. Data beats follow one a cycle while
    * - READ
      - header {READ, plane mask, op id, PUA}, one DATA beat with the
        destination reference and LAST
-   * - PROGRAM from ``prg``
+   * - PROGRAM from ``prg`` or ``mjp``
      - header {PROGRAM, plane mask, {PROGRAM, group}, {die, 0, block, page,
        0}}, then 4 DATA beats per plane of the mask, plane-major then unit
    * - PROGRAM from ``jop``
@@ -275,7 +300,7 @@ Testbench
 
 ``dv/unit/sched`` holds a C++ Verilator testbench run with ``make
 unit-sched``, built with assertions on and run from random initial state.
-It drives the five inputs (a host read only while the ``hrd_space`` bit of
+It drives the six inputs (a host read only while the ``hrd_space`` bit of
 its die is set), models the NAND channel per die (timing, suspend
 and resume, reads and urgent programs inside a suspension, a fault plan for
 error statuses), answers ``gt_rd`` from a fixed function of group and index,
@@ -306,7 +331,13 @@ status, die and plane.
    * - urgent
      - urgent group ahead of queued reads, ``mj_urgent``, urgent group
        suspending an erase and running inside the suspension, reads
-       suspending an urgent program at most ``reg_urgent_suspends`` times
+       suspending an urgent program at most ``reg_urgent_suspends`` times,
+       and a host program that holds the die while an urgent group waits
+       behind it, under a steady read stream, also suspended at most
+       ``reg_urgent_suspends`` times. An urgent group for a die that a
+       steady host read stream keeps busy must be dispatched within three
+       program times, four suspend limits and ten read times of its
+       acceptance
    * - share
      - host and GC groups kept queued on one die; grant ratio against
        ``reg_host_share``
@@ -316,7 +347,9 @@ status, die and plane.
    * - full_die
      - 12 reads and 4 programs fill die 0 behind a long program;
        ``hrd_space[0]`` stays clear and a further program waits in its slice
-       while reads run on other dies
+       while reads run on other dies. A host group for die 9 waits behind
+       it, and an urgent map/journal group for die 9 on ``mjp`` goes out
+       within 200 cycles
    * - nstat_errors
      - error statuses of every class, and the program sink held shut while
        reads complete on the other channels
@@ -337,20 +370,23 @@ Results at seed 11 (also run with seeds 1 to 3):
    * - idle_latency
      - PASS, 6 cycles from ``hrd`` acceptance to the header on ``m_nand``
    * - ordering
-     - PASS, 32,936 operations
+     - PASS, 20,383 operations
    * - reads_first, suspend_resume, starvation, erase_fence,
        reset_midtraffic
      - PASS
    * - urgent
-     - PASS, the urgent program was suspended twice with a limit of 2
+     - PASS, the urgent program and the host program ahead of an urgent
+       group were each suspended twice with a limit of 2, and the group for
+       the busy die went out 282 cycles after its acceptance (bound 12,600)
    * - share
      - PASS, 42 host and 14 GC grants with a share of 3
    * - full_die
-     - PASS, 2,678 reads on other dies while die 0 was full
+     - PASS, 501 reads on other dies while die 0 was full (the GC reads to
+       die 9 wait behind the urgent group)
    * - nstat_errors
-     - PASS, 3,368 error statuses, 1,679 reads past a held sink
+     - PASS, 3,874 error statuses, 1,679 reads past a held sink
    * - backpressure
-     - PASS, 26,653 operations
+     - PASS, 15,699 operations
 
 The share test covers host against GC only. The map share uses the same
 logic with its own credit and has no directed test yet.

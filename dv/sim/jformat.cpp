@@ -52,6 +52,7 @@ JournalRecord decode_record(uint64_t r) {
   j.last = unsigned(r) & 0x3F;
   j.sb = unsigned(r) & 0x3FF;
   j.round = uint32_t(r >> 10);
+  j.pua = uint32_t(r >> 10);
   j.names_sb = (r >> 42) & 1;
   return j;
 }
@@ -101,15 +102,16 @@ std::string check_root_page(const std::vector<BlobPtr>& units, uint32_t* sequenc
   if (units.size() != 4) return "a root page needs four units";
   const uint8_t* r = units[0]->data();
   for (unsigned i = 1; i < 4; i++)
-    if (memcmp(units[i]->data(), r, 64)) return strf("unit %u differs from unit 0 in bytes 0 to 63", i);
+    if (memcmp(units[i]->data(), r, kRootBytes))
+      return strf("unit %u differs from unit 0 in bytes 0 to %u", i, kRootBytes - 1);
   uint32_t magic, version, seq, crc;
   memcpy(&magic, r, 4);
   memcpy(&version, r + 4, 4);
   memcpy(&seq, r + 8, 4);
-  memcpy(&crc, r + 60, 4);
+  memcpy(&crc, r + kRootBytes - 4, 4);
   if (magic != kRootMagic) return strf("magic 0x%08x", magic);
-  if (version != 1) return strf("version %u", version);
-  uint32_t want = crc32_ieee(r, 60);
+  if (version != kRootVersion) return strf("version %u", version);
+  uint32_t want = crc32_ieee(r, kRootBytes - 4);
   if (want != crc) return strf("CRC 0x%08x, computed 0x%08x", crc, want);
   if (sequence) *sequence = seq;
   return "";
@@ -149,18 +151,19 @@ Root parse_root(const Blob& b) {
     r.config[i] = word(b, 12 + i);
   }
   r.flags = word(b, 14);
+  r.sbt[2] = word(b, 15);
   return r;
 }
 
 BlobPtr make_root_unit(const Root& r) {
   auto b = std::make_shared<Blob>();
   b->fill(0);
-  uint32_t w[16] = {kRootMagic, 1,           r.sequence,  r.start_pua, r.start_seq, r.start_record,
-                    r.round,    r.extents,   r.index[0],  r.index[1],  r.sbt[0],    r.sbt[1],
-                    r.config[0], r.config[1], r.flags,    0};
+  uint32_t w[17] = {kRootMagic,  kRootVersion, r.sequence, r.start_pua, r.start_seq, r.start_record,
+                    r.round,     r.extents,    r.index[0], r.index[1],  r.sbt[0],    r.sbt[1],
+                    r.config[0], r.config[1],  r.flags,    r.sbt[2],    0};
   memcpy(b->data(), w, sizeof w);
-  w[15] = crc32_ieee(b->data(), 60);
-  memcpy(b->data() + 60, &w[15], 4);
+  w[16] = crc32_ieee(b->data(), kRootBytes - 4);
+  memcpy(b->data() + kRootBytes - 4, &w[16], 4);
   return b;
 }
 

@@ -29,6 +29,7 @@ struct JournalRecord {
   unsigned first = 0, last = 0;
   unsigned sb = 0;
   uint32_t round = 0;     // CKPT_START
+  uint32_t pua = 0;       // SB_CLOSE and SUMMARY_SET: PUA of summary unit 0
   bool names_sb = false;  // CKPT_START carries the latest NEXT_MAP_SB superblock
 };
 
@@ -41,7 +42,8 @@ enum : unsigned {
   kRecBadBlock = 5,
   kRecConfig = 6,
   kRecNextMapSb = 7,
-  kRecCkptStart = 8
+  kRecCkptStart = 8,
+  kRecSummarySet = 9
 };
 
 bool is_journal_unit(const Blob& b);
@@ -57,6 +59,9 @@ BlobPtr make_journal_unit(uint32_t seq, uint32_t first, const std::vector<uint64
 namespace bft {
 
 constexpr uint32_t kRootMagic = 0x52544642u;
+constexpr uint32_t kRootVersion = 2;
+// bytes of a root unit that the root defines, its CRC included
+constexpr unsigned kRootBytes = 68;
 
 // CRC-32 of IEEE 802.3, reflected, initial and final value 0xFFFFFFFF
 uint32_t crc32_ieee(const uint8_t* p, size_t n);
@@ -71,13 +76,13 @@ struct Root {
   uint32_t round = 0;
   uint32_t extents = 0;
   uint32_t index[2] = {0, 0};
-  uint32_t sbt[2] = {0, 0};
+  uint32_t sbt[3] = {0, 0, 0};  // unit 2 holds the summary addresses
   uint32_t config[2] = {0, 0};
   uint32_t flags = 0;
 };
 
 Root parse_root(const Blob& b);
-// Root unit with its CRC; bytes 64 on are zero
+// Root unit with its CRC; bytes 68 on are zero
 BlobPtr make_root_unit(const Root& r);
 
 // NAND content as REPLAY reads it, whatever power cycle programmed it

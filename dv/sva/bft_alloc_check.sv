@@ -15,6 +15,10 @@ module bft_alloc_check (
     input wire        prg_ready,
     input wire [ 7:0] prg_group,
     input wire [ 3:0] prg_pmask,
+    input wire        mjp_valid,
+    input wire        mjp_ready,
+    input wire [ 7:0] mjp_group,
+    input wire [ 3:0] mjp_pmask,
     input wire        pst_valid,
     input wire        pst_ready,
     input wire [15:0] pst_opid,
@@ -44,6 +48,7 @@ module bft_alloc_check (
   wire          wa_gc_take = wa_gc_valid && wa_gc_ready;
   wire          flip_take = flip_valid && flip_ready;
   wire          prg_take = prg_valid && prg_ready;
+  wire          mjp_take = mjp_valid && mjp_ready;
   wire          pst_take = pst_valid && pst_ready;
 
   always @(posedge clk) begin
@@ -56,6 +61,7 @@ module bft_alloc_check (
       if (wa_gc_take) held[wa_gc_slot] <= 1'b1;
       if (flip_take) held[flip_slot] <= 1'b0;
       if (prg_take) issued[prg_group] <= 1'b1;
+      if (mjp_take) issued[mjp_group] <= 1'b1;
       if (pst_take) issued[pst_opid[7:0]] <= 1'b0;
       if (take_valid && take_ready) taking <= 1'b1;
       else if (got_valid) taking <= 1'b0;
@@ -74,10 +80,18 @@ module bft_alloc_check (
   assert property (@(posedge clk) disable iff (!rst_n) flip_take |-> held[flip_slot]);
   a_group_once :
   assert property (@(posedge clk) disable iff (!rst_n) prg_take |-> !issued[prg_group]);
+  a_mj_group_once :
+  assert property (@(posedge clk) disable iff (!rst_n) mjp_take |-> !issued[mjp_group]);
+  a_groups_differ :
+  assert property (@(posedge clk) disable iff (!rst_n) prg_take && mjp_take |-> prg_group != mjp_group);
   a_status_issued :
   assert property (@(posedge clk) disable iff (!rst_n) pst_take |-> issued[pst_opid[7:0]]);
   a_pmask :
   assert property (@(posedge clk) disable iff (!rst_n) prg_valid |-> prg_pmask != 4'd0);
+  a_mj_pmask :
+  assert property (@(posedge clk) disable iff (!rst_n) mjp_valid |-> mjp_pmask != 4'd0);
+  a_mj_own_port :
+  assert property (@(posedge clk) disable iff (!rst_n) prg_valid |-> prg_class != 2'd2);
   a_one_take :
   assert property (@(posedge clk) disable iff (!rst_n) taking |-> !take_valid);
   // Map/journal positions: announced id and program status, by position. The
@@ -100,9 +114,9 @@ module bft_alloc_check (
     if (!rst_n) begin
       group_count <= '{default: '0};
     end else begin
-      if (prg_take && (prg_class == 2'd2)) begin
-        group_first[prg_group] <= prg_posfirst;
-        group_count[prg_group] <= prg_mjcnt;
+      if (mjp_take) begin
+        group_first[mjp_group] <= prg_posfirst;
+        group_count[mjp_group] <= prg_mjcnt;
       end
       if (pst_take) begin
         for (int i = 0; i < 16; i++) begin
@@ -112,7 +126,7 @@ module bft_alloc_check (
             pos_status[p%WINDOW] <= (pst_status == 4'd0) ? ST_OK : ST_FAIL;
           end
         end
-        if (!(prg_take && (prg_group == pst_opid[7:0]))) group_count[pst_opid[7:0]] <= '0;
+        if (!(mjp_take && (mjp_group == pst_opid[7:0]))) group_count[pst_opid[7:0]] <= '0;
       end
       if (jpos_valid) begin
         id_tag[jpos_pos%WINDOW] <= jpos_pos;

@@ -24,6 +24,14 @@ module bft_sched_check (
     input wire [            `BFT_GROUP_W-1:0] prg_group,
     input wire [             `BFT_PCLS_W-1:0] prg_class,
     input wire                                prg_urgent,
+    input wire                                mjp_valid,
+    input wire                                mjp_ready,
+    input wire [              `BFT_DIE_W-1:0] mjp_die,
+    input wire [             `BFT_PLANES-1:0] mjp_pmask,
+    input wire [            `BFT_BLOCK_W-1:0] mjp_block,
+    input wire [             `BFT_PAGE_W-1:0] mjp_page,
+    input wire [            `BFT_GROUP_W-1:0] mjp_group,
+    input wire                                mjp_urgent,
     input wire                                pst_valid,
     input wire                                pst_ready,
     input wire [             `BFT_OPID_W-1:0] pst_opid,
@@ -85,13 +93,22 @@ module bft_sched_check (
       .payload({hrd_pua, hrd_opid, hrd_handle, 16'd0})
   );
   bft_hs_check #(
-      .WIDTH(41)
+      .WIDTH(43)
   ) u_prg (
       .clk(clk),
       .rst_n(rst_n),
       .valid(prg_valid),
       .ready(prg_ready),
       .payload({prg_die, prg_pmask, prg_block, prg_page, prg_group, prg_class, prg_urgent})
+  );
+  bft_hs_check #(
+      .WIDTH(41)
+  ) u_mjp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(mjp_valid),
+      .ready(mjp_ready),
+      .payload({mjp_die, mjp_pmask, mjp_block, mjp_page, mjp_group, mjp_urgent})
   );
   bft_hs_check #(
       .WIDTH(36)

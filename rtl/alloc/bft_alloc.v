@@ -70,6 +70,14 @@ module bft_alloc (
     output wire [    `BFT_GROUP_W-1:0] prg_group,
     output wire [     `BFT_PCLS_W-1:0] prg_class,
     output wire                        prg_urgent,
+    output wire                        mjp_valid,
+    input  wire                        mjp_ready,
+    output wire [      `BFT_DIE_W-1:0] mjp_die,
+    output wire [     `BFT_PLANES-1:0] mjp_pmask,
+    output wire [    `BFT_BLOCK_W-1:0] mjp_block,
+    output wire [     `BFT_PAGE_W-1:0] mjp_page,
+    output wire [    `BFT_GROUP_W-1:0] mjp_group,
+    output wire                        mjp_urgent,
     input  wire [    `BFT_GROUP_W-1:0] gt_rd_group,
     input  wire [    `BFT_GUNIT_W-1:0] gt_rd_index,
     output wire [   `BFT_HANDLE_W-1:0] gt_rd_ref,
@@ -129,7 +137,9 @@ module bft_alloc (
 );
 
   localparam OSBS = 8;
-  localparam RETRY_DEPTH = 16;
+  // A whole failed group fits in the retry queue, so the walker never waits for a context to
+  // reopen. Its next superblock may wait for an erase status that the walker itself holds up.
+  localparam RETRY_DEPTH = 32;
 
   localparam HDR_W = 111;
   localparam UNIT_W = 78;
@@ -163,7 +173,7 @@ module bft_alloc (
   wire [      RETRY_W-1:0] rt_push_data;
   wire                     rt_valid;
   wire                     rt_pop;
-  wire [              4:0] rt_count;
+  wire [              5:0] rt_count;
   wire [   `BFT_OSB_W-1:0] rt_osb;
   wire [  `BFT_SLOT_W-1:0] rt_slot;
   wire [   `BFT_GMI_W-1:0] rt_gmi;
@@ -324,7 +334,8 @@ module bft_alloc (
   wire    [             31:0] cp_orig;
   wire                        cp_last;
   wire    [              3:0] cp_gen;
-  wire                        issue_room;
+  wire                        data_room;
+  wire                        mj_room;
   wire                        p2l_room;
   wire                        pad_any;
   wire    [   `BFT_OSB_W-1:0] pad_osb;
@@ -386,7 +397,8 @@ module bft_alloc (
       .reg_geom_pages (reg_geom_pages),
       .reg_p2l_base   (reg_p2l_base),
       .reg_pad_handle (reg_pad_handle),
-      .issue_room     (issue_room),
+      .data_room      (data_room),
+      .mj_room        (mj_room),
       .p2l_room       (p2l_room),
       .rt_valid       (rt_valid),
       .rt_osb         (rt_osb),
@@ -655,7 +667,8 @@ module bft_alloc (
       .assign_group  (grp_next),
       .release_valid (release_valid),
       .release_group (release_group),
-      .issue_room    (issue_room),
+      .data_room     (data_room),
+      .mj_room       (mj_room),
       .issue_valid   (p1_issue),
       .issue_die     (p1_die),
       .issue_pmask   (p1_pmask),
@@ -678,7 +691,15 @@ module bft_alloc (
       .prg_page      (prg_page),
       .prg_group     (prg_group),
       .prg_class     (prg_class),
-      .prg_urgent    (prg_urgent)
+      .prg_urgent    (prg_urgent),
+      .mjp_valid     (mjp_valid),
+      .mjp_ready     (mjp_ready),
+      .mjp_die       (mjp_die),
+      .mjp_pmask     (mjp_pmask),
+      .mjp_block     (mjp_block),
+      .mjp_page      (mjp_page),
+      .mjp_group     (mjp_group),
+      .mjp_urgent    (mjp_urgent)
   );
 
   // -------------------------------------------------------------------------

@@ -12,7 +12,8 @@ module bft_alloc_ctx (
     input  wire [             11:0] reg_geom_pages,
     input  wire [             27:0] reg_p2l_base,
     input  wire [`BFT_HANDLE_W-1:0] reg_pad_handle,
-    input  wire                     issue_room,
+    input  wire                     data_room,
+    input  wire                     mj_room,
     input  wire                     p2l_room,
     // sources
     input  wire                     rt_valid,
@@ -292,21 +293,26 @@ module bft_alloc_ctx (
   // -------------------------------------------------------------------------
   // Placement: pick one unit
   // -------------------------------------------------------------------------
-  wire place_ok = active && issue_room && p2l_room;
+  // Each source needs room in the issue queue that its groups go to. A full host and GC queue
+  // therefore never stops a map/journal unit, and sources of one queue keep their order.
+  wire place_ok = active && p2l_room;
+  wire data_ok = place_ok && data_room;
+  wire mj_ok = place_ok && mj_room;
+  wire pad_ok = (pad_osb == `BFT_OSB_MJ) ? mj_ok : data_ok;
   wire go_data;
 
-  assign go_retry = place_ok && rt_valid && osb_ready[rt_osb] && osb_data_ok[rt_osb];
-  wire go_pad = place_ok && !go_retry && pad_any;
-  wire go_sum = place_ok && !go_retry && !go_pad && sum_valid;
-  assign go_copy = place_ok && !go_retry && !go_pad && !go_sum && cp_valid && mj_copy_ok &&
+  assign go_retry = data_ok && rt_valid && osb_ready[rt_osb] && osb_data_ok[rt_osb];
+  wire go_pad = pad_ok && !go_retry && pad_any;
+  wire go_sum = data_ok && !go_retry && !go_pad && sum_valid;
+  assign go_copy = mj_ok && !go_retry && !go_pad && !go_sum && cp_valid && mj_copy_ok &&
       osb_ready[`BFT_OSB_MJ];
-  assign go_jal = place_ok && !go_retry && !go_pad && !go_sum && !go_copy && jq_valid &&
+  assign go_jal = mj_ok && !go_retry && !go_pad && !go_sum && !go_copy && jq_valid &&
       mj_jal_ok && osb_ready[`BFT_OSB_MJ];
   // Host and GC heads are taken on their own, so either may wait for its
   // superblock without holding up the other.
-  assign go_gc = place_ok && !go_retry && !go_pad && !go_sum && !go_copy && !go_jal && gq_valid &&
+  assign go_gc = data_ok && !go_retry && !go_pad && !go_sum && !go_copy && !go_jal && gq_valid &&
       osb_ready[gq_osb] && osb_data_ok[gq_osb];
-  assign go_wa = place_ok && !go_retry && !go_pad && !go_sum && !go_copy && !go_jal && !go_gc &&
+  assign go_wa = data_ok && !go_retry && !go_pad && !go_sum && !go_copy && !go_jal && !go_gc &&
       wq_valid && osb_ready[wq_osb] && osb_data_ok[wq_osb];
   assign go = go_retry || go_pad || go_sum || go_copy || go_jal || go_gc || go_wa;
   assign go_data = go_retry || go_pad || go_gc || go_wa;

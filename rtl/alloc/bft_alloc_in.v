@@ -3,7 +3,7 @@
 
 module bft_alloc_in #(
     parameter RETRY_W     = 78,
-    parameter RETRY_DEPTH = 16
+    parameter RETRY_DEPTH = 32
 ) (
     input  wire                     clk,
     input  wire                     rst_n,
@@ -51,7 +51,7 @@ module bft_alloc_in #(
     output wire                     jq_urgent,
     output wire                     rt_valid,
     input  wire                     rt_pop,
-    output wire [              4:0] rt_count,
+    output wire [              5:0] rt_count,
     output wire [   `BFT_OSB_W-1:0] rt_osb,
     output wire [  `BFT_SLOT_W-1:0] rt_slot,
     output wire [   `BFT_GMI_W-1:0] rt_gmi,

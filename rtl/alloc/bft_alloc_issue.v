@@ -1,4 +1,6 @@
-// Allocator group issue: group ids, and the queue of full groups to bft_sched
+// Allocator group issue: group ids, and the queues of full groups to bft_sched. Map/journal
+// groups have a queue and a port of their own, so host and GC groups that wait for a full die
+// never hold up the journal unit that a FLUSH or a commit waits on.
 `include "bft_defs.vh"
 
 module bft_alloc_issue (
@@ -11,7 +13,8 @@ module bft_alloc_issue (
     output wire [`BFT_GROUP_W-1:0] assign_group,
     input  wire                    release_valid,
     input  wire [`BFT_GROUP_W-1:0] release_group,
-    output wire                    issue_room,
+    output wire                    data_room,
+    output wire                    mj_room,
     input  wire                    issue_valid,
     input  wire [  `BFT_DIE_W-1:0] issue_die,
     input  wire [ `BFT_PLANES-1:0] issue_pmask,
@@ -34,7 +37,15 @@ module bft_alloc_issue (
     output wire [ `BFT_PAGE_W-1:0] prg_page,
     output wire [`BFT_GROUP_W-1:0] prg_group,
     output wire [ `BFT_PCLS_W-1:0] prg_class,
-    output wire                    prg_urgent
+    output wire                    prg_urgent,
+    output wire                    mjp_valid,
+    input  wire                    mjp_ready,
+    output wire [  `BFT_DIE_W-1:0] mjp_die,
+    output wire [ `BFT_PLANES-1:0] mjp_pmask,
+    output wire [`BFT_BLOCK_W-1:0] mjp_block,
+    output wire [ `BFT_PAGE_W-1:0] mjp_page,
+    output wire [`BFT_GROUP_W-1:0] mjp_group,
+    output wire                    mjp_urgent
 );
 
   localparam OSBS = 8;
@@ -86,8 +97,21 @@ module bft_alloc_issue (
   end
 
   // -------------------------------------------------------------------------
-  // Issue queue to bft_sched
+  // Issue queues to bft_sched
   // -------------------------------------------------------------------------
+  wire               issue_mj = (issue_class == `BFT_PCLS_MJ);
+  wire [ISSUE_W-1:0] issue_word = {
+    issue_die,
+    issue_pmask,
+    issue_sb,
+    issue_page,
+    issue_group,
+    issue_class,
+    issue_urgent,
+    issue_mjcnt,
+    issue_posfirst
+  };
+
   wire [ISSUE_W-1:0] iq_head;
   wire               iq_valid;
   wire [        3:0] iq_count;
@@ -97,33 +121,42 @@ module bft_alloc_issue (
       .WIDTH(ISSUE_W),
       .DEPTH(ISSUE_DEPTH)
   ) u_issue_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_valid(issue_valid),
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(issue_valid && !issue_mj),
       .s_ready(iq_push_ready),
-      .s_data({
-        issue_die,
-        issue_pmask,
-        issue_sb,
-        issue_page,
-        issue_group,
-        issue_class,
-        issue_urgent,
-        issue_mjcnt,
-        issue_posfirst
-      }),
+      .s_data (issue_word),
       .m_valid(iq_valid),
       .m_ready(prg_valid && prg_ready),
-      .m_data(iq_head),
-      .count(iq_count)
+      .m_data (iq_head),
+      .count  (iq_count)
   );
 
-  assign issue_room = (iq_count < ISSUE_DEPTH - 1);
+  wire [ISSUE_W-1:0] mq_head;
+  wire               mq_valid;
+  wire [        3:0] mq_count;
+  wire               mq_push_ready;
 
-  wire [4:0] iq_mjcnt = iq_head[36:32];
-  wire       iq_announce = (iq_mjcnt != 5'd0);
+  bft_fifo #(
+      .WIDTH(ISSUE_W),
+      .DEPTH(ISSUE_DEPTH)
+  ) u_mj_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(issue_valid && issue_mj),
+      .s_ready(mq_push_ready),
+      .s_data (issue_word),
+      .m_valid(mq_valid),
+      .m_ready(mjp_valid && mjp_ready),
+      .m_data (mq_head),
+      .count  (mq_count)
+  );
 
-  assign prg_valid  = iq_valid && active && (!iq_announce || ann_room);
+  assign data_room  = (iq_count < ISSUE_DEPTH - 1);
+  assign mj_room    = (mq_count < ISSUE_DEPTH - 1);
+
+  // host and GC groups
+  assign prg_valid  = iq_valid && active;
   assign prg_die    = iq_head[ISSUE_W-1-:`BFT_DIE_W];
   assign prg_pmask  = iq_head[ISSUE_W-1-`BFT_DIE_W-:`BFT_PLANES];
   assign prg_block  = iq_head[ISSUE_W-1-`BFT_DIE_W-`BFT_PLANES-:`BFT_BLOCK_W];
@@ -132,12 +165,26 @@ module bft_alloc_issue (
   assign prg_class  = iq_head[38+:`BFT_PCLS_W];
   assign prg_urgent = iq_head[37];
 
-  assign ann_valid  = prg_valid && prg_ready && (prg_class == `BFT_PCLS_MJ) && iq_announce;
-  assign ann_pos    = iq_head[31:0];
-  assign ann_count  = iq_mjcnt;
+  // map/journal groups, announced as they are handed over
+  wire [4:0] mq_mjcnt = mq_head[36:32];
+  wire       mq_announce = (mq_mjcnt != 5'd0);
+
+  assign mjp_valid  = mq_valid && active && (!mq_announce || ann_room);
+  assign mjp_die    = mq_head[ISSUE_W-1-:`BFT_DIE_W];
+  assign mjp_pmask  = mq_head[ISSUE_W-1-`BFT_DIE_W-:`BFT_PLANES];
+  assign mjp_block  = mq_head[ISSUE_W-1-`BFT_DIE_W-`BFT_PLANES-:`BFT_BLOCK_W];
+  assign mjp_page   = mq_head[ISSUE_W-1-`BFT_DIE_W-`BFT_PLANES-`BFT_BLOCK_W-:`BFT_PAGE_W];
+  assign mjp_group  = mq_head[38+`BFT_PCLS_W+:`BFT_GROUP_W];
+  assign mjp_urgent = mq_head[37];
+
+  assign ann_valid  = mjp_valid && mjp_ready && mq_announce;
+  assign ann_pos    = mq_head[31:0];
+  assign ann_count  = mq_mjcnt;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, gq_count, gq_push_ready, iq_push_ready};
+  wire unused_ok = &{
+    1'b0, gq_count, gq_push_ready, iq_push_ready, mq_push_ready, iq_head[36:0], mq_head[38+:`BFT_PCLS_W]
+  };
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -79,7 +79,13 @@ module bft_alloc_trk (
   wire                  rq_push_ready;
   wire [           1:0] rq_count;
   wire                  close_go = active && close_found && rq_push_ready;
-  wire [`BFT_REC_W-1:0] close_rec = {1'b0, `BFT_RT_SB_CLOSE, {48{1'b0}}, trk_sb_reg[close_index]};
+  wire                  close_has_sum = trk_sum_seen_reg[close_index] &&
+                                        !trk_sum_bad_reg[close_index];
+  wire [`BFT_PUA_W-1:0] close_rec_pua = close_has_sum ? trk_sum_pua_reg[close_index] :
+                                                        `BFT_MAP_UNMAPPED;
+  wire [`BFT_REC_W-1:0] close_rec = {
+    1'b0, `BFT_RT_SB_CLOSE, 16'd0, close_rec_pua, trk_sb_reg[close_index]
+  };
   wire                  arec_fifo_valid;
 
   assign open_rec_ready = rq_push_ready && !close_go;
@@ -147,7 +153,7 @@ module bft_alloc_trk (
     if (close_go) begin
       close_sb      <= trk_sb_reg[close_index];
       close_area    <= trk_area_reg[close_index];
-      close_sum_ok  <= trk_sum_seen_reg[close_index] && !trk_sum_bad_reg[close_index];
+      close_sum_ok  <= close_has_sum;
       close_sum_pua <= trk_sum_pua_reg[close_index];
     end
   end

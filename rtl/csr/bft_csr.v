@@ -105,6 +105,8 @@ module bft_csr (
     input wire [             15:0] drain_left,
     input wire [    `BFT_DIES-1:0] retired_mask,
     input wire [`BFT_WL_EVT_W-1:0] wl_events,
+    // a summary written again on the map/journal stream
+    input wire                     summary_write,
 
     // capacity rule
     input wire [31:0] cap_limit,
@@ -171,9 +173,9 @@ module bft_csr (
   // counters sit at 0x100 + 8 * index
   localparam [3:0] A_CNT_PAGE = 4'h1;
   localparam COUNTERS = 32;
-  // wear-leveling counters sit at 0x500 + 8 * index
+  // wear-leveling and summary counters sit at 0x500 + 8 * index
   localparam [3:0] A_WL_CNT_PAGE = 4'h5;
-  localparam WL_COUNTERS = 4;
+  localparam WL_COUNTERS = 6;
   localparam IRQS = 14;
 
   localparam [31:0] ID_VALUE = 32'h4246_544C;
@@ -448,10 +450,12 @@ module bft_csr (
   end
 
   // wear-leveling counters
-  wire wl_cnt_hit = (s_apb_paddr[11:8] == A_WL_CNT_PAGE) && (s_apb_paddr[7:5] == 3'd0) &&
-                    (s_apb_paddr[1:0] == 2'b00);
+  wire wl_cnt_hit = (s_apb_paddr[11:8] == A_WL_CNT_PAGE) &&
+                    ({1'b0, s_apb_paddr[7:3]} < WL_COUNTERS[5:0]) && (s_apb_paddr[1:0] == 2'b00);
   wire wl_cnt_lo_read = setup_read && wl_cnt_hit && !s_apb_paddr[2];
   wire [WL_COUNTERS-1:0] wl_event_next = {
+    summary_write,
+    gc_events[`BFT_GEV_SUM_SCAN],
     wl_events[`BFT_LEV_SB_RETIRED],
     wl_events[`BFT_LEV_DRAIN_UNIT],
     wl_events[`BFT_LEV_GROWN_BAD],
@@ -474,7 +478,7 @@ module bft_csr (
     end
   end
 
-  wire [63:0] cnt_selected = wl_cnt_hit ? wl_counter_reg[s_apb_paddr[4:3]] : counter_reg[cnt_index];
+  wire [63:0] cnt_selected = wl_cnt_hit ? wl_counter_reg[s_apb_paddr[5:3]] : counter_reg[cnt_index];
 
   always @(posedge clk) begin
     if (!rst_n) hi_shadow_reg <= 32'd0;

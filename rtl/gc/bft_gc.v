@@ -1,9 +1,10 @@
 // Garbage collector. Two victim contexts run at once, one per half of the GC staging area.
-// A victim's summary units are read into its half, streamed and looked up in the map, and each
-// unit the map still holds at the victim address is read into a GC buffer and placed on a GC
-// stream through a write-buffer slot. A victim without a summary is found by a scan of the map
-// region instead. Once the victim is empty and every relocation has resolved, the erase waits
-// for the host read fence and for the journal to be durable up to that point.
+// A victim's summary units are read into its half from the address kept in its table entry,
+// streamed and looked up in the map, and each unit the map still holds at the victim address is
+// read into a GC buffer and placed on a GC stream through a write-buffer slot. A victim without a
+// summary address, or whose summary reads UNCORRECTABLE, is found by a scan of the map region
+// instead. Once the victim is empty and every relocation has resolved, the erase waits for the
+// host read fence and for the journal to be durable up to that point.
 `include "bft_defs.vh"
 
 module bft_gc (
@@ -372,9 +373,15 @@ module bft_gc (
     if (|walk_grant) walk_owner_reg <= walk_victim;
   end
 
-  // the bad map is a held request to the superblock table, answered by a done pulse
+  // The summary is walked in the placement order of the superblock that holds it, named by the
+  // block field of its address, so that superblock's bad map is read. The read is a held request
+  // to the superblock table, answered by a done pulse.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`BFT_PUA_W-1:0] badrd_pua = sum_pua_reg[in_badrd[1]];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [`BFT_PUA_W-1:0] walk_pua = sum_pua_reg[walk_start_victim];
   assign gbad_valid = |in_badrd;
-  assign gbad_sb    = sb_reg[in_badrd[1]];
+  assign gbad_sb    = badrd_pua[`BFT_PUA_BLOCK];
 
   bft_gc_walk u_walk (
       .clk            (clk),
@@ -384,8 +391,8 @@ module bft_gc (
       .reg_geom_pages (reg_geom_pages),
       .start_valid    (walk_start),
       .start_victim   (walk_start_victim),
-      .start_sb       (sb_reg[walk_start_victim]),
-      .start_pua      (sum_pua_reg[walk_start_victim]),
+      .start_sb       (walk_pua[`BFT_PUA_BLOCK]),
+      .start_pua      (walk_pua),
       .start_bad      (gbad_map),
       .start_stage    (reg_p2l_base + STAGE_OFFSET + (walk_start_victim ? STAGE_HALF : 28'd0)),
       .busy           (walk_busy),
@@ -851,6 +858,7 @@ module bft_gc (
       events_reg[`BFT_GEV_LOST]       <= ev_lost;
       events_reg[`BFT_GEV_PACE_STALL] <= ev_stall;
       events_reg[`BFT_GEV_ERASE]      <= gce_fire;
+      events_reg[`BFT_GEV_SUM_SCAN]   <= scan_start_map;
     end
   end
 

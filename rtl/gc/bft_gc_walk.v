@@ -16,7 +16,7 @@ module bft_gc_walk (
     input  wire                     start_victim,
     input  wire [    `BFT_SB_W-1:0] start_sb,
     /* verilator lint_off UNUSEDSIGNAL */
-    // the block of the summary PUA is the victim itself
+    // the block of the summary PUA comes in as start_sb
     input  wire [   `BFT_PUA_W-1:0] start_pua,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [`BFT_BADMAP_W-1:0] start_bad,

@@ -292,6 +292,7 @@
 `define BFT_RT_CONFIG 5'd6
 `define BFT_RT_NEXT_MAP_SB 5'd7
 `define BFT_RT_CKPT_START 5'd8
+`define BFT_RT_SUMMARY_SET 5'd9
 
 `define BFT_JRNL_MAGIC 32'h4A52_4E4C
 `define BFT_JRNL_RECS 510
@@ -373,13 +374,14 @@
 `define BFT_WEV_FLIP_OK 0
 `define BFT_WEV_FLIP_DEAD 1
 
-`define BFT_GC_EVT_W 6
+`define BFT_GC_EVT_W 7
 `define BFT_GEV_VICTIM 0
 `define BFT_GEV_RELOCATED 1
 `define BFT_GEV_CAS_FAIL 2
 `define BFT_GEV_LOST 3
 `define BFT_GEV_PACE_STALL 4
 `define BFT_GEV_ERASE 5
+`define BFT_GEV_SUM_SCAN 6
 
 `define BFT_WL_EVT_W 5
 `define BFT_LEV_WL_MOVE 0

@@ -126,6 +126,7 @@ module bft_jrnl_ckpt (
     output wire [`BFT_SB_W-1:0] ssnap_sb,
     input  wire                 ssnap_done,
     input  wire [         63:0] ssnap_data,
+    input  wire [         31:0] ssnap_sum,
     output wire                 csnap_valid,
     output wire [         11:0] csnap_addr,
     input  wire                 csnap_done,
@@ -233,6 +234,7 @@ module bft_jrnl_ckpt (
   wire [`BFT_PUA_W-1:0] snap_pua1;
   wire [`BFT_PUA_W-1:0] snap_pua2;
   wire [`BFT_PUA_W-1:0] snap_pua3;
+  wire [`BFT_PUA_W-1:0] snap_pua4;
   wire [`BFT_PUA_W-1:0] index_pua0;
   wire [`BFT_PUA_W-1:0] index_pua1;
 
@@ -360,7 +362,7 @@ module bft_jrnl_ckpt (
       .stage_free    (stage_free),
       .snap_valid    (snap_push),
       .snap_ready    (snap_ready),
-      .snap_index    (snap_unit_reg[1:0]),
+      .snap_index    (snap_unit_reg),
       .index_valid   (index_push),
       .index_ready   (index_ready),
       .index_index   (index_unit_reg),
@@ -384,6 +386,7 @@ module bft_jrnl_ckpt (
       .snap_pua1     (snap_pua1),
       .snap_pua2     (snap_pua2),
       .snap_pua3     (snap_pua3),
+      .snap_pua4     (snap_pua4),
       .index_pua0    (index_pua0),
       .index_pua1    (index_pua1),
       .idle          (ring_idle),
@@ -399,6 +402,7 @@ module bft_jrnl_ckpt (
       .ssnap_sb   (ssnap_sb),
       .ssnap_done (ssnap_done),
       .ssnap_data (ssnap_data),
+      .ssnap_sum  (ssnap_sum),
       .csnap_valid(csnap_valid),
       .csnap_addr (csnap_addr),
       .csnap_done (csnap_done),
@@ -443,6 +447,7 @@ module bft_jrnl_ckpt (
       .sbt_pua1      (snap_pua1),
       .cfg_pua0      (snap_pua2),
       .cfg_pua1      (snap_pua3),
+      .sbt_pua2      (snap_pua4),
       .flags         ({31'd0, fmt_round_reg && !rebuilt_reg}),
       .done          (root_done),
       .done_status   (root_status),
@@ -711,7 +716,7 @@ module bft_jrnl_ckpt (
         2'd2: begin
           if (snap_ready) begin
             snap_unit_reg <= snap_unit_reg + 3'd1;
-            if (snap_unit_reg == 3'd3) snap_step_reg <= 2'd3;
+            if (snap_unit_reg == 3'd4) snap_step_reg <= 2'd3;
           end
         end
         default: ;

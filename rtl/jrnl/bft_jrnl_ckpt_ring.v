@@ -30,7 +30,7 @@ module bft_jrnl_ckpt_ring #(
     // snapshot and index units
     input  wire       snap_valid,
     output wire       snap_ready,
-    input  wire [1:0] snap_index,
+    input  wire [2:0] snap_index,
     input  wire       index_valid,
     output wire       index_ready,
     input  wire       index_index,
@@ -59,6 +59,7 @@ module bft_jrnl_ckpt_ring #(
     output reg  [`BFT_PUA_W-1:0] snap_pua1,
     output reg  [`BFT_PUA_W-1:0] snap_pua2,
     output reg  [`BFT_PUA_W-1:0] snap_pua3,
+    output reg  [`BFT_PUA_W-1:0] snap_pua4,
     output reg  [`BFT_PUA_W-1:0] index_pua0,
     output reg  [`BFT_PUA_W-1:0] index_pua1,
     output wire                  idle,
@@ -157,9 +158,10 @@ module bft_jrnl_ckpt_ring #(
       load_base   = dir_base;
       load_offset = dirq_data[26:16];
     end else if (load_snap) begin
-      load_entry  = {KIND_SNAP, 20'd0, snap_index};
+      // snapshot unit 4, the summary addresses, is staged past the root
+      load_entry  = {KIND_SNAP, 19'd0, snap_index};
       load_base   = snap_base;
-      load_offset = {9'd0, snap_index};
+      load_offset = snap_index[2] ? 11'd8 : {9'd0, snap_index[1:0]};
     end else if (load_index) begin
       load_entry  = {KIND_INDEX, 21'd0, index_index};
       load_base   = index_base;
@@ -312,15 +314,17 @@ module bft_jrnl_ckpt_ring #(
       snap_pua1  <= `BFT_MAP_UNMAPPED;
       snap_pua2  <= `BFT_MAP_UNMAPPED;
       snap_pua3  <= `BFT_MAP_UNMAPPED;
+      snap_pua4  <= `BFT_MAP_UNMAPPED;
       index_pua0 <= `BFT_MAP_UNMAPPED;
       index_pua1 <= `BFT_MAP_UNMAPPED;
     end else if (act_go) begin
       if (act_kind == KIND_SNAP) begin
-        case (act_entry_reg[1:0])
-          2'd0: snap_pua0 <= act_pua_reg;
-          2'd1: snap_pua1 <= act_pua_reg;
-          2'd2: snap_pua2 <= act_pua_reg;
-          default: snap_pua3 <= act_pua_reg;
+        case (act_entry_reg[2:0])
+          3'd0: snap_pua0 <= act_pua_reg;
+          3'd1: snap_pua1 <= act_pua_reg;
+          3'd2: snap_pua2 <= act_pua_reg;
+          3'd3: snap_pua3 <= act_pua_reg;
+          default: snap_pua4 <= act_pua_reg;
         endcase
       end
       if (act_kind == KIND_INDEX) begin

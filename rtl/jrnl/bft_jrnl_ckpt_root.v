@@ -38,6 +38,7 @@ module bft_jrnl_ckpt_root (
     input wire [31:0] cfg_pua0,
     input wire [31:0] cfg_pua1,
     input wire [31:0] flags,
+    input wire [31:0] sbt_pua2,
 
     output reg         done,
     output reg  [ 3:0] done_status,
@@ -77,7 +78,7 @@ module bft_jrnl_ckpt_root (
 );
 
   localparam [31:0] ROOT_MAGIC = 32'h5254_4642;
-  localparam [31:0] ROOT_VERSION = 32'd1;
+  localparam [31:0] ROOT_VERSION = 32'd2;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_CRC = 3'd1;
@@ -98,7 +99,8 @@ module bft_jrnl_ckpt_root (
   reg     [27:0] seq_reg;
   reg     [ 3:0] word_reg;
   reg     [31:0] crc_reg;
-  reg     [ 2:0] beat_reg;
+  reg     [ 1:0] beat_reg;
+  reg     [ 1:0] copy_reg;
   reg     [15:0] fence_reg;
   reg     [ 1:0] target_reg;
 
@@ -172,7 +174,8 @@ module bft_jrnl_ckpt_root (
       4'd11: header_word = sbt_pua1;
       4'd12: header_word = cfg_pua0;
       4'd13: header_word = cfg_pua1;
-      default: header_word = flags;
+      4'd14: header_word = flags;
+      default: header_word = sbt_pua2;
     endcase
   end
 
@@ -188,14 +191,15 @@ module bft_jrnl_ckpt_root (
     ROOT_MAGIC
   };
   wire [`BFT_DDR_DATA_W-1:0] beat_high = {
-    ~crc_reg, flags, cfg_pua1, cfg_pua0, sbt_pua1, sbt_pua0, index_pua1, index_pua0
+    sbt_pua2, flags, cfg_pua1, cfg_pua0, sbt_pua1, sbt_pua0, index_pua1, index_pua0
   };
+  wire [`BFT_DDR_DATA_W-1:0] beat_check = {224'd0, ~crc_reg};
 
   // The root and three copies fill the four units of the page. Only the
-  // first 64 bytes of each unit are written.
+  // first three beats of each unit are written.
   assign w_valid = (state_reg == ST_STAGE);
-  assign w_addr  = {root_base + {26'd0, beat_reg[2:1]}, 6'd0, beat_reg[0]};
-  assign w_data  = beat_reg[0] ? beat_high : beat_low;
+  assign w_addr  = {root_base + {26'd0, copy_reg}, 5'd0, beat_reg};
+  assign w_data  = (beat_reg == 2'd0) ? beat_low : (beat_reg == 2'd1) ? beat_high : beat_check;
   assign w_strb  = {`BFT_DDR_STRB_W{1'b1}};
 
   // -------------------------------------------------------------------------
@@ -318,7 +322,8 @@ module bft_jrnl_ckpt_root (
       state_reg   <= ST_IDLE;
       word_reg    <= 4'd0;
       crc_reg     <= 32'hFFFF_FFFF;
-      beat_reg    <= 3'd0;
+      beat_reg    <= 2'd0;
+      copy_reg    <= 2'd0;
       fence_reg   <= 16'd0;
       target_reg  <= 2'd0;
       done        <= 1'b0;
@@ -337,15 +342,17 @@ module bft_jrnl_ckpt_root (
         ST_CRC: begin
           crc_reg  <= crc32_word(crc_reg, header_word);
           word_reg <= word_reg + 4'd1;
-          if (word_reg == 4'd14) begin
+          if (word_reg == 4'd15) begin
             state_reg <= ST_STAGE;
-            beat_reg  <= 3'd0;
+            beat_reg  <= 2'd0;
+            copy_reg  <= 2'd0;
           end
         end
         ST_STAGE: begin
           if (w_ready) begin
-            beat_reg <= beat_reg + 3'd1;
-            if (beat_reg == 3'd7) begin
+            beat_reg <= (beat_reg == 2'd2) ? 2'd0 : beat_reg + 2'd1;
+            if (beat_reg == 2'd2) copy_reg <= copy_reg + 2'd1;
+            if ((beat_reg == 2'd2) && (copy_reg == 2'd3)) begin
               state_reg <= ST_FENCE;
               fence_reg <= w_push_count + 16'd1;
             end

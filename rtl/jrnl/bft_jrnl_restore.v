@@ -408,6 +408,7 @@ module bft_jrnl_restore (
       .load_start(snap_start),
       .sbt_pua0(search_root[351:320]),
       .sbt_pua1(search_root[383:352]),
+      .sbt_pua2(search_root[511:480]),
       .cfg_pua0(search_root[415:384]),
       .cfg_pua1(search_root[447:416]),
       .load_done(snap_done),

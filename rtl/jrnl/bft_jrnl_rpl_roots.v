@@ -5,8 +5,8 @@
 // after them. We find n by bisection (an unreadable page counts as
 // programmed), then read down from page n - 1 until a page holds a valid root,
 // which is the newest root of that block. The newest of the candidates wins.
-// Each page is read by NAND into the root staging unit and its first two DDR
-// beats are checked: magic, version and the CRC over bytes 0 to 59.
+// Each page is read by NAND into the root staging unit and its first three DDR
+// beats are checked: magic, version and the CRC over bytes 0 to 63.
 `include "bft_defs.vh"
 
 module bft_jrnl_rpl_roots (
@@ -44,7 +44,7 @@ module bft_jrnl_rpl_roots (
 );
 
   localparam [31:0] ROOT_MAGIC = 32'h5254_4642;
-  localparam [31:0] ROOT_VERSION = 32'd1;
+  localparam [31:0] ROOT_VERSION = 32'd2;
 
   localparam [3:0] ST_IDLE = 4'd0;
   localparam [3:0] ST_CAND = 4'd1;
@@ -66,9 +66,9 @@ module bft_jrnl_rpl_roots (
   reg     [ 12:0] lo_reg;
   reg     [ 12:0] hi_reg;
   reg     [ 11:0] page_reg;
-  reg             beat_reg;
-  reg     [511:0] root_reg;
-  reg     [  3:0] word_reg;
+  reg     [  1:0] beat_reg;
+  reg     [543:0] root_reg;
+  reg     [  4:0] word_reg;
   reg     [ 31:0] crc_reg;
 
   integer         i;
@@ -76,7 +76,7 @@ module bft_jrnl_rpl_roots (
   assign op_pua   = {4'd0, cand_reg[1:0], 2'd0, 10'd0, page_reg, 2'd0};
   assign ar_valid = (state_reg == ST_AR);
   assign ar_addr  = {stage_page, 12'd0};
-  assign ar_len   = `BFT_DDR_LEN_W'd1;
+  assign ar_len   = `BFT_DDR_LEN_W'd2;
 
   function [31:0] crc32_word;
     input [31:0] crc;
@@ -93,10 +93,10 @@ module bft_jrnl_rpl_roots (
   reg [31:0] root_word;
   always @(*) begin
     root_word = 32'd0;
-    for (i = 0; i < 16; i = i + 1) if (word_reg == i[3:0]) root_word = root_reg[32*i+:32];
+    for (i = 0; i < 16; i = i + 1) if (word_reg[3:0] == i[3:0]) root_word = root_reg[32*i+:32];
   end
 
-  // the page read is erased when both beats are all ones
+  // the page read is erased when the beats read are all ones
   wire        erased = &root_reg;
   wire [31:0] root_seq = root_reg[95:64];
   wire [31:0] best_seq = found_root[95:64];
@@ -105,7 +105,7 @@ module bft_jrnl_rpl_roots (
   wire [31:0] seq_gap = root_seq - best_seq;
   /* verilator lint_on UNUSEDSIGNAL */
   wire        header_ok = (root_reg[31:0] == ROOT_MAGIC) && (root_reg[63:32] == ROOT_VERSION);
-  wire        crc_ok = (~crc_reg == root_reg[511:480]);
+  wire        crc_ok = (~crc_reg == root_reg[543:512]);
   wire        newer = !found || (!seq_gap[31] && (seq_gap != 32'd0));
   // bisection point; bit 0 of the sum drops out
   /* verilator lint_off UNUSEDSIGNAL */
@@ -114,7 +114,7 @@ module bft_jrnl_rpl_roots (
   wire        status_ok = (st_status == `BFT_NSTS_OK);
   wire        cand_present = (cand_reg != 3'd4) && ({4'd0, cand_reg} < reg_geom_dies);
 
-  // r_last is implied by the two-beat burst
+  // r_last is implied by the three-beat burst
   /* verilator lint_off UNUSEDSIGNAL */
   wire        unused_last = r_last;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -127,9 +127,9 @@ module bft_jrnl_rpl_roots (
       lo_reg     <= 13'd0;
       hi_reg     <= 13'd0;
       page_reg   <= 12'd0;
-      beat_reg   <= 1'b0;
-      root_reg   <= 512'd0;
-      word_reg   <= 4'd0;
+      beat_reg   <= 2'd0;
+      root_reg   <= 544'd0;
+      word_reg   <= 5'd0;
       crc_reg    <= 32'hFFFF_FFFF;
       op_valid   <= 1'b0;
       done       <= 1'b0;
@@ -197,16 +197,17 @@ module bft_jrnl_rpl_roots (
         end
         ST_AR: begin
           if (ar_ready) begin
-            beat_reg  <= 1'b0;
+            beat_reg  <= 2'd0;
             state_reg <= ST_BEAT;
           end
         end
         ST_BEAT: begin
           if (r_valid) begin
-            if (beat_reg) root_reg[511:256] <= r_data;
+            if (beat_reg == 2'd2) root_reg[543:512] <= r_data[31:0];
+            else if (beat_reg == 2'd1) root_reg[511:256] <= r_data;
             else root_reg[255:0] <= r_data;
-            beat_reg <= 1'b1;
-            if (beat_reg) state_reg <= ST_CHECK;
+            beat_reg <= beat_reg + 2'd1;
+            if (beat_reg == 2'd2) state_reg <= ST_CHECK;
           end
         end
         ST_CHECK: begin
@@ -217,15 +218,15 @@ module bft_jrnl_rpl_roots (
           end else if (erased || !header_ok) begin
             state_reg <= ST_LOWER;
           end else begin
-            word_reg  <= 4'd0;
+            word_reg  <= 5'd0;
             crc_reg   <= 32'hFFFF_FFFF;
             state_reg <= ST_CRC;
           end
         end
         ST_CRC: begin
           crc_reg  <= crc32_word(crc_reg, root_word);
-          word_reg <= word_reg + 4'd1;
-          if (word_reg == 4'd14) state_reg <= ST_JUDGE;
+          word_reg <= word_reg + 5'd1;
+          if (word_reg == 5'd15) state_reg <= ST_JUDGE;
         end
         // the last valid root of a block is its newest
         ST_JUDGE: begin
@@ -236,7 +237,7 @@ module bft_jrnl_rpl_roots (
               found      <= 1'b1;
               found_die  <= cand_reg[1:0];
               found_page <= page_reg;
-              found_root <= root_reg;
+              found_root <= root_reg[511:0];
             end
             state_reg <= ST_NEXT;
           end

@@ -4,10 +4,12 @@
 // We read the four snapshot units of the root into their staging pages. The
 // config snapshot goes to bft_cfg on cld entry by entry, and the SBT snapshot
 // into a shadow table (state, unclean, erase count), which the superblock
-// records of the journal walk then update. The count rebuild then sums its
+// records of the journal walk then update, and the summary addresses of the
+// third SBT unit into a table that the close and SUMMARY_SET records of the
+// walk update. The count rebuild then sums its
 // runs per superblock into a count table, and the sweep loads every
-// superblock into bft_sbt on sld followed by its count on rcnt: open, victim
-// and erasing superblocks close without a summary, and a free superblock
+// superblock into bft_sbt on sld followed by its count on rcnt: open and
+// erasing superblocks close without a summary, and a free superblock
 // closes when the rebuilt map points into it (its open record was lost) and
 // is marked unclean otherwise.
 `include "bft_defs.vh"
@@ -21,6 +23,7 @@ module bft_jrnl_rpl_snap (
     input  wire        load_start,
     input  wire [31:0] sbt_pua0,
     input  wire [31:0] sbt_pua1,
+    input  wire [31:0] sbt_pua2,
     input  wire [31:0] cfg_pua0,
     input  wire [31:0] cfg_pua1,
     output reg         load_done,
@@ -112,9 +115,12 @@ module bft_jrnl_rpl_snap (
   localparam [4:0] ST_USE_R = 5'd14;
   localparam [4:0] ST_USE = 5'd15;
   localparam [4:0] ST_SWEEP_COUNT = 5'd16;
+  localparam [4:0] ST_SUM_AR = 5'd17;
+  localparam [4:0] ST_SUM_R = 5'd18;
+  localparam [4:0] ST_SUM_WRITE = 5'd19;
 
   reg [4:0] state_reg;
-  reg [1:0] unit_reg;
+  reg [2:0] unit_reg;
   reg [2:0] out_reg;
   reg [7:0] beat_reg;
   reg [9:0] sb_reg;
@@ -123,11 +129,14 @@ module bft_jrnl_rpl_snap (
   reg [255:0] data_reg;
   reg sbt_present_reg;
   reg cfg_present_reg;
+  reg sum_present_reg;
 
   wire op_fire = op_valid && op_ready;
   wire [2:0] out_next = out_reg + {2'd0, op_fire} - {2'd0, st_valid};
-  wire [31:0] unit_pua = (unit_reg == 2'd0) ? sbt_pua0 : (unit_reg == 2'd1) ? sbt_pua1 :
-                         (unit_reg == 2'd2) ? cfg_pua0 : cfg_pua1;
+  wire [31:0] unit_pua = (unit_reg == 3'd0) ? sbt_pua0 : (unit_reg == 3'd1) ? sbt_pua1 :
+                         (unit_reg == 3'd2) ? cfg_pua0 : (unit_reg == 3'd3) ? cfg_pua1 : sbt_pua2;
+  // the summary unit is staged past the root pages
+  wire [27:0] unit_page = (unit_reg == 3'd4) ? 28'd8 : {26'd0, unit_reg[1:0]};
 
 
   // -------------------------------------------------------------------------
@@ -167,6 +176,30 @@ module bft_jrnl_rpl_snap (
     endcase
   end
   assign sbrec_ready = (state_reg == ST_WALK) && rec_phase_reg;
+
+  // -------------------------------------------------------------------------
+  // Summary addresses: PUA of summary unit 0 per superblock
+  // -------------------------------------------------------------------------
+  reg         sum_en;
+  reg         sum_we;
+  reg  [ 9:0] sum_addr;
+  reg  [31:0] sum_wdata;
+  wire [31:0] sum_rdata;
+
+  bft_ram_1p #(
+      .WIDTH(32),
+      .DEPTH(1024)
+  ) u_sums (
+      .clk  (clk),
+      .en   (sum_en),
+      .we   (sum_we),
+      .addr (sum_addr),
+      .wdata(sum_wdata),
+      .rdata(sum_rdata)
+  );
+
+  wire rec_sets_sum = (rec_type == `BFT_RT_SB_CLOSE) || (rec_type == `BFT_RT_SUMMARY_SET);
+  wire rec_clears_sum = (rec_type == `BFT_RT_SB_OPEN) || (rec_type == `BFT_RT_SB_ERASE);
 
   // the entry of beat word word_reg of an SBT snapshot beat; valid and bad
   // counts are rebuilt, not loaded
@@ -223,18 +256,21 @@ module bft_jrnl_rpl_snap (
                              (addr_reg == 12'd31) || (addr_reg == UNMAP_BASE + 12'd31) ||
                              (addr_reg == RETIRED_ADDR);
 
-  assign ar_valid = (state_reg == ST_SBT_AR) || (state_reg == ST_CFG_AR) || (state_reg == ST_USE_AR);
+  assign ar_valid = (state_reg == ST_SBT_AR) || (state_reg == ST_CFG_AR) ||
+                    (state_reg == ST_USE_AR) || (state_reg == ST_SUM_AR);
   // The snapshot pages come from registers, so no add of CKPT_BASE sits on the DDR address.
   reg  [27:0] snap_page0_reg;
   reg  [27:0] snap_page1_reg;
   reg  [27:0] snap_page2_reg;
   reg  [27:0] snap_page3_reg;
+  reg  [27:0] snap_page4_reg;
 
   always @(posedge clk) begin
     snap_page0_reg <= reg_ckpt_base + SNAP_OFF;
     snap_page1_reg <= reg_ckpt_base + SNAP_OFF + 28'd1;
     snap_page2_reg <= reg_ckpt_base + SNAP_OFF + 28'd2;
     snap_page3_reg <= reg_ckpt_base + SNAP_OFF + 28'd3;
+    snap_page4_reg <= reg_ckpt_base + SNAP_OFF + 28'd8;
   end
 
   // use pass: beats 0 to 7 of config unit 0, then beats 0 to 127 of unit 1
@@ -245,6 +281,7 @@ module bft_jrnl_rpl_snap (
   wire [ 6:0] use_beat = (beat_reg < 8'd8) ? beat_reg[6:0] : table_beat[6:0];
   assign ar_len = `BFT_DDR_LEN_W'd0;
   assign ar_addr  = (state_reg == ST_USE_AR) ? {use_page, use_beat, 5'd0} :
+                    (state_reg == ST_SUM_AR) ? {snap_page4_reg, beat_reg[6:0], 5'd0} :
                     (state_reg == ST_SBT_AR) ?
                     {beat_reg[7] ? snap_page1_reg : snap_page0_reg, beat_reg[6:0], 5'd0} :
                     {cfg_byte[12] ? snap_page3_reg : snap_page2_reg, cfg_byte[11:5], 5'd0};
@@ -330,7 +367,8 @@ module bft_jrnl_rpl_snap (
   // -------------------------------------------------------------------------
   // Sweep
   // -------------------------------------------------------------------------
-  // Open, victim and erasing superblocks close with no summary. A free one
+  // Open and erasing superblocks close with no summary, and a victim keeps
+  // the summary it closed with. A free one
   // that the rebuilt map points into closes too, because its open record was
   // lost and GC must see its count, and any other free one becomes unclean.
   // Without an SBT snapshot the table keeps its format and only referenced
@@ -347,8 +385,9 @@ module bft_jrnl_rpl_snap (
                        `BFT_SBS_CLOSED : shadow_state;
   assign sld_ecount = ram_rdata[15:0];
   assign sld_unclean = ram_rdata[20] || (shadow_free && !referenced);
-  assign sld_sum_ok = 1'b0;
-  assign sld_sum_pua = {`BFT_PUA_W{1'b0}};
+  wire       shadow_summed = (shadow_state == `BFT_SBS_CLOSED) || (shadow_state == `BFT_SBS_VICTIM);
+  assign sld_sum_ok  = shadow_summed && (sum_rdata != UNMAPPED);
+  assign sld_sum_pua = sum_rdata;
 
   assign rcnt_valid = (state_reg == ST_SWEEP_COUNT);
   assign rcnt_sb = sb_reg;
@@ -377,10 +416,39 @@ module bft_jrnl_rpl_snap (
     endcase
   end
 
+  // The SBT pass clears every address, the third unit then fills them, and a
+  // walk record writes its superblock's address in its second phase.
+  always @(*) begin
+    sum_en    = 1'b0;
+    sum_we    = 1'b0;
+    sum_addr  = sb_reg;
+    sum_wdata = UNMAPPED;
+    case (state_reg)
+      ST_SBT_WRITE: begin
+        sum_en = 1'b1;
+        sum_we = 1'b1;
+      end
+      ST_SUM_WRITE: begin
+        sum_en    = 1'b1;
+        sum_we    = 1'b1;
+        sum_addr  = {beat_reg[6:0], word_reg[2:0]};
+        sum_wdata = data_reg[32*word_reg[2:0]+:32];
+      end
+      ST_WALK: begin
+        sum_en    = sbrec_valid && rec_phase_reg && (rec_sets_sum || rec_clears_sum);
+        sum_we    = 1'b1;
+        sum_addr  = rec_sb;
+        sum_wdata = rec_sets_sum ? sbrec_data[41:10] : UNMAPPED;
+      end
+      ST_SWEEP_READ: sum_en = 1'b1;
+      default: ;
+    endcase
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg       <= ST_IDLE;
-      unit_reg        <= 2'd0;
+      unit_reg        <= 3'd0;
       out_reg         <= 3'd0;
       beat_reg        <= 8'd0;
       sb_reg          <= 10'd0;
@@ -389,6 +457,7 @@ module bft_jrnl_rpl_snap (
       data_reg        <= 256'd0;
       sbt_present_reg <= 1'b0;
       cfg_present_reg <= 1'b0;
+      sum_present_reg <= 1'b0;
       rec_phase_reg   <= 1'b0;
       op_valid        <= 1'b0;
       op_pua          <= {`BFT_PUA_W{1'b0}};
@@ -412,9 +481,11 @@ module bft_jrnl_rpl_snap (
         ST_IDLE: begin
           if (load_start) begin
             state_reg       <= ST_READ;
-            unit_reg        <= 2'd0;
+            unit_reg        <= 3'd0;
             failed          <= 1'b0;
             sbt_present_reg <= (sbt_pua0 != UNMAPPED) && (sbt_pua1 != UNMAPPED);
+            sum_present_reg <= (sbt_pua0 != UNMAPPED) && (sbt_pua1 != UNMAPPED) &&
+                               (sbt_pua2 != UNMAPPED);
             cfg_present_reg <= (cfg_pua0 != UNMAPPED) && (cfg_pua1 != UNMAPPED);
           end else if (cld_start) begin
             addr_reg  <= 12'd0;
@@ -426,16 +497,16 @@ module bft_jrnl_rpl_snap (
           end
         end
 
-        // the four units, those that the root names
+        // the five units, those that the root names
         ST_READ: begin
           if (!op_valid) begin
             if (unit_pua != UNMAPPED) begin
               op_valid <= 1'b1;
               op_pua   <= unit_pua;
-              op_ref   <= {4'd0, reg_ckpt_base + SNAP_OFF + {26'd0, unit_reg}};
+              op_ref   <= {4'd0, reg_ckpt_base + SNAP_OFF + unit_page};
             end
-            if (unit_reg == 2'd3) state_reg <= ST_READ_WAIT;
-            else unit_reg <= unit_reg + 2'd1;
+            if (unit_reg == 3'd4) state_reg <= ST_READ_WAIT;
+            else unit_reg <= unit_reg + 3'd1;
           end
         end
         ST_READ_WAIT: begin
@@ -461,14 +532,40 @@ module bft_jrnl_rpl_snap (
           sb_reg   <= sb_reg + 10'd1;
           word_reg <= word_reg + 4'd1;
           if (sb_reg == 10'd1023) begin
-            // namespace beats 0 to 7 of unit 0, then the 128 extent table beats
+            // the summary addresses, then namespace beats 0 to 7 of unit 0 and the
+            // 128 extent table beats
             beat_reg      <= 8'd0;
             ns_active_reg <= 32'd0;
-            state_reg     <= cfg_present_reg ? ST_USE_AR : ST_IDLE;
-            load_done     <= !cfg_present_reg;
+            state_reg     <= sum_present_reg ? ST_SUM_AR : cfg_present_reg ? ST_USE_AR : ST_IDLE;
+            load_done     <= !sum_present_reg && !cfg_present_reg;
           end else if (sbt_present_reg && word_reg[1:0] == 2'd3) begin
             beat_reg  <= beat_reg + 8'd1;
             state_reg <= ST_SBT_AR;
+          end
+        end
+
+        // eight summary addresses a beat
+        ST_SUM_AR: begin
+          if (ar_ready) state_reg <= ST_SUM_R;
+        end
+        ST_SUM_R: begin
+          if (r_valid) begin
+            data_reg  <= r_data;
+            word_reg  <= 4'd0;
+            state_reg <= ST_SUM_WRITE;
+          end
+        end
+        ST_SUM_WRITE: begin
+          word_reg <= word_reg + 4'd1;
+          if (word_reg[2:0] == 3'd7) begin
+            if (beat_reg == 8'd127) begin
+              beat_reg  <= 8'd0;
+              state_reg <= cfg_present_reg ? ST_USE_AR : ST_IDLE;
+              load_done <= !cfg_present_reg;
+            end else begin
+              beat_reg  <= beat_reg + 8'd1;
+              state_reg <= ST_SUM_AR;
+            end
           end
         end
 

@@ -270,7 +270,8 @@ module bft_jrnl_rpl_walk (
   wire rec_trim = !rec_mapset && (rec_type == `BFT_RT_TRIM);
   wire rec_config = !rec_mapset && (rec_type == `BFT_RT_CONFIG);
   wire        rec_sb = !rec_mapset && ((rec_type == `BFT_RT_SB_OPEN) || (rec_type == `BFT_RT_SB_CLOSE) ||
-                                       (rec_type == `BFT_RT_SB_ERASE) || (rec_type == `BFT_RT_BAD_BLOCK));
+                                       (rec_type == `BFT_RT_SB_ERASE) || (rec_type == `BFT_RT_BAD_BLOCK) ||
+                                       (rec_type == `BFT_RT_SUMMARY_SET));
   // NEXT_MAP_SB, or the one that a round-start record repeats
   wire        rec_next = !rec_mapset && ((rec_type == `BFT_RT_NEXT_MAP_SB) ||
                                          ((rec_type == `BFT_RT_CKPT_START) && rec[42])) &&

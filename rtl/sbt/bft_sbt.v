@@ -131,10 +131,13 @@ module bft_sbt #(
     output wire [              63:0] dbg_sbt_data,
     output wire [       `BFT_SB_W:0] sbt_free_count,
     output wire [`BFT_SBT_EVT_W-1:0] sbt_events,
+    output wire [              17:0] pool_bad_blocks,
+    output wire [              10:0] pool_retired,
     input  wire                      ssnap_valid,
     input  wire [     `BFT_SB_W-1:0] ssnap_sb,
     output wire                      ssnap_done,
-    output wire [              63:0] ssnap_data
+    output wire [              63:0] ssnap_data,
+    output wire [    `BFT_PUA_W-1:0] ssnap_sum
 );
 
   // The synchronous reset also closes the ports directly, so no transfer is taken in the
@@ -432,6 +435,34 @@ module bft_sbt #(
   );
 
   // -------------------------------------------------------------------------
+  // Retired superblocks, from every written row
+  // -------------------------------------------------------------------------
+  reg [`BFT_SBS-1:0] retired_sbs_reg;
+  reg [        10:0] retired_count_reg;
+  reg                pool_change_reg;
+  wire wb_was_retired = wb_old[`BFT_SBE_STATE] == `BFT_SBS_RETIRED;
+  wire wb_is_retired = wb_new[`BFT_SBE_STATE] == `BFT_SBS_RETIRED;
+  wire wb_retire_change = wb_valid && (wb_was_retired != wb_is_retired);
+
+  always @(posedge clk) begin
+    if (!rst_n || fmt_apply) begin
+      retired_sbs_reg   <= {`BFT_SBS{1'b0}};
+      retired_count_reg <= 11'd0;
+    end else if (wb_retire_change) begin
+      retired_sbs_reg[wb_sb] <= wb_is_retired;
+      retired_count_reg      <= wb_is_retired ? retired_count_reg + 11'd1 :
+                                                retired_count_reg - 11'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) pool_change_reg <= 1'b0;
+    else pool_change_reg <= wb_retire_change || fmt_apply;
+  end
+
+  assign pool_retired = retired_count_reg;
+
+  // -------------------------------------------------------------------------
   // Victim index and selection
   // -------------------------------------------------------------------------
   // a lost move would leave the index wrong; the bound checker fails it
@@ -552,7 +583,14 @@ module bft_sbt #(
       .mark_ready(mark_ready),
       .mark_sb(mark_sb),
       .mark_index(mark_index),
-      .wr_overflow(bad_wr_overflow)
+      .wr_overflow(bad_wr_overflow),
+      .geom_dies(reg_geom_dies),
+      .geom_planes(reg_geom_planes),
+      .geom_blocks(reg_geom_blocks),
+      .retired_mask(retired_mask),
+      .retired_sbs(retired_sbs_reg),
+      .pool_change(pool_change_reg),
+      .pool_bad_blocks(pool_bad_blocks)
   );
 
   // -------------------------------------------------------------------------
@@ -797,6 +835,7 @@ module bft_sbt #(
   reg  [          4:0] read_part_reg                                                    [0:15];
   reg  [          8:0] read_bad_reg;
   reg  [         63:0] read_data_reg;
+  reg  [`BFT_PUA_W-1:0] read_sum_reg;
 
   wire                 snap_req = ssnap_valid && !snap_block_reg && port_open;
   wire                 dbg_req = dbg_pend_reg && port_open;
@@ -867,6 +906,8 @@ module bft_sbt #(
   always @(posedge clk) begin
     if (read_start) read_sb_reg <= pick_snap ? ssnap_sb : dbg_sb_reg;
     if (read_state_reg == D_TRES && res_valid)
+      read_sum_reg <= res_old[`BFT_SBE_SUM_OK] ? res_old[`BFT_SBE_SUM_PUA] : `BFT_MAP_UNMAPPED;
+    if (read_state_reg == D_TRES && res_valid)
       read_row_reg <= {
         res_old[`BFT_SBE_ECOUNT],
         5'd0,
@@ -900,6 +941,7 @@ module bft_sbt #(
   assign dbg_sbt_data = read_data_reg;
   assign ssnap_done   = snap_done_reg;
   assign ssnap_data   = read_data_reg;
+  assign ssnap_sum    = read_sum_reg;
 
   // -------------------------------------------------------------------------
   // Sweep tap for wear leveling: each swept row as it was read

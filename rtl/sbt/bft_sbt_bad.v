@@ -3,7 +3,9 @@
 // APB, grown marks) go through one read-modify-write engine that takes one update every two
 // cycles, and a read of a row with an update in the engine returns the row with that update
 // applied, so an accepted mark is visible at once. Rows never written since reset read as
-// all good.
+// all good. A background pass counts the bad blocks of the pool superblocks on the dies and
+// planes in service, using the port only when nobody else wants it, and runs again while
+// anything it depends on has changed since its start.
 `include "bft_defs.vh"
 
 module bft_sbt_bad (
@@ -24,7 +26,14 @@ module bft_sbt_bad (
     output wire                     mark_ready,
     input  wire [    `BFT_SB_W-1:0] mark_sb,
     input  wire [              7:0] mark_index,
-    output wire                     wr_overflow
+    output wire                     wr_overflow,
+    input  wire [              6:0] geom_dies,
+    input  wire [              2:0] geom_planes,
+    input  wire [             10:0] geom_blocks,
+    input  wire [   `BFT_DIES-1:0] retired_mask,
+    input  wire [     `BFT_SBS-1:0] retired_sbs,
+    input  wire                     pool_change,
+    output wire [             17:0] pool_bad_blocks
 );
 
   localparam SBS = `BFT_SBS;
@@ -82,14 +91,17 @@ module bft_sbt_bad (
   wire upd_write = upd_valid_reg && !rd_valid;
   assign ird_ready = engine_free && !factory_valid && !mark_valid;
   wire                 ird_go = ird_valid && ird_ready;
+  wire                 count_go;
+  wire [`BFT_SB_W-1:0] count_sb;
 
-  wire                 ram_en = rd_valid || load || upd_write || ird_go;
+  wire                 ram_en = rd_valid || load || upd_write || ird_go || count_go;
   reg  [`BFT_SB_W-1:0] ram_addr;
   always @(*) begin
     if (rd_valid) ram_addr = rd_sb;
     else if (upd_valid_reg) ram_addr = upd_sb_reg;
     else if (load) ram_addr = load_sb;
-    else ram_addr = ird_sb;
+    else if (ird_valid) ram_addr = ird_sb;
+    else ram_addr = count_sb;
   end
 
   wire [MW-1:0] ram_rdata;
@@ -172,5 +184,103 @@ module bft_sbt_bad (
     end
     if (upd_land_reg) upd_row_reg <= land_row;
   end
+
+  // -------------------------------------------------------------------------
+  // Pool bad-block count
+  // -------------------------------------------------------------------------
+  reg  [      MW-1:0] service_next;
+  integer d;
+  integer q;
+  always @(*) begin
+    for (d = 0; d < `BFT_DIES; d = d + 1) begin
+      for (q = 0; q < 4; q = q + 1)
+        service_next[d*4+q] = (d < geom_dies) && !retired_mask[d] && (q < geom_planes);
+    end
+  end
+
+  reg  [      MW-1:0] service_reg;
+  reg  [        10:0] blocks_reg;
+  reg                 dirty_reg;
+  reg                 run_reg;
+  reg  [        10:0] scan_sb_reg;
+  reg                 cap_reg;
+  reg                 parts_valid_reg;
+  reg                 row_valid_reg;
+  reg  [         4:0] part_reg      [0:15];
+  reg  [         8:0] row_bad_reg;
+  reg  [        17:0] total_reg;
+  reg  [        17:0] pool_bad_reg;
+
+  wire                scan_end = scan_sb_reg >= blocks_reg;
+  wire                scan_skip = retired_sbs[scan_sb_reg[`BFT_SB_W-1:0]];
+  wire                scan_want = run_reg && !scan_end && !scan_skip;
+  wire                drained = !cap_reg && !parts_valid_reg && !row_valid_reg;
+  wire                changed = upd_write || pool_change || (service_next != service_reg) ||
+                                (geom_blocks != blocks_reg);
+
+  // the count reads go last on the port
+  assign count_go = scan_want && engine_free && !factory_valid && !mark_valid && !ird_valid;
+  assign count_sb = scan_sb_reg[`BFT_SB_W-1:0];
+
+  reg  [         4:0] part_next     [0:15];
+  reg  [         8:0] row_next;
+  integer p;
+  integer b;
+  always @(*) begin
+    for (p = 0; p < 16; p = p + 1) begin
+      part_next[p] = 5'd0;
+      for (b = 0; b < 16; b = b + 1)
+        part_next[p] = part_next[p] + {4'd0, read_row[p*16+b] && service_reg[p*16+b]};
+    end
+    row_next = 9'd0;
+    for (p = 0; p < 16; p = p + 1) row_next = row_next + {4'd0, part_reg[p]};
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      service_reg     <= {MW{1'b0}};
+      blocks_reg      <= 11'd0;
+      dirty_reg       <= 1'b1;
+      run_reg         <= 1'b0;
+      scan_sb_reg     <= 11'd1;
+      cap_reg         <= 1'b0;
+      parts_valid_reg <= 1'b0;
+      row_valid_reg   <= 1'b0;
+      total_reg       <= 18'd0;
+      pool_bad_reg    <= 18'd0;
+    end else begin
+      service_reg     <= service_next;
+      blocks_reg      <= geom_blocks;
+      cap_reg         <= count_go;
+      parts_valid_reg <= cap_reg;
+      row_valid_reg   <= parts_valid_reg;
+      if (row_valid_reg) total_reg <= total_reg + {9'd0, row_bad_reg};
+
+      // A pass that saw a change is thrown away and the next one starts at once, so the
+      // published count always comes from one consistent state.
+      if (!run_reg && dirty_reg) begin
+        run_reg     <= 1'b1;
+        dirty_reg   <= changed;
+        scan_sb_reg <= 11'd1;
+        total_reg   <= 18'd0;
+      end else begin
+        if (changed) dirty_reg <= 1'b1;
+        if (run_reg && !scan_end && (scan_skip || count_go)) scan_sb_reg <= scan_sb_reg + 11'd1;
+        if (run_reg && scan_end && drained) begin
+          run_reg <= 1'b0;
+          if (!dirty_reg && !changed) pool_bad_reg <= total_reg;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cap_reg) begin
+      for (p = 0; p < 16; p = p + 1) part_reg[p] <= part_next[p];
+    end
+    if (parts_valid_reg) row_bad_reg <= row_next;
+  end
+
+  assign pool_bad_blocks = pool_bad_reg;
 
 endmodule

@@ -1,8 +1,9 @@
 // Die scheduler.
-// Work from five sources (host reads, program groups, erases, journal operations and GC
-// reads) is admitted per die into 64 die queues of 16 entries; each channel takes one
-// enqueue a cycle into its payload RAM. Every die queue decides its next action, each
-// channel arbiter dispatches among its idle dies, and statuses come back by op id class.
+// Work from six sources (host reads, host and GC program groups, map/journal program groups,
+// erases, journal operations and GC reads) is admitted per die into 64 die queues of 16
+// entries; each channel takes one enqueue a cycle into its payload RAM. Every die queue
+// decides its next action, each channel arbiter dispatches among its idle dies, and
+// statuses come back by op id class.
 `include "bft_defs.vh"
 `include "bft_sched_defs.vh"
 
@@ -38,6 +39,14 @@ module bft_sched (
     input  wire [            `BFT_GROUP_W-1:0] prg_group,
     input  wire [             `BFT_PCLS_W-1:0] prg_class,
     input  wire                                prg_urgent,
+    input  wire                                mjp_valid,
+    output wire                                mjp_ready,
+    input  wire [              `BFT_DIE_W-1:0] mjp_die,
+    input  wire [             `BFT_PLANES-1:0] mjp_pmask,
+    input  wire [            `BFT_BLOCK_W-1:0] mjp_block,
+    input  wire [             `BFT_PAGE_W-1:0] mjp_page,
+    input  wire [            `BFT_GROUP_W-1:0] mjp_group,
+    input  wire                                mjp_urgent,
     input  wire                                mj_urgent,
     output wire [            `BFT_GROUP_W-1:0] gt_rd_group,
     output wire [            `BFT_GUNIT_W-1:0] gt_rd_index,
@@ -94,12 +103,13 @@ module bft_sched (
 
   localparam DIES = `BFT_DIES;
   localparam CH = `BFT_CHANNELS;
-  localparam SRCS = 5;
+  localparam SRCS = 6;
   localparam SRC_HRD = 0;
   localparam SRC_PRG = 1;
   localparam SRC_ERS = 2;
   localparam SRC_JOP = 3;
   localparam SRC_GCR = 4;
+  localparam SRC_MJP = 5;
   localparam KW = `BFT_SQ_KIND_W;
   localparam SW = `BFT_SQ_SLOT_W;
   localparam PW = `BFT_SQP_W;
@@ -136,7 +146,7 @@ module bft_sched (
   wire [3:0] gcr_plane_mask = 4'd1 << gcr_pua[`BFT_PUA_PLANE];
 
   always @(*) begin
-    src_valid = {gcr_valid, jop_valid, ers_valid, prg_valid, hrd_valid};
+    src_valid = {mjp_valid, gcr_valid, jop_valid, ers_valid, prg_valid, hrd_valid};
 
     src_die[SRC_HRD] = hrd_pua[`BFT_PUA_DIE];
     src_list[SRC_HRD] = `BFT_SQ_READ;
@@ -178,6 +188,25 @@ module bft_sched (
     src_list[SRC_GCR] = `BFT_SQ_READ;
     src_urgent[SRC_GCR] = 1'b0;
     src_payload[SRC_GCR] = {1'b0, gcr_kind, gcr_plane_mask, gcr_opid, gcr_ref, gcr_pua};
+
+    src_die[SRC_MJP] = mjp_die;
+    src_list[SRC_MJP] = `BFT_SQ_MJ;
+    src_urgent[SRC_MJP] = mjp_urgent;
+    src_payload[SRC_MJP] = {
+      1'b1,
+      `BFT_REF_HANDLE,
+      mjp_pmask,
+      `BFT_OIC_PROGRAM,
+      5'd0,
+      mjp_group,
+      24'd0,
+      mjp_group,
+      mjp_die,
+      2'd0,
+      mjp_block,
+      mjp_page,
+      2'd0
+    };
   end
 
   // -------------------------------------------------------------------------
@@ -201,6 +230,8 @@ module bft_sched (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [SRCS*DIES-1:0] read_dies;
   /* verilator lint_on UNUSEDSIGNAL */
+  // dies that an urgent map/journal group waits for at the head of a slice
+  wire [SRCS*DIES-1:0] urgent_dies;
 
   function [DIES-1:0] die_vector;
     input [SLW-1:0] word;
@@ -231,6 +262,8 @@ module bft_sched (
       wire take = src_valid[gs] && src_ready[gs];
       wire head_free = !head_valid_reg || src_pop[gs];
       wire head_read = head_valid_reg && (head_data_reg[SL_LIST+:KW] == `BFT_SQ_READ);
+      wire head_urgent = head_valid_reg && (head_data_reg[SL_LIST+:KW] == `BFT_SQ_MJ) &&
+                         (head_data_reg[SL_URGENT] || mj_urgent);
       wire skid_read = skid_valid_reg && (skid_data_reg[SL_LIST+:KW] == `BFT_SQ_READ);
 
       always @(posedge clk) begin
@@ -257,6 +290,7 @@ module bft_sched (
       wire [DIES-1:0] skid_dies = die_vector(skid_data_reg);
       assign read_dies[gs*DIES+:DIES] = ({DIES{head_read}} & head_dies) |
                                         ({DIES{skid_read}} & skid_dies);
+      assign urgent_dies[gs*DIES+:DIES] = {DIES{head_urgent}} & head_dies;
     end
   endgenerate
 
@@ -265,6 +299,7 @@ module bft_sched (
   assign ers_ready = src_ready[SRC_ERS];
   assign jop_ready = src_ready[SRC_JOP];
   assign gcr_ready = src_ready[SRC_GCR];
+  assign mjp_ready = src_ready[SRC_MJP];
 
   // -------------------------------------------------------------------------
   // Admission and per-channel enqueue arbitration
@@ -314,6 +349,13 @@ module bft_sched (
   wire    [  CH-1:0] enq_any;
   reg     [     7:0] open_local;
   integer            s;
+
+  reg     [DIES-1:0] mj_wait;
+  always @(*) begin
+    mj_wait = {DIES{1'b0}};
+    for (s = 0; s < SRCS; s = s + 1) mj_wait = mj_wait | urgent_dies[s*DIES+:DIES];
+  end
+
   always @(*) begin
     for (s = 0; s < SRCS; s = s + 1) begin
       case (head_data[s*SLW+SL_LIST+:KW])
@@ -428,6 +470,8 @@ module bft_sched (
           .reg_host_share      (reg_host_share),
           .reg_map_share       (reg_map_share),
           .mj_urgent           (mj_urgent),
+          .mj_wait             (mj_wait[gd]),
+          .enq_host            (host_landing[gd]),
           .enq_valid           (enq_valid_reg[CHN] && enq_local_hot_reg[CHN][LOCAL]),
           .enq_list            (enq_list_reg[CHN]),
           .enq_urgent          (enq_urgent_reg[CHN]),

@@ -17,6 +17,8 @@ module bft_sched_dieq (
     input  wire [               7:0] reg_host_share,
     input  wire [               7:0] reg_map_share,
     input  wire                      mj_urgent,
+    input  wire                      mj_wait,
+    input  wire                      enq_host,
     input  wire                      enq_valid,
     input  wire [`BFT_SQ_KIND_W-1:0] enq_list,
     input  wire                      enq_urgent,
@@ -123,7 +125,12 @@ module bft_sched_dieq (
   wire wait_over = same_phase && (phase_now == PH_RUN) && read_ne &&
                    (timer_reg >= reg_suspend_wait);
   wire susp_over = same_phase && (phase_now == PH_SUSP) && (timer_reg >= reg_suspend_limit);
-  wire may_suspend = !run_urgent_reg || (urgent_susp_reg < reg_urgent_suspends);
+
+  // A program that runs while an urgent map/journal group waits behind it is held to the urgent
+  // suspend bound too. Otherwise a steady read stream keeps suspending it and the urgent group
+  // waits for many program times.
+  wire run_hurry = run_urgent_reg || (mj_urgent_head && !run_erase_reg);
+  wire may_suspend = !run_hurry || (urgent_susp_reg < reg_urgent_suspends);
 
   // -------------------------------------------------------------------------
   // Program and erase choice with the host, GC and map shares
@@ -304,7 +311,15 @@ module bft_sched_dieq (
   // While a host read may still be admitted, one slot and one read place stay free for
   // it, so a host read that holds a credit is never refused by the die.
   wire host_next = (count_next[L_READ] < `BFT_SQ_READ_MAX) && (free_next != 5'd0);
-  wire [4:0] keep_next = {4'd0, host_next};
+
+  // An urgent map/journal group waiting at a slice head for this die gets the next free slot.
+  // The host credit is withdrawn only once it is spent or already clear, because bft_cmd_in
+  // may have chosen the die on it two cycles ago, and reads and programs of the other sources
+  // wait. Otherwise host reads refill every slot a read frees and the group waits for as long
+  // as the host keeps the die busy.
+  wire host_hold = mj_wait && (!adm_host_reg || enq_host);
+  wire host_give = host_next && !host_hold;
+  wire [4:0] keep_next = {4'd0, host_give};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -318,10 +333,11 @@ module bft_sched_dieq (
     end else begin
       slot_valid_reg <= slot_valid_next;
       alloc_slot_reg <= alloc_next;
-      adm_host_reg <= host_next;
-      adm_read_reg <= (count_next[L_READ] < `BFT_SQ_READ_MAX - 1) && (free_next > keep_next);
+      adm_host_reg <= host_give;
+      adm_read_reg   <= (count_next[L_READ] < `BFT_SQ_READ_MAX - 1) && (free_next > keep_next) &&
+                        !mj_wait;
       adm_hg_reg     <= (hg_next < `BFT_SQ_HG_MAX) &&
-                        (free_next > keep_next + (me_empty_next ? 5'd1 : 5'd0));
+                        (free_next > keep_next + (me_empty_next ? 5'd1 : 5'd0)) && !mj_wait;
       adm_me_reg <= free_next > keep_next;
       adm_erase_reg <= (free_next > keep_next) && !erase_valid_next;
     end
@@ -398,7 +414,8 @@ module bft_sched_dieq (
         susp_urgent_reg <= run_urgent_reg;
         susp_opid_reg   <= run_opid_reg;
         run_valid_reg   <= 1'b0;
-        if (run_urgent_reg) urgent_susp_reg <= urgent_susp_reg + 4'd1;
+        if (run_hurry && (urgent_susp_reg < reg_urgent_suspends))
+          urgent_susp_reg <= urgent_susp_reg + 4'd1;
       end else if (pick_resume) begin
         run_valid_reg  <= 1'b1;
         run_write_reg  <= 1'b1;

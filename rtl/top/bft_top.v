@@ -124,6 +124,8 @@ module bft_top (
   wire [                31:0] cap_floor;
   wire [                31:0] cap_active;
   wire [                 3:0] cap_status;
+  wire [                17:0] pool_bad_blocks;
+  wire [                10:0] pool_retired;
   wire                        xlat_valid;
   wire                        xlat_bank;
   wire                        xlat_old_wait;
@@ -284,6 +286,14 @@ module bft_top (
   wire [    `BFT_GROUP_W-1:0] prg_group;
   wire [     `BFT_PCLS_W-1:0] prg_class;
   wire                        prg_urgent;
+  wire                        mjp_valid;
+  wire                        mjp_ready;
+  wire [      `BFT_DIE_W-1:0] mjp_die;
+  wire [     `BFT_PLANES-1:0] mjp_pmask;
+  wire [    `BFT_BLOCK_W-1:0] mjp_block;
+  wire [     `BFT_PAGE_W-1:0] mjp_page;
+  wire [    `BFT_GROUP_W-1:0] mjp_group;
+  wire                        mjp_urgent;
   wire [    `BFT_GROUP_W-1:0] gt_rd_group;
   wire [    `BFT_GUNIT_W-1:0] gt_rd_index;
   wire [   `BFT_HANDLE_W-1:0] gt_rd_ref;
@@ -435,6 +445,7 @@ module bft_top (
   wire [       `BFT_SB_W-1:0] ssnap_sb;
   wire                        ssnap_done;
   wire [                63:0] ssnap_data;
+  wire [                31:0] ssnap_sum;
   wire                        csnap_valid;
   wire [                11:0] csnap_addr;
   wire                        csnap_done;
@@ -749,6 +760,8 @@ module bft_top (
       .drain_left         (drain_left),
       .retired_mask       (cfg_retired_mask),
       .wl_events          (wl_events),
+      // no summary is written again on the map/journal stream yet
+      .summary_write      (1'b0),
       .cap_limit          (cap_limit),
       .cap_floor          (cap_floor),
       .cap_active         (cap_active),
@@ -768,9 +781,8 @@ module bft_top (
       .reg_geom_blocks   (reg_geom_blocks),
       .reg_geom_pages    (reg_geom_pages),
       .reg_mj_reclaim    (reg_mj_reclaim),
-      // the superblock table does not count its bad blocks and retired superblocks yet
-      .pool_bad_blocks   (18'd0),
-      .pool_retired      (11'd0),
+      .pool_bad_blocks   (pool_bad_blocks),
+      .pool_retired      (pool_retired),
       .cap_limit         (cap_limit),
       .cap_floor         (cap_floor),
       .cap_active        (cap_active),
@@ -1159,6 +1171,14 @@ module bft_top (
       .prg_group        (prg_group),
       .prg_class        (prg_class),
       .prg_urgent       (prg_urgent),
+      .mjp_valid        (mjp_valid),
+      .mjp_ready        (mjp_ready),
+      .mjp_die          (mjp_die),
+      .mjp_pmask        (mjp_pmask),
+      .mjp_block        (mjp_block),
+      .mjp_page         (mjp_page),
+      .mjp_group        (mjp_group),
+      .mjp_urgent       (mjp_urgent),
       .gt_rd_group      (gt_rd_group),
       .gt_rd_index      (gt_rd_index),
       .gt_rd_ref        (gt_rd_ref),
@@ -1330,10 +1350,13 @@ module bft_top (
       .dbg_sbt_data   (dbg_sbt_data),
       .sbt_free_count (sbt_free_count),
       .sbt_events     (sbt_events),
+      .pool_bad_blocks(pool_bad_blocks),
+      .pool_retired   (pool_retired),
       .ssnap_valid    (ssnap_valid),
       .ssnap_sb       (ssnap_sb),
       .ssnap_done     (ssnap_done),
-      .ssnap_data     (ssnap_data)
+      .ssnap_data     (ssnap_data),
+      .ssnap_sum      (ssnap_sum)
   );
 
   bft_sched u_sched (
@@ -1365,6 +1388,14 @@ module bft_top (
       .prg_group          (prg_group),
       .prg_class          (prg_class),
       .prg_urgent         (prg_urgent),
+      .mjp_valid          (mjp_valid),
+      .mjp_ready          (mjp_ready),
+      .mjp_die            (mjp_die),
+      .mjp_pmask          (mjp_pmask),
+      .mjp_block          (mjp_block),
+      .mjp_page           (mjp_page),
+      .mjp_group          (mjp_group),
+      .mjp_urgent         (mjp_urgent),
       .mj_urgent          (mj_urgent),
       .gt_rd_group        (gt_rd_group),
       .gt_rd_index        (gt_rd_index),
@@ -1558,6 +1589,7 @@ module bft_top (
       .ssnap_sb          (ssnap_sb),
       .ssnap_done        (ssnap_done),
       .ssnap_data        (ssnap_data),
+      .ssnap_sum         (ssnap_sum),
       .csnap_valid       (csnap_valid),
       .csnap_addr        (csnap_addr),
       .csnap_done        (csnap_done),

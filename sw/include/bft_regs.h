@@ -180,6 +180,8 @@
 #define BFT_CNT_DRAIN_UNITS 0x510u
 #define BFT_CNT_SB_RETIRED 0x518u
 #define BFT_CNT_WL_COUNT 4u
+#define BFT_CNT_SUMMARY_SCANS 0x520u
+#define BFT_CNT_SUMMARY_WRITES 0x528u
 #define BFT_CNT_LO(offset) (offset)
 #define BFT_CNT_HI(offset) ((offset) + 4u)
 

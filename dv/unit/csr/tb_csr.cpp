@@ -173,6 +173,7 @@ class Tb {
     dut->gc_events = 0;
     dut->cfg_events = 0;
     dut->wl_events = 0;
+    dut->summary_write = 0;
     dut->wl_spread = 0;
     dut->drain_busy = 0;
     dut->drain_done_flag = 0;
@@ -455,6 +456,10 @@ void test_write_readback(uint64_t seed) {
   for (uint32_t c = 0; c < BFT_CNT_WL_COUNT; c++) {
     mapped.insert(BFT_CNT_LO(BFT_CNT_WL_MOVES + 8 * c));
     mapped.insert(BFT_CNT_HI(BFT_CNT_WL_MOVES + 8 * c));
+  }
+  for (uint32_t c : {BFT_CNT_SUMMARY_SCANS, BFT_CNT_SUMMARY_WRITES}) {
+    mapped.insert(BFT_CNT_LO(c));
+    mapped.insert(BFT_CNT_HI(c));
   }
 
   for (int round = 0; round < 20; round++) {
@@ -882,8 +887,29 @@ void test_wear_leveling(uint64_t seed) {
   tb.expect(tb.irq_level(), "DRAIN_DONE irq");
   tb.wr(BFT_REG_IRQ_STATUS, BFT_IRQ_DRAIN_DONE);
   tb.expect(!tb.irq_level(), "DRAIN_DONE cleared");
+  // summary scans come from the GC events, summary writes from their own pulse
+  uint64_t scans = 0, writes = 0;
+  for (int i = 0; i < 300; i++) {
+    bool scan = rng() & 1, write = (rng() & 3) == 0;
+    tb.port_value[P_GC] = scan ? (1u << 6) : 0;
+    tb.dut->summary_write = write;
+    tb.step();
+    scans += scan;
+    writes += write;
+  }
+  tb.port_value[P_GC] = 0;
+  tb.dut->summary_write = 0;
+  tb.run(3);
+  uint32_t got_scans = tb.rd(BFT_CNT_LO(BFT_CNT_SUMMARY_SCANS));
+  tb.expect(got_scans == scans, "SUMMARY_SCANS " + std::to_string(got_scans) + " want " + std::to_string(scans));
+  tb.expect(tb.rd(BFT_CNT_LO(BFT_CNT_SUMMARY_WRITES)) == writes, "SUMMARY_WRITES");
+  tb.expect(tb.rd(BFT_CNT_HI(BFT_CNT_SUMMARY_WRITES)) == 0, "SUMMARY_WRITES high word");
+  for (int c = 0; c < int(BFT_CNT_WL_COUNT); c++)
+    tb.expect(tb.rd(BFT_CNT_LO(counters[c])) == uint32_t(want[c]), "counter kept");
   tb.wr(BFT_REG_CONTROL, BFT_CONTROL_COUNTER_CLEAR);
   for (uint32_t c : counters) tb.expect(tb.rd(BFT_CNT_LO(c)) == 0, "counter clear");
+  tb.expect(tb.rd(BFT_CNT_LO(BFT_CNT_SUMMARY_SCANS)) == 0, "SUMMARY_SCANS clear");
+  tb.expect(tb.rd(BFT_CNT_LO(BFT_CNT_SUMMARY_WRITES)) == 0, "SUMMARY_WRITES clear");
   report("wear_leveling", tb);
 }
 

@@ -37,7 +37,7 @@ constexpr int kNstOk = 0, kNstProgramFail = 1, kNstEraseFail = 2, kNstUncorrecta
 
 // Record types
 constexpr int kRtTrim = 1, kRtSbOpen = 2, kRtSbClose = 3, kRtSbErase = 4, kRtBadBlock = 5,
-              kRtConfig = 6, kRtNextMapSb = 7, kRtCkptStart = 8;
+              kRtConfig = 6, kRtNextMapSb = 7, kRtCkptStart = 8, kRtSummarySet = 9;
 
 constexpr uint64_t kJrnlBase = 0x00123;  // 4 KiB pages
 constexpr uint64_t kL2pBase = 0x40000;    // 4 KiB pages
@@ -286,6 +286,7 @@ class Bench {
     cld_due_.clear();
     clds_.clear();
     slds_.clear();
+    sld_pua_.clear();
     rcnt_.clear();
     creps_.clear();
     rcnt_msgs_ = 0;
@@ -384,7 +385,10 @@ class Bench {
   }
 
   void PushConfig() { cfg_q_.push_back(RandomSide(kRtConfig)); }
-  void PushArec() { arec_q_.push_back(RandomSide((rng_() & 1) ? kRtSbOpen : kRtSbClose)); }
+  void PushArec() {
+    static const int kinds[4] = {kRtSbOpen, kRtSbClose, kRtSbClose, kRtSummarySet};
+    arec_q_.push_back(RandomSide(kinds[rng_() & 3]));
+  }
   void PushSrec() { srec_q_.push_back(RandomSide((rng_() & 1) ? kRtSbErase : kRtBadBlock)); }
 
   // A FLUSH as bft_cmd_in issues it: sample the append count, then pulse.
@@ -887,6 +891,7 @@ class Bench {
       uint32_t e = dut_->sld_state | (dut_->sld_unclean << 4) | (dut_->sld_sum_ok << 5) |
                    (static_cast<uint32_t>(dut_->sld_ecount) << 8);
       if (!slds_.emplace(dut_->sld_sb, e).second) Fail("superblock loaded twice");
+      if (dut_->sld_sum_ok) sld_pua_[dut_->sld_sb] = dut_->sld_sum_pua;
     }
     if (dut_->rcnt_valid && dut_->rcnt_ready) {
       if (!in_replay_) Fail("rcnt outside REPLAY");
@@ -1378,6 +1383,7 @@ class Bench {
   std::deque<uint64_t> cld_due_;
   std::vector<std::pair<uint32_t, uint64_t>> clds_;
   std::map<uint32_t, uint32_t> slds_;
+  std::map<uint32_t, uint32_t> sld_pua_;
   std::map<uint32_t, uint64_t> rcnt_;
   uint64_t rcnt_msgs_ = 0;
   // NAND of the map/journal stream by global unit: data, or unreadable
@@ -1894,7 +1900,8 @@ void TestReplayRebuild(const std::string& name, uint64_t seed, double p_fail, in
   }
   info = "root_seq=" + std::to_string(root_seq) + " units_walked=" + std::to_string(walked) +
          " replay_cycles=" + std::to_string(replay_cycles) + " unit_reads=" +
-         std::to_string(b.unit_reads()) + " rcnt=" + std::to_string(b.rcnt_msgs());
+         std::to_string(b.unit_reads()) + " rcnt=" + std::to_string(b.rcnt_msgs()) +
+         " summaries=" + std::to_string(b.summary_loads());
   FinishRecover(name, b, info);
 }
 

@@ -308,6 +308,7 @@ class Env {
   uint64_t snap_since = 0;
   uint64_t snap_max_wait = 0;
   std::vector<std::pair<unsigned, uint64_t>> snap_answers;
+  std::vector<uint32_t> snap_sums;
   uint64_t dbg_since = 0;
   uint64_t dbg_max_wait = 0;
   std::vector<char> answer_order;
@@ -575,6 +576,7 @@ class Env {
         fail("snapshot answer without a request");
       } else {
         snap_answers.push_back({snap_sb, snap_w});
+        snap_sums.push_back(top->ssnap_sum);
         snap_max_wait = std::max(snap_max_wait, cycle - snap_since);
         snap_valid = false;
         snap_gap = 1 + int(rng() % 3);
@@ -872,6 +874,38 @@ class Env {
                   (unsigned long long)records[i], (unsigned long long)expect_rec[i]));
   }
 
+  // Pool counts of the model: retired superblocks of the pool range, and bad blocks of the
+  // others on dies in service and planes of the geometry
+  void pool_expect(uint32_t& bad, uint32_t& ret) const {
+    bad = 0;
+    ret = 0;
+    for (unsigned sb = 1; sb < m.g.blocks; sb++) {
+      if (m.state[sb] == kRetired) {
+        ret++;
+        continue;
+      }
+      for (unsigned d = 0; d < m.g.dies; d++) {
+        if ((retired >> d) & 1) continue;
+        for (unsigned p = 0; p < m.g.planes; p++) bad += m.bad[sb][d * 4 + p];
+      }
+    }
+  }
+
+  // Both counts must settle within two passes of the last change
+  uint64_t check_pool(const char* where) {
+    uint32_t bad, ret;
+    pool_expect(bad, ret);
+    uint64_t limit = 2 * (m.g.blocks + 8), waited = 0;
+    while (waited <= limit && (top->pool_bad_blocks != bad || top->pool_retired != ret)) {
+      step();
+      waited++;
+    }
+    if (top->pool_bad_blocks != bad || top->pool_retired != ret)
+      fail(strf("%s: pool counts %u bad %u retired, expected %u and %u", where,
+                unsigned(top->pool_bad_blocks), unsigned(top->pool_retired), bad, ret));
+    return waited;
+  }
+
   void check_vzero(const char* where) {
     std::vector<unsigned> a = vzeros, b = expect_vzero;
     std::sort(a.begin(), a.end());
@@ -998,6 +1032,7 @@ void test_pool() {
   if (e.got.size() != g.blocks - 2) fail(strf("%zu superblocks handed out, expected %u", e.got.size(), g.blocks - 2));
   e.run(50);
   e.audit("pool");
+  e.check_pool("pool");
   e.check_records("pool");
   report("pool", strf("(%zu superblocks, %zu erases)", e.got.size(), e.ers_log.size()));
 }
@@ -1033,6 +1068,7 @@ void test_erase_fail() {
     if (map1.size() != 256 || !map1[d * 4 + 3]) fail("erase failure of superblock 1 not in its bad map");
   e.run(20);
   e.audit("erase_fail");
+  e.check_pool("erase_fail");
   e.check_records("erase_fail");
   unsigned fails = e.events[0];
   if (fails != g.dies + 1) fail(strf("%u ERASE_FAIL events, expected %u", fails, g.dies + 1));
@@ -1059,6 +1095,7 @@ void test_retire_on_fail() {
   e.m.free.erase(1);
   e.run(20);
   e.audit("retire");
+  e.check_pool("retire");
   e.check_records("retire");
   report("retire_on_fail");
 }
@@ -1080,6 +1117,7 @@ void test_badmark() {
   }
   e.run(200);
   e.audit("badmark");
+  e.check_pool("badmark");
   e.check_records("badmark");
   if (e.events[3] != 40) fail(strf("%u BAD_MARK events, expected 40", e.events[3]));
   report("badmark");
@@ -1120,6 +1158,7 @@ void test_reset() {
     std::vector<bool> row = e.bad_read(7);
     if (row.size() != 256 || !row[6]) fail("factory mark in the first cycle after reset lost");
     e.audit("after reset");
+    e.check_pool("after reset");
   }
   report("reset_midtraffic");
 }
@@ -1537,6 +1576,7 @@ void test_retired_dies() {
     if ((e.retired >> x.die) & 1) on_retired++;
   if (on_retired) fail(strf("%u erases on a retired die", on_retired));
   e.audit("retired_dies");
+  e.check_pool("retired_dies");
   e.check_records("retired_dies");
   report("retired_dies", strf("(%zu erases, none on dies 2 and 5)", e.ers_log.size()));
 }
@@ -1662,6 +1702,18 @@ void test_sld_rcnt() {
   e.rq.push_back({6, 100, unsigned(kCountMax)});
   e.drain_counts();
   e.audit("sld_rcnt");
+  // the snapshot port gives each loaded summary address, UNMAPPED without one
+  e.snap_answers.clear();
+  e.snap_sums.clear();
+  for (unsigned sb = 0; sb < 40; sb++) e.snap_list.push_back(sb);
+  e.wait([&] { return e.snap_list.empty() && !e.snap_valid; }, 20000);
+  if (e.snap_sums.size() != 40) fail(strf("%zu snapshot answers, expected 40", e.snap_sums.size()));
+  for (size_t i = 0; i < e.snap_sums.size() && i < e.snap_answers.size(); i++) {
+    unsigned sb = e.snap_answers[i].first;
+    uint32_t want = e.m.sum_ok[sb] ? e.m.sum_pua[sb] : 0xFFFFFFFFu;
+    if (e.snap_sums[i] != want)
+      fail(strf("summary address of %u is %08x, expected %08x", sb, e.snap_sums[i], want));
+  }
   // the loaded closed superblocks are candidates, with their summaries
   unsigned chosen = 0;
   while (g_fail.empty()) {
@@ -1670,6 +1722,7 @@ void test_sld_rcnt() {
     chosen++;
   }
   e.audit("sld_rcnt victims");
+  e.check_pool("sld_rcnt");
   report("sld_rcnt", strf("(%u closed superblocks loaded and chosen)", chosen));
 }
 
@@ -2014,6 +2067,48 @@ void test_mj_release() {
   report("mj_release", strf("(%u released, %u freed)", e.mjrel_taken, e.events[1] - freed0));
 }
 
+
+// Pool counts for the capacity rule: factory marks set and cleared, marks outside the
+// geometry, grown marks, a retired die, superblocks loaded RETIRED, and a format
+void test_pool_counts() {
+  Geometry g;
+  g.blocks = 40;
+  g.dies = 6;
+  g.planes = 3;
+  Env e(g, 83);
+  for (int i = 0; i < 120; i++) {
+    unsigned sb = unsigned(e.rng() % 48);
+    unsigned idx = unsigned(e.rng() % 32);
+    e.factory_bad(sb, idx, !e.pct(20));
+  }
+  // plane 3, dies past the geometry and superblock 0 never count
+  e.factory_bad(5, 2 * 4 + 3, true);
+  e.factory_bad(5, 7 * 4 + 1, true);
+  e.factory_bad(0, 4, true);
+  e.format();
+  uint64_t worst = e.check_pool("factory");
+  for (int i = 0; i < 30; i++) {
+    unsigned sb = 1 + unsigned(e.rng() % (g.blocks - 1));
+    e.markq.push_back({sb, unsigned(e.rng() % (g.dies * 4))});
+  }
+  e.wait([&] { return e.markq.empty(); }, 2000);
+  e.run(4);
+  worst = std::max(worst, e.check_pool("grown"));
+  e.retired = 1ull << 4;
+  e.run(1);
+  worst = std::max(worst, e.check_pool("die retired"));
+  for (unsigned sb : {3u, 11u, 12u, 39u}) e.ldq.push_back({sb, kRetired, 5, false, false, 0});
+  e.drain_counts();
+  worst = std::max(worst, e.check_pool("loaded retired"));
+  e.ldq.push_back({11, kClosed, 5, false, false, 0});
+  e.drain_counts();
+  worst = std::max(worst, e.check_pool("loaded back"));
+  e.format();
+  worst = std::max(worst, e.check_pool("format"));
+  e.run(50);
+  report("pool_counts", strf("(settled within %llu cycles)", (unsigned long long)worst));
+}
+
 int main(int argc, char** argv) {
   g_argc = argc;
   g_argv = argv;
@@ -2047,5 +2142,6 @@ int main(int argc, char** argv) {
   if (want("index_burst")) test_index_burst();
   if (want("mixed")) test_mixed();
   if (want("mj_release")) test_mj_release();
+  if (want("pool_counts")) test_pool_counts();
   return g_failed_tests ? 1 : 0;
 }

@@ -29,7 +29,7 @@ constexpr unsigned kNsOk = 0, kNsProgramFail = 1, kNsEraseFail = 2, kNsUncorrect
 
 // Queue classes of the scheduler's specification
 enum List { kRead = 0, kHost = 1, kGc = 2, kMj = 3, kErase = 4 };
-enum Src { kSrcHrd = 0, kSrcPrg = 1, kSrcErs = 2, kSrcJop = 3, kSrcGcr = 4, kSrcs = 5 };
+enum Src { kSrcHrd = 0, kSrcPrg = 1, kSrcErs = 2, kSrcJop = 3, kSrcGcr = 4, kSrcMjp = 5, kSrcs = 6 };
 
 VerilatedContext* g_ctx = nullptr;
 int g_argc = 0;
@@ -264,7 +264,8 @@ class Env {
     unsigned g = free_group();
     if (g > 255) return -1;
     Op o;
-    o.src = kSrcPrg;
+    // map/journal groups come on their own port, as bft_alloc sends them
+    o.src = pclass == 2 ? kSrcMjp : kSrcPrg;
     o.list = pclass == 1 ? kGc : pclass == 2 ? kMj : kHost;
     o.pclass = pclass;
     o.die = d;
@@ -350,6 +351,14 @@ class Env {
     top->prg_group = o ? o->group : 0;
     top->prg_class = o ? o->pclass : 0;
     top->prg_urgent = o ? o->urgent : 0;
+    o = cur[kSrcMjp];
+    top->mjp_valid = o != nullptr;
+    top->mjp_die = o ? o->die : 0;
+    top->mjp_pmask = o ? o->pmask : 0;
+    top->mjp_block = o ? (o->pua >> 14) & 0x3FF : 0;
+    top->mjp_page = o ? (o->pua >> 2) & 0xFFF : 0;
+    top->mjp_group = o ? o->group : 0;
+    top->mjp_urgent = o ? o->urgent : 0;
     o = cur[kSrcErs];
     top->ers_valid = o != nullptr;
     top->ers_die = o ? o->die : 0;
@@ -406,9 +415,10 @@ class Env {
     // observe this cycle's transfers
     bool acc[kSrcs] = {top->hrd_valid && top->hrd_ready, top->prg_valid && top->prg_ready,
                        top->ers_valid && top->ers_ready, top->jop_valid && top->jop_ready,
-                       top->gcr_valid && top->gcr_ready};
+                       top->gcr_valid && top->gcr_ready, top->mjp_valid && top->mjp_ready};
     if (in_reset) {
-      if (top->hrd_ready || top->prg_ready || top->ers_ready || top->jop_ready || top->gcr_ready)
+      if (top->hrd_ready || top->prg_ready || top->ers_ready || top->jop_ready || top->gcr_ready ||
+          top->mjp_ready)
         fail(strf("input ready during reset at cycle %llu", (unsigned long long)cycle));
       if (top->s_nstat_ready) fail("s_nstat_ready during reset");
     }
@@ -662,7 +672,7 @@ class Env {
     if (k == 2 && (edie != unsigned(o.die) || eplane != o.fail_plane))
       fail(strf("erase status die/plane %u/%u for %04x", edie, eplane, opid));
     o.status_seen = true;
-    if (o.src == kSrcPrg) groups_used.erase(o.group);
+    if (o.src == kSrcPrg || o.src == kSrcMjp) groups_used.erase(o.group);
     if (o.src == kSrcErs) sbs_used.erase((o.pua >> 14) & 0x3FF);
     by_opid.erase(it);
   }
@@ -749,7 +759,8 @@ void random_traffic(const char* name, Params p, uint64_t cycles, int load_pct) {
         int d = int(e.rng() % kDies);
         if (s == kSrcHrd) e.host_read(d);
         if (s == kSrcGcr) e.gc_read(d);
-        if (s == kSrcPrg) e.program(d, unsigned(e.rng() % 3), e.rng() % 5 == 0);
+        if (s == kSrcPrg) e.program(d, unsigned(e.rng() % 2), e.rng() % 5 == 0);
+        if (s == kSrcMjp) e.program(d, 2, e.rng() % 5 == 0);
         if (s == kSrcErs) e.erase(d);
         if (s == kSrcJop) e.jop(d, e.rng() % 3 == 0 ? kNkRead : e.rng() % 2 ? kNkProgram : kNkErase,
                                 e.rng() % 3 == 0);
@@ -950,7 +961,47 @@ void test_urgent() {
     fail(strf("urgent program suspended %d times, limit %u", sus, p.urgent_suspends));
   if (sus == 0) fail("urgent program never suspended for reads");
   if (!e.drain(60000)) fail("did not drain");
-  report("urgent", strf("(%d suspends of the urgent program)", sus));
+
+  // a host program that holds the die while an urgent group waits is held to the same bound
+  int h = e.program(43, 0, false);
+  int u4 = -1;
+  uint64_t h_end = 0;
+  stop = e.cycle + 40000;
+  while (e.cycle < stop && !(u4 >= 0 && e.ops[u4].has_status)) {
+    if (e.pending[kSrcHrd].empty()) e.host_read(43);
+    if (u4 < 0 && e.ops[h].is_dispatched && e.cycle > e.ops[h].dispatched + 600) u4 = e.program(43, 2, true);
+    e.step();
+    if (!h_end && e.ops[h].has_status) h_end = e.cycle;
+  }
+  int held = 0;
+  if (u4 < 0 || !e.ops[u4].has_status) fail("urgent group behind a suspended host program never finished");
+  else {
+    for (auto& ev : e.events)
+      if (ev.die == 43 && ev.kind == kNkSuspend && ev.cycle > e.ops[u4].accepted && ev.cycle < h_end) held++;
+    if (held > int(p.urgent_suspends))
+      fail(strf("host program ahead of an urgent group suspended %d times, limit %u", held, p.urgent_suspends));
+  }
+  if (!e.drain(60000)) fail("did not drain");
+
+  // an urgent group for a die that host reads keep full still gets in
+  e.program(21, 0);
+  for (int i = 0; i < 3; i++) e.program(21, 0);
+  int u5 = -1;
+  uint64_t start = e.cycle;
+  stop = e.cycle + 40000;
+  while (e.cycle < stop && !(u5 >= 0 && e.ops[u5].is_dispatched)) {
+    if (e.pending[kSrcHrd].empty()) e.host_read(21);
+    if (u5 < 0 && e.cycle > start + 2000) u5 = e.program(21, 2, true);
+    e.step();
+  }
+  long wait5 = (u5 >= 0 && e.ops[u5].is_dispatched) ? long(e.ops[u5].dispatched - e.ops[u5].accepted) : -1;
+  long bound5 = long(3 * p.t_prog + 4 * p.suspend_limit + 10 * p.t_read);
+  if (wait5 < 0 || wait5 > bound5)
+    fail(strf("urgent group for a die full of host reads waited %ld cycles, bound %ld", wait5, bound5));
+  if (!e.drain(60000)) fail("did not drain");
+  report("urgent", strf("(%d suspends of the urgent program, %d of a host program ahead of one, "
+                        "%ld cycles for a group to a die full of host reads)",
+                        sus, held, wait5));
 }
 
 void test_share() {
@@ -1049,6 +1100,9 @@ void test_full_die() {
   // one more read and program wait while other dies run
   int extra_read = e.host_read(0);
   int extra_prog = e.program(0, 0);
+  // a host program behind it waits too, and a map/journal group on its own port does not
+  int behind = e.program(9, 0);
+  int mj = e.program(9, 2, true);
   uint64_t stop = e.cycle + 3000;
   int others = 0;
   while (e.cycle < stop) {
@@ -1061,6 +1115,9 @@ void test_full_die() {
   // the program may wait in the source slice, but never enters the full queue
   if (e.ops[extra_read].seq != 0) fail("host read accepted without hrd_space");
   if (e.ops[extra_prog].is_dispatched) fail("program for the full die went out");
+  if (e.ops[behind].is_dispatched) fail("host program passed the one waiting for the full die");
+  if (!e.ops[mj].is_dispatched || e.ops[mj].dispatched > e.ops[mj].accepted + 200)
+    fail("map/journal group waited behind a host program for the full die");
   int done_other = 0;
   for (auto& o : e.ops)
     if (o.die != 0 && o.status_seen) done_other++;

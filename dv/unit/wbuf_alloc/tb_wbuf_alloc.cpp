@@ -177,6 +177,7 @@ struct Env {
   std::map<int, std::vector<Pos>> sb_pos;
   std::map<int, int> sb_next_k;
   std::set<int> sb_sum_failed;
+  std::map<int, uint32_t> close_pua_want, close_rec_pua;
   int sum_units = 0, sum_closes_ok = 0, sum_closes_bad = 0, sum_issue_checks = 0;
   std::deque<int> gprio_want;
   int gprio_seen = 0;
@@ -410,6 +411,7 @@ static void drive() {
 
   // sched
   dut->prg_ready = rdy();
+  dut->mjp_ready = rdy();
   if (m.gt_cur < 0 && !m.gt_q.empty()) {
     m.gt_cur = m.gt_q.front();
     m.gt_q.pop_front();
@@ -678,6 +680,15 @@ static void check_close(int sb) {
                       dut->close_sum_pua, first);
   if (want_ok) m.sum_closes_ok++;
   else m.sum_closes_bad++;
+  // the SB_CLOSE record carries summary unit 0, or UNMAPPED without a summary
+  uint32_t rec_want = want_ok ? first : 0xFFFFFFFFu;
+  if (m.close_rec_pua.count(sb)) {
+    CHECK(m.close_rec_pua[sb] == rec_want, "sb %d SB_CLOSE PUA %08x want %08x", sb,
+          m.close_rec_pua[sb], rec_want);
+    m.close_rec_pua.erase(sb);
+  } else {
+    m.close_pua_want[sb] = rec_want;
+  }
   int area = m.sb_area[sb];
   if (m.area_sb[area] == sb) {
     for (auto& pos : v) {
@@ -830,6 +841,15 @@ static void sample() {
     } else {
       CHECK(type == 3, "record type %d", type);
       CHECK(m.open_records.count(sb) && m.sb_pending[sb] == 0, "SB_CLOSE for %d", sb);
+      CHECK(((r >> 42) & 0xFFFF) == 0, "SB_CLOSE for %d with bits 57:42 set", sb);
+      uint32_t pua = uint32_t(r >> 10);
+      if (m.close_pua_want.count(sb)) {
+        CHECK(pua == m.close_pua_want[sb], "sb %d SB_CLOSE PUA %08x want %08x", sb, pua,
+              m.close_pua_want[sb]);
+        m.close_pua_want.erase(sb);
+      } else if (m.sb_area.count(sb) && m.sb_area[sb] < 12) {
+        m.close_rec_pua[sb] = pua;
+      }
     }
   }
   if (dut->close_valid) {
@@ -863,17 +883,9 @@ static void sample() {
   } else {
     CHECK(!dut->retire_mark, "retire_mark without a mark");
   }
-  // scheduler
-  if (dut->prg_valid && dut->prg_ready) {
-    int gid = dut->prg_group;
+  // scheduler: host and GC groups on prg, map/journal groups on mjp
+  auto take_group = [&](int gid, Group g) {
     CHECK(!m.groups.count(gid), "group %d issued while in flight", gid);
-    Group g;
-    g.die = dut->prg_die;
-    g.pmask = dut->prg_pmask;
-    g.block = dut->prg_block;
-    g.page = dut->prg_page;
-    g.cls = dut->prg_class;
-    g.urgent = dut->prg_urgent;
     CHECK(m.open_records.count(g.block), "program to sb %d before its open record", g.block);
     for (int p = 0; p < 4; p++)
       if (g.pmask >> p & 1) CHECK(good_plane(g.block, g.die, p), "program to bad plane");
@@ -904,6 +916,27 @@ static void sample() {
     m.prg_count++;
     m.prg_class_count[g.cls & 3]++;
     m.last_prg = cyc;
+  };
+  if (dut->prg_valid && dut->prg_ready) {
+    CHECK(dut->prg_class != 2, "map/journal group %d on the host and GC port", int(dut->prg_group));
+    Group g;
+    g.die = dut->prg_die;
+    g.pmask = dut->prg_pmask;
+    g.block = dut->prg_block;
+    g.page = dut->prg_page;
+    g.cls = dut->prg_class;
+    g.urgent = dut->prg_urgent;
+    take_group(dut->prg_group, g);
+  }
+  if (dut->mjp_valid && dut->mjp_ready) {
+    Group g;
+    g.die = dut->mjp_die;
+    g.pmask = dut->mjp_pmask;
+    g.block = dut->mjp_block;
+    g.page = dut->mjp_page;
+    g.cls = 2;
+    g.urgent = dut->mjp_urgent;
+    take_group(dut->mjp_group, g);
   }
   if (dut->pst_valid && dut->pst_ready) {
     int gid = m.pst_q.front();
