@@ -445,20 +445,32 @@ it as follows.
   computed with its own levels. The argument checks (BAD_ARG) come first.
 * DIE_RETIRE completes NO_CAPACITY when USER_CAPACITY is above the limit
   computed with the die retired, after the checks of its own table.
-* While USER_CAPACITY is above CAP_LIMIT, CAP_STATUS.USER_OVER is set, the
-  CAP_USER interrupt is raised and ``s_cmd_ready`` stays low, so no host
-  command is accepted. Commands already accepted go on, and config
-  operations, GC and checkpoints go on. REPLAY completes as usual and the
-  IO_ENABLE register reads 1, but HOST_ENABLE (bit 1) reads 0. Writing a
-  legal USER_CAPACITY, or a GC_TUNE or MJ_RECLAIM that makes the value legal,
-  opens ``s_cmd`` again.
+* CAP_STATUS.USER_OVER is set when USER_CAPACITY is above CAP_LIMIT. It is
+  decided by the first complete pass on the committed state that starts after
+  reset or after a change of USER_CAPACITY, MJ_RECLAIM, a geometry register
+  or the committed high and reserve levels of GC_TUNE. A change that arrives
+  while that pass runs is decided again by the next pass. Between changes the
+  bit keeps its value, so a lower CAP_LIMIT from grown bad blocks, retired
+  superblocks or a REPLAY that restores them leaves it as it is (see `Spare
+  and write-protect`_). Only a new register value counts as a change, so
+  writing USER_CAPACITY with the value it holds decides nothing.
+* While USER_OVER is set, the CAP_USER interrupt is raised and
+  ``s_cmd_ready`` stays low, so no host command is accepted. Commands
+  already accepted go on, and config operations, GC and checkpoints go on.
+  REPLAY completes as usual and the IO_ENABLE register reads 1, but
+  HOST_ENABLE (bit 1) reads 0. Writing a legal USER_CAPACITY, or a GC_TUNE
+  or MJ_RECLAIM that makes the value legal, opens ``s_cmd`` again.
 
 Each operation's capacity check starts a fresh computation after the
 operation leaves the queue, so it sees the inputs of that moment. Besides
 these, the limit is recomputed continuously from the committed state. A pass
 takes at most 256 cycles, so CAP_LIMIT, CAP_FLOOR and the CAP_STATUS bits
-follow a change of an input (a register write, a commit, a grown bad block or
-a retired superblock) within 512 cycles.
+follow a register write or a commit within 512 cycles. A grown bad block, a
+retired superblock or a retired die first needs a recount of the bad maps.
+The recount reads one superblock in every cycle that the table's bad-map port
+is idle and settles within 2 x (GEOM_BLOCKS + 8) such cycles, so the bits
+follow within about 800 cycles on the small geometry and 2,600 cycles on the
+default one when the port is otherwise idle.
 
 For example, the small geometry (8 dies, 4 planes, 128 blocks, 16 pages, no
 bad blocks, MJ_RECLAIM 1) has K = 32, N = 2,048, D = 2,032, g = 128 and
@@ -541,7 +553,9 @@ Spare and write-protect
 Grown bad blocks and retired superblocks lower U and G while the drive runs,
 so the namespaces already created can end up above the rule. The active sizes
 (ACTIVE_UNITS, the sum of the sizes of the active namespaces as committed,
-lowered by a shrink or a delete at its commit) are compared with two levels:
+lowered by a shrink or a delete at its commit) are compared with two levels.
+USER_OVER does not follow this fall of CAP_LIMIT, so the host keeps access
+to a drive configured at the limit and only these two levels respond:
 
 .. list-table::
    :header-rows: 1

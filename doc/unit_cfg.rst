@@ -274,7 +274,12 @@ Passes run back to back on the committed GC tuning and the current inputs,
 and their results drive ``cap_limit``, ``cap_floor`` and, a cycle later, the
 three status bits: USER_OVER (``reg_user_capacity`` above the limit),
 SPARE_LOW and WRITE_PROTECT (the active size total above the limit or the
-floor). ``cfg_host_enable`` is ``cfg_io_enable`` while a pass has completed
+floor). USER_OVER is written only at the end of the first committed pass
+that starts after reset or after a change of ``reg_user_capacity``,
+``reg_mj_reclaim``, the geometry registers or the committed high and reserve
+levels. We keep a copy of those inputs from the previous cycle to see the
+change, and a change during that pass leaves the next pass to decide again.
+``cfg_host_enable`` is ``cfg_io_enable`` while a pass has completed
 and USER_OVER is clear, and ``bft_cmd_in`` takes host commands on it, while
 every other unit keeps using ``cfg_io_enable``. ``cfg_write_protect`` makes
 ``bft_cmd_in`` refuse WRITEs and TRIMs.

@@ -3,7 +3,9 @@
 // retired dies, the pool counts of the superblock table, MJ_RECLAIM and the
 // GC high level, with shift-and-add products and no divide. Passes run back
 // to back on the committed state, and a check request of an operation gets a
-// pass of its own with the levels or the die mask it would commit.
+// pass of its own with the levels or the die mask it would commit. USER_OVER
+// is decided only by the first committed pass after a change of the settings
+// that the rule reads, so a limit that falls with the pool never stops I/O.
 `include "bft_defs.vh"
 
 module bft_cfg_cap (
@@ -61,6 +63,11 @@ module bft_cfg_cap (
   reg [3:0] step_reg;
   reg check_pending_reg;
   reg check_pass_reg;
+  reg over_pending_reg;
+  reg over_pass_reg;
+
+  // settings that USER_OVER is evaluated against
+  reg [83:0] settings_reg;
 
   // inputs of the pass
   reg [6:0] dies_reg;
@@ -131,12 +138,29 @@ module bft_cfg_cap (
   wire [W-1:0] floor_raw = floor_acc_reg - bad_total;
   wire no_data_sbs = data_sbs_reg[11] || (data_sbs_reg == 12'sd0);
 
+  // settings change
+  wire [83:0] settings = {
+    reg_user_capacity,
+    reg_mj_reclaim,
+    gc_high,
+    gc_reserve,
+    reg_geom_dies,
+    reg_geom_planes,
+    reg_geom_blocks,
+    reg_geom_pages
+  };
+  wire settings_changed = (settings != settings_reg);
+
+  always @(posedge clk) settings_reg <= settings;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg         <= S_START;
       step_reg          <= 4'd0;
       check_pending_reg <= 1'b0;
       check_pass_reg    <= 1'b0;
+      over_pending_reg  <= 1'b1;
+      over_pass_reg     <= 1'b0;
       check_done_reg    <= 1'b0;
       check_limit_reg   <= 32'd0;
       cap_valid_reg     <= 1'b0;
@@ -145,6 +169,7 @@ module bft_cfg_cap (
     end else begin
       check_done_reg <= 1'b0;
       if (check_valid) check_pending_reg <= 1'b1;
+      if (settings_changed) over_pending_reg <= 1'b1;
 
       case (state_reg)
         S_START: begin
@@ -161,6 +186,10 @@ module bft_cfg_cap (
           step_reg         <= 4'd0;
           state_reg        <= S_DIES;
           if (check_pending_reg && !check_valid) check_pending_reg <= 1'b0;
+
+          // a change after this cycle is left pending for the next pass
+          over_pass_reg <= !check_pending_reg && (over_pending_reg || settings_changed);
+          if (!check_pending_reg) over_pending_reg <= 1'b0;
         end
 
         S_DIES: begin
@@ -249,7 +278,8 @@ module bft_cfg_cap (
       spare_low_reg     <= 1'b0;
       write_protect_reg <= 1'b0;
     end else begin
-      user_over_reg     <= cap_valid_reg && ({1'b0, reg_user_capacity} > cap_limit_reg);
+      if ((state_reg == S_CLAMP) && over_pass_reg)
+        user_over_reg <= ({1'b0, reg_user_capacity} > cap_limit_reg);
       spare_low_reg     <= cap_valid_reg && (active_units > cap_limit_reg);
       write_protect_reg <= cap_valid_reg && (active_units > cap_floor_reg);
     end

@@ -1,5 +1,6 @@
 // Unit testbench of bft_cfg against a transaction-level model of the config queue
 #include <algorithm>
+#include <array>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -224,6 +225,27 @@ class Model {
   }
   int64_t rule_now() const { return rule(committed->gc.high, committed->gc.reserve, rule_mask); }
 
+  // USER_OVER is decided after a change of the settings that the rule reads, and kept until the
+  // next one
+  bool user_over = false;
+  bool over_pending = true;
+  std::array<int64_t, 8> over_settings{};
+
+  void watch_settings() {
+    std::array<int64_t, 8> now = {int64_t(capacity & 0x7FFFFFFFu), geom_dies, geom_planes,
+                                  geom_blocks, geom_pages, mj_reclaim, committed->gc.high,
+                                  committed->gc.reserve};
+    if (now != over_settings) {
+      over_settings = now;
+      over_pending = true;
+    }
+  }
+  bool over_now() {
+    if (over_pending) user_over = uint64_t(capacity) > uint64_t(rule_now());
+    over_pending = false;
+    return user_over;
+  }
+
   // DIE_RETIRE: what the check in bft_wl answers, the drain and the completion slot
   int dies = 8;
   uint64_t ret_mask = 0;
@@ -245,6 +267,8 @@ class Model {
     ret_mask = 0;
     drain_run = false;
     retire_wait = false;
+    user_over = false;
+    over_pending = true;
   }
 
   int take_free() {
@@ -1039,6 +1063,7 @@ class Tb {
     dut->clk = 1;
     dut->eval();
     cycle++;
+    model.watch_settings();
   }
 
   void pick_range(const Namespace &n, uint32_t &first, uint32_t &last) {
@@ -2087,7 +2112,7 @@ void check_capacity(Tb &tb, const char *when) {
   if (!tb.ok()) return;
   int64_t lim = tb.model.rule_now(), flo = tb.model.rule_floor();
   uint64_t act = tb.model.total;
-  unsigned st = 8u | (uint64_t(tb.model.capacity) > uint64_t(lim) ? 1u : 0u) |
+  unsigned st = 8u | (tb.model.over_now() ? 1u : 0u) |
                 (int64_t(act) > lim ? 2u : 0u) | (int64_t(act) > flo ? 4u : 0u);
   if (tb.dut->cap_limit != uint32_t(lim) || tb.dut->cap_floor != uint32_t(flo) ||
       tb.dut->cap_active != uint32_t(act) || tb.dut->cap_status != st) {
@@ -2144,6 +2169,46 @@ void test_capacity_rule(uint64_t seed) {
   snprintf(extra, sizeof extra, "OK %u NO_CAPACITY %u", unsigned(tb.statuses_seen[0]),
            unsigned(tb.statuses_seen[3]));
   report("capacity_rule", tb, extra);
+}
+
+// a drive configured at the limit keeps running when grown bad blocks lower it: SPARE_LOW is
+// raised and USER_OVER waits for the next change of USER_CAPACITY
+void test_capacity_hold(uint64_t seed) {
+  Tb tb(seed);
+  tb.set_geometry(8, 4, 128, 16);
+  start(tb);
+  uint32_t limit = uint32_t(tb.model.rule_now());
+  tb.set_capacity(limit);
+  tb.op(OP_NS_CREATE, 0, limit);
+  tb.run_until_idle(200000);
+  check_capacity(tb, "at the limit");
+
+  // the limit falls below USER_CAPACITY and the active units
+  tb.model.pool_bad = 40;
+  tb.drive_geometry();
+  check_capacity(tb, "grown bad blocks");
+  if (tb.ok() && !(uint64_t(limit) > uint64_t(tb.model.rule_now())))
+    tb.fail("grown bad blocks left the limit in place");
+  if (tb.ok() && ((tb.dut->cap_status & 3u) != 2u || !tb.dut->cfg_host_enable))
+    tb.fail("grown bad blocks: USER_OVER set or SPARE_LOW clear");
+
+  // the same value again is no change at the port
+  tb.set_capacity(limit);
+  check_capacity(tb, "same value");
+
+  // a changed value is evaluated against the lower limit
+  tb.set_capacity(limit + 1);
+  check_capacity(tb, "one above");
+  tb.set_capacity(limit);
+  check_capacity(tb, "written again");
+  if (tb.ok() && (!(tb.dut->cap_status & 1u) || tb.dut->cfg_host_enable))
+    tb.fail("written again: USER_OVER clear");
+
+  tb.set_capacity(uint32_t(tb.model.rule_now()));
+  check_capacity(tb, "legal value");
+  if (tb.ok() && (tb.dut->cap_status & 1u)) tb.fail("legal value: USER_OVER set");
+  report("capacity_hold", tb, "limit " + std::to_string(limit) + ", then " +
+                                  std::to_string(tb.model.rule_now()));
 }
 
 // DIE_RETIRE: the check statuses, a commit that leaves the queue while its drain runs, the
@@ -2418,6 +2483,7 @@ int main(int argc, char **argv) {
   test_compaction(seed + 21);
   test_die_retire(seed + 22);
   test_capacity_rule(seed + 23);
+  test_capacity_hold(seed + 24);
 
   int failed = 0;
   for (const Result &r : results) failed += r.pass ? 0 : 1;
