@@ -123,25 +123,61 @@ pool below the mean, where the next host take picks it up.
 Bound on the spread
 ~~~~~~~~~~~~~~~~~~~
 
-With wear leveling enabled, the erase-count spread over the superblocks that
-hold host or GC data or are free stays at most the WL_CTRL threshold plus 4,
-provided that no superblock is erased more than once in WL_RATE cycles and
-that each wear-leveling victim starts within WL_RATE cycles of its
-nomination. The margin of four erases is made up as follows:
+The spread we promise is counted over the superblocks that hold host or GC
+data or are free. It uses these quantities:
 
-#. the pass that first shows a spread above the threshold ends up to one
-   pass after the spread got there, and the hottest superblock can be erased
-   once in that time,
-#. the rate timer can still be running then, for at most WL_RATE cycles,
-#. the move takes about one superblock of relocation, during which the
-   hottest superblock can be erased again,
-#. the cold data lands on the most worn free superblock, which can lie one
-   erase below the top.
+.. list-table::
+   :header-rows: 1
 
-For example, with a threshold of 4 and WL_RATE at 20,000 cycles, a workload
-that erases no superblock more often than every 20,000 cycles keeps the
-spread within 8. Map/journal superblocks are outside the bound, because a
-closed one keeps its erase count until it is reclaimed.
+   * - symbol
+     - meaning
+   * - T
+     - the WL_CTRL threshold
+   * - R
+     - WL_RATE, in cycles
+   * - P
+     - the longest sweep pass, at most 40 x GEOM_BLOCKS cycles, because the
+       sweep asks for a table slot every eight cycles and forces one after
+       waiting 31
+   * - E
+     - the fewest cycles between two erases of any one of those superblocks
+   * - n
+     - the most superblocks that share the lowest erase count while the
+       spread is above T
+
+With wear leveling enabled, the spread stays at most
+
+   T + 2 + floor(((n + 1) x (R + P) + P) / E)
+
+provided that n x (R + P) is at most E and that every wear-leveling victim is
+erased within R cycles of its nomination. The first condition says that one
+round of nominations, one for each superblock at the lowest count, fits
+between two erases of the hottest superblock. Otherwise the lowest count
+climbs more slowly than the highest and no bound holds. The second fails when
+``bft_gc`` holds the victim back for a long time while GC runs for space.
+
+The bound follows from the time the lowest count needs to rise by one. When
+the spread first passes T it is T + 1. The pass that shows this ends at most
+2P later, and the rate timer can hold the first nomination for up to R more.
+The n superblocks at the lowest count are then named one by one, at least R
+apart and each after a fresh pass, and each is erased within R of being
+named. That takes at most (n + 1) x (R + P) + P cycles, in which no
+superblock is erased more than floor(((n + 1) x (R + P) + P) / E) + 1 times,
+so the highest count rises at most by that. The erase of the worn free
+superblock that takes the moved cold data is one of those erases. Once the
+lowest count has risen, the next round starts from a spread no wider, because
+by the first condition the highest count climbs no faster.
+
+For example, wl_static_skew runs T = 4 and R = 1,024 cycles on the
+20-superblock test pool (P at most 800 cycles). Its hot writes erased no
+superblock twice within 9,210 cycles, and at most two superblocks shared the
+lowest count, so n x (R + P) = 3,648 is below E and the spread must stay at
+most 4 + 2 + floor((3 x 1,824 + 800) / 9,210) = 6. With WL_RATE at its reset
+value of 262,144 the same workload breaks the first condition many times
+over, so the bound does not apply to it.
+
+Map/journal superblocks are outside the bound, because a closed one keeps
+its erase count until it is reclaimed.
 
 Retired dies in the allocator and the table
 --------------------------------------------
@@ -285,13 +321,12 @@ dies, so relocating such a victim frees nothing. dr20_retire_cut recovers the ne
 the middle of the drain and restarts the drain, which stops at the floors the
 same way.
 
-wl_static_skew (seed 61) writes the cold half of a 1,536-unit namespace once
-(about three of the 15 superblocks of 256 units) and then rewrites the other
-half, with a threshold of 4, WL_RATE at 20,000 cycles and the bound above
-(8). It fails after 4,096 hot units at cycle 1,694,101 with
-erase counts from 1 to 10 (superblock 3, which holds cold data, is the
-coldest). GC runs for space for nearly the whole test, so ``bft_gc`` keeps
-the wear-leveling victim back and the cold superblocks are not moved in
-time, whatever the pool hands out. The wear classes of the free pool and the
-rate rule for refused nominations did not change this result. wl_grown_bad
-was not run again.
+wl_static_skew (seed 61) writes the cold half of a 714-unit namespace once
+and then rewrites the other half in bursts, with T = 4 and WL_RATE at 1,024
+cycles. wl_hot_fills (seed 64) rewrites a quarter of the same namespace in
+whole fills with T = 2, and audits every 16 fills. After each burst or fill
+the host rests until the pool is above the high watermark, because
+``bft_gc`` holds a named victim back while GC runs for space. Both check the
+bound above at every sweep pass and pass (widest spreads 5 and 3, bounds 6
+and 4, see Verification, Wear leveling). wl_grown_bad was not
+run again.

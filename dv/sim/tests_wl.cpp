@@ -192,7 +192,7 @@ void check_drained(Env& e, unsigned die, uint64_t units_before) {
 // because they leave the pool only through REPLAY. A map/journal superblock is one whose programmed
 // units are mostly taken from DDR; a data superblock takes only its summary units from there.
 struct Wear {
-  unsigned min = 0, max = 0, counted = 0;
+  unsigned min = 0, max = 0, counted = 0, at_min = 0;
   int coldest = -1;
 };
 
@@ -223,7 +223,9 @@ Wear nand_wear(Env& e) {
     if (erases < w.min) {
       w.min = erases;
       w.coldest = int(sb);
+      w.at_min = 0;
     }
+    if (erases == w.min) w.at_min++;
     w.max = std::max(w.max, erases);
   }
   if (!w.counted) w.min = 0;
@@ -234,35 +236,156 @@ Wear nand_wear(Env& e) {
 // Static wear leveling
 // ---------------------------------------------------------------------------
 
-// A cold range written once and a hot range rewritten many times. Without wear leveling the cold
-// superblocks stay at their first erase count while the hot ones climb; with it the spread of the
-// NAND model's erase counts stays within the WL_CTRL threshold plus a margin of kMargin erases.
-// Two pages per block make superblocks of 256 units, so the hot ones climb fast.
-void t_wl_static_skew(Env& e) {
-  const unsigned kThreshold = 4, kMargin = 4, kRate = 20000;
-  small_pool(e, 2);
-  boot(e);
+// The spread bound of static wear leveling (wear-leveling unit description, Bound on the spread),
+// checked once every sweep pass from the NAND model's erase counts. T is the WL_CTRL threshold, R
+// WL_RATE, P the longest sweep pass (40 cycles a superblock), E the fewest cycles between two erases
+// of one superblock so far, and n the most superblocks that shared the lowest count while the spread
+// was above T. The spread must stay at most T + 2 + floor(((n + 1) (R + P) + P) / E), and the
+// workload must keep n (R + P) at most E, or wear leveling cannot keep up.
+class SpreadWatch {
+ public:
+  SpreadWatch(Env& e, unsigned threshold, unsigned rate)
+      : e_(e), threshold_(threshold), rate_(rate), pass_(40 * e.geom.blocks), check_every_(8 * e.geom.blocks),
+        erase_events_(e.geom.blocks, 0), last_erase_(e.geom.blocks, 0),
+        die_erases_(e.geom.blocks, std::vector<unsigned>(e.geom.dies, 0)) {}
+  ~SpreadWatch() { detach(); }
+
+  void attach() {
+    e_.on_nand_op = [this](const NandOp& op, uint64_t now) {
+      if (op.kind != kNkErase || op.pua.block == 0 || op.pua.block >= e_.geom.blocks) return;
+      unsigned sb = op.pua.block;
+      // The first die of a superblock erase starts the event, while its content is still there
+      if (++die_erases_[sb][op.die] <= erase_events_[sb]) return;
+      erase_events_[sb]++;
+      bool mapj = mapj_content(sb);
+      if (erase_events_[sb] > 1 && !mapj) least_gap_ = std::min(least_gap_, now - last_erase_[sb]);
+      last_erase_[sb] = now;
+    };
+    e_.on_tick = [this] {
+      if (e_.cycle % check_every_ == 0) check();
+    };
+  }
+
+  void detach() {
+    e_.on_nand_op = nullptr;
+    e_.on_tick = nullptr;
+  }
+
+  void check() {
+    Wear w = nand_wear(e_);
+    unsigned spread = w.max - w.min;
+    passes_++;
+    worst_ = std::max(worst_, spread);
+    if (spread > threshold_) lowest_ = std::max(lowest_, w.at_min);
+    unsigned limit = bound();
+    if (spread > limit && !failed_) {
+      failed_ = true;
+      g_check.fail("wear", strf("erase counts span %u to %u (superblock %d coldest) at cycle %llu, above the bound "
+                                "%u (threshold %u, WL_RATE %u, pass %u, least erase gap %llu, %u superblocks at "
+                                "the lowest count), WL_MOVES %llu",
+                                w.min, w.max, w.coldest, (unsigned long long)e_.cycle, limit, threshold_, rate_,
+                                pass_, (unsigned long long)least_gap_, lowest_,
+                                (unsigned long long)e_.fw.counter(BFT_CNT_WL_MOVES)));
+    }
+  }
+
+  unsigned bound() const {
+    if (least_gap_ == ~uint64_t(0)) return threshold_ + 2;
+    uint64_t span = uint64_t(std::max(lowest_, 1u) + 1) * (rate_ + pass_) + pass_;
+    return threshold_ + 2 + unsigned(span / least_gap_);
+  }
+
+  // The condition of the bound: one round of nominations fits between two erases of a superblock
+  bool condition_holds() const {
+    return least_gap_ == ~uint64_t(0) || uint64_t(std::max(lowest_, 1u)) * (rate_ + pass_) <= least_gap_;
+  }
+
+  std::string progress() const {
+    Wear w = nand_wear(e_);
+    return strf("erase counts %u to %u, bound %u, least erase gap %llu, %u at the lowest count", w.min, w.max,
+                bound(), (unsigned long long)least_gap_, lowest_);
+  }
+
+  std::string summary() const {
+    return strf("widest spread %u over %llu passes, bound %u (least erase gap %llu cycles, %u superblocks at the "
+                "lowest count)",
+                worst_, (unsigned long long)passes_, bound(), (unsigned long long)least_gap_, lowest_);
+  }
+
+ private:
+  bool mapj_content(unsigned sb) const {
+    unsigned programmed = 0, from_ddr = 0;
+    for (unsigned d = 0; d < e_.geom.dies; d++)
+      for (unsigned p = 0; p < e_.geom.planes; p++) {
+        const Nand::Block* b = e_.nand.find_block(d, p, sb);
+        if (!b) continue;
+        for (unsigned pg = 0; pg < b->next_page && pg < b->pages.size(); pg++)
+          for (auto& u : b->pages[pg]) {
+            if (u.kind == Data::kErased || u.kind == Data::kNone) continue;
+            programmed++;
+            if (u.kind == Data::kBlob) from_ddr++;
+          }
+      }
+    return from_ddr * 2 > programmed;
+  }
+
+  Env& e_;
+  unsigned threshold_, rate_, pass_, check_every_;
+  std::vector<unsigned> erase_events_;
+  std::vector<uint64_t> last_erase_;
+  std::vector<std::vector<unsigned>> die_erases_;
+  uint64_t least_gap_ = ~uint64_t(0), passes_ = 0;
+  unsigned lowest_ = 0, worst_ = 0;
+  bool failed_ = false;
+};
+
+void wl_registers(Env& e, unsigned threshold, unsigned rate) {
   uint32_t ctrl = reg(e, BFT_REG_WL_CTRL, "WL_CTRL");
   require((ctrl & 0xFFFF) == 64 && ((ctrl >> 16) & 1), strf("WL_CTRL resets to 0x%08x, expected threshold 64 and "
                                                              "enable",
                                                              ctrl));
-  uint32_t rate = reg(e, BFT_REG_WL_RATE, "WL_RATE");
-  require((rate & 0xFFFFFF) == 262144, strf("WL_RATE resets to %u, expected 262,144", rate));
-  reg_write(e, BFT_REG_WL_CTRL, kThreshold | (1u << 16), "WL_CTRL");
-  reg_write(e, BFT_REG_WL_RATE, kRate, "WL_RATE");
-  require(reg(e, BFT_REG_WL_CTRL, "WL_CTRL") == (kThreshold | (1u << 16)), "WL_CTRL does not read back");
+  uint32_t reset_rate = reg(e, BFT_REG_WL_RATE, "WL_RATE");
+  require((reset_rate & 0xFFFFFF) == 262144, strf("WL_RATE resets to %u, expected 262,144", reset_rate));
+  reg_write(e, BFT_REG_WL_CTRL, threshold | BFT_WL_CTRL_ENABLE, "WL_CTRL");
+  reg_write(e, BFT_REG_WL_RATE, rate, "WL_RATE");
+  require(reg(e, BFT_REG_WL_CTRL, "WL_CTRL") == (threshold | BFT_WL_CTRL_ENABLE), "WL_CTRL does not read back");
+  require(reg(e, BFT_REG_WL_RATE, "WL_RATE") == rate, "WL_RATE does not read back");
+}
+
+// After a burst of hot writes the host rests until GC has brought the pool above the high
+// watermark and then for WL_RATE more cycles, so that a wear-leveling victim is not held back by
+// GC for space and the rate timer can run down. The bound assumes both.
+void rest_after_burst(Env& e, unsigned rate, const SpreadWatch& watch) {
+  e.drain(2000000);
+  uint64_t t0 = e.cycle;
+  while (e.cycle - t0 < 32768 && (e.fw.read(BFT_REG_FREE_SBS) & BFT_REG_FREE_SBS_MASK) <= kTightHigh) e.run(256);
+  e.run(rate);
+  g_check.note(strf("rest of %llu cycles after %llu host units: ", (unsigned long long)(e.cycle - t0),
+                    (unsigned long long)e.host.stats.units_written) +
+               watch.progress());
+}
+
+// A cold range written once and a hot range rewritten many times. Without wear leveling the cold
+// superblocks stay at their first erase count while the hot ones climb; with it the spread of the
+// NAND model's erase counts stays within the bound at every sweep pass.
+// Two pages per block make superblocks of 256 units, so the hot ones climb fast.
+void t_wl_static_skew(Env& e) {
+  const unsigned kThreshold = 4, kRate = 1024, kBurst = 512;
+  small_pool(e, 2);
+  boot(e);
+  wl_registers(e, kThreshold, kRate);
+  SpreadWatch watch(e, kThreshold, kRate);
+  watch.attach();
 
   Rng rng(e.opt.seed);
   e.host.qd = 48;
   const uint32_t size = uint32_t(e.ref.ns_size(1)), cold = size / 2;
   fill_once(e, 0, cold);
 
-  // Hot rewrites, sampled every 512 units
-  unsigned worst = 0, samples = 0;
-  uint64_t units = 0, next_sample = 512, target = 24000;
+  // Hot rewrites until the hottest superblock has the erases that a run without wear leveling would
+  // need to break the bound
+  uint64_t units = 0, target = 24000, next_look = kBurst;
   uint64_t last_units = e.host.stats.units_written, last_move = e.cycle;
-  // The run stops once the hottest superblock has the erases that a run without wear leveling would
-  // need to fail; further hot writes repeat the same comparison
   bool hot_enough = false;
   while (units < target && !hot_enough) {
     if (!e.host.pending() && e.host.in_flight() < e.host.qd) {
@@ -283,33 +406,91 @@ void t_wl_static_skew(Env& e) {
                           (unsigned long long)units, e.fw.read(BFT_REG_FREE_SBS),
                           (unsigned long long)counter(e, BFT_CNT_WL_MOVES, "WL_MOVES")) +
                      e.hang_report() + sbt_dump(e));
-    if (units >= next_sample) {
-      next_sample += 512;
-      Wear w = nand_wear(e);
-      unsigned spread = w.max - w.min;
-      worst = std::max(worst, spread);
-      samples++;
-      hot_enough = w.max >= kThreshold + kMargin + 2;
-      if (spread > kThreshold + kMargin)
-        g_check.fail("wear", strf("after %llu hot units the erase counts span %u to %u (superblock %d coldest), "
-                                  "above threshold %u plus margin %u",
-                                  (unsigned long long)units, w.min, w.max, w.coldest, kThreshold, kMargin));
-      if (g_check.failed()) break;
+    if (units >= next_look) {
+      next_look += kBurst;
+      rest_after_burst(e, kRate, watch);
+      last_move = e.cycle;
+      hot_enough = nand_wear(e).max >= watch.bound() + 2;
     }
   }
   e.drain(2000000);
+  watch.check();
+  watch.detach();
   Wear w = nand_wear(e);
   uint64_t moves = counter(e, BFT_CNT_WL_MOVES, "WL_MOVES");
   uint32_t reg_spread = reg(e, BFT_REG_WL_SPREAD, "WL_SPREAD") & 0xFFFF;
-  printf("MEASURE wear: erase counts %u to %u over %u superblocks, widest spread %u in %u samples, WL_MOVES %llu, "
-         "WL_SPREAD %u (threshold %u, margin %u)\n",
-         w.min, w.max, w.counted, worst, samples, (unsigned long long)moves, reg_spread, kThreshold, kMargin);
-  require(w.max >= kThreshold + kMargin + 2,
+  printf("MEASURE wear: erase counts %u to %u over %u superblocks after %llu hot units, %s, WL_MOVES %llu, "
+         "WL_SPREAD %u (threshold %u, WL_RATE %u)\n",
+         w.min, w.max, w.counted, (unsigned long long)units, watch.summary().c_str(), (unsigned long long)moves,
+         reg_spread, kThreshold, kRate);
+  require(w.max >= watch.bound() + 2,
           strf("the hot superblocks reached only %u erases, too few to tell wear leveling from none", w.max));
   require(moves > 0, "WL_MOVES stayed at zero with the spread past the threshold");
-  require(w.max - w.min <= kThreshold + kMargin,
-          strf("erase counts span %u to %u at the end, above threshold %u plus margin %u", w.min, w.max, kThreshold,
-               kMargin));
+  require(watch.condition_holds(), "the hot writes erased a superblock faster than wear leveling can name the "
+                                   "coldest ones, so the bound does not apply: " + watch.summary());
+  read_all(e);
+  e.audit("end");
+}
+
+// One hot range rewritten in whole passes, many times over, beside cold data written once. The
+// spread bound is checked at every sweep pass and the invariants are audited every few fills. The
+// fills go on until the hottest superblock has the erases that a run without wear leveling would
+// need to break the bound.
+void t_wl_hot_fills(Env& e) {
+  const unsigned kThreshold = 2, kRate = 1024, kMinFills = 16, kMaxFills = 240, kAuditEvery = 16;
+  small_pool(e, 2);
+  boot(e);
+  wl_registers(e, kThreshold, kRate);
+  SpreadWatch watch(e, kThreshold, kRate);
+  watch.attach();
+
+  Rng rng(e.opt.seed);
+  e.host.qd = 32;
+  const uint32_t size = uint32_t(e.ref.ns_size(1)), hot = size / 4;
+  fill_once(e, 0, size);
+  uint64_t moves0 = counter(e, BFT_CNT_WL_MOVES, "WL_MOVES");
+
+  // Each fill writes every hot LBA once, in a fresh random order
+  std::vector<uint32_t> order(hot);
+  for (uint32_t l = 0; l < hot; l++) order[l] = l;
+  unsigned fills = 0;
+  while (fills < kMaxFills && (fills < kMinFills || nand_wear(e).max < watch.bound() + 2)) {
+    fills++;
+    for (uint32_t i = hot - 1; i > 0; i--) std::swap(order[i], order[rng.below(i + 1)]);
+    uint64_t t0 = e.cycle;
+    for (uint32_t l : order) {
+      while (e.host.pending() || e.host.in_flight() >= e.host.qd) {
+        e.tick();
+        if (e.cycle - t0 > 300000)
+          throw TestFail(strf("hot fill %u stalled for 300,000 cycles (FREE_SBS %u)\n", fills,
+                              e.fw.read(BFT_REG_FREE_SBS)) +
+                         e.hang_report() + sbt_dump(e));
+      }
+      e.host.write(1, l, 1);
+    }
+    auto f = e.host.flush();
+    e.wait_done(f, 2000000);
+    rest_after_burst(e, kRate, watch);
+    if (fills % kAuditEvery == 0) {
+      e.audit(strf("hot fill %u", fills));
+      if (g_check.failed()) return;
+    }
+  }
+  e.drain(2000000);
+  watch.check();
+  watch.detach();
+  Wear w = nand_wear(e);
+  uint64_t moves = counter(e, BFT_CNT_WL_MOVES, "WL_MOVES") - moves0;
+  printf("MEASURE wear: %u fills of %u hot units beside %u cold, erase counts %u to %u over %u superblocks, %s, "
+         "WL_MOVES %llu (threshold %u, WL_RATE %u)\n",
+         fills, hot, size - hot, w.min, w.max, w.counted, watch.summary().c_str(), (unsigned long long)moves,
+         kThreshold, kRate);
+  require(w.max >= watch.bound() + 2,
+          strf("the hot superblocks reached only %u erases in %u fills, too few to tell wear leveling from none",
+               w.max, fills));
+  require(moves > 0, "WL_MOVES stayed at zero while the hot range was rewritten");
+  require(watch.condition_holds(), "the hot writes erased a superblock faster than wear leveling can name the "
+                                   "coldest ones, so the bound does not apply: " + watch.summary());
   read_all(e);
   e.audit("end");
 }
@@ -617,8 +798,10 @@ void t_wl_retire_errors(Env& e) {
 
 const std::vector<TestDef>& wl_tests() {
   static const std::vector<TestDef> tests = {
-      {"wl_static_skew", "hot and cold ranges: NAND erase-count spread within WL_CTRL threshold + 4, WL_MOVES rises",
+      {"wl_static_skew", "hot and cold ranges: NAND erase-count spread within its bound at every pass, WL_MOVES rises",
        t_wl_static_skew},
+      {"wl_hot_fills", "one hot range rewritten in up to 240 fills: spread bound at every pass, audits every 16 fills",
+       t_wl_hot_fills},
       {"wl_grown_bad", "random program and erase failures under traffic: data intact, GROWN_BAD = failed blocks",
        t_wl_grown_bad},
       {"wl_retire_errors", "DIE_RETIRE BAD_STATE, BAD_ARG, NO_CAPACITY and BUSY, configuration unchanged",
