@@ -20,7 +20,7 @@ UNITS        := $(patsubst dv/unit/%/unit.mk,%,$(UNIT_MKS))
 all: lint elab test
 
 help:
-	@echo "lint elab test model sim test-top measure synth pnr mutants clean"
+	@echo "lint elab test model sim test-top measure synth pnr gate reset-x mutants clean"
 
 # Lint: Verilator -Wall and slang on the shipped build
 lint: lint-verilator lint-slang
@@ -62,7 +62,25 @@ synth:
 	DESIGN_NAME=$(SYNTH_TOP) BUILD=$(BUILD) bash syn/run_synth.sh
 
 pnr:
-	bash syn/run_pnr.sh
+	BUILD=$(BUILD) bash syn/run_pnr.sh
+
+# Gate-level checks on the netlists that make pnr left in the same BUILD: a top-level test with the
+# unit's netlist in place of its RTL, and the unit's exit from reset from X in Icarus
+GATE_DESIGNS ?= bft_ddr_arb
+GATE_TEST    ?= write_read
+# final: the routed netlist; synth: the netlist of the same run before placement
+GATE_STAGE   ?= final
+.PHONY: gate reset-x
+gate:
+	@status=0; for design in $(GATE_DESIGNS); do \
+	  python3 dv/gate/gate.py sim --design $$design --build $(BUILD) --stage $(GATE_STAGE) \
+	    --test $(GATE_TEST) --jobs $(SIM_JOBS) || status=1; \
+	done; exit $$status
+
+reset-x:
+	@status=0; for design in $(GATE_DESIGNS); do \
+	  python3 dv/gate/gate.py reset-x --design $$design --build $(BUILD) --stage $(GATE_STAGE) || status=1; \
+	done; exit $$status
 
 # Line, branch and cover-point coverage of the passing top-level tests, from the coverage files
 # that make test (or make test-top) left in $(SIM_DIR)/dat, less the exclusions of

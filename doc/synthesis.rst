@@ -4,8 +4,8 @@ Synthesis
 The design is synthesized for ASAP7 with the OpenROAD flow scripts and timed
 with OpenSTA at 575 MHz (1,739 ps) at the slow corner. ``make synth`` runs the
 flow's Yosys synthesis on ``bft_top`` and ``make synth SYNTH_TOP=<unit top>``
-on any unit alone at full size. Layout (``make pnr``) is a separate step and is
-not covered here.
+on any unit alone at full size. Layout (``make pnr``) is a separate step,
+described under Layout below.
 
 How it runs
 -----------
@@ -19,6 +19,13 @@ a report section is missing and when a report line does not parse. Everything
 goes to ``$(BUILD)/syn/<design>``. The include directories are taken from
 the ``+incdir+`` lines of ``rtl/bft.f``, so a unit that includes another
 unit's header builds the same way in synthesis as in simulation.
+
+With ``STA_REPAIR=1`` the timing step runs in OpenROAD instead. After the
+first report it runs the flow's design repair on the unplaced netlist
+(``repair_design -pre_placement``), which buffers high-fanout nets by drive
+alone because there are no wire lengths yet, and times the netlist again. The
+summary then has a second line, headed ``after repair_design``, with its own
+failing groups. Both figures are given below, before and after buffering.
 
 ``syn/constraint.sdc`` is the constraint file of the stock flow. It places
 every input 40% of the cycle after the clock edge and requires every output
@@ -41,55 +48,84 @@ Results
 Unit runs on the RTL of this tree
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The units changed for timing were each synthesized alone with ``make synth
-SYNTH_TOP=<unit>``. Each figure is the worst slack before the flow's repair
-step buffers high-fanout nets, so a path that is mostly one unbuffered net is
-listed as failing here.
+The units changed for timing were each synthesized alone. The "earlier" and
+"before the fixes" columns are worst slacks of ``make synth SYNTH_TOP=<unit>``
+without buffering, the second on the RTL before the MSHR copy of
+``bft_mapc``, the registered pad reasons of ``bft_alloc_pad`` and the
+registered read address of ``bft_cfg_unmap`` (see Fixes). The last two
+columns are one run of ``make synth SYNTH_TOP=<unit> STA_REPAIR=1`` on the RTL
+with those fixes, before and after ``repair_design``.
 
 .. list-table::
    :header-rows: 1
 
    * - unit
-     - before (ps)
-     - now (ps)
-     - worst path now
+     - earlier (ps)
+     - before the fixes (ps)
+     - with the fixes, before buffering (ps)
+     - after buffering (ps)
+     - worst path with the fixes
    * - bft_mapc
      - -930
      - -151.5 (190,626 cells, 121,957 um2, 867 failing endpoints)
-     - the MSHR read by index in the select stage, the select commit, then
-       arbitration into the replay engine registers. Compare and select are
-       separate stages and a pass entry sits between select and row read
-   * - bft_wbuf
-     - -2,150.8
-     - +102.1 (48,645 cells, 94,137 um2, 320 macros)
-     - an input-to-output path, ``mres_client`` to ``tdrop_ready``
-   * - bft_gc
-     - -346.2
-     - +113.5 (53,945 cells, 17,638 um2, 38 macros)
-     - the geometry page count into the scan beat-buffer count
+     - -66.8 (191,602 cells, 122,056 um2, 4 failing endpoints)
+     - -138.2 (219,207 cells, 4 failing endpoints)
+     - the client readies (``jrnl_map_ready``, ``wbuf_map_ready``,
+       ``host_map_ready``, ``gc_map_ready``), input-to-output paths from the
+       client valids through the six-way arbiter. Every register path meets
+       timing, the MSHR block at +213.8 ps and the way stages at +322.8 ps
    * - bft_alloc
      - -633.8
      - -794.2 (1,207 failing endpoints)
-     - ``u_pad/timer_zero_reg`` and the cursor registers, most paths starting
-       at the ``reg_group_timeout`` input. The group timers themselves now
-       meet timing. The last change to the zero flag was not synthesized
-   * - bft_jrnl
-     - -432.3
-     - -320.2 (50 failing endpoints)
-     - input-to-output paths from CKPT_BASE through the REPLAY walk's address
-       adders, which have 20% of the cycle
+     - -233.2 (120,379 cells, 46,332 um2, 467 failing endpoints)
+     - -442.2 (136,281 cells, 1,009 failing endpoints)
+     - the ``reg_geom_pages`` input into the stream context registers of
+       ``bft_alloc_ctx`` (``osb_phase_reg``, ``osb_left_reg``), then the
+       first placement stage (``p1_sum_short_reg``, -98.0 ps).
+       ``bft_alloc_pad`` meets timing at +85.5 ps
    * - bft_cfg
      - +68
      - -187.4 (128 failing endpoints)
-     - the namespace select of the unmap engine into the extent snapshot RAM
-       address, whose last gate drives 32 macro pins unbuffered (1,048 ps)
+     - +27.6 (123,011 cells, 45,276 um2, no failing endpoint)
+     - -18.6 (141,487 cells, 28 failing endpoints)
+     - ``mapc_fatal`` input to the ``cld_ready`` output. After buffering,
+       the ``xlat_ns`` input into the translation addresses of the bank 1
+       extent RAMs (``u_ext_first_b1``, ``u_ext_last_b1``). The unmap
+       sequencer has +553.3 ps
+   * - bft_jrnl
+     - -432.3
+     - -320.2 (50 failing endpoints)
+     - not run
+     - not run
+     - before the fixes, input-to-output paths from CKPT_BASE through the
+       REPLAY walk's address adders, which have 20% of the cycle
    * - bft_sbt
      - -158.9
      - -199.5
-     - ``take_ready``, an input-to-output path through the three pool floor
-       compares; the table RAM address now comes from a register (+443 ps)
+     - not run
+     - not run
+     - before the fixes, ``take_ready``, an input-to-output path through the
+       three pool floor compares. The table RAM address comes from a
+       register (+443 ps)
+   * - bft_wbuf
+     - -2,150.8
+     - +102.1 (48,645 cells, 94,137 um2, 320 macros)
+     - not run
+     - not run
+     - before the fixes, an input-to-output path, ``mres_client`` to
+       ``tdrop_ready``
+   * - bft_gc
+     - -346.2
+     - +113.5 (53,945 cells, 17,638 um2, 38 macros)
+     - not run
+     - not run
+     - before the fixes, the geometry page count into the scan beat-buffer
+       count
 
-``bft_cmd_in`` was not synthesized again after its change.
+In all three runs the worst slack got worse after buffering. The repair
+builds buffer trees for fanout and slew but does not repair timing, and
+without placement it has no wire lengths, so its buffers add delay on these
+paths. ``bft_cmd_in`` was not synthesized again after its change.
 
 Runs before this tree
 ~~~~~~~~~~~~~~~~~~~~~
@@ -148,14 +184,15 @@ Each unit top alone, at full size:
      - +39
      - ``make synth SYNTH_TOP=bft_ddr_arb``
 
-The whole design (``make synth``) on the RTL before the unit runs above had 1,136,289 cells
-and 786 macros (716 fakeregfile_128x64, 16 fakeregfile_64x64, 44
-fakeram7_256x256, 4 fakeram7_64x256, 4 fakeram7_256x34 and 2
-fakeram7_2048x39) in 482,558 um2, with a worst slack of -1,672 ps and 11,699
-failing endpoints. The run took 51 minutes. Per unit instance (the areas come
-from the Yosys hierarchy report, which gives three digits, and
-``bft_ddr_arb`` is flattened into the top level there; a slack is that of the
-worst path ending in the instance):
+No whole-design run has finished on the RTL of the unit runs above, neither
+before nor after the MSHR, pad and unmap fixes. The whole design (``make
+synth``) on the RTL before those unit runs had 1,136,289 cells and 786 macros
+(716 fakeregfile_128x64, 16 fakeregfile_64x64, 44 fakeram7_256x256, 4
+fakeram7_64x256, 4 fakeram7_256x34 and 2 fakeram7_2048x39) in 482,558 um2,
+with a worst slack of -1,672 ps and 11,699 failing endpoints. The run took 51
+minutes. Per unit instance (the areas come from the Yosys hierarchy report,
+which gives three digits, and ``bft_ddr_arb`` is flattened into the top level
+there; a slack is that of the worst path ending in the instance):
 
 .. list-table::
    :header-rows: 1
@@ -408,29 +445,203 @@ in the setup phase and registered for the access phase, the LO read of a
 counter latches its HI word in the same edge, and a configuration completion
 is popped only if it was seen in the setup phase. ``pready`` stays high.
 
+**MSHR copy in bft_mapc.** The select stage read the MSHR of a replay or an
+event by index from the 32 MSHRs before its decision, and the worst path ran
+from that read through the select commit and arbitration into the replay
+engine registers (-151.5 ps). The select stage now reads a register copy of
+its MSHR, loaded every cycle with the next state of the MSHR it will hold (see
+bft_mapc and bft_ddr_arb, Compare and select). The MSHR block went to +213.8
+ps and every register path of the unit now meets timing. The hit latency is
+not changed by this, because a client hit never reads the copy (``make
+measure-latency`` gives 23 cycles on this tree).
+
+**Pad reasons in bft_alloc_pad.** The pad choice steers the cursor registers
+of every stream, and its reasons came straight from the inputs
+(``reg_group_timeout`` not zero, ``pace_stop`` with ``host_idle``,
+``gc_pad``, ``mj_urgent``), which arrive late. The worst paths ran from
+``reg_group_timeout`` through the group timer load into the cursors
+(-794.2 ps). The reasons are now registered, and whether ``go`` started a
+group and the flush clear of a completed group are decided a cycle later from
+registered ``go``, ``go_osb`` and ``started``. A pad can therefore start one
+cycle later than before, which only delays a partial group. The pad block
+went to +85.5 ps.
+
+**Unmap read address in bft_cfg_unmap.** The unmap sequencer added the
+extent base of its namespace, read live through the 64-way select of the
+namespace table, to its cursor and drove the sum straight onto the read
+address of the extent snapshot copies, whose last gate drove 32 macro pins
+without a buffer (-187.4 ps). The sum now goes into a register every cycle.
+The base can change under a running unmap, because a compaction moves the
+list, so the sequencer asks for the read only when the registered address
+was computed in a cycle in which neither the namespace table nor the bank
+changed (a commit flip, an entry build, a bank copy or a format). Each piece
+takes one cycle more. The unit went to +27.6 ps with no failing endpoint.
+
 Failing paths
 -------------
 
-The figures below are from the unit runs named in the tables above, after
-the fixes, and they are known issues. ``bft_cfg``, ``bft_sched``,
-``bft_trim`` and ``bft_csr`` alone have no failing path left.
+The figures below are from the unit runs named in the tables above and are
+known issues. ``bft_sched``, ``bft_trim`` and ``bft_csr`` alone have no
+failing path left, and neither has ``bft_cfg`` before buffering. After
+buffering, ``bft_cfg`` misses by up to 18.6 ps on the ``xlat_ns`` input into
+the translation addresses of its bank 1 extent RAMs, a path from an input
+port that starts at a flop of ``bft_cmd_in`` in the whole design.
 
-In ``bft_mapc`` the way compare is one stage: the tag compare, the MSHR and
-write-back table match, the action select and the updates of the line flags
-and the MSHRs all follow from the registered operation in one cycle. The
-worst path runs from the operation register of the way stage through the
-compare and the MSHR choice into the pending flags of the tag block
-(-930 ps), and the MSHR valid, retry and free-count registers miss by up to
-637 ps. The fix is a second way-compare stage that registers the hit
-and match vectors, with a bypass of the line-flag and MSHR updates into the
-operation behind it. That changes the pipeline that the map-cache pipeline
-model checks, so the model must be brought along, and it is not made in this
-attempt.
+In ``bft_mapc`` only the four client readies fail (-66.8 ps before
+buffering). A ready is the grant of the six-way round-robin arbiter ANDed
+with the room flag of the client slice, and the grant follows the other
+clients' valids, so the path runs from an input port to an output port and
+has 20% of the cycle. The grant also selects the 126-bit request into the
+slice, and the buffer tree of that select takes about half of the delay. In
+the whole design the valids come from the clients' registers, so the
+microarchitecture document lists the readies as an exception to registered
+outputs.
+
+In ``bft_alloc`` the worst paths start at the geometry inputs
+(``reg_geom_pages``) and end in the stream context registers of
+``bft_alloc_ctx`` and the first placement stage. The geometry registers of
+``bft_csr`` are static while I/O runs, so taking them into flops at the unit
+boundary would remove these paths. Register paths fail as well, the worst
+from ``ptr_reg`` of ``bft_alloc_mj`` through ``bft_alloc_ctx`` into
+``p1_sum_short_reg`` of the placement stage (-98.0 ps), and they are not
+fixed yet.
 
 In the whole design the worst path of ``bft_cmd_in`` (-486 ps) started at
-``host_map_ready``, which now comes from a flop of the ``bft_mapc`` client
-slice. The rest of that path (the finish broadcast of ``bft_cmd_issue`` into
-the wait flags) took about 580 ps. In the whole design of this tree
-``bft_cmd_in`` is at -101 ps, and alone at +69 ps after the read dispatch
-change. The failing paths of the other units
-are listed, worst first, in the summary that ``make synth`` prints.
+``host_map_ready``. The rest of that path (the finish broadcast of
+``bft_cmd_issue`` into the wait flags) took about 580 ps. In the whole design
+run listed above ``bft_cmd_in`` is at -101 ps, and alone at +69 ps after the
+read dispatch change. The failing paths of the other units are listed, worst
+first, in the summary that ``make synth`` prints.
+
+Layout
+------
+
+``make pnr`` runs the stock OpenROAD flow on ASAP7 through routing and the
+final report, with the same ``syn/config.mk`` and ``syn/constraint.sdc`` as
+synthesis. The whole design has about 1.1 million cells, and about 30,000
+cells route in an hour on our build machines, so we lay it out unit by unit.
+``PNR_DESIGNS`` lists the units as ``design:utilization`` pairs (default
+``bft_ddr_arb:4``). Each unit is flattened in synthesis and runs on
+``PNR_JOBS`` threads (default 2), and ``PNR_PARALLEL`` layouts run side by
+side. Everything goes to ``$(BUILD)/pnr/<design>``.
+
+A unit with wide buses and little logic is limited by its pins, so its core
+is sized for them. ``bft_ddr_arb`` has 3,300 port bits and about 400 um2 of
+cells, and it is placed at 4% utilization. The other units use the default of
+40%.
+
+The SDC gives every input and output port except ``clk`` a maximum delay of
+40% and a minimum delay of 5% of the cycle. The minimum delays model the hold
+margin of the flops in the neighbouring units. ``rst_n`` is timed as a data
+input with the same delays, because the reset is synchronous.
+
+Pass criteria
+~~~~~~~~~~~~~
+
+``syn/pnr_check.py`` reads the flow's results and passes a unit only if all
+of the following hold:
+
+* the detailed router reports no DRC violation (``5_2_route.json``),
+* every signal net with two or more pins has a wire in the final database
+  (``syn/pnr_nets.tcl``),
+* OpenSTA on the final netlist with its extracted parasitics
+  (``syn/pnr_sta.tcl``) finds no negative setup or hold slack at the slow
+  corner (WC, SS libraries) or at the fast corner (BC, FF libraries).
+
+The fakeram macros have one timing view, which is used at both corners. A
+missing metrics file, count or slack fails the unit, as does a flow that
+stops.
+
+Gate-level checks
+~~~~~~~~~~~~~~~~~
+
+Two checks run on the final netlist (``6_final.v``) that ``make pnr`` left in
+the same ``BUILD``. ``GATE_DESIGNS`` names the units (default
+``bft_ddr_arb``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - simulator
+     - what it checks
+   * - ``make gate``
+     - Verilator
+     - the top-level harness with the unit's netlist in place of its RTL
+       passes ``write_read`` (``GATE_TEST``)
+   * - ``make reset-x``
+     - Icarus
+     - every flop starts at X, the inputs are held at zero with ``rst_n`` low
+       for 4 cycles, and every control output (valid, ready, last, error and
+       interrupt flags, found by name) is 0 or 1 in each of the 16 cycles
+       after reset
+
+In ``make gate`` the checkers bound inside the unit are left out, because the
+netlist keeps none of the nets they look at. Every other checker stays on.
+``make reset-x`` also counts the data outputs that still hold X bits, but
+they do not fail it, because a data output is undefined while its valid is
+low.
+
+Both use cell models that ``dv/gate/asap7_cells.py`` writes from the
+Liberty functions of the cells that the netlist uses. Verilator does not take
+the UDP tables of the PDK's own flop models, so we generate ours.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - design
+     - cells
+     - area (um2)
+     - setup / hold at WC (ps)
+     - setup / hold at BC (ps)
+     - result
+     - make target
+   * - bft_ddr_arb
+     - 4,857
+     - 413
+     - +22.9 / +24.9
+     - +194.1 / +44.1
+     - pass, every net routed, no DRC violation
+     - ``make pnr``
+   * - bft_csr
+     - 27,996 after clock tree synthesis
+     - 3,819
+     - +176.1 / +0.006 after clock tree synthesis
+     - not reached
+     - not finished, stopped in global routing after 101 minutes
+     - ``make pnr PNR_DESIGNS=bft_csr:40``
+
+The ``bft_csr`` figures are the flow's estimates after clock tree synthesis,
+with placement parasitics and at the slow corner only, so they are not a
+pass. Its synthesized netlist has 25,313 cells in 3,555 um2, and the hold
+repair added 1,326 buffers. ``bft_trim`` and the other units have not been
+laid out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - netlist
+     - result
+     - make target
+   * - ``write_read`` at the top level
+     - ``bft_ddr_arb`` after routing
+     - pass, 191,944 cycles, audit clean
+     - ``make gate``
+   * - exit from reset from X
+     - ``bft_ddr_arb`` after routing
+     - pass, 38 control outputs known in every cycle, 6 of 16 data outputs
+       still X
+     - ``make reset-x``
+   * - ``write_read`` at the top level
+     - ``bft_ddr_arb`` after synthesis
+     - pass, 191,944 cycles, audit clean
+     - ``make gate GATE_STAGE=synth``
+   * - exit from reset from X
+     - ``bft_ddr_arb`` after synthesis
+     - pass, 38 control outputs known in every cycle, 6 of 16 data outputs
+       still X
+     - ``make reset-x GATE_STAGE=synth``
