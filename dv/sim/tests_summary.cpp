@@ -662,16 +662,30 @@ CapView cap_view(Env& e) {
           reg(e, BFT_REG_IO_ENABLE, "IO_ENABLE"),   reg(e, BFT_REG_IRQ_STATUS, "IRQ_STATUS")};
 }
 
+// USER_OVER is decided against the limit of the moment when USER_CAPACITY changes, and kept while
+// grown bad blocks lower the limit
+struct UserOver {
+  uint64_t capacity = ~0ull;
+  bool over = false;
+  bool at(uint64_t user_capacity, uint64_t limit) {
+    if (user_capacity != capacity) {
+      capacity = user_capacity;
+      over = user_capacity > limit;
+    }
+    return over;
+  }
+};
+
 // The capacity registers, the level interrupts and HOST_ENABLE against the rule for `bad` grown bad
 // blocks, after the 512 cycles a pass may take
-void check_levels(Env& e, unsigned bad, const std::string& when) {
+void check_levels(Env& e, UserOver& rule, unsigned bad, const std::string& when) {
   const uint32_t level_irqs = BFT_IRQ_CAP_USER | BFT_IRQ_SPARE_LOW | BFT_IRQ_WRITE_PROTECT;
   e.run(1100);
   reg_write(e, BFT_REG_IRQ_STATUS, level_irqs, "IRQ_STATUS");
   e.run(16);
   Levels l = levels(e.geom, e.geom.dies, bad, BFT_REG_MJ_RECLAIM_RESET, kTightHigh, kTightReserve);
   uint64_t active = e.ref.active_units();
-  bool user_over = e.opt.user_capacity > l.limit, spare_low = active > l.limit, protect = active > l.floor;
+  bool user_over = rule.at(e.opt.user_capacity, l.limit), spare_low = active > l.limit, protect = active > l.floor;
   uint32_t want = BFT_CAP_VALID | (user_over ? BFT_CAP_USER_OVER : 0) | (spare_low ? BFT_CAP_SPARE_LOW : 0) |
                   (protect ? BFT_CAP_WRITE_PROTECT : 0);
   uint32_t want_irq = (user_over ? BFT_IRQ_CAP_USER : 0) | (spare_low ? BFT_IRQ_SPARE_LOW : 0) |
@@ -742,8 +756,8 @@ void check_protected(Env& e, Rng& rng, const std::string& when) {
 }
 
 // Grown bad blocks, alternately from program and erase failures, on a drive whose USER_CAPACITY and
-// namespace sit at the capacity limit. The first takes the limit below both: SPARE_LOW rises, and
-// host commands are held until the firmware lowers USER_CAPACITY to the new limit. The fifth takes
+// namespace sit at the capacity limit. The first takes the limit below both: SPARE_LOW rises and host
+// commands go on, since USER_OVER is only decided when USER_CAPACITY changes. The fifth takes
 // CAP_FLOOR below the namespace, and WRITEs and TRIMs are then refused while everything else goes on,
 // across a power cycle, until a shrink brings the namespace back inside the rule.
 void t_spare_write_protect(Env& e) {
@@ -761,7 +775,8 @@ void t_spare_write_protect(Env& e) {
                "blocks and outside %llu with %u",
                (unsigned long long)size, (unsigned long long)l0.limit, (unsigned long long)l4.floor, kFails - 1,
                (unsigned long long)l5.floor, kFails));
-  check_levels(e, 0, "after boot");
+  UserOver over;
+  check_levels(e, over, 0, "after boot");
   fill_once(e);
 
   std::set<unsigned> failed_sbs;
@@ -830,14 +845,7 @@ void t_spare_write_protect(Env& e) {
       }
       e.run(256);
     }
-    check_levels(e, i, strf("grown bad block %u", i));
-    Levels l = levels(e.geom, e.geom.dies, i, BFT_REG_MJ_RECLAIM_RESET, kTightHigh, kTightReserve);
-    if (e.opt.user_capacity > l.limit) {
-      // The firmware takes USER_CAPACITY down to the new limit, which opens s_cmd again
-      e.opt.user_capacity = l.limit;
-      reg_write(e, BFT_REG_USER_CAPACITY, uint32_t(l.limit), "USER_CAPACITY");
-      check_levels(e, i, strf("USER_CAPACITY lowered to %llu", (unsigned long long)l.limit));
-    }
+    check_levels(e, over, i, strf("grown bad block %u", i));
     e.drain(2000000);
   }
   e.faults.program_hook = nullptr;
@@ -846,11 +854,11 @@ void t_spare_write_protect(Env& e) {
   require(early.empty(), early);
 
   check_protected(e, rng, "write-protected");
-  check_levels(e, kFails, "after the refused commands");
+  check_levels(e, over, kFails, "after the refused commands");
 
   // Across a power cycle
   cut_recover(e, "write-protected");
-  check_levels(e, kFails, "after REPLAY");
+  check_levels(e, over, kFails, "after REPLAY");
   check_protected(e, rng, "write-protected after REPLAY");
 
   // A shrink back inside the rule ends both conditions
@@ -858,7 +866,7 @@ void t_spare_write_protect(Env& e) {
   require(Firmware::cfgc_status(c) == kCfgsOk,
           strf("NS_RESIZE of namespace 1 to %llu units while write-protected completed with status %u",
                (unsigned long long)l5.limit, Firmware::cfgc_status(c)));
-  check_levels(e, kFails, "after the shrink");
+  check_levels(e, over, kFails, "after the shrink");
   write_random(e, 2 * l5.limit, rng);
   auto f = e.host.flush();
   e.wait_done(f, 2000000);
