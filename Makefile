@@ -47,7 +47,8 @@ elab:
 
 # Tests: unit testbenches and the top-level list on one pool of $(JOBS) CPU slots
 test:
-	python3 scripts/run_tests.py --jobs $(JOBS) --build $(BUILD) --sim-dir $(SIM_DIR) --top \
+	python3 scripts/run_tests.py --jobs $(JOBS) --build $(BUILD) --sim-dir $(SIM_DIR) \
+	  --fast-sim-dir $(BUILD)/simfast --top \
 	  $(if $(filter 1,$(SIM_COV)),--coverage,) $(addprefix unit-,$(UNITS)) sim-selftest
 
 include $(UNIT_MKS)

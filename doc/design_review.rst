@@ -215,12 +215,16 @@ split of the map-cache way compare.
        floor of a quarter of the spare.
      - cfg/capacity_rule (creates, grows, GC_TUNE and DIE_RETIRE at and past
        the limit, status and write-protect after bad blocks and retired
-       superblocks), csr/capacity, cmd_in/error_completions (WRITE_PROTECT);
-       top/cap_refusal (every earlier over-capacity configuration refused
-       unchanged) and every small-pool top-level test at the tightest legal
-       pool and GC_TUNE. Bad blocks do not reach the rule in the full design
-       yet, because the superblock table has no count of them, so the
-       top-level spare-low and write-protect case is not built
+       superblocks), csr/capacity, cmd_in/error_completions (WRITE_PROTECT),
+       sbt/pool_counts (bad blocks and retired superblocks of the pool
+       against an independent count after factory and grown marks, a
+       retired die, RETIRED loads and format); top/cap_refusal (every
+       earlier over-capacity configuration refused unchanged) and every
+       small-pool top-level test at the tightest legal pool and GC_TUNE;
+       top/spare_write_protect (five grown bad blocks at
+       the limit: spare-low while host commands go on, write-protect at the
+       floor across a power cycle, and its end by a shrink), a known failure
+       after the power cycle, because REPLAY restores no grown bad block
    * - DR-23
      - Credits earned by GC admit a 256-unit WRITE on a stream with 16 units
        of room. A GC stream takes the last superblock above the reserve, the
@@ -242,10 +246,21 @@ split of the map-cache way compare.
        empties.
      - critical
      - The summary address is kept in the superblock table, the close record
-       and the table snapshot, and a failed or retired summary is written
-       again on the map/journal stream with a journaled address. Not built
-       yet: a superblock whose summary failed is collected by the map scan
-     - none yet
+       and the table snapshot, REPLAY restores it, and GC reads the summary
+       from it. A failed or retired summary is to be written again on the
+       map/journal stream with a journaled address. That rewrite is not
+       built yet, so a superblock whose summary failed is collected by the
+       map scan
+     - wbuf_alloc/summary_fail (SB_CLOSE carries the summary address, or
+       UNMAPPED after a failure), jrnl/ckpt_round and
+       jrnl/replay_rebuild_cut (SBT unit 2 written, then the addresses
+       restored from it and the walk), sbt/sld_rcnt;
+       top/dr24_summary_fail (a summary program fails, then GC of its
+       superblock with no map scan), top/dr24_retire_summaries (DIE_RETIRE
+       of the die that holds the summaries, the die unreadable across a
+       power cycle, every superblock collected with no map scan), both known
+       failures until the rewrite is built;
+       top/summary_uncorrectable (the map scan after an unreadable summary)
    * - DR-25
      - After a cut, GC reads the summary positions of a superblock that was
        open at the cut, finds them erased, and either hangs or falls back to
@@ -254,7 +269,9 @@ split of the map-cache way compare.
      - REPLAY writes the rebuilt P2L of each superblock open at the cut on
        the map/journal stream as its summary and sets its address. Not built
        yet: such a superblock is collected by the map scan
-     - none yet
+     - top/dr25_open_cut_summary (host and GC superblocks open at a cut,
+       then GC of every superblock with no map scan), a known failure until
+       the rebuild is built
    * - DR-26
      - With the way compare and the hit select in separate stages, a fill's
        last row lands, the line becomes valid and MSHR ``m`` is released in

@@ -145,6 +145,9 @@ def main():
     parser.add_argument("--known", default="dv/tests/known_failures.txt")
     parser.add_argument("--top-list", default="dv/tests/cases/top.list")
     parser.add_argument("--top-known", default="dv/tests/cases/top_known.list")
+    parser.add_argument("--fast-list", default="dv/tests/cases/top_fast.list",
+                        help="top-level tests run on a harness without coverage counters")
+    parser.add_argument("--fast-sim-dir", default="build/simfast")
     parser.add_argument("--top", action="store_true", help="also build the harness and run the top list")
     parser.add_argument("--coverage", action="store_true", help="the harness counts coverage")
     parser.add_argument("targets", nargs="*", help="make targets that build and run unit tests")
@@ -159,47 +162,55 @@ def main():
         thread.start()
         threads.append(thread)
 
-    # The harness build is on the critical path, so it starts first and takes four slots
-    top_thread = None
-    if args.top:
-        def top_list():
-            sim_bin = os.path.join(args.sim_dir, "bressay_sim")
-            got = run.slots.take(4)
-            log = os.path.join(run.log_dir, "sim.log")
-            try:
-                with open(log, "w") as out:
-                    code, run.build_cpu = run_timed(["make", "--no-print-directory", "sim", "SIM_DIR=" + args.sim_dir,
-                                                     "SIM_JOBS=%d" % got, "SIM_COV=%d" % int(args.coverage)], out)
-            finally:
-                run.slots.give(got)
-            if code != 0 or not os.path.exists(sim_bin):
-                with run.lock:
-                    run.problems.append(("sim", f"harness did not build, see {log}"))
-                return
-            run.note("done harness build")
-            os.makedirs(os.path.join(args.sim_dir, "logs"), exist_ok=True)
-            dat_dir = os.path.join(args.sim_dir, "dat")
+    # The harness builds are on the critical path, so they start first and take four slots each
+    def harness_list(rows, sim_dir, coverage, log_name):
+        sim_bin = os.path.join(sim_dir, "bressay_sim")
+        got = run.slots.take(4)
+        log = os.path.join(run.log_dir, log_name)
+        try:
+            with open(log, "w") as out:
+                code, cpu = run_timed(["make", "--no-print-directory", "sim", "SIM_DIR=" + sim_dir,
+                                       "SIM_JOBS=%d" % got, "SIM_COV=%d" % int(coverage)], out)
+        finally:
+            run.slots.give(got)
+        with run.lock:
+            run.build_cpu = (run.build_cpu or 0.0) + cpu
+        if code != 0 or not os.path.exists(sim_bin):
+            with run.lock:
+                run.problems.append(("sim", f"harness in {sim_dir} did not build, see {log}"))
+            return
+        run.note(f"done harness build in {sim_dir}")
+        os.makedirs(os.path.join(sim_dir, "logs"), exist_ok=True)
+        if coverage:
+            dat_dir = os.path.join(sim_dir, "dat")
             os.makedirs(dat_dir, exist_ok=True)
             for old in os.listdir(dat_dir):
                 os.remove(os.path.join(dat_dir, old))
-            # tests start in list order, which puts the longest first
-            workers = []
-            for words in read_rows(args.top_list):
-                run.slots.take(1)
-                thread = threading.Thread(target=run.top_test, args=(words, sim_bin, args.coverage))
-                thread.start()
-                workers.append(thread)
-            for thread in workers:
-                thread.join()
-            # the list that ran, with each verdict and CPU time, for make coverage
-            with run.lock:
-                verdicts = {r[0]: r[1] for r in run.results if r[0].startswith("top/")}
-                with open(os.path.join(args.sim_dir, "top_results.txt"), "w") as out:
-                    for name, cpu in sorted(run.times, key=lambda t: -t[1]):
-                        out.write(f"{name} {verdicts.get('top/' + name, 'FAIL')} {cpu:.1f}\n")
-        top_thread = threading.Thread(target=top_list)
-        top_thread.start()
-        threads.append(top_thread)
+        # tests start in list order, which puts the longest first
+        workers = []
+        for words in rows:
+            run.slots.take(1)
+            thread = threading.Thread(target=run.top_test, args=(words, sim_bin, coverage))
+            thread.start()
+            workers.append(thread)
+        for thread in workers:
+            thread.join()
+
+    top_threads = []
+    if args.top:
+        # The fast list runs on a second harness without coverage counters when the first counts,
+        # and with the rest otherwise
+        rows, fast_rows = read_rows(args.top_list), read_rows(args.fast_list)
+        if not args.coverage:
+            rows, fast_rows = fast_rows + rows, []
+        top_threads.append(threading.Thread(target=harness_list,
+                                            args=(rows, args.sim_dir, args.coverage, "sim.log")))
+        if fast_rows:
+            top_threads.append(threading.Thread(target=harness_list,
+                                                args=(fast_rows, args.fast_sim_dir, False, "sim_fast.log")))
+        for thread in top_threads:
+            thread.start()
+            threads.append(thread)
 
     # A unit target compiles on two threads but runs on one, so it takes one slot. With two, a core
     # stood idle through every unit run, which on a two-core machine is half of it.
@@ -207,6 +218,13 @@ def main():
         start(run.make_target, target, 1)
     for thread in threads:
         thread.join()
+
+    # the lists that ran, with each verdict and CPU time, for make coverage
+    if args.top:
+        verdicts = {r[0]: r[1] for r in run.results if r[0].startswith("top/")}
+        with open(os.path.join(args.sim_dir, "top_results.txt"), "w") as out:
+            for name, cpu in sorted(run.times, key=lambda t: -t[1]):
+                out.write(f"{name} {verdicts.get('top/' + name, 'FAIL')} {cpu:.1f}\n")
 
     passed, failed, known_failed = [], [], []
     for name, verdict, reason in run.results:
@@ -218,7 +236,7 @@ def main():
             failed.append((name, reason))
     failed += run.problems
     if run.build_cpu is not None:
-        print(f"harness build: {run.build_cpu / 60:.1f} CPU minutes")
+        print(f"harness builds: {run.build_cpu / 60:.1f} CPU minutes")
     if run.unit_times:
         total = sum(cpu for _, cpu in run.unit_times)
         print(f"unit targets: {len(run.unit_times)}, {total / 60:.1f} CPU minutes "

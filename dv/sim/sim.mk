@@ -56,14 +56,15 @@ $(SIM_BIN): $(SIM_SRCS) $(SIM_HDRS) $(SIM_RTL) $(SIM_SVA) rtl/bft.f sw/include/b
 # Each test prints one RESULT line; a failure listed in the known-issues files does not fail the
 # target. The tests run in list order on $(JOBS) slots, and their coverage files go to $(SIM_DIR)/dat.
 test-top:
-	python3 scripts/run_tests.py --jobs $(JOBS) --sim-dir $(SIM_DIR) --top $(if $(filter 1,$(SIM_COV)),--coverage,)
+	python3 scripts/run_tests.py --jobs $(JOBS) --sim-dir $(SIM_DIR) --fast-sim-dir $(BUILD)/simfast --top \
+	  $(if $(filter 1,$(SIM_COV)),--coverage,)
 
 # The long top-level tests, outside CI for their length, on a harness without coverage counters
 LONG_DIR ?= $(BUILD)/long
 .PHONY: test-long
 test-long:
 	python3 scripts/run_tests.py --jobs $(JOBS) --sim-dir $(LONG_DIR) --top \
-	  --top-list dv/tests/cases/top_long.list
+	  --top-list dv/tests/cases/top_long.list --fast-list ""
 
 # Measurements of the targets. Each run must exit 0 and print at least one figure; a crash, a missed
 # target (the run throws and prints RESULT ... FAIL) or a run that prints no figure fails its target.
