@@ -120,8 +120,8 @@ def draw(args):
     print(f"drew {added} mutants into {TABLE}")
 
 
-def run_one(row, base):
-    copy = os.path.join(base, row["id"])
+def run_one(row, base, name, env):
+    copy = os.path.join(base, name)
     shutil.rmtree(copy, ignore_errors=True)
     shutil.copytree(".", copy, ignore=shutil.ignore_patterns("build", "build_*", ".git"))
     path = os.path.join(copy, row["file"])
@@ -135,7 +135,7 @@ def run_one(row, base):
     open(path, "w").write("\n".join(lines))
     # The test's output is read as it comes, and the run stops at its first failure, because one
     # failing check kills the mutant and the rest of the unit's tests would only cost time.
-    proc = subprocess.Popen(["make", "--no-print-directory", row["test"]], cwd=copy,
+    proc = subprocess.Popen(["make", "--no-print-directory", row["test"]], cwd=copy, env=env,
                             stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                             errors="replace", start_new_session=True)
     timer = threading.Timer(TIMEOUT_S, lambda: os.killpg(proc.pid, signal.SIGKILL))
@@ -239,14 +239,41 @@ def run(args):
     # A run stopped early leaves its simulator orphaned. Adopting orphans and reaping them at the
     # end puts their CPU time into ours, so that the CI stage time counts them too.
     ctypes.CDLL(None).prctl(PR_SET_CHILD_SUBREAPER, 1, 0, 0, 0)
-    killed = survived = 0
+
+    # The mutants of one test target run one after another in one copy named after the target, so
+    # the generated model files keep their paths from one mutant to the next and ccache compiles
+    # again only the few that the mutated line changed. A target with more rows than its share of
+    # the jobs is split over several copies.
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        env.update(OBJCACHE="ccache", CCACHE_DIR=os.path.join(base, "ccache"))
+    by_test = {}
+    for row in rows:
+        by_test.setdefault(row["test"], []).append(row)
+    share = -(-len(rows) // args.jobs)
+    chunks = []
+    for test, members in by_test.items():
+        for start in range(0, len(members), share):
+            chunks.append((f"{test}.{start // share}", members[start:start + share]))
+    chunks.sort(key=lambda chunk: -len(chunk[1]))
+    print(f"mutants: {len(rows)} rows in {len(chunks)} copies on {args.jobs} jobs, "
+          f"compiler cache {'ccache' if 'OBJCACHE' in env else 'none'}", flush=True)
+
+    verdicts = []
+    lock = threading.Lock()
+
+    def run_chunk(chunk):
+        name, members = chunk
+        for row in members:
+            row, verdict = run_one(row, base, name, env)
+            with lock:
+                verdicts.append(verdict)
+                print(f"RESULT mutant/{row['id']}_{row['unit']} {verdict}", flush=True)
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, verdict in pool.map(lambda r: run_one(r, base), rows):
-            print(f"RESULT mutant/{row['id']}_{row['unit']} {verdict}", flush=True)
-            if verdict.startswith("PASS"):
-                killed += 1
-            else:
-                survived += 1
+        list(pool.map(run_chunk, chunks))
+    killed = sum(1 for verdict in verdicts if verdict.startswith("PASS"))
+    survived = len(rows) - killed
     while True:
         try:
             os.waitpid(-1, 0)
