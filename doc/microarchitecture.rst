@@ -659,6 +659,9 @@ connections and lone ``begin``, ``end`` and ``else``) stay well under the
    * - file
      - lines
      - statements
+   * - ``bft_csr.v``
+     - 717
+     - 308
    * - ``bft_top.v``
-     - 1,914
-     - 20
+     - 1,946
+     - 17

@@ -622,8 +622,8 @@ connections and lone ``begin``, ``end`` and ``else``) stay well under the
      - lines
      - statements
    * - ``bft_alloc_ctx.v``
-     - 660
-     - 294
+     - 666
+     - 281
    * - ``bft_alloc.v``
-     - 1,000
-     - 40
+     - 1,021
+     - 38

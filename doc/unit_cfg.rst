@@ -845,7 +845,7 @@ connections and lone ``begin``, ``end`` and ``else``) stay well under the
      - lines
      - statements
    * - ``bft_cfg.v``
-     - 842
+     - 847
      - 95
    * - ``bft_cfg_ctl.v``
      - 853

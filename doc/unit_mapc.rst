@@ -566,9 +566,12 @@ connections and lone ``begin``, ``end`` and ``else``) stay well under the
    * - ``bft_mapc_data.v``
      - 633
      - 247
+   * - ``bft_mapc_mshr.v``
+     - 660
+     - 284
    * - ``bft_mapc_way.v``
-     - 747
-     - 353
+     - 751
+     - 351
    * - ``bft_mapc.v``
-     - 1,035
-     - 137
+     - 1,040
+     - 134

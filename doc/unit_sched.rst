@@ -416,5 +416,5 @@ connections and lone ``begin``, ``end`` and ``else``) stay well under the
      - lines
      - statements
    * - ``bft_sched.v``
-     - 630
-     - 193
+     - 674
+     - 195
