@@ -1,6 +1,8 @@
 // Helpers shared by the directed top-level tests
 #include "testlib.h"
 
+#include <algorithm>
+
 #include "bft_regs.h"
 
 namespace bft {
@@ -55,6 +57,24 @@ bool gc_program(Env& e, const NandOp& op) {
   for (auto& r : op.refs)
     if (!r.first && e.ch[0]->is_gc_handle(r.second)) return true;
   return false;
+}
+
+void fill_range(Env& e, uint32_t from, uint32_t to) {
+  for (uint32_t l = from; l < to; l += 16) {
+    while (e.host.pending() || e.host.in_flight() >= e.host.qd) e.tick();
+    e.host.write(1, l, std::min<uint32_t>(16, to - l));
+  }
+  auto f = e.host.flush();
+  e.wait_done(f, 2000000);
+}
+
+void read_all(Env& e, uint64_t to) {
+  uint64_t size = to ? to : e.ref.ns_size(1);
+  for (uint32_t l = 0; l < size; l += 32) {
+    while (e.host.pending() || e.host.in_flight() >= e.host.qd) e.tick();
+    e.host.read(1, l, uint32_t(std::min<uint64_t>(32, size - l)));
+  }
+  e.drain(2000000);
 }
 
 }  // namespace bft

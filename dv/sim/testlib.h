@@ -25,6 +25,12 @@ uint64_t small_pool(Env& e, unsigned pages = 4, unsigned retire_dies = 0, unsign
 uint32_t tune_word(unsigned low, unsigned high, unsigned reserve);
 void gc_tune(Env& e, unsigned low, unsigned high, unsigned reserve, unsigned policy = 0);
 
+// Sequential writes of LBAs [from, to) of namespace 1 in 16-unit commands, then FLUSH
+void fill_range(Env& e, uint32_t from, uint32_t to);
+
+// Strict READ of LBAs [0, to) of namespace 1 (all of it by default) against the reference model
+void read_all(Env& e, uint64_t to = 0);
+
 // NAND operations that carry GC buffer handles
 bool gc_read(Env& e, const NandOp& op);
 bool gc_program(Env& e, const NandOp& op);

@@ -62,26 +62,6 @@ void write_until_gc(Env& e, Rng& rng, unsigned fills = 12) {
   }
 }
 
-// Sequential writes of [from, to) in 16-unit commands, then FLUSH
-void fill_range(Env& e, uint32_t from, uint32_t to) {
-  for (uint32_t l = from; l < to; l += 16) {
-    while (e.host.pending() || e.host.in_flight() >= e.host.qd) e.tick();
-    e.host.write(1, l, std::min<uint32_t>(16, to - l));
-  }
-  auto f = e.host.flush();
-  e.wait_done(f, 2000000);
-}
-
-// Strict READ of LBAs [0, to) of namespace 1 (all of it by default) against the reference model
-void read_all(Env& e, uint64_t to = 0) {
-  uint64_t size = to ? to : e.ref.ns_size(1);
-  for (uint32_t l = 0; l < size; l += 32) {
-    while (e.host.pending() || e.host.in_flight() >= e.host.qd) e.tick();
-    e.host.read(1, l, uint32_t(std::min<uint64_t>(32, size - l)));
-  }
-  e.drain(2000000);
-}
-
 uint64_t latest_of_unit(Env& e, const Data& d, unsigned& ns, uint32_t& lba) {
   const TokenInfo* ti = d.kind == Data::kToken ? e.ref.token_info(d.token) : nullptr;
   if (!ti) return 0;

@@ -231,15 +231,6 @@ uint64_t quiet_round(Env& e, unsigned& free_min, uint64_t limit = 3000000) {
   return e.cycle - t0;
 }
 
-void read_all(Env& e) {
-  uint64_t size = e.ref.ns_size(1);
-  for (uint32_t l = 0; l < size; l += 32) {
-    while (e.host.pending() || e.host.in_flight() >= e.host.qd) e.tick();
-    e.host.read(1, l, uint32_t(std::min<uint64_t>(32, size - l)));
-  }
-  e.drain(2000000);
-}
-
 // REPLAY after a cut, again if the cut lands inside it; recover() checks every LBA against the
 // version at the last completed FLUSH
 void cut_recover(Env& e, const std::string& label) {

@@ -273,27 +273,6 @@ void collect(Env& e, Watch& w, const std::set<unsigned>& want, Rng& rng, unsigne
                     (unsigned long long)n));
 }
 
-// Sequential writes of namespace 1 in 16-unit commands, then FLUSH
-void fill_once(Env& e) {
-  uint32_t size = uint32_t(e.ref.ns_size(1));
-  for (uint32_t l = 0; l < size; l += 16) {
-    while (e.host.pending() || e.host.in_flight() >= e.host.qd) e.tick();
-    e.host.write(1, l, std::min<uint32_t>(16, size - l));
-  }
-  auto f = e.host.flush();
-  e.wait_done(f, 2000000);
-}
-
-// Strict READ of every LBA of namespace 1 against the reference model
-void read_all(Env& e) {
-  uint64_t size = e.ref.ns_size(1);
-  for (uint32_t l = 0; l < size; l += 32) {
-    while (e.host.pending() || e.host.in_flight() >= e.host.qd) e.tick();
-    e.host.read(1, l, uint32_t(std::min<uint64_t>(32, size - l)));
-  }
-  e.drain(2000000);
-}
-
 void cut_recover(Env& e, const std::string& label) {
   e.power_cut();
   for (;;) {
@@ -432,7 +411,7 @@ void t_dr24_summary_fail(Env& e) {
       }
     return false;
   };
-  fill_once(e);
+  fill_range(e, 0, uint32_t(e.ref.ns_size(1)));
   for (uint64_t n = 0; failed < 0; n += 128) {
     require(n < 4 * e.ref.ns_size(1), "no summary program of a data superblock was seen");
     write_random(e, 128, rng);
@@ -500,7 +479,7 @@ void t_dr24_retire_summaries(Env& e) {
   Watch w(e);
   Rng rng(e.opt.seed);
   e.host.qd = 48;
-  fill_once(e);
+  fill_range(e, 0, uint32_t(e.ref.ns_size(1)));
   for (uint64_t n = 0; w.closed_with_data().size() < 3; n += 128) {
     require(n < 4 * e.ref.ns_size(1), "fewer than three closed data superblocks with a summary");
     write_random(e, 128, rng);
@@ -777,7 +756,7 @@ void t_spare_write_protect(Env& e) {
                (unsigned long long)l5.floor, kFails));
   UserOver over;
   check_levels(e, over, 0, "after boot");
-  fill_once(e);
+  fill_range(e, 0, uint32_t(e.ref.ns_size(1)));
 
   std::set<unsigned> failed_sbs;
   bool want_erase = false, armed = false;

@@ -99,26 +99,6 @@ void traffic_until(Env& e, Rng& rng, const std::function<bool()>& pred, uint64_t
   }
 }
 
-// Writes of every LBA of namespace 1 once, in 16-unit commands, then FLUSH
-void fill_once(Env& e, uint32_t from, uint32_t to) {
-  for (uint32_t l = from; l < to; l += 16) {
-    while (e.host.pending() || e.host.in_flight() >= e.host.qd) e.tick();
-    e.host.write(1, l, std::min<uint32_t>(16, to - l));
-  }
-  auto f = e.host.flush();
-  e.wait_done(f, 2000000);
-}
-
-// Strict READ of every LBA of namespace 1 against the reference model
-void read_all(Env& e) {
-  uint64_t size = e.ref.ns_size(1);
-  for (uint32_t l = 0; l < size; l += 32) {
-    while (e.host.pending() || e.host.in_flight() >= e.host.qd) e.tick();
-    e.host.read(1, l, uint32_t(std::min<uint64_t>(32, size - l)));
-  }
-  e.drain(2000000);
-}
-
 // NAND operations on a retired die after its drain completed: none may be a host read, program or erase
 struct DieWatch {
   uint64_t mask = 0;
@@ -380,7 +360,7 @@ void t_wl_static_skew(Env& e) {
   Rng rng(e.opt.seed);
   e.host.qd = 48;
   const uint32_t size = uint32_t(e.ref.ns_size(1)), cold = size / 2;
-  fill_once(e, 0, cold);
+  fill_range(e, 0, cold);
 
   // Hot rewrites until the hottest superblock has the erases that a run without wear leveling would
   // need to break the bound
@@ -447,7 +427,7 @@ void t_wl_hot_fills(Env& e) {
   Rng rng(e.opt.seed);
   e.host.qd = 32;
   const uint32_t size = uint32_t(e.ref.ns_size(1)), hot = size / 4;
-  fill_once(e, 0, size);
+  fill_range(e, 0, size);
   uint64_t moves0 = counter(e, BFT_CNT_WL_MOVES, "WL_MOVES");
 
   // Each fill writes every hot LBA once, in a fresh random order
@@ -599,7 +579,7 @@ void t_dr20_retire_io(Env& e) {
   boot(e);
   Rng rng(e.opt.seed);
   e.host.qd = 48;
-  fill_once(e, 0, uint32_t(e.ref.ns_size(1)));
+  fill_range(e, 0, uint32_t(e.ref.ns_size(1)));
   uint64_t units0 = counter(e, BFT_CNT_DRAIN_UNITS, "DRAIN_UNITS");
   // Map pages on the die: a checkpoint round before the retire
   uint16_t s = e.fw.cfg_send(kCfgCheckpoint);
@@ -664,7 +644,7 @@ void t_dr20_retire_root(Env& e) {
   e.on_nand_op = [&](const NandOp& op, uint64_t) {
     if (op.kind == kNkProgram && op.pua.block == 0 && op.die < 4) root_die = int(op.die);
   };
-  fill_once(e, 0, uint32_t(e.ref.ns_size(1)));
+  fill_range(e, 0, uint32_t(e.ref.ns_size(1)));
   uint16_t s = e.fw.cfg_send(kCfgCheckpoint);
   e.fw.cfg_wait(s, true, 3000000);
   require(root_die >= 0, "no root was programmed by the checkpoint round");
@@ -694,7 +674,7 @@ void t_dr20_retire_cut(Env& e) {
   boot(e);
   Rng rng(e.opt.seed);
   e.host.qd = 48;
-  fill_once(e, 0, uint32_t(e.ref.ns_size(1)));
+  fill_range(e, 0, uint32_t(e.ref.ns_size(1)));
   CfgPtr c = retire_post(e, die, 0);
   bool cut = false;
   // The status is read every 256 cycles or so. traffic_until polls the completions over APB at
@@ -773,7 +753,7 @@ void t_wl_retire_errors(Env& e) {
   // Room for one retire, then the die again, a second drain while one runs
   e.opt.user_capacity = seven;
   reg_write(e, BFT_REG_USER_CAPACITY, uint32_t(e.opt.user_capacity), "USER_CAPACITY");
-  fill_once(e, 0, uint32_t(seven));
+  fill_range(e, 0, uint32_t(seven));
   CfgPtr first = retire_post(e, 6, 0);
   CfgPtr second = retire_post(e, 7, 0, true);
   e.run_until(
