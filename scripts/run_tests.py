@@ -114,12 +114,24 @@ class Run:
         self.note(f"done {target} in {time.time() - start:.0f} s, {cpu:.0f} CPU s")
         return code
 
-    def top_test(self, words, sim_bin, coverage):
+    def top_test(self, words, sim_dir, coverage):
         name = words[0]
-        log = os.path.join(self.args.sim_dir, "logs", name + ".log")
+        try:
+            self.run_top_test(words, sim_dir, coverage)
+        except Exception as error:
+            # a test that could not run is a failure, never a skip
+            with self.lock:
+                self.results.append((f"top/{name}", "FAIL", f"did not run: {error}"))
+                self.times.append((name, 0.0))
+            print(f"top/{name} FAIL did not run: {error}", flush=True)
+
+    def run_top_test(self, words, sim_dir, coverage):
+        name = words[0]
+        sim_bin = os.path.join(sim_dir, "bressay_sim")
+        log = os.path.join(sim_dir, "logs", name + ".log")
         cmd = [sim_bin, "--test", name] + words[1:] + ["+verilator+rand+reset+2"]
         if coverage:
-            cmd.append("+verilator+coverage+file+" + os.path.join(self.args.sim_dir, "dat", name + ".dat"))
+            cmd.append("+verilator+coverage+file+" + os.path.join(sim_dir, "dat", name + ".dat"))
         try:
             with open(log, "w") as out:
                 code, cpu = run_timed(cmd, out)
@@ -190,11 +202,18 @@ def main():
         workers = []
         for words in rows:
             run.slots.take(1)
-            thread = threading.Thread(target=run.top_test, args=(words, sim_bin, coverage))
+            thread = threading.Thread(target=run.top_test, args=(words, sim_dir, coverage))
             thread.start()
             workers.append(thread)
         for thread in workers:
             thread.join()
+
+    def harness_list_checked(rows, sim_dir, coverage, log_name):
+        try:
+            harness_list(rows, sim_dir, coverage, log_name)
+        except Exception as error:
+            with run.lock:
+                run.problems.append(("sim", f"top-level list on {sim_dir} stopped: {error}"))
 
     top_threads = []
     if args.top:
@@ -203,10 +222,10 @@ def main():
         rows, fast_rows = read_rows(args.top_list), read_rows(args.fast_list)
         if not args.coverage:
             rows, fast_rows = fast_rows + rows, []
-        top_threads.append(threading.Thread(target=harness_list,
+        top_threads.append(threading.Thread(target=harness_list_checked,
                                             args=(rows, args.sim_dir, args.coverage, "sim.log")))
         if fast_rows:
-            top_threads.append(threading.Thread(target=harness_list,
+            top_threads.append(threading.Thread(target=harness_list_checked,
                                                 args=(fast_rows, args.fast_sim_dir, False, "sim_fast.log")))
         for thread in top_threads:
             thread.start()
