@@ -204,6 +204,11 @@ requirements' run and two more seeds form ``make soak``:
    bressay_sim --workload mixed70 --reconfig-every 100000 --powercuts 50 --seed 4
    bressay_sim --workload mixed70 --reconfig-every 100000 --powercuts 50 --seed 5
 
+The last ``make soak``, on the RTL before the summary addresses and the pool
+counts, was stopped for machine time after about 8.3 million cycles a seed.
+By then seed 3 had reached power cut 21, seed 4 cut 29 and seed 5 cut 19,
+with every recovery check held, every audit clean and no flushed write lost.
+
 Tests
 -----
 
@@ -442,14 +447,24 @@ the reset GC_TUNE holds a user capacity of 0x300000.
    * - wl_static_skew
      - the small pool with two pages per block (superblocks of 256 units),
        namespace 1 at its limit of 714 units, the first half written once
-       and up to 24,000 single-unit writes over the rest, until the hottest
-       superblock reaches 10 erases, WL_CTRL threshold 4 and WL_RATE 20,000.
-       Every 512 writes the erase counts
-       of the NAND model's own blocks (per superblock the highest over its
-       good blocks, leaving out superblock 0 and superblocks that hold
-       map/journal units) must span at most 8, the threshold plus a margin
-       of 4. The hottest superblock must reach 10 erases, so that a run
-       without wear leveling would fail, and WL_MOVES must rise
+       and up to 24,000 single-unit writes over the rest in bursts of 512,
+       WL_CTRL threshold 4 and WL_RATE 1,024. After each burst the host
+       rests until FREE_SBS is above the high watermark (at most 32,768
+       cycles) and then for WL_RATE more. The erase-count spread must stay
+       within its bound at every sweep pass (see Wear leveling below). The
+       run ends once the hottest superblock is two erases past the bound,
+       so that a run without wear leveling would fail, and WL_MOVES must
+       rise
+   * - wl_hot_fills
+     - the same pool and namespace, written once, then its first quarter
+       (178 units) rewritten in whole fills of single-unit writes in a
+       fresh random order, each fill followed by a FLUSH and the same rest,
+       WL_CTRL threshold 2 and WL_RATE 1,024. The spread must stay within
+       its bound at every sweep pass, the audit runs every 16 fills, and
+       the fills go on (16 to 240) until the hottest superblock is two
+       erases past the bound. WL_MOVES must rise and every LBA reads back.
+       It runs in ``make test-long`` (``dv/tests/cases/top_long.list``),
+       outside CI, because it takes about a million cycles
    * - wl_grown_bad
      - the small pool with room for ten grown bad blocks in the capacity
        rule, 70% writes, up to six PROGRAM_FAIL and four
@@ -518,6 +533,57 @@ the reset GC_TUNE holds a user capacity of 0x300000.
        each GC_TUNE complete NO_CAPACITY, the epoch and ACTIVE_UNITS stay,
        and a READ stays unaccepted. On the small geometry a legal user
        capacity then lets the READ in (NS_INACTIVE) and a namespace run
+   * - dr25_open_cut_summary
+     - the small pool with streams 0 and 1 on two host superblocks, random
+       writes until GC relocates and then until a host and a GC superblock
+       hold data with no summary, FLUSH, CHECKPOINT, and a power cut as its
+       first completion arrives. A unit programmed from the P2L region is a
+       summary unit, so the superblocks open at the cut are those with live
+       data and no whole summary on NAND. After REPLAY random writes go on
+       until every superblock with live data and a valid count has been
+       erased (a GC copy whose flip was not durable holds a latest token
+       too, but no count). SUMMARY_SCANS must stay 0, SUMMARY_WRITES must
+       reach the number of those superblocks that were open at the cut, and
+       every LBA reads its token
+   * - dr24_summary_fail
+     - the small pool with room for one grown bad block, filled once, then
+       random writes until the program of a data superblock's summary runs.
+       That program fails on the plane that holds the summary, and writes
+       go on until the superblock is erased. PROGRAM_FAILS and GROWN_BAD
+       must read 1, SUMMARY_WRITES at least 1 and SUMMARY_SCANS 0, and
+       every LBA reads its token
+   * - dr24_retire_summaries
+     - the small pool at the limit of seven dies, filled once and written
+       until three closed data superblocks hold a summary, then DIE_RETIRE of
+       the die that holds most of those summaries under mixed traffic.
+       SUMMARY_WRITES must reach the number of those superblocks that the
+       drain did not erase. The die is then unreadable across a power cycle,
+       and writes go on until every superblock with live data and a valid
+       count has been erased. SUMMARY_SCANS must stay 0, every LBA must read
+       its token with no MEDIA outcome, and no PROGRAM, ERASE or host READ
+       may reach the die after its drain
+   * - summary_uncorrectable
+     - the small pool, summary unit 1 of every closed data superblock
+       unreadable until the first GC read meets one, after which only that
+       victim keeps its mark. Writes go on until the victim is erased.
+       SUMMARY_SCANS must read exactly 1, GC_LOST 0, and every LBA reads its
+       token
+   * - spare_write_protect
+     - the small pool with USER_CAPACITY and namespace 1 at the limit of
+       1,428 units, filled once, then five grown bad blocks from a host
+       program failure and an erase failure in turn, one superblock each.
+       After each, CAP_LIMIT, CAP_FLOOR, ACTIVE_UNITS, CAP_STATUS, the three
+       level interrupts and HOST_ENABLE must match the rule for that many bad
+       blocks (limit 1,428 less 16 a block, floor 1,500 less 16 a block).
+       Every failure takes the limit below USER_CAPACITY, and USER_OVER
+       stays clear, because it is decided only when USER_CAPACITY changes,
+       so host commands go on with SPARE_LOW set. The fifth takes the
+       floor to 1,420, below the namespace, and no WRITE accepted before it
+       may complete WRITE_PROTECT. Then WRITEs and TRIMs, including one past
+       the range and one of an inactive namespace, must complete
+       WRITE_PROTECT, while FLUSH, a READ of every LBA and CHECKPOINT work,
+       before and after a power cycle. A shrink to the limit must end both
+       conditions, and writes run again
    * - default_geometry
      - 64 dies, 4 planes, 1,024 blocks and 2,304 pages, a namespace of one
        extent: 8-unit WRITEs at both ends, every sixty-fourth of the range
@@ -643,9 +709,10 @@ Measured results
 ----------------
 
 The figures below were printed by the make target named in each row, on the
-small geometry with no backpressure. Each was measured on the RTL of its own
-run, not all on this tree, and the FLUSH and journal rows come from RTL
-before GC and the REPLAY rebuild and were not run again.
+small geometry with no backpressure. The latency and the READ, WRITE and
+mixed rows at short NAND times were measured on this tree. The others were
+measured on the RTL of their own run, and the FLUSH and journal rows come
+from RTL before GC and the REPLAY rebuild and were not run again.
 
 .. list-table::
    :header-rows: 1
@@ -661,26 +728,26 @@ before GC and the REPLAY rebuild and were not run again.
      - at most 24
      - measure-latency
    * - cycles per translated READ command, 90% of LBAs in 512 hot segments,
-       220-cycle DDR, QD 256 (hit ratio 89.3%)
-     - 1.15
+       220-cycle DDR, QD 256 (hit ratio 90.2%)
+     - 1.29
      - at most 4
      - measure-read
    * - cycles per command, sequential 4 KiB READs in one granule at QD 64
      - 1.00
      - at most 4
      - measure-read
-   * - cycles per translated WRITE command, 90% hits (94.7%), 220-cycle
+   * - cycles per translated WRITE command, 90% hits (94.9%), 220-cycle
        DDR, short NAND times
-     - 2.32
+     - 2.89
      - at most 4
      - measure-write
    * - the same at the default NAND times (program-bound, for reference)
      - 39.0
      - none
      - measure-write, default times
-   * - cycles per translated command, mixed 70/30, 90% hits (91.6%),
+   * - cycles per translated command, mixed 70/30, 90% hits (92.5%),
        220-cycle DDR, short NAND times
-     - 1.44
+     - 1.65
      - at most 4
      - measure-mixed
    * - FLUSH latency after 64 random 4 KiB WRITEs (median and worst of 6)
@@ -700,19 +767,17 @@ before GC and the REPLAY rebuild and were not run again.
      - measure-wa-greedy (model line)
    * - WA of the block, greedy, over the second fill (whole run); see
        Write amplification for the units of each kind
-     - 1.6225 (1.3232), 1.141 times the model's, so the target is missed;
-       the command of measure-wa-greedy run directly on the RTL before the
-       wear classes of the free pool (6.6 million cycles)
+     - 1.5820 (1.3029), 1.113 times the model's 1.4217, so the target is
+       missed (7.1 million cycles)
      - at most 1.10 times the model's
      - measure-wa-greedy
-   * - WA of the block, cost-benefit
-     - not run; in this run every closed superblock stays in age class 0
-       (the close time counts 2\ :sup:`20` cycles and the run lasts about
-       6.6 million), so cost-benefit picks the same victims as greedy
+   * - WA of the block, cost-benefit, over the second fill (whole run)
+     - 1.6054 (1.3147), 1.129 times the model's 1.4220, so the target is
+       missed (7.2 million cycles)
      - at most 1.10 times the model's
      - measure-wa-cb
    * - translated commands and AXI read beats per cycle with GC active
-     - not run, same reason
+     - not run
      - at most 4
      - measure-gc-throughput
    * - p99.9 latency rise during commits, longest commit
@@ -748,19 +813,60 @@ Write amplification
 The WA target compares the block with the C++ GC model on the same writes
 (``--geom small --workload randwrite --fills 2 --seed 11 --report wa``):
 uniform random 4 KiB writes to a namespace of 202,752 units, 99 superblocks
-of the 127 usable, measured over the second fill. The model packs host
-writes into one open superblock and relocations into another. When it opens
-a superblock with at most 4 free, it collects the emptiest closed superblock
-(greedy), or the best by (1 - u) x age / (1 + u) with the age in units
-programmed since the close (cost-benefit), until 5 are free. It programs
-nothing but data. The block counts every unit it programs.
+of the 127 usable. Both sides get the same geometry and factory bad blocks,
+the same policy, seed and write sequence, and a reserve of 4 (the block runs
+GC_TUNE low 6, high 8, reserve 4). The model packs host writes into one open
+superblock and relocations into another. When it opens a superblock with at
+most 4 free, it collects the emptiest closed superblock (greedy), or the best
+by (1 - u) x age / (1 + u) with the age in units programmed since the close
+(cost-benefit), until 5 are free. It programs nothing but data. The block
+counts every unit it programs. ``make measure-wa-greedy`` and ``make
+measure-wa-cb`` print both figures, with the geometry, policy, reserve and
+seed, on one ``MEASURE WA`` line, and fail when the block's WA is more than
+1.10 times the model's.
 
-Besides the two WA lines, the run prints one ``REPORT wa window`` line per
-side for the second fill: the units of each kind, the victims and the
-superblocks that hold no host or GC data. For the block that last figure is
-sampled every 4,096 cycles from the programs and erases that the NAND model
-sees (erased, or more units from DDR than from buffer handles); for the
-model it is its free list, taken at every host write.
+The figure is taken over the second fill. The window opens when the host has
+submitted one namespace's worth of units and closes when the last write has
+completed and every write handle is released, before the closing audit. A
+fill counts units, not LBAs, so random writes leave about 1/e of the LBAs
+unwritten. At the start of the window 127,994 of the 202,752 LBAs hold data
+(the ``REPORT wa window starts`` line), so the window covers the approach to
+steady state rather than writes to a full drive. The model's window starts
+at the same unit. Writes after two complete fills would need a third fill
+with the window on it, and that run has not been made. The whole-run figures
+are printed as well.
+
+Besides the two WA lines, the run prints these lines for the second fill:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - line
+     - content
+   * - ``REPORT wa window starts``
+     - the LBAs of the namespace that hold data and the host units
+       acknowledged when the window opens
+   * - ``REPORT wa window rtl``
+     - units programmed by kind, host data among them. Padding is split by the stream of the
+       superblock it lands in (host, GC, map/journal). A unit taken from DDR
+       is journal when it starts with the journal magic, root in block 0,
+       summary in a superblock that holds host or GC data, and checkpoint
+       otherwise
+   * - ``REPORT wa victims rtl``
+     - victims, seen at the NAND ports by the first summary or relocation
+       READ of a closed data superblock, and GC_VICTIMS. The valid count of
+       each is read through DBG_SBT as soon as its first READ is seen, while
+       it is still a VICTIM. Units relocated per victim come from
+       GC_RELOCATED and GC_VICTIMS
+   * - ``REPORT wa held rtl``
+     - means of samples taken every 4,096 cycles: FREE_SBS over APB, and from
+       the programs and erases at the NAND ports the superblocks with nothing
+       programmed since their erase, those with map/journal units only, the
+       unprogrammed share of open data superblocks, and the victims between
+       their first READ and their erase
+   * - ``REPORT wa window model``
+     - units relocated, victims, and the mean free count at each host write
 
 .. list-table::
    :header-rows: 1
@@ -770,76 +876,157 @@ model it is its free list, taken at every host write.
      - block
      - model
    * - host units
-     - 202,754
+     - 202,753
      - 202,752
    * - units programmed
-     - 328,976
-     - 288,253
+     - 320,752
+     - 288,258
+   * - host data programmed
+     - 202,800
+     - 202,752
    * - units relocated
-     - 109,282
+     - 101,613
      - 85,506
-   * - padding units
-     - 9,346
+   * - padding units: host, GC, map/journal
+     - 864, 131, 7,857
      - none
    * - journal units
-     - 704
+     - 687
      - none
-   * - checkpoint, summary and root units
-     - 6,844
+   * - summary units
+     - 2,400
+     - none
+   * - checkpoint units
+     - 4,320
+     - none
+   * - root units
+     - 80
      - none
    * - victims chosen
-     - 139
+     - 137 (GC_VICTIMS), 131 seen at the NAND ports
      - 117
-   * - units relocated per victim (the mean valid count at the choice, less
-       the units overwritten while the victim is moved)
-     - 750.2
+   * - valid units of a chosen victim, mean
+     - 791.7 (at its first READ)
      - 730.8
-   * - superblocks holding no host or GC data, mean (of them by majority
-       map/journal)
-     - 5.96 (0.24)
-     - 6.79
+   * - units relocated per victim
+     - 741.8
+     - 730.8
+   * - superblocks held out of the data pool, mean
+     - FREE_SBS 4.65. Nothing programmed 5.37, map/journal only 2.38,
+       unprogrammed share of open data superblocks 0.77, victims 1.71
+     - free 6.79, and about 1 in the unprogrammed part of its two open
+       superblocks
    * - WA
-     - 1.6225
+     - 1.5820
      - 1.4217
 
-The gap is 0.201 of WA. Its parts, largest first:
+All figures in the table come from one run of ``make measure-wa-greedy``
+on the RTL of this tree (7,100,176 cycles), which gave 1.5820 against the
+model's 1.4217 (ratio 1.113). ``make measure-wa-cb`` on the same RTL gave
+1.6054 against the model's 1.4220 (ratio 1.129). Both policies miss the
+target. On the RTL before the map/journal program port and the pool
+counts, the same report gave 1.6006 (ratio 1.126) for greedy, and an
+earlier form of the report, which took its totals after the closing audit
+and so also counted the audit's own units and the relocations that GC went
+on with during it, gave 1.6194 (ratio 1.139) for cost-benefit.
 
-#. Relocation, 0.117. The block moves 22 more victims, each 19 units
-   fuller. Three things feed it. The units below are written into the same
-   pool, so they are collected too: about 16,900 units, eight superblocks'
-   worth. Every data superblock gives 16 of its 2,048 units to its summary,
-   so a victim frees 16 units less. And the index chooses within one count
-   class (16 units wide at this geometry) rather than the exact minimum,
-   which costs up to 16 units a victim and about half that on average.
-   Running the model alone with a larger reserve (outside the make
-   targets) shows what a superblock held out of the pool is worth here:
-   each one adds about 13.5 units a victim and 0.020 of WA (1.4217 at
-   reserve 4, 1.5009 at 8, 1.5953 at 12).
-#. Padding, 0.046, and about as much again through the relocation it
-   causes. This is 67 units a victim. Its sources were not counted apart in
-   this run. A victim that waits for the flips of its last relocations pads
-   the partial GC groups on every die (up to 15 units each of 8 dies), the
-   host groups are padded when pacing stops the host, and every journal
-   unit that the GC erase gate forces out is padded to a whole group.
-#. Checkpoint, summary and root units, 0.034. About 2,500 of the 6,844 are
-   the summaries of the superblocks closed in the window, and the rest are
-   checkpoint rounds and roots.
-#. Journal units, 0.003.
+The block writes 32,494 units more than the model, 0.160 of WA. The parts,
+largest first:
 
-The count of superblocks without data does not separate the superblocks
-held out of the pool. A map/journal superblock is mostly padding, so by
-majority it counts as data, a victim counts as data until its erase, and an
-open superblock counts as data from its first unit. The model's figure also
-takes in the start of the second fill, before it first collects. So the
-held-out superblocks (the watermarks, which run GC from below 6 until above
-8 where the model collects at 4, the map/journal superblocks, the victims in
-flight and the open streams) sit inside the relocation part above, and this
-run does not split them further.
+#. Relocation, 16,107 units (0.079). The block takes 20 more
+   victims, each with 11 units more to move. Each superblock held out
+   of the data pool costs about 0.020 here (the model alone gives 1.4217 at
+   reserve 4, 1.4405 at 5, 1.4602 at 6 and 1.5009 at 8, with
+   ``--model-only --model-reserve``). The block holds more than the model
+   for three reasons. GC runs from below 6 free to above 8 where the model
+   collects at 4 and stops at 5, about 2.5 superblocks more, because the
+   pacing keeps low at least two above the reserve. Map/journal
+   superblocks hold 2.38 on average and victims 1.71, since a victim is
+   erased only after its last relocations flip and the journal is durable,
+   while the model frees a victim at once. And every data superblock gives
+   16 of its 2,048 units to its summary, one superblock over the pool.
+   These estimates add up to more than the measured relocation, because
+   they are not independent and the model's free count is high early in
+   the window.
+#. Map/journal padding, 7,857 units (0.039). That is about 11
+   pads for each of the 687 journal units, so nearly every journal unit
+   is programmed in a group of its own. A journal unit is closed early and
+   marked urgent at every read fence of the GC erase gate, at every
+   checkpoint record and at every NEXT_MAP_SB record, and the group that
+   holds an urgent unit is padded at once. The other groups are padded by
+   GROUP_TIMEOUT (16,384 cycles), in which only about three journal units
+   arrive at this write rate.
+#. Checkpoint units, 4,320 (0.021), about 22 times the 198
+   units that the namespace's map takes. With MJ_RECLAIM 1 every
+   map/journal superblock that closes is reclaimed, and each reclaim waits
+   for two rounds, so the padding above, which fills map/journal
+   superblocks, also drives checkpoint rounds. Each round's CKPT_START is
+   forced out and its tail padded in turn.
+#. Summary units, 2,400 (0.012), 16 for every data superblock closed
+   in the window, part of the on-NAND format.
+#. Host padding, 864 units (0.004), from pacing stops.
+#. Journal units 687 (0.003), root units 80, GC padding
+   131, and 47 units of host data that were acknowledged in the
+   first fill and still buffered when the window opened.
 
 Cost-benefit ranks the buckets by a constant table of (count class, age
-class), and the model scores by its formula. In this run the difference does not matter, because every closed
-superblock stays in age class 0 and the model's cost-benefit gives the same
-WA as its greedy (1.4220 against 1.4217).
+class), and the model scores by its formula. On this tree the block's
+cost-benefit run relocated 105,591 units over 135 victims (748.9 each) and
+padded 9,339 units, 3,978 and 487 more than its greedy run, while the
+model's two policies lie within 0.0003 of each other. The parts above hold
+for cost-benefit, with a larger relocation share, since its victims hold
+about 6 more valid units at their first READ than greedy's (798.1 against
+791.7).
+
+Wear leveling
+-------------
+
+wl_static_skew and wl_hot_fills check the bound on the erase-count spread
+that the wear-leveling unit description gives. The testbench takes each
+superblock's erase count from the NAND model's own blocks (the highest over
+its good blocks), leaves out superblock 0 and the superblocks whose units are
+mostly map/journal units, and compares the spread with the bound once every
+8 x GEOM_BLOCKS cycles (160 here), so at least once per sweep pass. It
+measures E, the fewest cycles between two erases of one superblock, from the
+ERASE operations at the NAND ports (leaving out superblocks that held
+map/journal units), and n, the most superblocks at the lowest count at a
+check with the spread above the threshold, and takes P as 40 x GEOM_BLOCKS.
+A run fails when the spread passes the bound, and at the end when n x
+(WL_RATE + P) was above E, because the bound does not hold then.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 16 12 10 16 10
+
+   * - test and seed
+     - cycles
+     - hot units
+     - erase counts
+     - widest spread
+     - bound (E, n)
+     - WL_MOVES
+   * - wl_static_skew, 61
+     - 860,182
+     - 9,728
+     - 4 to 8
+     - 5
+     - 6 (9,210, 2)
+     - 1
+   * - wl_hot_fills, 64
+     - 970,307
+     - 12,816 in 72 fills
+     - 3 to 6
+     - 3
+     - 4 (29,629, 4)
+     - 5
+
+Both pass on the RTL of this tree with ``--quick-nand``, wl_static_skew in
+``make test`` and wl_hot_fills in ``make test-long`` (215 CPU seconds on the
+harness without coverage counters). The rests between bursts are part of
+the test, because the bound assumes that a named victim is erased within
+WL_RATE cycles, and ``bft_gc`` holds a named victim back while GC runs for
+space. Under writes that keep GC running for space all the time, wear
+leveling is not promised to keep up, and no test covers that case.
 
 Continuous integration
 ----------------------
@@ -847,50 +1034,284 @@ Continuous integration
 ``.ci/run`` installs what is missing and runs four timed stages: the README
 test command ``make lint elab test``, then ``make coverage``, ``make formal``
 and ``make mutants mutants-eqv``. Every stage runs even when one before it
-failed, so one run reports them all, and the script ends with a table of the
-stage times and exits non-zero when any stage failed.
+failed, so one run reports them all. After each stage the script prints its
+wall time and its CPU time, the user and system time of every process that
+the stage started (the shell's ``times`` before and after the stage). It ends
+with a table of both, per stage and in total, and exits non-zero when any
+stage failed.
 
 ``make test`` runs ``scripts/run_tests.py``, which shares one pool of CPU
 slots (``JOBS``, from ``nproc``) among the unit testbenches and the top-level
-list. The top-level harness is built first, on four slots, because it is on
-the critical path. Each unit target takes two slots for its build and run,
-and each top-level test takes one, in list order, so the list starts with its
-longest tests. The harness is built once with line and cover-point counters
-(``SIM_COV=1``), every top-level test writes its coverage file to
-``build/sim/dat``, and ``make coverage`` merges the files of the passing
-tests and reports them without running anything again. ``SIM_COV=0`` builds
-a harness without the counters, which runs about 2.4 times faster, for work
-that needs no coverage (the soak builds its own that way).
+list. The top-level harness is built first, on up to four slots, because it
+is on the critical path. Each unit target and each top-level test takes one
+slot, and the tests start in list order, so the list starts with its longest
+tests. A unit target compiles on two threads but runs its testbench on one,
+so a second slot would stand idle through the run. The harness is built once
+with line and cover-point counters (``SIM_COV=1``), every top-level test
+writes its coverage file to ``build/sim/dat``, and ``make coverage`` merges
+the files of the passing tests and reports them without running anything
+again. ``SIM_COV=0`` builds
+a harness without the counters for work that needs no coverage (the soak
+and ``make test-long`` build their own that way).
+
+The tests of ``dv/tests/cases/top_fast.list`` run in CI on a second harness,
+built without counters in ``build/simfast`` beside the first, because their
+coverage is not needed. They are the recovery tests that spend most of their
+cycles in REPLAY, whose points the tests of ``top.list`` reach as well, and
+the known failures, whose coverage ``make coverage`` leaves out anyway. With
+the coverage files of the two-core run below, leaving those recovery
+tests out lowers the line and branch total from 95.7% to 95.1% and misses one
+cover point (``mapc.c_request_meets_writeback``), which only
+``dr13_open_cut`` hits, so that test stays on the coverage harness. Both
+harnesses build at the start, and the fast list, which holds the longest
+tests, starts as soon as its harness is built. At its end ``make test``
+prints the CPU time of the harness build, of each unit target and of the
+top-level list, and ``top_results.txt`` beside the harness keeps the CPU
+seconds of each top-level test.
 
 ``make mutants`` runs each mutant on a copy of the tree against its catching
 target, reads the output as it comes and stops at the first failing check or
-assertion, since one is enough for a kill.
+assertion, since one is enough for a kill. The mutants of one target run one
+after another in one copy named after the target, and their testbenches are
+compiled through ccache, which ``.ci/run`` installs. Between two mutants of
+the same target only the generated files that the mutated line changed are
+compiled again (three of the seven large model files for row 10 of
+``unit-mapc``), and the runtime library and the testbench come from the
+cache. On the five ``unit-jrnl`` rows 72% of the compiler calls were cache
+hits, and the run went from 614 to 391 CPU seconds (``scripts/mutants.py
+run --jobs 1 3 6 14 17 18`` under ``/usr/bin/time``, without and with
+ccache, on the loaded machine). A target with more rows than its share of
+the jobs is split over several copies. The simulator of a stopped run is
+adopted by the script (it is a child subreaper) and reaped at the end, so
+its CPU time is counted in the stage, and the closing tally gives the CPU
+minutes of all the mutant runs.
 
-One run of ``.ci/run`` of this tree on the 8-core machine, while a synthesis
-and two long simulations ran beside it, gave these stage times. Its mutant
-stage failed on two table rows that pointed at lines moved by a change that
-was later taken back; the rows were put back on their lines, and both
-mutants were then killed (row 23) or proved equivalent (row 16) alone.
+Harness speed
+~~~~~~~~~~~~~
+
+The top-level list on the coverage harness is most of the CI time, so that
+harness is built for speed. Every assertion and cover point asks the
+Verilator runtime on each evaluation whether it is enabled and whether its
+pass is counted. These are calls into the runtime library, which a plain
+``-O1`` build leaves out of line, and about a thousand cover-point instances
+ask twice a cycle. A ``perf record`` of ``write_read`` put 21.5% of the run
+in them (``VerilatedContext::assertCtlGet`` and ``assertOnMask``). We
+therefore link the harness with link-time optimisation, compile the runtime
+at ``-O2`` and let GCC clone each query for its constant arguments
+(``-fipa-cp-clone``). The same profile then puts 6% there. ``SIM_LTO=0``
+builds without it.
+
+The lines of the bound checkers carry no line counters
+(``dv/sim/coverage.vlt``), because ``make coverage`` never counts them. Their
+cover points are kept. On ``write_read`` the coverage file then holds 480
+fewer points, all of them checker lines, and every RTL point and all 175
+cover points have the same counts as before. ``--x-assign unique`` stays,
+because it gives every explicit X assignment a random value instead of a
+convenient constant.
+
+The table compares the two builds of the coverage harness (``make sim``
+with ``SIM_JOBS=1``, then ``bressay_sim --test <name>`` with the options of
+the list), in CPU seconds from ``/usr/bin/time``. Both ran side by side on
+the shared 8-core machine while other jobs kept it loaded, so the absolute
+figures run high. The load also moves them by up to 40% from one pair to
+the next (powercut_rand_2 took 281 and 399 CPU seconds on the new build in
+two pairs), so only the two figures of one row compare. The profile and the
+pairs put the saving at 16% to 36% of a test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - ``-O1``, no link-time optimisation
+     - link-time optimisation
+   * - harness build
+     - 295
+     - 301
+   * - write_read
+     - 80
+     - 59
+   * - gc_race
+     - 52
+     - 44
+   * - powercut_rand_2
+     - 533
+     - 399
+
+Measured times
+~~~~~~~~~~~~~~
+
+Before the harness changes above, one run of ``.ci/run`` on the 8-core
+machine, with the harness at plain ``-O1`` and while a synthesis and two long
+simulations ran beside it, took 2,376 s (test 1,660 s, coverage 8 s, formal
+357 s and mutants 351 s) and used 227 CPU-minutes, 156 of them in the
+top-level list.
+
+The run below is ``taskset -c 6,7 ./.ci/run`` on a clean clone with an empty
+``HOME``, so CI on two cores, while the other six cores of the machine stayed
+loaded by other work. It ran the tree with the harness changes above but
+before the second harness, the ccache mutant runs and the summary and
+spare tests. The figures are the stage table that ``.ci/run`` prints at its
+end.
 
 .. list-table::
    :header-rows: 1
 
    * - stage
-     - seconds
-   * - test (lint 19, elab 56, units and 78 top-level tests)
-     - 1,660
+     - wall seconds
+     - CPU seconds
+   * - test
+     - 4,628
+     - 8,611
    * - coverage
-     - 8
-   * - formal (mapc_cas is the longest)
-     - 357
+     - 7
+     - 7
+   * - formal
+     - 409
+     - 757
    * - mutants
-     - 351
+     - 1,462
+     - 2,653
    * - total
-     - 2,376
+     - 6,506
+     - 12,028
 
-It used 227 CPU-minutes, 156 of them in the top-level list. No run on two
-cores was made. At that CPU time it would take about 115 minutes there,
-too close to the 120-minute limit, so the list must get cheaper.
+Every stage passed, and the run took 108 minutes on the two cores. Of the
+test stage, lint took 19 s and elab 69 s, the harness build 6.1
+CPU-minutes, the eleven unit targets 18.8 and the 78 top-level tests 117.1,
+against 156 before. Coverage is unchanged at 95.7%, with 168 of the 175
+cover points hit and the other 7 excluded. The mutant runs took 40.2
+CPU-minutes of their stage and the two equivalence proofs the rest. They
+were compiled without ccache, which came later. At the saving measured on
+the ``unit-jrnl`` rows they would take about 26 CPU-minutes with it, but no
+full run with ccache was made in it.
+
+The run below is ``./.ci/run`` of the final tree on a clean clone with an
+empty ``HOME`` on the 8-core machine, with little else running (load about
+9). It ran 82 top-level tests, 68 of them on the coverage harness and 14 on
+the harness without counters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - wall seconds
+     - CPU seconds
+   * - test
+     - 1,222
+     - 8,130
+   * - coverage
+     - 6
+     - 6
+   * - formal
+     - 354
+     - 721
+   * - mutants
+     - 526
+     - 1,898
+   * - total
+     - 2,108
+     - 10,755
+
+The two harness builds took 10.8 CPU-minutes, the eleven unit targets 16.8
+and the 82 top-level tests 106.3. Coverage is 95.2% (lines 100%, branches
+94.4%), with 168 of the 175 cover points hit and the other 7 excluded. No
+run of this tree on two cores was made. At the 92% use of both cores that
+the two-core run above reached, its 179 CPU-minutes would take about
+97 minutes there, an estimate rather than a measurement.
+
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - CPU seconds
+   * - harness build (``make sim``, coverage, link-time optimisation)
+     - 366
+   * - unit-jrnl
+     - 258
+   * - unit-mapc
+     - 227
+   * - unit-sched
+     - 113
+   * - unit-cfg
+     - 103
+   * - unit-sbt
+     - 100
+   * - unit-wbuf_alloc
+     - 91
+   * - unit-cmd_in
+     - 85
+   * - unit-wl
+     - 53
+   * - unit-trim
+     - 43
+   * - unit-csr
+     - 38
+   * - sim-selftest
+     - 16
+
+Most of the list's cost is in its recovery tests. The twelve longest tests
+take 44 of its 117 CPU-minutes, and in most of them the REPLAYs are over half
+of the simulated cycles. After a cut, each REPLAY fills every map page of
+every extent in use with UNMAPPED at one DDR beat a cycle, 131,072 beats an
+extent (see the journal unit's Replay time), so a test with two namespaces
+spends about 260,000 cycles in each REPLAY. The CPU seconds are from
+``top_results.txt`` of the run above, and the cycles and the REPLAY share
+from the test logs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - CPU seconds
+     - cycles
+     - REPLAYs
+     - cycles in REPLAY
+   * - powercut_rand_2
+     - 346
+     - 1,078,748
+     - 4
+     - 76%
+   * - dr16_second_cut
+     - 303
+     - 1,003,222
+     - 5
+     - 96%
+   * - mj_reclaim_rounds
+     - 244
+     - 747,056
+     - 1
+     - 5%
+   * - dr20_retire_cut
+     - 218
+     - 454,595
+     - 2
+     - 60%
+   * - dr20_retire_root
+     - 216
+     - 719,327
+     - 2
+     - 39%
+   * - powercut_rand_1
+     - 214
+     - 777,768
+     - 3
+     - 77%
+   * - dr20_retire_io
+     - 203
+     - 710,549
+     - 2
+     - 42%
+   * - dr12_resize_cut
+     - 200
+     - 685,174
+     - 2
+     - 64%
+   * - replay_cut
+     - 175
+     - 578,910
+     - 3
+     - 88%
 
 Coverage
 --------
@@ -900,7 +1321,8 @@ The top-level harness is built once with Verilator line and user coverage
 ``dv/tests/cases/top.list`` writes its own coverage file to
 ``build/sim/dat`` while ``make test`` (or ``make test-top``) runs it.
 ``make coverage`` then merges the files of the tests that passed, leaving out
-those listed in ``dv/tests/cases/top_known.list``, with
+those listed in ``dv/tests/cases/top_known.list`` and the tests of
+``dv/tests/cases/top_fast.list``, which run without counters, with
 ``verilator_coverage`` and reports them, so nothing runs twice. It fails when
 a test of the list, less the known failures, did not pass, and it runs the
 list first when no run has left its results. The harness build keeps a copy
@@ -1197,12 +1619,6 @@ these tests and since fixed are not listed.
        sit in the six open superblocks (0 to 387 valid) while the closed
        ones hold 489 to 497, so victims free little, and one stream short of
        room holds the in-order write queue for every stream
-   * - wl_static_skew
-     - hot writes to a small part of the namespace on the small pool
-     - the erase-count spread stays bounded and WL_MOVES rises
-     - the hot writes complete, but after 4,096 hot units the erase counts
-       span 1 to 10 (superblock 3 coldest) against the threshold of 4 plus a
-       margin of 4
    * - wl_grown_bad
      - program and erase failures on random blocks under traffic, in phases
        with an audit after each

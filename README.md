@@ -75,10 +75,15 @@ checkpoints. It moves addresses and buffer handles, never data.
   rule 6 with a read fence, host pacing by credits and pool floors, and a
   minimum gain per victim, so GC comes to rest when no victim frees enough.
 - Superblock summaries: every data superblock carries its own P2L in its last
-  positions, written from one of two P2L areas per stream.
+  positions, written from one of two P2L areas per stream. The summary
+  address is kept in the superblock table, carried by the close record and
+  stored in the table snapshot, so GC reads each summary from its address,
+  after a power cycle too, and falls back to the map scan only for a
+  superblock without a summary or with an unreadable one (SUMMARY_SCANS).
 - Die scheduler with 64 queues of 16 entries, reads ahead of programs,
-  suspend and resume limits, a starvation bound, urgent journal groups and a
-  host/GC share.
+  suspend and resume limits, a starvation bound, urgent journal groups on a
+  program port of their own, so a config record never waits behind host
+  program groups, and a host/GC share.
 - Journal of 64-bit records in 4 KiB units with a durable prefix, FLUSH and
   config durability, reissue after a journal program failure, incremental
   checkpoint rounds with a directory, SBT and config snapshots and alternating
@@ -94,8 +99,11 @@ checkpoints. It moves addresses and buffer handles, never data.
 - A capacity rule: the block computes the largest user capacity that lets GC
   always make progress (held superblocks and a spare that guarantees the GC
   gain), refuses NS_CREATE, a grow, GC_TUNE and DIE_RETIRE past it with
-  NO_CAPACITY, holds host commands off while USER_CAPACITY breaks it, and
-  write-protects WRITEs and TRIMs at a floor below it while READs go on.
+  NO_CAPACITY, and holds host commands off while a USER_CAPACITY written
+  past it stands. Grown bad blocks and retired superblocks, counted by the
+  superblock table, lower the limit while the drive runs: the block then
+  raises spare-low, and write-protects WRITEs and TRIMs at a floor below the
+  limit while READs, FLUSH and CHECKPOINT go on.
 - The free pool hands superblocks out by erase count: host, hot GC and
   map/journal streams take the least worn, the cold GC stream the most.
 - Static wear leveling from a tap on the superblock table's age sweep: when
@@ -140,9 +148,12 @@ undriven or multiply driven net, and `make test` runs every unit testbench and
 the top-level list on one pool of CPU slots and prints a closing
 `N passed, M failed` line. The top-level harness counts line, branch and
 cover-point coverage, so `make coverage` afterwards only merges and reports
-what the tests left. `.ci/run` installs what is missing and runs four timed
-stages: the test command, `make coverage`, `make formal` (five SymbiYosys
-proofs, side by side) and `make mutants mutants-eqv`.
+what the tests left. The recovery tests and the known failures of the CI
+list (`dv/tests/cases/top_fast.list`) run on a second harness without the
+counters, because their coverage is not needed. `.ci/run` installs what is
+missing and runs four timed stages: the test command, `make coverage`,
+`make formal` (five SymbiYosys proofs, side by side) and
+`make mutants mutants-eqv`.
 
 Outside CI: `make model` (Murphi models, needs the `rumur` package),
 `make measure` (the union of the `measure-*` targets, each of which fails on a
@@ -163,28 +174,34 @@ and `pnr`.
 ## Measured results
 
 Small geometry, no backpressure, as printed by the make target named in each
-row. A row marked "earlier RTL" was measured before the timing and capacity
-changes of this tree and was not run again.
+row. A row marked "earlier RTL" was measured on an earlier tree and was not
+run again.
 
 | figure | measured | target | make target |
 | --- | --- | --- | --- |
 | map-cache hit to m_nand READ header, idle die | 23 cycles | at most 24 | `make measure-latency` |
 | translated READ commands, 90% hits, 220-cycle DDR | 1.29 cycles each | at most 4 | `make measure-read` |
 | translated WRITE commands, 90% hits, 220-cycle DDR, tPROG 200 | 2.89 cycles each | at most 4 | `make measure-write` |
-| translated mixed 70/30 commands, same conditions | 1.64 cycles each | at most 4 | `make measure-mixed` |
+| translated mixed 70/30 commands, same conditions | 1.65 cycles each | at most 4 | `make measure-mixed` |
 | sequential 4 KiB READs in one granule, QD 64 | 1.00 cycle each | at most 4 | `make measure-read` |
 | map cache at 90% hits, 220-cycle DDR: mixed, reads, UPDATE and CAS | 0.727, 0.728 and 0.679 operations a cycle | at least 0.25 and 0.5 | `make unit-mapc` |
 | victim selection, idle index | 16 cycles | bounded (80) | `make unit-sbt` |
 | capacity limit, small geometry, reset and tightest GC_TUNE | 198,016 and 211,344 units | rule of `doc/interface.rst` | `make unit-cfg` |
 | capacity limit, default geometry, same | 2,209,536,000 and 2,225,002,752 units | same | `make unit-cfg` |
-| NS_CREATE commit, small pool at its limit, QD 128 mixed traffic | 61,469 cycles (missed) | at most 50,000 | `make test` (commit_busy) |
-| GC model WA, randwrite, 2 fills, seed 11, greedy, over the second fill | 1.4217 | reference | `make measure-wa-greedy` |
-| block WA, greedy, same run | 1.6225, 1.141 x model (missed), on this tree before the erase-class pool | at most 1.10 x model | `make measure-wa-greedy` |
-| block WA, cost-benefit | not run | at most 1.10 x model | `make measure-wa-cb` |
+| NS_CREATE commit, small pool at its limit, QD 128 mixed traffic | 38,649 cycles | at most 50,000 | `make test` (commit_busy) |
+| capacity limit and floor, small pool at the tightest GC_TUNE, five grown bad blocks | limit 1,428 to 1,348 and floor 1,500 to 1,420 units, 16 a block, spare-low from the first and write-protect from the fifth, as the rule gives | rule of `doc/interface.rst` | `make test` (spare_write_protect, before its power cycle) |
+| map scans of GC after an unreadable summary | 1, for that superblock only | 1 | `make test` (summary_uncorrectable) |
+| map scans of GC after a cut, 14 superblocks collected | 3, the superblocks open at the cut; the 11 closed ones are read from their restored summary addresses | 0 | `make test` (dr25_open_cut_summary, a known failure) |
+| GC model WA, randwrite, 2 fills, seed 11, greedy and cost-benefit, over the second fill | 1.4217 and 1.4220 | reference | `make measure-wa-greedy`, `make measure-wa-cb` |
+| block WA, greedy, same run | 1.5820, 1.113 x model (missed) | at most 1.10 x model | `make measure-wa-greedy` |
+| block WA, cost-benefit, same run | 1.6054, 1.129 x model (missed) | at most 1.10 x model | `make measure-wa-cb` |
 | p99.9 latency rise during a commit, longest commit, mixed 70/30 | no rise, longest commit 29,378 cycles (earlier RTL) | at most 4,096 and 50,000 cycles | `make measure-reconfig` |
-| line and branch coverage of the top-level list | 95.7% (lines 100%, branches 94.9%), 168 of 175 cover points hit, 7 excluded with reasons | 90%, every point hit or excluded | `make coverage` |
+| line and branch coverage of the CI list on the coverage harness | 95.2% (lines 100%, branches 94.4%), 168 of 175 cover points hit, 7 excluded with reasons | 90%, every point hit or excluded | `make coverage` |
 | layout of `bft_ddr_arb` (4,857 cells, 413 um2) | every net routed, no DRC violation, setup/hold slack +22.9/+24.9 ps at WC and +194.1/+44.1 ps at BC | all met | `make pnr` |
-| synthesis of the whole design at 575 MHz, slow corner | not run to its end on this tree; the earlier RTL gave 1,136,289 cells, 786 macros, 482,558 um2 and -1,672 ps | slack 0 | `make synth` |
+| layout of `bft_csr` | not finished, stopped in global routing; after clock tree synthesis 27,996 cells, 3,819 um2, setup +176.1 ps and hold +0.006 ps at WC (placement estimate), BC not reached | all met | `make pnr PNR_DESIGNS=bft_csr:40` |
+| gate-level write_read, routed `bft_ddr_arb` netlist in the top level | pass, 191,944 cycles, audit clean | pass | `make gate` |
+| reset from X in Icarus, routed `bft_ddr_arb` netlist | 38 control outputs known in every cycle after reset | every control output known | `make reset-x` |
+| synthesis of the whole design at 575 MHz, slow corner | not run to its end on this RTL: a run of the RTL before the timing fixes was stopped in technology mapping after three and a half hours on the loaded machine. The RTL before the unit timing work gave 1,136,289 cells, 786 macros, 482,558 um2 and -1,672 ps | slack 0 | `make synth` |
 
 `doc/synthesis.rst` gives the unit figures of this tree. The five formal
 proofs (`make formal`) pass: the relocation compare-and-swap, bounded at depth
@@ -193,29 +210,32 @@ rule of `bft_cmd_in`, bounded at depth 10; ownership of the write-buffer free
 list and of the free superblock pool by k-induction; and the victim answer
 bound, bounded at depth 24 (`doc/formal.rst`).
 
-Test status: every unit testbench passes. Of the 78 top-level tests of the CI
-list, the 2 in `dv/tests/cases/top_known.list` fail for the reasons given
-there and below, and the others pass. The 2 tests of `make test-long` are
-outside CI for their length, and both pass there (403 and 396 CPU-seconds on the harness without coverage). One `.ci/run` of this tree on the 8-core machine, with other builds running beside it, took 2,376 s: test 1,660 s, coverage 8 s, formal 357 s and mutants 351 s, using 227 CPU-minutes in all (`doc/verification.rst`, Continuous integration).
+Test status: every unit testbench passes. Of the 82 top-level tests of the CI
+list (`dv/tests/cases/top.list` and `top_fast.list`), the 3 in
+`dv/tests/cases/top_known.list` that are in it (`dr25_open_cut_summary`,
+`dr24_summary_fail` and `spare_write_protect`) fail for the reasons given
+there and below, and the others pass. Of the 4 tests of `make test-long`,
+outside CI for their length, 3 pass and `dr24_retire_summaries` fails for
+its listed reason. One `.ci/run` of this tree on the 8-core machine took 2,108 s (35 minutes) and 179 CPU-minutes, every stage passing: test 1,222 s, coverage 6 s, formal 354 s and mutants 526 s (`doc/verification.rst`, Continuous integration).
 
 ## Known issues
 
 | item | reason |
 | --- | --- |
-| timing at 575 MHz | the whole design was not synthesized to its end on this tree (the run of the earlier RTL gave -1,672 ps). Each unit alone (`doc/synthesis.rst`): `bft_wbuf` +102 ps and `bft_gc` +114 ps now meet the clock. `bft_mapc` is at -151.5 ps after two attempts with its new structure (compare and select split, pass entry), on the MSHR read by index in the select stage. `bft_alloc` -794 ps (paths from the `reg_group_timeout` input through the group-timer load), `bft_jrnl` -320 ps (input-to-output CKPT_BASE address adds of the REPLAY walk), `bft_sbt` -200 ps (`take_ready` input to output), `bft_cfg` -187 ps (one unbuffered net on 32 macro pins, which the layout flow's repair would buffer) |
-| WA target missed, cost-benefit not measured | greedy 1.141 times the model (target 1.10), measured before the erase-class free pool. The gap, largest first: 0.117 of WA in extra relocation, 0.046 in padding, 0.034 in checkpoint, summary and root units (`doc/verification.rst`, Write amplification). Every closed superblock stays in age class 0 over the 6.6 million cycles of the run, so cost-benefit picks the greedy victims; its run was not made |
-| NS_CREATE commit over 50,000 cycles in `commit_busy` | 61,469 cycles, almost all of it waiting for the config record to become durable while the map/journal stream ahead of it makes nothing durable. The bank-sync wait is gone: paced commands now wait on `s_cmd` |
-| `dr20_retire_cut` stalls | after a cut during a DIE_RETIRE drain and REPLAY, host traffic stalls for 300,000 cycles at the pool floors (FREE_SBS 2) while the restarted drain waits to finish |
-| capacity rule does not see bad blocks | `bft_sbt` keeps no count of bad blocks or retired superblocks, so the limit is computed as if there were none, and grown bad blocks never raise spare-low or write-protect in the full design. Both work from the counts in the unit testbenches of `bft_cfg` and `bft_csr`; no top-level test of them exists |
-| summary addresses are not kept (DR-24, DR-25) | the superblock table has no summary address, so a superblock whose summary failed, one on a retired die, and every superblock found by REPLAY are relocated with a scan of the map region, which at the default geometry reads 7.5 GB per victim |
-| layout | `make pnr` lays out `bft_ddr_arb` alone, which passes. The other units and a reduced-size `bft_top` have not been laid out (about 30,000 cells route in an hour here, and the smallest other unit has 25,000), and the gate-level test and the reset-from-X check of a laid-out netlist are not built |
-| CI on two cores not measured, and likely too long there | the run here used 227 CPU-minutes, most of it the top-level list on the coverage harness (156 CPU-minutes), so on two cores it would take about 115 minutes, too close to the 120-minute limit. The CI list needs to get cheaper: a faster coverage harness or shorter recovery tests |
-| soak not complete | one seed of `make soak` reached 7 of its 50 power cuts, every recovery check and audit passing with no flushed write lost, before it was stopped for machine time; the three seeds take about an hour of CPU each and have not run to the end |
+| timing at 575 MHz | no whole-design run has finished on this RTL (see the synthesis row above). Each unit alone (`make synth SYNTH_TOP=<unit>`, `doc/synthesis.rst`), before the flow's buffering, which only made each figure worse: `bft_cfg` +27.6 ps, `bft_wbuf` +102 ps and `bft_gc` +114 ps meet the clock. `bft_mapc` is at -66.8 ps on its four client ready outputs (valid input through the six-way arbiter to ready), with every register path met. `bft_alloc` is at -233.2 ps, from the `reg_geom_pages` input into the stream registers of `bft_alloc_ctx`, and -98 ps on a register path through it. `bft_jrnl` -320 ps (CKPT_BASE address adds of the REPLAY walk, input to output) and `bft_sbt` -200 ps (`take_ready` input to output) were not run again. These stand after two attempts |
+| WA target missed | greedy 1.5820, 1.113 times the model, and cost-benefit 1.6054, 1.129 times (target 1.10), after two attempts. Of the 0.160 of WA between greedy and the model, 0.079 is extra relocation (more superblocks held out of the data pool: GC runs between higher levels than the model, map/journal superblocks and victims waiting for their erase), 0.039 map/journal padding (nearly every journal unit programmed in a group of its own), 0.021 checkpoint, 0.012 summary and 0.005 host padding (`doc/verification.rst`, Write amplification). The figure is over the second fill, while the drive is still filling; a third fill has not been run |
+| REPLAY restores no grown bad block | the SBT snapshot keeps a bad-block count per superblock, not its bad map, and the journal walk ignores BAD_BLOCK records, so after a power cycle every grown bad block reads as good: the capacity limit and floor go back up and the block can be programmed again. `spare_write_protect` fails after its power cycle for this reason. The fix (the bad maps as more SBT snapshot units, loaded into `bft_sbt_bad` by REPLAY, and BAD_BLOCK records of the walk applied) is not built |
+| summaries are not written again (DR-24, DR-25) | the summary address is kept in the superblock table, the close record and the SBT snapshot, and REPLAY restores it, so closed superblocks keep their summaries across a power cycle. A superblock whose summary program failed and every superblock that REPLAY found open have no summary and are relocated with a scan of the map region, which at the default geometry reads 7.5 GB per victim, and summaries on a die being retired are not moved. SUMMARY_WRITES stays 0, and `dr25_open_cut_summary`, `dr24_summary_fail` and `dr24_retire_summaries` fail. A rewritten summary on the map/journal stream will also need the map/journal reclaim to keep that superblock while a data superblock points into it |
+| USER_OVER is decided on a change only | USER_OVER is decided by the first limit pass after USER_CAPACITY, MJ_RECLAIM, the GC_TUNE levels or the geometry change, so a write of the same value decides nothing, and a USER_CAPACITY written before REPLAY restores the pool counts is judged against the higher limit of that moment |
+| two program failures on one stream in quick succession | the retry queue holds 32 units and the status walker reads a unit while 29 are free, so two failed groups of one stream close together can still stop the walker, and with it the erase status that would open the stream's next superblock. A complete fix gives erase statuses a path of their own |
+| layout | `make pnr` lays out `bft_ddr_arb` alone, which passes, and `make gate` and `make reset-x` pass on its routed netlist. The layout of `bft_csr` was stopped in global routing after 101 minutes (after clock tree synthesis: 27,996 cells, 3,819 um2, setup +176.1 ps and hold +0.006 ps at the slow corner on placement estimates). The other units and a reduced-size `bft_top` have not been laid out: about 30,000 cells route in an hour here |
+| CI on two cores | one `taskset -c 6,7 ./.ci/run` of the tree before the second harness, the ccache mutant runs and the summary and spare tests took 6,506 s (108 minutes, 200 CPU-minutes) with the other six cores loaded, inside the 120-minute limit but not by much. The final tree has not been run on two cores; its CPU time on eight cores gives the estimate in `doc/verification.rst`, Continuous integration |
+| soak not complete | `make soak` ran its three seeds side by side on the RTL before the summary addresses and the pool counts, with every recovery check and audit on, until it was stopped for machine time: seed 3 reached power cut 21, seed 4 cut 29 and seed 5 cut 19 of their 50, with every recovery check held, every audit clean and no flushed write lost. The soak has not run to its end, and not on the final RTL |
 | default-geometry test | `default_geometry` runs a namespace of one extent, because a namespace of the whole user capacity fills 2^31 map entries before it commits (about 250 million cycles), and it reaches die 9, block 5, page 0 rather than the top of the table |
-| coverage harness speed | the harness with coverage counters runs at about 2,400 cycles per CPU-second against about 6,000 without, mostly Verilator's out-of-line assertion-control calls and the line counters; the CI list costs about 150 CPU-minutes with them |
+| REPLAY time in the tests | after a cut REPLAY fills every map page of every extent in use at one DDR beat a cycle, about 130,000 cycles per namespace in use, which is most of the cycles of the recovery tests; they run on the harness without coverage counters (`dv/tests/cases/top_fast.list`) |
 | command-order checker in the `bft_cmd_in` unit testbench | its FLUSH accounting (`a_flush_room`) fires on the unit testbench's duplicate-tag traffic, so it is bound in the top-level testbench and the formal proof only |
 | map-cache pipeline model time | the model with the pass entry took 320 s with a load average of 30, over the five minutes that `make model` allows; it has not been run on a quiet machine |
-| wear leveling while GC runs for space | `bft_gc` holds a wear-leveling victim back while it collects for space, so under continuous hot writes no move happens; `wl_static_skew` passes because its writes leave GC room, and a change that releases the victim at the GC floor was tried and hung the pool |
+| wear leveling while GC runs for space | `bft_gc` holds a wear-leveling victim back while it collects for space, so under continuous hot writes no move happens. `wl_static_skew` and `wl_hot_fills` pass because the host rests after each burst until GC is idle, so no test covers wear leveling under writes that keep GC busy all the time, and a change that releases the victim at the GC floor was tried and hung the pool |
 | map/journal reclaim rate | one reclaim frees one map/journal superblock per two rounds, so a stream that fills superblocks faster (many FLUSHes during long rounds) keeps more than `MJ_RECLAIM` closed until it slows down (`doc/unit_jrnl.rst`, Map/journal reclaim) |
 | LOST entries in the reference model | the reference model has no LOST state, so `cov_gc_uncorrectable` parks a copy of each lost token outside the geometry until its LBA is rewritten |
 | map-cache fill row check (model rule 21) is not reached in simulation | the unit testbench's DDR model returns one ID's reads in order, so a fill never lands while passes on its victim are stalled; the pipeline model checks the rule |
