@@ -1,4 +1,5 @@
-// Allocator invariants: slots held once, groups issued once, one take at a time, durable prefix
+// Allocator invariants: slots held once, groups issued once, one take at a time, durable prefix,
+// summary rewrites
 module bft_alloc_check (
     input wire        clk,
     input wire        rst_n,
@@ -33,7 +34,19 @@ module bft_alloc_check (
     input wire [ 3:0] pst_status,
     input wire        jpos_valid,
     input wire [31:0] jpos_pos,
-    input wire [ 7:0] jpos_id
+    input wire [ 7:0] jpos_id,
+    input wire [27:0] reg_p2l_base,
+    input wire        srw_valid,
+    input wire        srw_ready,
+    input wire [ 9:0] srw_sb,
+    input wire [31:0] srw_ref,
+    input wire        srw_done_valid,
+    input wire [ 9:0] srw_done_sb,
+    input wire        close_valid,
+    input wire [ 9:0] close_sb,
+    input wire        m_ddr_aw_valid,
+    input wire        m_ddr_aw_ready,
+    input wire [39:0] m_ddr_aw_addr
 );
 
   localparam WINDOW = 4096;
@@ -173,5 +186,60 @@ module bft_alloc_check (
   ) |-> (mj_durable_pos - $past(
       mj_durable_pos
   )) < 32'h8000_0000);
+
+  // Summary rewrites: one request per superblock, answers in request order, no close before
+  // the answer, and no P2L write into an area between its request and its close.
+  bit [9:0] srw_order  [16];
+  bit [4:0] srw_head;
+  bit [4:0] srw_tail;
+  bit [1023:0] srw_waiting;
+  bit [15:0] area_frozen;
+  bit [9:0] area_sb    [16];
+
+  wire srw_take = srw_valid && srw_ready;
+  wire [31:0] srw_offset = srw_ref - {4'd0, reg_p2l_base};
+  wire [39:0] aw_offset = m_ddr_aw_addr - {reg_p2l_base, 12'd0};
+  wire [3:0] aw_area = aw_offset[27:24];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      srw_head    <= '0;
+      srw_tail    <= '0;
+      srw_waiting <= '0;
+      area_frozen <= '0;
+    end else begin
+      if (srw_take) begin
+        srw_order[srw_tail[3:0]] <= srw_sb;
+        srw_tail <= srw_tail + 1'b1;
+        srw_waiting[srw_sb] <= 1'b1;
+        area_frozen[srw_offset[15:12]] <= 1'b1;
+        area_sb[srw_offset[15:12]] <= srw_sb;
+      end
+      if (srw_done_valid) begin
+        srw_head <= srw_head + 1'b1;
+        srw_waiting[srw_done_sb] <= 1'b0;
+      end
+      if (close_valid) begin
+        for (int a = 0; a < 16; a++) begin
+          if (area_frozen[a] && (area_sb[a] == close_sb)) area_frozen[a] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_srw_once :
+  assert property (@(posedge clk) disable iff (!rst_n) srw_take |-> !srw_waiting[srw_sb]);
+  a_srw_ref_area :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      srw_valid |-> (srw_offset[11:0] == 12'd0) && (srw_offset[31:16] == 16'd0) &&
+      (srw_offset[15:13] < 3'd6));
+  a_srw_answer_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      srw_done_valid |-> (srw_head != srw_tail) && (srw_order[srw_head[3:0]] == srw_done_sb));
+  a_srw_close_after_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) close_valid |-> !srw_waiting[close_sb]);
+  a_srw_area_untouched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_ddr_aw_valid && m_ddr_aw_ready |-> !area_frozen[aw_area]);
 
 endmodule

@@ -131,7 +131,19 @@ bind bft_alloc bft_alloc_check u_alloc_check (
     .pst_status    (pst_status),
     .jpos_valid    (jpos_valid),
     .jpos_pos      (jpos_pos),
-    .jpos_id       (jpos_id)
+    .jpos_id       (jpos_id),
+    .reg_p2l_base  (reg_p2l_base),
+    .srw_valid     (srw_valid),
+    .srw_ready     (srw_ready),
+    .srw_sb        (srw_sb),
+    .srw_ref       (srw_ref),
+    .srw_done_valid(srw_done_valid),
+    .srw_done_sb   (srw_done_sb),
+    .close_valid   (close_valid),
+    .close_sb      (close_sb),
+    .m_ddr_aw_valid(m_ddr_aw_valid),
+    .m_ddr_aw_ready(m_ddr_aw_ready),
+    .m_ddr_aw_addr (m_ddr_aw_addr)
 );
 
 bind bft_alloc bft_hs_check #(
@@ -182,6 +194,16 @@ bind bft_alloc bft_hs_check #(
     .valid  (arec_valid),
     .ready  (arec_ready),
     .payload(arec_data)
+);
+
+bind bft_alloc bft_hs_check #(
+    .WIDTH(42)
+) u_srw_hs (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (srw_valid),
+    .ready  (srw_ready),
+    .payload({srw_sb, srw_ref})
 );
 
 bind bft_alloc bft_hs_check #(

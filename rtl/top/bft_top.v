@@ -309,6 +309,14 @@ module bft_top (
   wire                        close_sum_ok;
   wire                        close_mj;
   wire [      `BFT_PUA_W-1:0] close_sum_pua;
+  wire                        srw_valid;
+  wire                        srw_ready;
+  wire [       `BFT_SB_W-1:0] srw_sb;
+  wire [   `BFT_HANDLE_W-1:0] srw_ref;
+  reg                         srw_done_valid;
+  reg  [       `BFT_SB_W-1:0] srw_done_sb;
+  wire                        srw_done_ok;
+  wire [      `BFT_PUA_W-1:0] srw_done_pua;
   wire                        badrd_valid;
   wire [       `BFT_SB_W-1:0] badrd_sb;
   wire [   `BFT_BADMAP_W-1:0] badrd_map;
@@ -1200,6 +1208,14 @@ module bft_top (
       .close_sum_ok     (close_sum_ok),
       .close_mj         (close_mj),
       .close_sum_pua    (close_sum_pua),
+      .srw_valid        (srw_valid),
+      .srw_ready        (srw_ready),
+      .srw_sb           (srw_sb),
+      .srw_ref          (srw_ref),
+      .srw_done_valid   (srw_done_valid),
+      .srw_done_sb      (srw_done_sb),
+      .srw_done_ok      (srw_done_ok),
+      .srw_done_pua     (srw_done_pua),
       .gprio_valid      (gprio_valid),
       .gprio_sb         (gprio_sb),
       .badrd_valid      (badrd_valid),
@@ -1449,6 +1465,28 @@ module bft_top (
       .s_nstat_data       (s_nstat_data),
       .sched_events       (sched_events)
   );
+
+  // -------------------------------------------------------------------------
+  // Summary rewrite answer (placeholder for the journal's summary writer)
+  // -------------------------------------------------------------------------
+  // Every request is answered as not written one cycle later, so the superblock closes
+  // without a summary address and GC scans it like any superblock that has none.
+  assign srw_ready    = rst_n;
+  assign srw_done_ok  = 1'b0;
+  assign srw_done_pua = `BFT_MAP_UNMAPPED;
+
+  always @(posedge clk) begin
+    if (!rst_n) srw_done_valid <= 1'b0;
+    else srw_done_valid <= srw_valid && srw_ready;
+  end
+
+  always @(posedge clk) begin
+    if (srw_valid && srw_ready) srw_done_sb <= srw_sb;
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_srw = &{1'b0, srw_ref};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   bft_jrnl u_jrnl (
       .clk               (clk),

@@ -92,6 +92,17 @@ struct Cfg {
   uint64_t retired = 0;      // retired-die mask from reset
   uint64_t retire_more = 0;  // dies added to the mask once writes_left reaches retire_at
   int retire_at = -1;
+  double srw_ok = 1.0;        // share of summary rewrites answered as written
+  int srw_delay_min = 20;     // answer delay of a summary rewrite
+  int srw_delay_max = 400;
+};
+
+// a summary rewrite in the journal model
+struct Srw {
+  uint64_t due;
+  int sb;
+  bool ok;
+  uint32_t pua;
 };
 
 struct GcSlot {
@@ -181,6 +192,14 @@ struct Env {
   int sum_units = 0, sum_closes_ok = 0, sum_closes_bad = 0, sum_issue_checks = 0;
   std::deque<int> gprio_want;
   int gprio_seen = 0;
+  // summary rewrites: requests in order, answers per superblock, areas held for them
+  std::deque<Srw> srw_q;
+  std::map<int, Srw> srw_answer;
+  std::set<int> srw_asked;
+  int srw_area[16];
+  int srw_requests = 0, srw_ok = 0, srw_bad = 0, srw_closes = 0;
+  size_t srw_most_waiting = 0;
+  uint32_t srw_next = 0;
   // gc
   GcSlot gslots[4096];
   std::deque<std::pair<uint64_t, uint32_t>> gc_init_q;
@@ -238,7 +257,7 @@ static void init_env(const Cfg& c) {
   e->c = c;
   e->writes_left = c.writes;
   e->gc_left = c.gc_units;
-  for (int a = 0; a < 16; a++) e->area_sb[a] = -1, e->area_out[a] = 0;
+  for (int a = 0; a < 16; a++) e->area_sb[a] = -1, e->area_out[a] = 0, e->srw_area[a] = -1;
   for (int s = 0; s < 16; s++) e->smap[s] = s % 4;
   // random initial map: old data sits in superblocks 500..519
   for (int g = 0; g < c.gmis; g++) {
@@ -437,6 +456,17 @@ static void drive() {
     dut->jal_ref = 0x00800000u + m.jal_sent;
     dut->jal_id = m.jal_sent & 0xFF;
     dut->jal_urgent = (m.jal_sent % 7) == 0;
+  }
+
+  // journal summary writer: answers in request order, each after its own delay
+  dut->srw_ready = rdy();
+  dut->srw_done_valid = 0;
+  if (!m.srw_q.empty() && m.srw_q.front().due <= cyc) {
+    const Srw& w = m.srw_q.front();
+    dut->srw_done_valid = 1;
+    dut->srw_done_sb = w.sb;
+    dut->srw_done_ok = w.ok;
+    dut->srw_done_pua = w.pua;
   }
 
   // ddr
@@ -674,12 +704,29 @@ static void check_close(int sb) {
   for (auto& pos : v)
     if (pos.sum && sums++ == 0) first = pos.pua;
   bool want_ok = sums == m.c.pages && !m.sb_sum_failed.count(sb);
+  // a summary that failed or came out short is written again and the close waits for it
+  bool rewrite = sums > 0 && !want_ok;
+  CHECK(rewrite == bool(m.srw_asked.count(sb)), "sb %d closed with rewrite request %d want %d", sb,
+        int(m.srw_asked.count(sb)), int(rewrite));
+  if (rewrite) {
+    auto it = m.srw_answer.find(sb);
+    CHECK(it != m.srw_answer.end(), "sb %d closed before its rewrite answered", sb);
+    if (it != m.srw_answer.end()) {
+      want_ok = it->second.ok;
+      first = it->second.pua;
+      m.srw_answer.erase(it);
+    }
+    m.srw_asked.erase(sb);
+    m.srw_closes++;
+  }
   CHECK(bool(dut->close_sum_ok) == want_ok, "sb %d closed with sum_ok %d want %d (%d units)", sb,
         int(dut->close_sum_ok), int(want_ok), sums);
   if (sums > 0) CHECK(dut->close_sum_pua == first, "sb %d sum PUA %08x want %08x", sb,
                       dut->close_sum_pua, first);
   if (want_ok) m.sum_closes_ok++;
   else m.sum_closes_bad++;
+  for (int a = 0; a < 16; a++)
+    if (m.srw_area[a] == sb) m.srw_area[a] = -1;
   // the SB_CLOSE record carries summary unit 0, or UNMAPPED without a summary
   uint32_t rec_want = want_ok ? first : 0xFFFFFFFFu;
   if (m.close_rec_pua.count(sb)) {
@@ -852,6 +899,53 @@ static void sample() {
       }
     }
   }
+  // summary rewrite: the superblock has every group back, its P2L area is complete in DDR
+  // and the reference names unit 0 of that area
+  if (dut->srw_valid && dut->srw_ready) {
+    int sb = dut->srw_sb;
+    int area = m.sb_area.count(sb) ? m.sb_area[sb] : -1;
+    CHECK(area >= 0 && area < 12, "rewrite of sb %d on area %d", sb, area);
+    CHECK(!m.closed.count(sb) && !m.srw_asked.count(sb), "second rewrite of sb %d", sb);
+    CHECK(m.sb_pending[sb] == 0, "rewrite of sb %d with %d groups in flight", sb,
+          m.sb_pending[sb]);
+    int sums = 0;
+    for (auto& pos : m.sb_pos[sb]) sums += pos.sum;
+    CHECK(sums > 0 && (sums != m.c.pages || m.sb_sum_failed.count(sb)),
+          "rewrite of sb %d with %d good summary units", sb, sums);
+    if (area >= 0 && area < 12) {
+      uint32_t want = P2L_BASE + uint32_t(area) * 4096;
+      CHECK(dut->srw_ref == want, "rewrite of sb %d ref %08x want %08x", sb, dut->srw_ref, want);
+      CHECK(m.area_out[area] == 0, "rewrite of sb %d with %d P2L writes outstanding", sb,
+            m.area_out[area]);
+      for (auto& pos : m.sb_pos[sb]) {
+        auto it = m.mem.find(p2l_addr(area, pos.pua));
+        CHECK(it != m.mem.end() && it->second == pos.word,
+              "rewrite of sb %d: P2L of %08x is %08x want %08x", sb, pos.pua,
+              it == m.mem.end() ? 0u : it->second, pos.word);
+      }
+      m.srw_area[area] = sb;
+    }
+    Srw w;
+    w.due = cyc + m.c.srw_delay_min + rnd(m.c.srw_delay_max - m.c.srw_delay_min);
+    w.sb = sb;
+    w.ok = chance(m.c.srw_ok);
+    // a new address on the map/journal stream, never one of the data superblocks
+    w.pua = make_pua(m.srw_next % 8, (m.srw_next / 8) % 4, 1000 + (m.srw_next / 32) % 20,
+                     (m.srw_next / 640) % 16, 0);
+    m.srw_next++;
+    m.srw_q.push_back(w);
+    m.srw_asked.insert(sb);
+    m.srw_requests++;
+    if (m.srw_q.size() > m.srw_most_waiting) m.srw_most_waiting = m.srw_q.size();
+  }
+  if (dut->srw_done_valid) {
+    const Srw& w = m.srw_q.front();
+    CHECK(!m.closed.count(w.sb), "rewrite answer for closed sb %d", w.sb);
+    m.srw_answer[w.sb] = w;
+    if (w.ok) m.srw_ok++;
+    else m.srw_bad++;
+    m.srw_q.pop_front();
+  }
   if (dut->close_valid) {
     int sb = dut->close_sb;
     CHECK(m.opened.count(sb) && !m.closed.count(sb), "close of %d", sb);
@@ -968,6 +1062,8 @@ static void sample() {
     int area = int((m.aw_addr - (uint64_t(P2L_BASE) << 12)) >> 24);
     CHECK(area >= 0 && area < 16, "P2L write outside the region %llx",
           (unsigned long long)m.aw_addr);
+    CHECK(m.srw_area[area & 15] < 0, "P2L write to area %d while sb %d waits for its rewrite",
+          area, m.srw_area[area & 15]);
     m.area_out[area & 15]++;
     CHECK(dut->m_ddr_aw_len == 0, "P2L burst length");
   }
@@ -1090,6 +1186,7 @@ static void reset(int n) {
     dut->gslot_ready = 0;
     dut->gsinit_valid = 0;
     dut->m_ddr_b_valid = 0;
+    dut->srw_done_valid = 0;
     dut->clk = 0;
     dut->eval();
     CHECK(i == 0 || (!dut->wbuf_mres_ready && !dut->jal_ready && !dut->pst_ready &&
@@ -1108,7 +1205,7 @@ static bool quiet() {
          m.res_q.empty() && m.drop_q.empty() && m.groups.empty() && m.expect_cas.empty() &&
          m.jal_sent == m.c.jal && m.dur_checked == m.ann_next &&
          m.ann_next >= uint32_t(m.jal_sent) && !dut->wcnt_valid && m.gc_left <= 0 &&
-         m.gc_live == 0 && m.b_q.empty();
+         m.gc_live == 0 && m.b_q.empty() && m.srw_q.empty();
 }
 
 // run traffic to the end, padding partial groups now and then, then audit
@@ -1175,6 +1272,10 @@ static void report(const char* name) {
            "%d summary issue checks, %d gprio\n",
            name, m.gc_ok, m.gc_dead, m.sum_units, m.sum_closes_ok, m.sum_closes_bad,
            m.sum_issue_checks, m.gprio_seen);
+  if (m.srw_requests)
+    printf("  %s: %d summary rewrites, %d written, %d not written, %d closes after a rewrite, "
+           "at most %zu waiting\n",
+           name, m.srw_requests, m.srw_ok, m.srw_bad, m.srw_closes, m.srw_most_waiting);
   printf("RESULT wbuf_alloc/%s %s %s\n", name, failed ? "FAIL" : "PASS",
          failed ? reason.c_str() : "");
   fflush(stdout);
@@ -1566,10 +1667,38 @@ static bool test_summary_fail() {
   c.sumfail = 0.5;
   c.prog_min = 50;
   c.prog_max = 800;
+  c.srw_ok = 0.0;
+  c.srw_delay_min = 1;
+  c.srw_delay_max = 2;
   start(c, 1313);
   bool ok = drain_and_audit(900000);
   CHECK(e->sum_closes_bad >= 2 && e->sum_closes_ok >= 2, "summaries %d ok, %d failed",
         e->sum_closes_ok, e->sum_closes_bad);
+  return ok && !failed;
+}
+
+// Failed summaries written again by the journal model: four streams, so several superblocks
+// wait for their answers at once, answers up to 3,000 cycles late and a quarter not written.
+static bool test_summary_rewrite() {
+  Cfg c;
+  c.writes = 8000;
+  c.gmis = 3000;
+  c.streams = 4;
+  c.pfail = 0.02;
+  c.sumfail = 0.6;
+  c.prog_min = 50;
+  c.prog_max = 600;
+  c.srw_ok = 0.75;
+  c.srw_delay_min = 200;
+  c.srw_delay_max = 3000;
+  start(c, 1414);
+  bool ok = drain_and_audit(900000);
+  Env& m = *e;
+  CHECK(m.srw_ok >= 3 && m.srw_bad >= 1, "rewrites %d written, %d not written", m.srw_ok,
+        m.srw_bad);
+  CHECK(m.srw_closes == m.srw_requests, "%d closes after %d rewrites", m.srw_closes,
+        m.srw_requests);
+  CHECK(m.srw_most_waiting >= 2, "at most %zu rewrites waiting at once", m.srw_most_waiting);
   return ok && !failed;
 }
 
@@ -1662,6 +1791,7 @@ int main(int argc, char** argv) {
       {"gc_slots", test_gc_slots},
       {"summary_small_geometry", test_summary},
       {"summary_fail", test_summary_fail},
+      {"summary_rewrite", test_summary_rewrite},
       {"ddr_write_error", test_ddr_error},
       {"flush_lapses", test_flush_lapses},
       {"retire_midway", [] { return test_retire(0); }},
