@@ -46,7 +46,11 @@ module bft_alloc_check (
     input wire [ 9:0] close_sb,
     input wire        m_ddr_aw_valid,
     input wire        m_ddr_aw_ready,
-    input wire [39:0] m_ddr_aw_addr
+    input wire [39:0] m_ddr_aw_addr,
+    input wire        retry_push,
+    input wire [ 5:0] retry_count,
+    input wire        park_push,
+    input wire        park_push_ready
 );
 
   localparam WINDOW = 4096;
@@ -186,6 +190,12 @@ module bft_alloc_check (
   ) |-> (mj_durable_pos - $past(
       mj_durable_pos
   )) < 32'h8000_0000);
+
+  // The retry queue and the parked queue push without a handshake, so neither may be full.
+  a_retry_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) retry_push |-> retry_count < 6'd32);
+  a_park_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) park_push |-> park_push_ready);
 
   // Summary rewrites: one request per superblock, answers in request order, no close before
   // the answer, and no P2L write into an area between its request and its close.

@@ -143,7 +143,11 @@ bind bft_alloc bft_alloc_check u_alloc_check (
     .close_sb      (close_sb),
     .m_ddr_aw_valid(m_ddr_aw_valid),
     .m_ddr_aw_ready(m_ddr_aw_ready),
-    .m_ddr_aw_addr (m_ddr_aw_addr)
+    .m_ddr_aw_addr (m_ddr_aw_addr),
+    .retry_push    (rt_push),
+    .retry_count   (rt_count),
+    .park_push     (u_walk.park_push),
+    .park_push_ready(u_walk.park_push_ready)
 );
 
 bind bft_alloc bft_hs_check #(

@@ -146,8 +146,9 @@ module bft_alloc (
 );
 
   localparam OSBS = 8;
-  // A whole failed group fits in the retry queue, so the walker never waits for a context to
-  // reopen. Its next superblock may wait for an erase status that the walker itself holds up.
+  // Two whole failed groups fit in the retry queue. A failed group that finds less than a
+  // group of room is parked by the walker, which never stops taking statuses, because the
+  // context's next superblock may wait for an erase status queued behind them.
   localparam RETRY_DEPTH = 32;
 
   localparam HDR_W = 111;
@@ -769,63 +770,66 @@ module bft_alloc (
   // Status walker
   // -------------------------------------------------------------------------
   wire [3:0] release_tracker;
+  wire       release_trk_valid;
+  wire       rt_claim;
   wire       walk_fail_event;
   wire       walk_fail_data;
   wire       walk_sumfail;
   wire       walk_flip_queued;
 
-  // the walker may still push two units after a read it starts now
-  wire       retry_room = (rt_count < RETRY_DEPTH - 3);
+  wire       retry_group_room = (rt_count <= RETRY_DEPTH - 16);
 
   bft_alloc_walk #(
       .HDR_W  (HDR_W),
       .UNIT_W (UNIT_W),
       .RETRY_W(RETRY_W)
   ) u_walk (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .active         (active),
-      .pst_valid      (pst_valid),
-      .pst_ready      (pst_ready),
-      .pst_opid       (pst_opid),
-      .pst_status     (pst_status),
-      .pst_die        (pst_die),
-      .pst_plane      (pst_plane),
-      .hdr_rd_en      (hdr_rd_en),
-      .hdr_rd_addr    (hdr_rd_addr),
-      .hdr_rd_data    (hdr_rd_data),
-      .unit_rd_en     (unit_rd_en),
-      .unit_rd_addr   (unit_rd_addr),
-      .unit_rd_data   (unit_rd_data),
-      .flip_valid     (flip_valid),
-      .flip_ready     (flip_ready),
-      .flip_slot      (flip_slot),
-      .flip_pua       (flip_pua),
-      .retry_room     (retry_room),
-      .retry_valid    (rt_push),
-      .retry_data     (rt_push_data),
-      .done_valid     (walk_done_valid),
-      .done_pos       (walk_done_pos),
-      .mjfail_valid   (walk_mjfail_valid),
-      .mjfail_ready   (walk_mjfail_ready),
-      .mjfail_pos     (walk_mjfail_pos),
-      .mjfail_copies  (walk_mjfail_copies),
-      .mjfail_orig    (walk_mjfail_orig),
-      .badmark_valid  (walk_mark_valid),
-      .badmark_ready  (walk_mark_ready),
-      .badmark_sb     (walk_mark_sb),
-      .badmark_index  (walk_mark_index),
-      .release_valid  (release_valid),
-      .release_group  (release_group),
-      .release_tracker(release_tracker),
-      .bad_valid      (bad_valid),
-      .bad_sb         (bad_sb),
-      .bad_die        (bad_die),
-      .bad_plane      (bad_plane),
-      .fail_event     (walk_fail_event),
-      .fail_data      (walk_fail_data),
-      .sumfail_valid  (walk_sumfail),
-      .flip_queued    (walk_flip_queued)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .active           (active),
+      .pst_valid        (pst_valid),
+      .pst_ready        (pst_ready),
+      .pst_opid         (pst_opid),
+      .pst_status       (pst_status),
+      .pst_die          (pst_die),
+      .pst_plane        (pst_plane),
+      .hdr_rd_en        (hdr_rd_en),
+      .hdr_rd_addr      (hdr_rd_addr),
+      .hdr_rd_data      (hdr_rd_data),
+      .unit_rd_en       (unit_rd_en),
+      .unit_rd_addr     (unit_rd_addr),
+      .unit_rd_data     (unit_rd_data),
+      .flip_valid       (flip_valid),
+      .flip_ready       (flip_ready),
+      .flip_slot        (flip_slot),
+      .flip_pua         (flip_pua),
+      .retry_group_room (retry_group_room),
+      .retry_valid      (rt_push),
+      .retry_claim      (rt_claim),
+      .retry_data       (rt_push_data),
+      .done_valid       (walk_done_valid),
+      .done_pos         (walk_done_pos),
+      .mjfail_valid     (walk_mjfail_valid),
+      .mjfail_ready     (walk_mjfail_ready),
+      .mjfail_pos       (walk_mjfail_pos),
+      .mjfail_copies    (walk_mjfail_copies),
+      .mjfail_orig      (walk_mjfail_orig),
+      .badmark_valid    (walk_mark_valid),
+      .badmark_ready    (walk_mark_ready),
+      .badmark_sb       (walk_mark_sb),
+      .badmark_index    (walk_mark_index),
+      .release_valid    (release_valid),
+      .release_group    (release_group),
+      .release_trk_valid(release_trk_valid),
+      .release_tracker  (release_tracker),
+      .bad_valid        (bad_valid),
+      .bad_sb           (bad_sb),
+      .bad_die          (bad_die),
+      .bad_plane        (bad_plane),
+      .fail_event       (walk_fail_event),
+      .fail_data        (walk_fail_data),
+      .sumfail_valid    (walk_sumfail),
+      .flip_queued      (walk_flip_queued)
   );
 
   // running count of flips queued by the walker, in the order bft_wbuf counts them
@@ -859,7 +863,7 @@ module bft_alloc (
       .issue_valid      (p1_issue),
       .issue_tracker    (p1_trk),
       .issue_full       (p1_sb_full),
-      .release_valid    (release_valid),
+      .release_valid    (release_trk_valid),
       .release_tracker  (release_tracker),
       .flips_queued     (flips_queued_reg),
       .flips_counted    (wcnt_flips),
@@ -1001,7 +1005,7 @@ module bft_alloc (
       .adm_osb       (hadm_osb),
       .place_valid   (go_wa),
       .place_osb     (wq_osb[1:0]),
-      .retry_push    (rt_push && !rt_push_osb[2]),
+      .retry_push    (rt_claim && !rt_push_osb[2]),
       .retry_push_osb(rt_push_osb[1:0]),
       .retry_pop     (go_retry && !rt_osb[2]),
       .retry_pop_osb (rt_osb[1:0]),

@@ -1,7 +1,9 @@
 // Program status walker: visits each unit of a finished group and flips, retries or retires it.
 // One status is taken at a time. The walker reads the group header, then one unit entry a cycle
 // over the group's good planes, and on failure marks the block bad and reports the first
-// map/journal position of the group before the group id is released.
+// map/journal position of the group before the group id is released. A failed data group that
+// does not fit in the retry queue is walked twice: first for its mark and its tracker, keeping
+// its group id, and again from the parked queue once the retry queue has room for its units.
 `include "bft_defs.vh"
 
 module bft_alloc_walk #(
@@ -32,8 +34,9 @@ module bft_alloc_walk #(
     input  wire                    flip_ready,
     output wire [ `BFT_SLOT_W-1:0] flip_slot,
     output wire [  `BFT_PUA_W-1:0] flip_pua,
-    input  wire                    retry_room,
+    input  wire                    retry_group_room,
     output reg                     retry_valid,
+    output reg                     retry_claim,
     output reg  [     RETRY_W-1:0] retry_data,
     output reg                     done_valid,
     output reg  [             8:0] done_pos,
@@ -48,6 +51,7 @@ module bft_alloc_walk #(
     output wire [             7:0] badmark_index,
     output reg                     release_valid,
     output reg  [`BFT_GROUP_W-1:0] release_group,
+    output reg                     release_trk_valid,
     output reg  [             3:0] release_tracker,
     output reg                     bad_valid,
     output reg  [   `BFT_SB_W-1:0] bad_sb,
@@ -65,6 +69,11 @@ module bft_alloc_walk #(
   localparam ST_DRAIN = 3'd3;
   localparam ST_END = 3'd4;
   localparam ST_MJFAIL = 3'd5;
+
+  // walk modes
+  localparam MODE_FULL = 2'd0;
+  localparam MODE_MARK = 2'd1;
+  localparam MODE_RETRY = 2'd2;
 
   localparam KIND_DATA = 2'd0;
   localparam KIND_MJ = 2'd2;
@@ -116,36 +125,70 @@ module bft_alloc_walk #(
 
   assign pst_ready = pq_push_ready && active;
 
-  wire    [`BFT_GROUP_W-1:0] pq_group = pq_head[13:6];
-  wire                       pq_fail = (pq_head[5:2] != `BFT_NSTS_OK);
-  wire    [`BFT_PLANE_W-1:0] pq_plane = pq_head[1:0];
+  wire [`BFT_GROUP_W-1:0] pq_group = pq_head[13:6];
+  wire                    pq_fail = (pq_head[5:2] != `BFT_NSTS_OK);
+  wire [`BFT_PLANE_W-1:0] pq_plane = pq_head[1:0];
 
-  reg     [             2:0] state_reg;
+  // Parked groups: failed, marked and counted, with their data units still to retry. Each
+  // holds its group id, so the queue never holds more than the ids.
+  wire                    park_valid;
+  wire [`BFT_GROUP_W-1:0] park_group;
+  wire                    park_push;
+  wire                    park_pop;
+  wire                    park_push_ready;
+  wire [             8:0] park_count;
+
+  bft_fifo #(
+      .WIDTH(`BFT_GROUP_W),
+      .DEPTH(256)
+  ) u_park_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(park_push),
+      .s_ready(park_push_ready),
+      .s_data (pq_group),
+      .m_valid(park_valid),
+      .m_ready(park_pop),
+      .m_data (park_group),
+      .count  (park_count)
+  );
+
+  // A parked group goes first once its units fit, so parked units never wait behind new ones.
+  wire pick_park = park_valid && retry_group_room;
+  reg [1:0] mode_reg;
+  wire from_park = (mode_reg == MODE_RETRY);
+  wire [`BFT_GROUP_W-1:0] cur_group = from_park ? park_group : pq_group;
+  wire cur_fail = from_park || pq_fail;
+  wire cur_mark = pq_fail && !from_park;
+
+  reg [2:0] state_reg;
   // the class field is read straight from the RAM output
   /* verilator lint_off UNUSEDSIGNAL */
-  reg     [       HDR_W-1:0] hdr_reg;
+  reg [HDR_W-1:0] hdr_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg     [             3:0] index_reg;
-  reg                        r1_valid_reg;
-  reg     [             3:0] r1_index_reg;
-  reg                        badmark_done_reg;
+  reg [3:0] index_reg;
+  reg r1_valid_reg;
+  reg [3:0] r1_index_reg;
+  reg badmark_done_reg;
 
-  wire    [      FLIP_W-1:0] flip_head;
-  wire                       flip_fifo_valid;
-  wire    [             2:0] flip_count;
-  wire                       flip_push_ready;
+  wire [FLIP_W-1:0] flip_head;
+  wire flip_fifo_valid;
+  wire [2:0] flip_count;
+  wire flip_push_ready;
 
-  // Room for this read and the one still in flight.
-  wire                       room = (flip_count < FLIP_DEPTH - 1) && retry_room;
-  wire                       read_now = (state_reg == ST_RUN) && room;
+  // Room for this read and the one still in flight. A walk that retries units starts only with
+  // room for the whole group in the retry queue, so it never waits for that queue.
+  wire room = (flip_count < FLIP_DEPTH - 1);
+  wire read_now = (state_reg == ST_RUN) && room;
+  wire [1:0] hdr_class = hdr_rd_data[H_CLASS+:2];
 
-  wire    [ `BFT_PLANES-1:0] hdr_pmask = hdr_reg[H_PMASK+:`BFT_PLANES];
+  wire [`BFT_PLANES-1:0] hdr_pmask = hdr_reg[H_PMASK+:`BFT_PLANES];
 
   // next good plane above the current one
-  reg                        next_plane_found;
-  reg     [`BFT_PLANE_W-1:0] next_plane;
+  reg next_plane_found;
+  reg [`BFT_PLANE_W-1:0] next_plane;
 
-  integer                    plane;
+  integer plane;
   always @(*) begin
     next_plane_found = 1'b0;
     next_plane       = {`BFT_PLANE_W{1'b0}};
@@ -173,23 +216,32 @@ module bft_alloc_walk #(
 
   wire last_read = (index_reg[1:0] == 2'd3) && !next_plane_found;
   wire end_fail_done = badmark_done_reg || (badmark_valid && badmark_ready);
-  wire end_done = (state_reg == ST_END) && (!pq_fail || end_fail_done);
+  wire end_done = (state_reg == ST_END) && (!cur_mark || end_fail_done);
 
-  assign pq_pop = end_done;
+  assign pq_pop    = end_done && !from_park;
+  assign park_pop  = end_done && from_park;
+  assign park_push = end_done && (mode_reg == MODE_MARK);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg        <= ST_IDLE;
+      mode_reg         <= MODE_FULL;
       r1_valid_reg     <= 1'b0;
       badmark_done_reg <= 1'b0;
     end else begin
       r1_valid_reg <= read_now;
       case (state_reg)
         ST_IDLE: begin
-          if (pq_valid) state_reg <= ST_HDR;
+          if (pick_park || pq_valid) state_reg <= ST_HDR;
+          mode_reg <= pick_park ? MODE_RETRY : MODE_FULL;
           badmark_done_reg <= 1'b0;
         end
-        ST_HDR: state_reg <= (pq_fail && rd_mj_need) ? ST_MJFAIL : ST_RUN;
+        ST_HDR: begin
+          state_reg <= (cur_mark && rd_mj_need) ? ST_MJFAIL : ST_RUN;
+          // The retry queue only fills from here, so a failed data group that fits now
+          // fits at every unit and the walk never waits for room in mid-group.
+          if (cur_mark && (hdr_class != `BFT_PCLS_MJ) && !retry_group_room) mode_reg <= MODE_MARK;
+        end
         ST_MJFAIL: if (mjfail_ready) state_reg <= ST_RUN;
         ST_RUN: if (read_now && last_read) state_reg <= ST_DRAIN;
         ST_DRAIN: state_reg <= ST_END;
@@ -212,10 +264,10 @@ module bft_alloc_walk #(
     if (read_now) r1_index_reg <= index_reg;
   end
 
-  assign hdr_rd_en    = (state_reg == ST_IDLE) && pq_valid;
-  assign hdr_rd_addr  = pq_group;
+  assign hdr_rd_en    = (state_reg == ST_IDLE) && (pick_park || pq_valid);
+  assign hdr_rd_addr  = pick_park ? park_group : pq_group;
   assign unit_rd_en   = read_now;
-  assign unit_rd_addr = {pq_group, index_reg};
+  assign unit_rd_addr = {cur_group, index_reg};
 
   // unit results
   wire [1:0] u_kind = unit_rd_data[U_KIND+:2];
@@ -227,7 +279,7 @@ module bft_alloc_walk #(
     hdr_reg[H_PAGE+:`BFT_PAGE_W],
     r1_index_reg[1:0]
   };
-  wire flip_push = r1_valid_reg && (u_kind == KIND_DATA) && !pq_fail;
+  wire flip_push = r1_valid_reg && (u_kind == KIND_DATA) && !cur_fail;
 
   bft_fifo #(
       .WIDTH(FLIP_W),
@@ -251,21 +303,26 @@ module bft_alloc_walk #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      retry_valid   <= 1'b0;
-      done_valid    <= 1'b0;
-      release_valid <= 1'b0;
-      bad_valid     <= 1'b0;
-      fail_event    <= 1'b0;
-      fail_data     <= 1'b0;
-      sumfail_valid <= 1'b0;
+      retry_valid       <= 1'b0;
+      retry_claim       <= 1'b0;
+      done_valid        <= 1'b0;
+      release_valid     <= 1'b0;
+      release_trk_valid <= 1'b0;
+      bad_valid         <= 1'b0;
+      fail_event        <= 1'b0;
+      fail_data         <= 1'b0;
+      sumfail_valid     <= 1'b0;
     end else begin
-      retry_valid   <= r1_valid_reg && (u_kind == KIND_DATA) && pq_fail;
-      done_valid    <= r1_valid_reg && (u_kind == KIND_MJ);
-      release_valid <= end_done;
-      bad_valid     <= end_done && pq_fail;
-      fail_event    <= end_done && pq_fail;
-      fail_data     <= end_done && pq_fail && (hdr_reg[H_CLASS+:2] != `BFT_PCLS_MJ);
-      sumfail_valid <= r1_valid_reg && (u_kind == KIND_SUM) && pq_fail;
+      retry_valid <= r1_valid_reg && (u_kind == KIND_DATA) && cur_fail && (mode_reg != MODE_MARK);
+      // a unit counts for pacing when its group fails, parked or not
+      retry_claim <= r1_valid_reg && (u_kind == KIND_DATA) && cur_mark;
+      done_valid <= r1_valid_reg && (u_kind == KIND_MJ);
+      release_valid <= end_done && (mode_reg != MODE_MARK);
+      release_trk_valid <= end_done && !from_park;
+      bad_valid <= end_done && cur_mark;
+      fail_event <= end_done && cur_mark;
+      fail_data <= end_done && cur_mark && (hdr_reg[H_CLASS+:2] != `BFT_PCLS_MJ);
+      sumfail_valid <= r1_valid_reg && (u_kind == KIND_SUM) && cur_mark;
     end
   end
 
@@ -278,14 +335,14 @@ module bft_alloc_walk #(
       unit_rd_data[U_REF+:`BFT_HANDLE_W]
     };
     done_pos <= u_slot[8:0];
-    release_group <= pq_group;
+    release_group <= cur_group;
     release_tracker <= hdr_reg[H_TRK+:4];
     bad_sb <= hdr_reg[H_BLOCK+:`BFT_SB_W];
     bad_die <= hdr_reg[H_DIE+:`BFT_DIE_W];
     bad_plane <= pq_plane;
   end
 
-  assign badmark_valid = (state_reg == ST_END) && pq_fail && !badmark_done_reg;
+  assign badmark_valid = (state_reg == ST_END) && cur_mark && !badmark_done_reg;
   assign badmark_sb    = hdr_reg[H_BLOCK+:`BFT_SB_W];
   assign badmark_index = {hdr_reg[H_DIE+:`BFT_DIE_W], pq_plane};
   assign mjfail_valid  = (state_reg == ST_MJFAIL);
@@ -294,7 +351,9 @@ module bft_alloc_walk #(
   assign mjfail_orig   = hdr_reg[H_ORIG+:32];
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, pq_count, flip_push_ready, unit_rd_data[32], pst_opid[15:8]};
+  wire unused_ok = &{
+    1'b0, pq_count, flip_push_ready, unit_rd_data[32], pst_opid[15:8], park_push_ready, park_count
+  };
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -59,6 +59,8 @@ static const uint32_t PAD_HANDLE = 0xBFFF0000u;
 static const uint32_t P2L_BASE = 0x0200000u;
 static const uint32_t P2L_SUM = 0xFFFFFFFDu;
 static const uint32_t GC_FIRST = 3840;  // GC share: the top 256 slots
+static const int ERASE_MARK = -1;       // an erase status in the status stream
+static const int GOT_ERASING = 1 << 30; // got waits for the erase status
 enum { WCO_INC = 0, WCO_DEC = 1, WCO_FLIP = 2, WCO_LAND = 3, WCO_MISS = 4 };
 enum { TKC_HOST = 0, TKC_GC = 1, TKC_MJ = 2 };
 
@@ -95,6 +97,7 @@ struct Cfg {
   double srw_ok = 1.0;        // share of summary rewrites answered as written
   int srw_delay_min = 20;     // answer delay of a summary rewrite
   int srw_delay_max = 400;
+  int erase_time = 0;         // every take erases first; its status queues behind programs
 };
 
 // a summary rewrite in the journal model
@@ -210,7 +213,8 @@ struct Env {
   std::map<int, Group> groups;
   std::deque<int> gt_q;
   int gt_cur = -1;
-  std::deque<int> pst_q;
+  std::deque<int> pst_q;                 // group ids, and ERASE_MARK for an erase status
+  uint64_t erase_due = 0;                // end of the erase of the superblock being taken
   std::map<int, long> sb_last_slot;
   std::map<int, int> sb_groups, sb_pending;
   std::set<int> sb_failed;
@@ -440,7 +444,7 @@ static void drive() {
     dut->gt_rd_index = m.groups[m.gt_cur].read_index;
   }
   dut->pst_valid = 0;
-  if (!m.pst_q.empty()) {
+  if (!m.pst_q.empty() && m.pst_q.front() != ERASE_MARK) {
     Group& g = m.groups[m.pst_q.front()];
     dut->pst_valid = rdy();
     dut->pst_opid = (1u << 13) | uint32_t(m.pst_q.front());
@@ -835,7 +839,7 @@ static void sample() {
     m.gprio_seen++;
   }
   // superblock table
-  if (m.got_delay > 0) m.got_delay--;
+  if (m.got_delay > 0 && m.got_delay != GOT_ERASING) m.got_delay--;
   else if (m.got_delay == 0) m.got_delay = -1;
   // take handshake: a host or GC take only while the pool would grant it, a refused
   // map/journal take held with its class
@@ -857,6 +861,10 @@ static void sample() {
     m.take_class_of[m.got_sb] = dut->take_class;
     m.pool.pop_front();
     m.got_delay = rnd(4);
+    if (m.c.erase_time) {
+      m.got_delay = GOT_ERASING;
+      m.erase_due = cyc + m.c.erase_time;
+    }
     m.opened.insert(m.got_sb);
   }
   m.badrd_pending = dut->badrd_valid ? int(dut->badrd_sb) : -1;
@@ -1122,6 +1130,16 @@ static void post() {
       group_read(m.gt_cur);
       m.gt_cur = -1;
     }
+  }
+  // The erase status of a take shares the status stream with program statuses, as on a
+  // channel, so it reaches the table only once the statuses ahead of it are taken.
+  if (m.erase_due && m.erase_due <= cyc) {
+    m.pst_q.push_back(ERASE_MARK);
+    m.erase_due = 0;
+  }
+  if (!m.pst_q.empty() && m.pst_q.front() == ERASE_MARK) {
+    m.pst_q.pop_front();
+    m.got_delay = 0;
   }
   // groups finish in time order
   for (auto& kv : m.groups) {
@@ -1702,6 +1720,28 @@ static bool test_summary_rewrite() {
   return ok && !failed;
 }
 
+// Failed data groups of one stream while it places its summary: on the last page half of the
+// groups fail, so many units come back to a context that can only place them in its next
+// superblock. That superblock is erased first, and the erase status queues behind program
+// statuses, so the walker must keep taking statuses while the retry queue is full.
+static bool test_retry_full() {
+  Cfg c;
+  c.writes = 5000;
+  c.gmis = 2000;
+  c.streams = 1;
+  c.bad = 0.0;
+  c.bad_die = false;
+  c.sumfail = 0.5;
+  c.prog_min = 100;
+  c.prog_max = 400;
+  c.erase_time = 600;
+  start(c, 1616);
+  bool ok = drain_and_audit(900000);
+  Env& m = *e;
+  CHECK(m.events_fail >= 20, "only %d program failures", m.events_fail);
+  return ok && !failed;
+}
+
 // an error on a P2L write response sets the fatal status, which holds until reset
 static bool test_ddr_error() {
   Cfg c;
@@ -1792,6 +1832,7 @@ int main(int argc, char** argv) {
       {"summary_small_geometry", test_summary},
       {"summary_fail", test_summary_fail},
       {"summary_rewrite", test_summary_rewrite},
+      {"retry_full", test_retry_full},
       {"ddr_write_error", test_ddr_error},
       {"flush_lapses", test_flush_lapses},
       {"retire_midway", [] { return test_retire(0); }},
