@@ -37,11 +37,11 @@ The unit is split by function, one module per file:
    * - ``bft_alloc_issue``
      - group ids and the two issue queues
    * - ``bft_alloc_trk``
-     - the trackers and the close
+     - the trackers, summary rewrite requests and the close
    * - ``bft_alloc_p2l``
      - the P2L log
    * - ``bft_alloc_walk``
-     - the status walker
+     - the status walker and its parked groups
    * - ``bft_alloc_mj``
      - map/journal positions
    * - ``bft_alloc_room``
@@ -302,12 +302,39 @@ walk the same positions. A block that fails after that stays in the map, and
 the summary unit placed on it fails again.
 
 ``close`` carries ``close_sum_ok`` and ``close_sum_pua``, the PUA of summary
-unit 0. ``close_sum_ok`` is low if a group holding summary units failed or
-fewer than ``pages`` summary units were placed. The SB_CLOSE record carries
-the same address in bits 41:10, or UNMAPPED when ``close_sum_ok`` is low, so
-REPLAY can give the superblock its summary back. A context opens a superblock on
-the area it used two superblocks ago only once that superblock has closed, so
-an area is reused only after its summary has programmed or failed.
+unit 0. The SB_CLOSE record carries the same address in bits 41:10, or
+UNMAPPED when ``close_sum_ok`` is low, so REPLAY can give the superblock its
+summary back. A context opens a superblock on the area it used two
+superblocks ago only once that superblock has closed, so an area is reused
+only after its summary is on NAND or has been given up.
+
+Summary rewrite
+---------------
+
+A summary is bad if a group holding summary units failed or fewer than
+``pages`` summary units were placed. Its P2L area is still whole in DDR, so
+we ask ``bft_jrnl`` to write it again on the map/journal stream. Once every
+group of the superblock is back and its FLIPs are counted (the point where it
+would otherwise close), the tracker sends ``srw`` with the superblock and
+``reg_p2l_base + (2 * context + copy) * 4096``, the DDR unit address of P2L
+unit 0 of its area. The close then waits for ``srw_done``, and carries
+``close_sum_ok`` = ``srw_done_ok`` and ``close_sum_pua`` = ``srw_done_pua``.
+Flip counts, group returns and the record order are as for any close.
+
+Each tracker sends at most one request. Several superblocks can wait at once,
+one per tracker, and the answers come in request order, so a 16-entry queue
+of tracker numbers matches each answer with its superblock. ``srw_done`` has
+no ready and is taken in any cycle out of reset.
+
+Nothing writes the area between the request and the close. The context
+writes P2L words only to the area of its open superblock, and its other area
+belongs to a superblock that cannot reopen before this close. The rewrite
+holds the area, so a context whose next superblock fills before the answer
+waits to open the one after it.
+
+The journal answers ``srw_done_ok`` low for a summary that it did not write.
+The superblock then closes without a summary address, as before, and GC
+collects it by a map scan.
 
 For example, on the small geometry (8 dies, 4 planes, 16 pages, no bad block)
 a superblock has 2,048 positions, 2,032 data positions and 16 summary units,
@@ -335,15 +362,28 @@ the good planes:
 * A summary unit of a failed group is not placed again. Its superblock closes
   with ``close_sum_ok`` low.
 
-The retry queue holds 32 units, and the walker reads a unit entry only while
-more than three places are free, so a whole failed group of 16 units always
-fits. This matters when the context has already started its summary. Its
-units then wait for the stream's next superblock, whose open can need an erase
-status that returns on a channel behind program statuses. If the walker
-stopped in mid-group for lack of room it would take no more statuses, the
-erase status would never arrive and the stream would hang. Two failed groups
-of one context in that window still fill the queue, so two program failures
-in quick succession on one stream can still hang it.
+The retry queue holds 32 units, two whole groups. The walker never waits for
+room in it, because a context that has started its summary keeps the units
+of its failed groups until the stream's next superblock opens, and that open
+can need an erase status that comes back on a channel behind program
+statuses. A walker that stopped would take no more statuses, the erase status
+would never arrive and the stream would hang. So a failed host or GC group
+is walked in full only if the queue has room for 16 more units, checked when
+the header is read. Only the walker fills the queue, so that room holds to
+the end of the group. A failed group that finds less room is parked:
+
+#. The first walk does everything but the retry. It marks the block, sends
+   ``gprio`` and any summary failure, counts the units for pacing and
+   releases the tracker, so the superblock can close. The group id is kept,
+   and with it the unit entries, and the id goes into a parked queue.
+#. Once the retry queue has room for 16 units, the walker takes the oldest
+   parked group ahead of new statuses. It reads the header and the unit
+   entries again, pushes the data units to the retry queue and releases the
+   group id.
+
+The parked queue has 256 entries, one per group id, so it never fills.
+Statuses of groups that programmed and map/journal failures go on while
+groups are parked.
 
 The group id is then released. A superblock sends ``close`` and an SB_CLOSE
 record only when it is full, every group of it has returned and
@@ -462,6 +502,12 @@ Ports of note
    * - ``close``
      - one-cycle pulse after the SB_CLOSE record is queued, with
        ``close_sum_ok`` and ``close_sum_pua``
+   * - ``srw``
+     - summary rewrite request to ``bft_jrnl``: ``srw_sb`` and ``srw_ref``
+       (DDR unit address of P2L unit 0 of the superblock's area)
+   * - ``srw_done``
+     - one answer per request, in request order, no ready: ``srw_done_sb``,
+       ``srw_done_ok`` and ``srw_done_pua`` (the new PUA of summary unit 0)
    * - ``gprio``
      - one-cycle pulse per failed host or GC group
    * - ``wcnt_flips``
@@ -491,12 +537,16 @@ Checks
 group id is not issued twice before its status, that every status is for an
 issued group, that the plane mask is never empty, that no map/journal group
 comes on ``prg``, that only one ``take`` is
-outstanding and that ``mj_durable_pos`` never moves back. It also records the
+outstanding and that ``mj_durable_pos`` never moves back. For summary
+rewrites it asserts one request per superblock, an ``srw_ref`` at the start
+of a data context's area, answers in request order, no close before the
+answer and no P2L write into the area between request and close. It also
+asserts that the walker never pushes into a full retry or parked queue. It also records the
 id and program status of every map/journal position and asserts that
 ``mj_durable_pos`` never passes a position unless it programmed or a later
 position below the prefix holds a programmed copy of the same unit. ``bft_hs_check``
-covers ``prg``, ``mjp``, ``flip``, ``take``, ``badmark``, ``arec``, ``m_ddr_aw`` and
-``m_ddr_w``.
+covers ``prg``, ``mjp``, ``flip``, ``take``, ``badmark``, ``arec``, ``srw``,
+``m_ddr_aw`` and ``m_ddr_w``.
 
 Unit test
 ---------
@@ -524,7 +574,17 @@ models also check, in every test:
   superblock that used it has closed, and that ``take_class`` matches the
   context;
 * that ``gprio`` names the superblock of every failed host or GC group, in
-  order.
+  order;
+* for summary rewrites, against the model's own record of which area each
+  superblock opened on: that exactly the superblocks with a failed or short
+  summary send ``srw``, once every group is back, with the reference of unit
+  0 of that area, that every P2L word of the superblock is in DDR at the
+  request and nothing writes the area until the close, and that the close
+  carries the answer's flag and PUA, as does the SB_CLOSE record.
+
+The journal model answers each rewrite after its own delay, in request order,
+with a fresh PUA outside the data superblocks, and as written or not written
+at a rate set per test.
 
 A test that makes no progress for 50,000 cycles fails with a watchdog
 message, so a hang is a failure and not a time-out. Progress means flip
@@ -597,14 +657,32 @@ testbench counts as killed. Run it with ``make unit-wbuf_alloc``. It builds with
        up to 200 cycles late: summary positions, references, order after the
        P2L responses, sum PUA, area alternation, summary overhead
    * - summary_fail
-     - half of the last-page groups and 3 % of all groups fail: summaries
-       closed with ``close_sum_ok`` low, data sent to the next superblock
+     - half of the last-page groups and 3 % of all groups fail, and every
+       rewrite is answered not written at once: summaries closed with
+       ``close_sum_ok`` low, data sent to the next superblock
+   * - summary_rewrite
+     - four streams, 60 % of the last-page groups and 2 % of all groups fail,
+       rewrites answered 200 to 3,000 cycles late and a quarter not written:
+       request reference, the area held, closes carrying the answer, at
+       least two superblocks waiting at once
+   * - retry_full
+     - one stream, no bad block, half of the last-page groups fail, and every
+       take erases first with its erase status queued behind the program
+       statuses, as on a channel: many failed groups come back while the
+       context places its summary, so groups are parked and the stream must
+       not hang
    * - ddr_write_error
      - an error on the 41st P2L write response: ``alloc_fatal`` rises, holds
        and clears at reset
+   * - retire_midway, retire_idle
+     - two dies retired from reset and a third added half way, or once the
+       traffic has drained: programs stay off the retired dies, their planes
+       are marked bad and the superblocks open at the change are padded to
+       their close
 
-All 23 pass with random initial state on Verilator seed 7 (``make
-unit-wbuf_alloc``).
+All 27 pass with random initial state on Verilator seed 7 (``make
+unit-wbuf_alloc``). A walker that waits for room in the retry queue in
+mid-group hangs in retry_full and fails on the watchdog.
 
 File sizes
 ----------
