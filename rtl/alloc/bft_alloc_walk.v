@@ -154,41 +154,41 @@ module bft_alloc_walk #(
   );
 
   // A parked group goes first once its units fit, so parked units never wait behind new ones.
-  wire pick_park = park_valid && retry_group_room;
-  reg [1:0] mode_reg;
-  wire from_park = (mode_reg == MODE_RETRY);
-  wire [`BFT_GROUP_W-1:0] cur_group = from_park ? park_group : pq_group;
-  wire cur_fail = from_park || pq_fail;
-  wire cur_mark = pq_fail && !from_park;
+  wire                       pick_park = park_valid && retry_group_room;
+  reg     [             1:0] mode_reg;
+  wire                       from_park = (mode_reg == MODE_RETRY);
+  wire    [`BFT_GROUP_W-1:0] cur_group = from_park ? park_group : pq_group;
+  wire                       cur_fail = from_park || pq_fail;
+  wire                       cur_mark = pq_fail && !from_park;
 
-  reg [2:0] state_reg;
+  reg     [             2:0] state_reg;
   // the class field is read straight from the RAM output
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [HDR_W-1:0] hdr_reg;
+  reg     [       HDR_W-1:0] hdr_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [3:0] index_reg;
-  reg r1_valid_reg;
-  reg [3:0] r1_index_reg;
-  reg badmark_done_reg;
+  reg     [             3:0] index_reg;
+  reg                        r1_valid_reg;
+  reg     [             3:0] r1_index_reg;
+  reg                        badmark_done_reg;
 
-  wire [FLIP_W-1:0] flip_head;
-  wire flip_fifo_valid;
-  wire [2:0] flip_count;
-  wire flip_push_ready;
+  wire    [      FLIP_W-1:0] flip_head;
+  wire                       flip_fifo_valid;
+  wire    [             2:0] flip_count;
+  wire                       flip_push_ready;
 
   // Room for this read and the one still in flight. A walk that retries units starts only with
   // room for the whole group in the retry queue, so it never waits for that queue.
-  wire room = (flip_count < FLIP_DEPTH - 1);
-  wire read_now = (state_reg == ST_RUN) && room;
-  wire [1:0] hdr_class = hdr_rd_data[H_CLASS+:2];
+  wire                       room = (flip_count < FLIP_DEPTH - 1);
+  wire                       read_now = (state_reg == ST_RUN) && room;
+  wire    [             1:0] hdr_class = hdr_rd_data[H_CLASS+:2];
 
-  wire [`BFT_PLANES-1:0] hdr_pmask = hdr_reg[H_PMASK+:`BFT_PLANES];
+  wire    [ `BFT_PLANES-1:0] hdr_pmask = hdr_reg[H_PMASK+:`BFT_PLANES];
 
   // next good plane above the current one
-  reg next_plane_found;
-  reg [`BFT_PLANE_W-1:0] next_plane;
+  reg                        next_plane_found;
+  reg     [`BFT_PLANE_W-1:0] next_plane;
 
-  integer plane;
+  integer                    plane;
   always @(*) begin
     next_plane_found = 1'b0;
     next_plane       = {`BFT_PLANE_W{1'b0}};
@@ -233,7 +233,7 @@ module bft_alloc_walk #(
       case (state_reg)
         ST_IDLE: begin
           if (pick_park || pq_valid) state_reg <= ST_HDR;
-          mode_reg <= pick_park ? MODE_RETRY : MODE_FULL;
+          mode_reg         <= pick_park ? MODE_RETRY : MODE_FULL;
           badmark_done_reg <= 1'b0;
         end
         ST_HDR: begin
@@ -297,9 +297,9 @@ module bft_alloc_walk #(
   );
 
   assign flip_queued = flip_push;
-  assign flip_valid = flip_fifo_valid && active;
-  assign flip_slot = flip_head[FLIP_W-1-:`BFT_SLOT_W];
-  assign flip_pua = flip_head[`BFT_PUA_W-1:0];
+  assign flip_valid  = flip_fifo_valid && active;
+  assign flip_slot   = flip_head[FLIP_W-1-:`BFT_SLOT_W];
+  assign flip_pua    = flip_head[`BFT_PUA_W-1:0];
 
   always @(posedge clk) begin
     if (!rst_n) begin
