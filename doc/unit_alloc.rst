@@ -703,5 +703,5 @@ connections and lone ``begin``, ``end`` and ``else``) stay well under the
      - 666
      - 281
    * - ``bft_alloc.v``
-     - 1,021
+     - 1,043
      - 38
