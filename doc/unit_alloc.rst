@@ -333,8 +333,8 @@ holds the area, so a context whose next superblock fills before the answer
 waits to open the one after it.
 
 The journal answers ``srw_done_ok`` low for a summary that it did not write.
-The superblock then closes without a summary address, as before, and GC
-collects it by a map scan.
+The superblock then closes with ``close_sum_ok`` low and no summary address,
+and GC collects it by a map scan.
 
 For example, on the small geometry (8 dies, 4 planes, 16 pages, no bad block)
 a superblock has 2,048 positions, 2,032 data positions and 16 summary units,
@@ -359,8 +359,8 @@ the good planes:
   the context's bad map, so later groups skip it.
   ``alloc_events[PROGRAM_FAIL]`` pulses once. For a host or GC group,
   ``gprio`` pulses with the superblock, which queues it for priority GC.
-* A summary unit of a failed group is not placed again. Its superblock closes
-  with ``close_sum_ok`` low.
+* A summary unit of a failed group is not placed again. Its superblock asks
+  for a rewrite before it closes (see `Summary rewrite`_).
 
 The retry queue holds 32 units, two whole groups. The walker never waits for
 room in it, because a context that has started its summary keeps the units
@@ -385,7 +385,7 @@ The parked queue has 256 entries, one per group id, so it never fills.
 Statuses of groups that programmed and map/journal failures go on while
 groups are parked.
 
-The group id is then released. A superblock sends ``close`` and an SB_CLOSE
+After a full walk the group id is released. A superblock sends ``close`` and an SB_CLOSE
 record only when it is full, every group of it has returned and
 ``wcnt_flips`` from ``bft_wbuf`` has passed the count of flips the walker had
 queued at the last release, so nothing flips into a closed superblock from a
@@ -537,11 +537,11 @@ Checks
 group id is not issued twice before its status, that every status is for an
 issued group, that the plane mask is never empty, that no map/journal group
 comes on ``prg``, that only one ``take`` is
-outstanding and that ``mj_durable_pos`` never moves back. For summary
-rewrites it asserts one request per superblock, an ``srw_ref`` at the start
-of a data context's area, answers in request order, no close before the
-answer and no P2L write into the area between request and close. It also
-asserts that the walker never pushes into a full retry or parked queue. It also records the
+outstanding, that ``mj_durable_pos`` never moves back and that the walker
+never pushes into a full retry or parked queue. For summary rewrites it
+asserts one request per superblock, an ``srw_ref`` at the start of a data
+context's area, answers in request order, no close before the answer and no
+P2L write into the area between request and close. It also records the
 id and program status of every map/journal position and asserts that
 ``mj_durable_pos`` never passes a position unless it programmed or a later
 position below the prefix holds a programmed copy of the same unit. ``bft_hs_check``
