@@ -258,8 +258,14 @@ split of the map-cache way compare.
        top/dr24_summary_fail (a summary program fails, then GC of its
        superblock with no map scan), top/dr24_retire_summaries (DIE_RETIRE
        of the die that holds the summaries, the die unreadable across a
-       power cycle, every superblock collected with no map scan), both known
-       failures until the rewrite is built;
+       power cycle, every superblock collected with no map scan),
+       top/summary_fail_cut (a failed summary written again, a cut before
+       GC erases its superblock, REPLAY, GC of every superblock with no map
+       scan), top/summary_reclaim (the map/journal superblock that holds a
+       summary written again is reclaimed and erased, then GC of the data
+       superblock with no map scan), top/summary_set_record (every
+       SUMMARY_SET record on NAND against the formats and the reference
+       model), all known failures until the rewrite is built;
        top/summary_uncorrectable (the map scan after an unreadable summary)
    * - DR-25
      - After a cut, GC reads the summary positions of a superblock that was
@@ -270,8 +276,13 @@ split of the map-cache way compare.
        the map/journal stream as its summary and sets its address. Not built
        yet: such a superblock is collected by the map scan
      - top/dr25_open_cut_summary (host and GC superblocks open at a cut,
-       then GC of every superblock with no map scan), a known failure until
-       the rebuild is built
+       then GC of every superblock with no map scan), top/dr25_double_cut
+       (the same with a second cut right after REPLAY), top/dr25_cut_in_replay
+       (the same with cuts inside REPLAY), top/summary_fail_cut (a summary
+       written again on a map/journal superblock across a cut),
+       top/summary_set_record (the SUMMARY_SET records of the rebuild
+       checked against the formats and the reference model), all known
+       failures until the rebuild is built
    * - DR-26
      - With the way compare and the hit select in separate stages, a fill's
        last row lands, the line becomes valid and MSHR ``m`` is released in

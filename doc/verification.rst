@@ -161,6 +161,40 @@ where the flushed or a later version is ZERO. Record numbers must run on
 from unit to unit. After a power cut this check is off, and the power-cut
 rule above holds durability instead.
 
+Summary records
+~~~~~~~~~~~~~~~
+
+The tests of summaries written again (summary_fail_cut, summary_reclaim,
+dr25_double_cut, dr25_cut_in_replay and summary_set_record) also watch the
+NAND ports. Every journal unit programmed is parsed once per power cycle, and
+each SUMMARY_SET record in it is checked when its unit is programmed:
+
+* The superblock holds host or GC data since its last erase.
+* The address is a good position of the geometry, in a superblock that holds
+  no host or GC data, so on the map/journal stream.
+* The erase count lies in the range that the erases of the superblock seen at
+  the ports allow. An erase counts as certain when it belongs to the current
+  power cycle or when a FLUSH was accepted in its power cycle more than
+  20 tBERS + 20,000 cycles after its last ERASE. Any other erase may have lost
+  its SB_ERASE record to the cut, so it widens the range by one, and so does
+  an erase of the superblock since the summary was programmed.
+* Summary units 0 to ``pages - 1``, walked from the address in placement order
+  of the holding superblock (bad blocks skipped), are all on NAND and none is a
+  journal unit.
+* Word ``die * 16 + plane * 4 + unit`` of summary unit k, for every unit of
+  page k of the superblock that holds a token of the current namespace
+  generation, is either the pad 0xFFFFFFFF or the GMI of that token (its low
+  20 bits the LBA's, its extent the same for every LBA of one namespace
+  extent). A unit that holds the latest token of its LBA, with no second copy
+  on NAND, must have its GMI. For a record appended in REPLAY this is judged
+  after the recovery check has rebased the model, because until then the
+  model's latest token may be a write that the cut lost.
+
+The record layout checked is the one of the formats (Records), with the erase
+count in bits 57:42. An erase of a superblock that still holds the latest
+summary (from a SB_CLOSE or SUMMARY_SET record) of a superblock with data
+fails as well.
+
 A bound assertion that fails ends the test with a RESULT line that names the
 cycle.
 
@@ -568,6 +602,51 @@ the reset GC_TUNE holds a user capacity of 0x300000.
        victim keeps its mark. Writes go on until the victim is erased.
        SUMMARY_SCANS must read exactly 1, GC_LOST 0, and every LBA reads its
        token
+   * - summary_fail_cut
+     - as dr24_summary_fail, with the writes after the failure in short
+       runs, each with a FLUSH, until the superblock's SB_CLOSE record is
+       on NAND and durable. Its summary address must lie outside the
+       superblock. A power cut follows before GC erases the superblock
+       (the failure queues it for priority GC, so GC may have begun on
+       it). After REPLAY, which turns every map/journal superblock into an
+       erasable one, writes go on until every data superblock with counted
+       data has been erased. SUMMARY_SCANS must stay 0, SUMMARY_WRITES must
+       reach 2 and every LBA reads its token
+   * - summary_reclaim
+     - as summary_fail_cut up to REPLAY, then MJ_RECLAIM 0 and CHECKPOINT
+       rounds until the superblock that holds the failed superblock's
+       latest summary closes as a map/journal superblock, is released and
+       is erased at the NAND ports. The writes during the rounds go to 64
+       LBAs and a FLUSH is one command in 30, so that GC picks their
+       superblocks first. The cut is needed because GC takes a superblock
+       queued for priority GC at its next run, before any reclaim. The
+       failed superblock must still hold data at that erase, its latest
+       summary must then lie in another superblock, and after GC of it
+       SUMMARY_SCANS must read 0, SUMMARY_WRITES at least 3, and every LBA
+       reads its token
+   * - dr25_double_cut
+     - as dr25_open_cut_summary, with a second power cut one cycle after
+       the first REPLAY completes, before GC can run, and a second REPLAY.
+       SUMMARY_SCANS must stay 0 through GC of every superblock with
+       counted data, and SUMMARY_WRITES must reach twice the number of
+       superblocks open at the first cut that hold counted data (rebuilt
+       by the first REPLAY, copied forward by the second)
+   * - dr25_cut_in_replay
+     - as dr25_open_cut_summary, with three power cuts inside the first
+       REPLAY: after 1 to 8 of its NAND programs, at a random cycle between
+       its request and that first cut, and after 9 to 64 of its programs
+       (this one lands only if REPLAY programs that much). At least two
+       must land. After a clean REPLAY, SUMMARY_SCANS must stay 0 through
+       GC of every superblock with counted data, and every LBA reads its
+       token
+   * - summary_set_record
+     - a failed summary, then the cut of dr25_open_cut_summary and REPLAY,
+       then MJ_RECLAIM 0 with CHECKPOINT rounds under random writes until
+       every map/journal superblock that held a summary after REPLAY has
+       been erased, and GC of every superblock with counted data. REPLAY
+       must append at least one SUMMARY_SET record for each superblock open
+       at the cut with counted data, and one for the failed superblock if
+       it still holds data. SUMMARY_SCANS must stay 0
    * - spare_write_protect
      - the small pool with USER_CAPACITY and namespace 1 at the limit of
        1,428 units, filled once, then five grown bad blocks from a host

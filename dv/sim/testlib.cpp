@@ -77,4 +77,138 @@ void read_all(Env& e, uint64_t to) {
   e.drain(2000000);
 }
 
+namespace summary_lib {
+
+std::string sbt_dump(Env& e) {
+  std::string s = "\n  superblocks (state/valid/erases):";
+  for (unsigned sb = 1; sb < e.geom.blocks && sb < 64; sb++) {
+    Firmware::SbEntry x = e.fw.sb_entry(sb);
+    s += strf(" %u:%u/%u/%u", sb, x.state, x.valid, x.erases);
+  }
+  return s;
+}
+
+std::string list(const std::set<unsigned>& s) {
+  std::string out;
+  for (unsigned b : s) out += strf("%s%u", out.empty() ? "" : " ", b);
+  return out.empty() ? std::string("none") : out;
+}
+
+
+
+bool gc_moved(Env& e, uint64_t& mark) {
+  uint64_t now = e.nand.stats.erase_ops + counter(e, BFT_CNT_SUMMARY_SCANS, "SUMMARY_SCANS");
+  bool moved = now != mark;
+  mark = now;
+  return moved;
+}
+
+void write_random(Env& e, uint64_t units, Rng& rng, unsigned streams, const std::function<bool()>& stop,
+                  int alt_expect, const std::function<void(Cmd&)>& on_done) {
+  uint64_t n = 0, last_units = e.host.stats.units_written + e.host.stats.cmds, last_progress = e.cycle;
+  uint64_t gc_mark = 0;
+  gc_moved(e, gc_mark);
+  uint32_t size = uint32_t(e.ref.ns_size(1));
+  while (n < units && !(stop && stop())) {
+    if (e.host.pending() == 0 && e.host.in_flight() < e.host.qd) {
+      Cmd c;
+      c.opc = kOpcWrite;
+      c.ns = 1;
+      c.lba = uint32_t(rng.below(size));
+      c.count = 1;
+      c.stream = unsigned(rng.below(streams));
+      c.alt_expect = alt_expect;
+      c.on_done = on_done;
+      e.host.submit(c);
+      n++;
+    }
+    e.tick();
+    if (!e.fw.live_ops.empty() && (e.cycle & 63) == 0) e.fw.poll_completions();
+    uint64_t progress = e.host.stats.units_written + e.host.stats.cmds;
+    if (progress != last_units) {
+      last_units = progress;
+      last_progress = e.cycle;
+    }
+    if (e.cycle - last_progress > 200000 && gc_moved(e, gc_mark)) last_progress = e.cycle;
+    if (e.cycle - last_progress > 200000)
+      throw TestFail(strf("host writes stalled for 200,000 cycles after %llu units (FREE_SBS %u, GC_VICTIMS %llu, "
+                          "GC_ERASES %llu, SUMMARY_SCANS %llu, SUMMARY_WRITES %llu)\n",
+                          (unsigned long long)e.host.stats.units_written, e.fw.read(BFT_REG_FREE_SBS),
+                          (unsigned long long)e.fw.counter(BFT_CNT_GC_VICTIMS),
+                          (unsigned long long)e.fw.counter(BFT_CNT_GC_ERASES),
+                          (unsigned long long)e.fw.counter(BFT_CNT_SUMMARY_SCANS),
+                          (unsigned long long)e.fw.counter(BFT_CNT_SUMMARY_WRITES)) +
+                     e.hang_report() + sbt_dump(e));
+  }
+}
+
+void write_until_gc(Env& e, Rng& rng, unsigned streams) {
+  uint64_t limit = 12 * e.ref.ns_size(1), n = 0;
+  while (e.nand.stats.units_gc == 0) {
+    require(n < limit, strf("GC relocated nothing in %llu random writes", (unsigned long long)n));
+    write_random(e, 128, rng, streams);
+    n += 128;
+  }
+}
+
+void collect(Env& e, Watch& w, const std::set<unsigned>& want, Rng& rng, unsigned fills, const std::string& what) {
+  uint64_t limit = fills * e.ref.ns_size(1), n = 0;
+  auto missing = [&] {
+    std::set<unsigned> m;
+    for (unsigned b : want)
+      if (!w.erased.count(b)) m.insert(b);
+    return m;
+  };
+  while (!missing().empty()) {
+    if (n >= limit)
+      throw TestFail(strf("%s: superblocks %s were not collected in %llu random writes", what.c_str(),
+                          list(missing()).c_str(), (unsigned long long)n) +
+                     sbt_dump(e));
+    try {
+      write_random(e, 128, rng);
+    } catch (TestFail& f) {
+      throw TestFail(std::string(f.what()) + strf("\n  waiting for superblocks %s", list(missing()).c_str()) +
+                     w.report());
+    }
+    n += 128;
+  }
+  g_check.note(strf("%s: superblocks %s collected within %llu random writes", what.c_str(), list(want).c_str(),
+                    (unsigned long long)n));
+}
+
+void cut_recover(Env& e, const std::string& label) {
+  e.power_cut();
+  for (;;) {
+    try {
+      e.recover(label, false);
+      return;
+    } catch (PowerCutNow&) {
+      e.power_cut();
+    }
+  }
+}
+
+namespace {
+std::vector<std::string> deferred;
+}  // namespace
+
+void expect(bool cond, const std::string& msg) {
+  if (cond) return;
+  g_check.note("deferred failure: " + msg);
+  deferred.push_back(msg);
+}
+
+void end_deferred() {
+  if (deferred.empty()) return;
+  std::string all;
+  for (auto& m : deferred) all += (all.empty() ? "" : "; ") + m;
+  deferred.clear();
+  throw TestFail(all);
+}
+
+uint64_t summary_scans(Env& e) { return counter(e, BFT_CNT_SUMMARY_SCANS, "SUMMARY_SCANS"); }
+uint64_t summary_writes(Env& e) { return counter(e, BFT_CNT_SUMMARY_WRITES, "SUMMARY_WRITES"); }
+
+}  // namespace summary_lib
+
 }  // namespace bft
