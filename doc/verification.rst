@@ -646,7 +646,7 @@ the reset GC_TUNE holds a user capacity of 0x300000.
        been erased, and GC of every superblock with counted data. REPLAY
        must append at least one SUMMARY_SET record for each superblock open
        at the cut with counted data, and one for the failed superblock if
-       it still holds data. SUMMARY_SCANS must stay 0
+       it holds counted data after REPLAY. SUMMARY_SCANS must stay 0
    * - spare_write_protect
      - the small pool with USER_CAPACITY and namespace 1 at the limit of
        1,428 units, filled once, then five grown bad blocks from a host

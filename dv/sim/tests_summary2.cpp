@@ -368,6 +368,7 @@ void fail_next_summary(Env& e, Watch& w, Rng& rng, SummaryFail& f) {
         plane = Watch::plane_of_beat(op.pmask, i);
         f.sb = int(op.pua.block);
         f.cycle = e.cycle;
+        w.erased.erase(op.pua.block);
         g_check.note(strf("PROGRAM_FAIL injected on the summary of superblock %d at %s plane %u", f.sb,
                           op.pua.str().c_str(), plane));
         return true;
@@ -602,12 +603,12 @@ void t_summary_reclaim(Env& e) {
 
   reg_write(e, BFT_REG_MJ_RECLAIM, 0, "MJ_RECLAIM");
   w.erased.clear();
-  rounds_until(e, rng, [&] { return sb_state(e, holder) == kStateMapj || w.erased.count(holder); }, kWindow, 9000000,
+  rounds_until(e, rng, [&] { return sb_state(e, holder) == kStateMapj || w.erased.count(holder); }, kWindow, 4000000,
                strf("superblock %u closes as a map/journal superblock", holder));
   if (!w.erased.count(holder))
-    rounds_until(e, rng, [&] { return sb_state(e, holder) != kStateMapj; }, 0, 6000000,
+    rounds_until(e, rng, [&] { return sb_state(e, holder) != kStateMapj; }, 0, 3000000,
                  strf("map/journal superblock %u is released", holder));
-  rounds_until(e, rng, [&] { return w.erased.count(holder) != 0; }, kWindow, 9000000,
+  rounds_until(e, rng, [&] { return w.erased.count(holder) != 0; }, kWindow, 4000000,
                strf("superblock %u is erased", holder));
   require(!w.erased.count(failed),
           strf("GC took superblock %u before the released superblock %u; the case needs the reverse", failed, holder));
@@ -797,10 +798,10 @@ void t_summary_set_record(Env& e) {
                                     failed, pua));
 
   std::set<unsigned> at_cut = open_cut(e, w, rng);
-  bool failed_alive = !w.erased.count(failed);
   cut_recover(e, "open superblocks");
   led.settle();
   std::set<unsigned> open = counted(w, at_cut);
+  bool failed_alive = w.live_blocks().count(failed) != 0;
   uint64_t replay_sets = led.sets_in_replay;
   size_t want = open.size() + (failed_alive && foreign(pua, failed) ? 1 : 0);
   require(replay_sets > 0, strf("REPLAY appended no SUMMARY_SET record; %zu superblocks open at the cut hold counted "
@@ -821,7 +822,7 @@ void t_summary_set_record(Env& e) {
       if (!w.erased.count(h)) return false;
     return true;
   };
-  rounds_until(e, rng, all_erased, uint32_t(e.ref.ns_size(1)), 12000000,
+  rounds_until(e, rng, all_erased, uint32_t(e.ref.ns_size(1)), 5000000,
                strf("map/journal superblocks %s are erased", list(holders).c_str()));
   uint64_t moved = led.sets - led.sets_in_replay;
 
