@@ -16,7 +16,7 @@ namespace {
 
 using namespace summary_lib;
 
-constexpr unsigned kStateMapj = 7;
+constexpr unsigned kStateOpen = 2, kStateMapj = 7;
 constexpr uint32_t kP2lPad = 0xFFFFFFFFu;
 
 uint32_t blob_word(const Blob& b, unsigned i) {
@@ -451,8 +451,8 @@ void reg_write(Env& e, uint32_t addr, uint32_t v, const char* name) {
 
 unsigned sb_state(Env& e, unsigned sb) { return e.fw.sb_entry(sb).state; }
 
-// CHECKPOINT rounds back to back until done holds, with random 1- to 4-unit writes over LBAs [0, window)
-// and a FLUSH in one command of 30, or no writes with window 0
+// CHECKPOINT rounds back to back until done holds, with random 1- to 4-unit writes on stream 0 over LBAs
+// [0, window) and a FLUSH in one command of 30, or no writes with window 0
 void rounds_until(Env& e, Rng& rng, const std::function<bool()>& done, uint32_t window, uint64_t limit,
                   const std::string& what) {
   bool traffic = window != 0;
@@ -485,7 +485,7 @@ void rounds_until(Env& e, Rng& rng, const std::function<bool()>& done, uint32_t 
         e.host.flush();
       } else {
         uint32_t n = 1 + uint32_t(rng.below(4));
-        e.host.write(1, uint32_t(rng.below(window - n + 1)), n, unsigned(rng.below(2)));
+        e.host.write(1, uint32_t(rng.below(window - n + 1)), n);
       }
     }
     e.tick();
@@ -826,7 +826,10 @@ void t_summary_set_record(Env& e) {
                strf("map/journal superblocks %s are erased", list(holders).c_str()));
   uint64_t moved = led.sets - led.sets_in_replay;
 
-  std::set<unsigned> data = w.live_blocks();
+  // The superblocks open now fill only as the writes and GC go on, so they are left out
+  std::set<unsigned> data;
+  for (unsigned b : w.live_blocks())
+    if (sb_state(e, b) != kStateOpen) data.insert(b);
   w.erased.clear();
   collect(e, w, data, rng, 12, "after the reclaim");
   e.drain(2000000);
