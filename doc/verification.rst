@@ -632,11 +632,11 @@ the reset GC_TUNE holds a user capacity of 0x300000.
        superblocks open at the first cut that hold counted data (rebuilt
        by the first REPLAY, copied forward by the second)
    * - dr25_cut_in_replay
-     - as dr25_open_cut_summary, with three power cuts inside the first
-       REPLAY: after 1 to 8 of its NAND programs, at a random cycle between
-       its request and that first cut, and after 9 to 64 of its programs
-       (this one lands only if REPLAY programs that much). At least two
-       must land. After a clean REPLAY, SUMMARY_SCANS must stay 0 through
+     - as dr25_open_cut_summary, with power cuts inside the first REPLAY:
+       after 1 to 4 of its NAND programs, at a random cycle between its
+       request and that first cut, after 5 to 8 of its programs, and after
+       9 to 64 (this one lands only if REPLAY programs that much). At least
+       three must land. After a clean REPLAY, SUMMARY_SCANS must stay 0 through
        GC of every superblock with counted data, and every LBA reads its
        token
    * - summary_set_record

@@ -697,8 +697,9 @@ void t_dr25_double_cut(Env& e) {
   end_deferred();
 }
 
-// As dr25_open_cut_summary, with three power cuts inside the first REPLAY: after a few of its NAND
-// programs, at a random cycle before that, and after more of its programs, then a clean REPLAY.
+// As dr25_open_cut_summary, with power cuts inside the first REPLAY: after 1 to 4 of its NAND programs,
+// at a random cycle before that, after 5 to 8 programs and after 9 to 64 (which lands only if REPLAY
+// programs that much), then a clean REPLAY.
 void t_dr25_cut_in_replay(Env& e) {
   small_pool(e);
   boot(e);
@@ -714,7 +715,7 @@ void t_dr25_cut_in_replay(Env& e) {
   };
   bool started = false;
   uint64_t start = 0, programs0 = 0, trigger = 0, first_offset = 0;
-  std::vector<Plan> plans = {{1 + rng.below(8), 0}, {0, 0}, {9 + rng.below(56), 0}};
+  std::vector<Plan> plans = {{1 + rng.below(4), 0}, {0, 0}, {5 + rng.below(4), 0}, {9 + rng.below(56), 0}};
   size_t step = 0;
   unsigned landed = 0;
   e.fw.before_replay = [&] {
@@ -757,7 +758,7 @@ void t_dr25_cut_in_replay(Env& e) {
   e.on_tick = nullptr;
   led.settle();
   g_check.note(strf("%u power cuts inside REPLAY, the first %llu cycles in", landed, (unsigned long long)first_offset));
-  require(landed >= 2, strf("only %u of the planned power cuts landed inside REPLAY", landed));
+  require(landed >= 3, strf("only %u of the planned power cuts landed inside REPLAY", landed));
   expect(summary_scans(e) == 0, "SUMMARY_SCANS is not 0 after REPLAY");
 
   std::set<unsigned> data = w.live_blocks(), open = counted(w, at_cut);
