@@ -192,8 +192,10 @@ each SUMMARY_SET record in it is checked when its unit is programmed:
 
 The record layout checked is the one of the formats (Records), with the erase
 count in bits 57:42. An erase of a superblock that still holds the latest
-summary (from a SB_CLOSE or SUMMARY_SET record) of a superblock with data
-fails as well.
+summary (from a SB_CLOSE or SUMMARY_SET record) of a superblock that holds the
+only copy of some LBA's latest token fails as well. The content check is also
+run on the summary that every SB_CLOSE record names, which is how it was
+tried on the block before any SUMMARY_SET record existed.
 
 A bound assertion that fails ends the test with a RESULT line that names the
 cycle.

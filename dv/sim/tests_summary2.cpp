@@ -237,15 +237,35 @@ class Ledger {
     }
   }
 
-  // An erase of a superblock that still holds the latest summary of a closed one
+  // Units of superblock b that hold the only copy of their LBA's latest data
+  unsigned sole_copies(unsigned b) const {
+    unsigned n = 0;
+    for (unsigned d = 0; d < e.geom.dies; d++)
+      for (unsigned pl = 0; pl < e.geom.planes; pl++) {
+        const Nand::Block* blk = e.nand.find_block(d, pl, b);
+        if (!blk) continue;
+        for (unsigned pg = 0; pg < blk->pages.size() && pg < blk->next_page; pg++)
+          for (unsigned u = 0; u < 4; u++) {
+            const Data& x = blk->pages[pg][u];
+            if (x.kind != Data::kToken) continue;
+            const TokenInfo* ti = e.ref.token_info(x.token);
+            if (ti && live(x.token, *ti)) n++;
+          }
+      }
+    return n;
+  }
+
+  // An erase of a superblock that still holds the latest summary of one whose data GC still needs
   void erased(unsigned b) {
     current.erase(b);
     for (auto& kv : current) {
       Pua p = Pua::decode(kv.second.pua);
-      if (p.block == b && kv.first != b && w.sb[kv.first].data)
+      if (p.block != b || kv.first == b || !w.sb[kv.first].data) continue;
+      unsigned n = sole_copies(kv.first);
+      if (n)
         problem(strf("superblock %u is erased while it holds the latest summary of superblock %u (%s, programmed "
-                     "by cycle %llu), which still holds data",
-                     b, kv.first, p.str().c_str(), (unsigned long long)kv.second.cycle));
+                     "by cycle %llu), which holds the only copy of %u latest units",
+                     b, kv.first, p.str().c_str(), (unsigned long long)kv.second.cycle, n));
     }
   }
 

@@ -225,7 +225,7 @@ its listed reason. One `.ci/run` of this tree on the 8-core machine took 2,108 s
 | timing at 575 MHz | no whole-design run has finished on this RTL (see the synthesis row above). Each unit alone (`make synth SYNTH_TOP=<unit>`, `doc/synthesis.rst`), before the flow's buffering, which only made each figure worse: `bft_cfg` +27.6 ps, `bft_wbuf` +102 ps and `bft_gc` +114 ps meet the clock. `bft_mapc` is at -66.8 ps on its four client ready outputs (valid input through the six-way arbiter to ready), with every register path met. `bft_alloc` is at -233.2 ps, from the `reg_geom_pages` input into the stream registers of `bft_alloc_ctx`, and -98 ps on a register path through it. `bft_jrnl` -320 ps (CKPT_BASE address adds of the REPLAY walk, input to output) and `bft_sbt` -200 ps (`take_ready` input to output) were not run again. These stand after two attempts |
 | WA target missed | greedy 1.5820, 1.113 times the model, and cost-benefit 1.6054, 1.129 times (target 1.10), after two attempts. Of the 0.160 of WA between greedy and the model, 0.079 is extra relocation (more superblocks held out of the data pool: GC runs between higher levels than the model, map/journal superblocks and victims waiting for their erase), 0.039 map/journal padding (nearly every journal unit programmed in a group of its own), 0.021 checkpoint, 0.012 summary and 0.005 host padding (`doc/verification.rst`, Write amplification). The figure is over the second fill, while the drive is still filling; a third fill has not been run |
 | REPLAY restores no grown bad block | the SBT snapshot keeps a bad-block count per superblock, not its bad map, and the journal walk ignores BAD_BLOCK records, so after a power cycle every grown bad block reads as good: the capacity limit and floor go back up and the block can be programmed again. `spare_write_protect` fails after its power cycle for this reason. The fix (the bad maps as more SBT snapshot units, loaded into `bft_sbt_bad` by REPLAY, and BAD_BLOCK records of the walk applied) is not built |
-| summaries are not written again (DR-24, DR-25) | the summary address is kept in the superblock table, the close record and the SBT snapshot, and REPLAY restores it, so closed superblocks keep their summaries across a power cycle. A superblock whose summary program failed and every superblock that REPLAY found open have no summary and are relocated with a scan of the map region, which at the default geometry reads 7.5 GB per victim, and summaries on a die being retired are not moved. SUMMARY_WRITES stays 0, and `dr25_open_cut_summary`, `dr24_summary_fail` and `dr24_retire_summaries` fail. A rewritten summary on the map/journal stream will also need the map/journal reclaim to keep that superblock while a data superblock points into it |
+| summaries are not written again (DR-24, DR-25) | the summary address is kept in the superblock table, the close record and the SBT snapshot, and REPLAY restores it, so closed superblocks keep their summaries across a power cycle. A superblock whose summary program failed and every superblock that REPLAY found open have no summary and are relocated with a scan of the map region, which at the default geometry reads 7.5 GB per victim, and summaries on a die being retired are not moved. SUMMARY_WRITES stays 0, and `dr25_open_cut_summary`, `dr25_double_cut`, `dr25_cut_in_replay`, `dr24_summary_fail`, `dr24_retire_summaries`, `summary_fail_cut`, `summary_reclaim` and `summary_set_record` fail. A rewritten summary on the map/journal stream will also need the map/journal reclaim to keep that superblock while a data superblock points into it |
 | USER_OVER is decided on a change only | USER_OVER is decided by the first limit pass after USER_CAPACITY, MJ_RECLAIM, the GC_TUNE levels or the geometry change, so a write of the same value decides nothing, and a USER_CAPACITY written before REPLAY restores the pool counts is judged against the higher limit of that moment |
 | two program failures on one stream in quick succession | the retry queue holds 32 units and the status walker reads a unit while 29 are free, so two failed groups of one stream close together can still stop the walker, and with it the erase status that would open the stream's next superblock. A complete fix gives erase statuses a path of their own |
 | layout | `make pnr` lays out `bft_ddr_arb` alone, which passes, and `make gate` and `make reset-x` pass on its routed netlist. The layout of `bft_csr` was stopped in global routing after 101 minutes (after clock tree synthesis: 27,996 cells, 3,819 um2, setup +176.1 ps and hold +0.006 ps at the slow corner on placement estimates). The other units and a reduced-size `bft_top` have not been laid out: about 30,000 cells route in an hour here |
