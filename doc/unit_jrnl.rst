@@ -39,6 +39,9 @@ The unit is split into these modules:
      - journal walk in stripe order and record application
    * - bft_jrnl_rpl_scan
      - valid-count rebuild over the map region
+   * - bft_jrnl_rpl_p2l
+     - P2L rebuild: choice of the rebuilt superblocks, area fills, GMI
+       writes into the areas and the list of rebuilt superblocks
    * - bft_jrnl_fill
      - UNMAPPED fill of a run of DDR pages, for the format and for
        ``bft_cfg``'s map page fills
@@ -62,7 +65,8 @@ The unit is split into these modules:
    * - bft_jrnl_ckpt_root
      - root candidates, root header and CRC, root program and erase on jop
    * - bft_jrnl_ddr_wr
-     - DDR write share of the journal, the checkpoint and the fill engine
+     - DDR write share of the journal, the checkpoint, the fill engine and
+       the P2L rebuild
    * - bft_jrnl
      - the modules above, the fill request mux, the jal, jop, map and DDR
        read muxes and the events
@@ -481,6 +485,9 @@ time:
    every position of it was judged.
 #. CLEAN_ALL, then INVAL_ALL: the map region holds the whole map and the cache
    is empty, so later fills of the region meet no stale segment.
+#. P2L set and area fills (see `P2L rebuild`_): one pass over the shadow and
+   summary tables chooses up to 16 superblocks, and the first
+   ``reg_geom_pages`` units of the P2L area of each are filled with all ones.
 #. Count rebuild, once every mark is in the bitmap: the dirty groups of every
    extent that holds a NAND entry (a directory unit, or a map set of the walk)
    are read in bursts of eight beats, and the entries that point into one
@@ -488,7 +495,11 @@ time:
    its 2,048 beats are skipped. The bitmap row of each extent is read without
    clearing it. A beat whose NAND entries all extend the run takes one cycle.
    The runs are summed per superblock into a 1,024-entry count table, which is
-   cleared while the snapshots load.
+   cleared while the snapshots load. Every beat also goes to the P2L rebuild,
+   which writes the GMI of each entry that points into a chosen superblock
+   into that superblock's area. The step ends once the last of those writes
+   has its response, and the list of rebuilt superblocks is then offered to
+   the sequencer on ``rbl``.
 #. Sweep: every superblock goes to ``bft_sbt`` on ``sld`` with a zero count,
    followed on ``rcnt`` by its rebuilt count when that is not zero. A CLOSED
    or VICTIM superblock keeps the address of its summary table entry
@@ -547,6 +558,105 @@ append and durable counts keep counting across a REPLAY.
 A CHECKPOINT before the first REPLAY after reset appends its CKPT_START and,
 once that is durable, reports ``{BAD_STATE, 28'd0}``, because the bitmap and
 the candidate states are unknown.
+
+P2L rebuild
+^^^^^^^^^^^
+
+A superblock that was open at the cut has no summary on NAND, so GC could
+only relocate it by a scan of the whole map. We rebuild its P2L during the
+count rebuild, which reads every map entry anyway, and the sequencer then
+writes it on the map/journal stream as the superblock's summary (see
+:doc:`formats`, SUMMARY_SET).
+
+The rebuild set is chosen in one pass over the shadow and summary tables,
+one superblock a cycle, after the walk. A superblock is taken when the walk
+leaves it OPEN, or CLOSED or VICTIM with an UNMAPPED summary entry, unless it
+belongs to the map/journal stream. The shadow table keeps a bit for that,
+set by an SB_OPEN record with stream 6 and kept through SB_CLOSE. A
+map/journal superblock that was opened before the root's journal start has no
+such record, so we also leave out the superblock that holds the root's start
+unit. One opened earlier still (the successor named before the round) can
+take a place in the set, but no map entry points into it, so it is never
+listed. The first 16 superblocks in superblock order are taken. Any further
+one keeps no summary and GC relocates it by a map scan.
+
+Superblock *i* of the set (0 to 15, in the order taken) uses P2L area *i*,
+the 16 MiB from DDR unit ``reg_p2l_base + i * 4096``. ``bft_alloc`` is idle
+during REPLAY and opens nothing before it completes, so every area is free.
+The area holds the same words as the P2L log of ``bft_alloc`` (see
+:doc:`unit_alloc`, P2L log): word ``page * 1024 + die * 16 + plane * 4 +
+unit`` holds ``{0, GMI}`` for a unit that the map points to, and every other
+word is all ones (the pad marker, which GC skips). Summary unit *k* is unit
+*k* of the area, one per page.
+
+Only the first ``reg_geom_pages`` units of each area in use are filled with
+all ones, one fill engine request per area, before the count rebuild starts.
+The words past them are never read. For example, with three superblocks in
+the set on the small geometry of 16 pages, 48 units (6,144 beats) are filled.
+
+During the count rebuild each beat of the map region goes, with the GMI of
+its first entry, into a two-beat queue of the P2L rebuild, and the count waits
+while that queue is full. A pipeline of four stages then handles it. The
+first compares the superblock of each of the eight entries with the 16
+members and drops entries that are UNMAPPED or special or lie past
+``reg_geom_pages``. The second computes the area beat ({area, page, die,
+plane bit 1}) and the word lane ({plane bit 0, unit}) of each entry that hit.
+The third takes the lowest remaining entry and every other remaining entry
+of the same area beat, one group a cycle, so a beat of sequential data
+whose units share one program group leaves in one cycle. The fourth merges
+consecutive groups of one area beat, then sends each beat as a single-beat
+write with the strobes of its words. A beat with no entry in the set leaves
+the pipeline in one cycle, and the queue to DDR holds four beats.
+
+Once the count rebuild is done and every P2L write has its response, the
+rebuild offers its list to the sequencer: every member that got at least
+one word, lowest area first. This is the same test as a rebuilt count that
+is not zero, because both count the map entries that point into the
+superblock. A member with no entry needs no summary. The list stays offered
+until REPLAY starts again.
+
+.. list-table:: rbl, inside bft_jrnl
+   :header-rows: 1
+
+   * - signal
+     - width
+     - meaning
+   * - rbl_valid, rbl_ready
+     - 1
+     - one entry per handshake, held until taken
+   * - rbl_sb
+     - 10
+     - rebuilt superblock
+   * - rbl_ref
+     - 32
+     - DDR unit address of unit 0 of its area, ``reg_p2l_base + i * 4096``
+   * - rbl_ecount
+     - 16
+     - its erase count from the shadow table (the count of its last
+       SB_ERASE)
+   * - rbl_last
+     - 1
+     - the entry is the last of the list
+   * - rbl_none
+     - 1
+     - high when no entry is offered outside the rebuild: the list is
+       empty or all taken, or no rebuild ran since reset (a format)
+
+The rebuild writes nothing to NAND, so a cut during it replays again from
+the same root.
+
+On the default geometry (2,304 pages, 64 dies of four planes) the fill of
+one area takes 294,912 beats, and of 16 areas 4.7 million beats, at about
+one beat a cycle. Filling the whole 4,096-unit areas
+would cost 8.4 million beats. A full superblock has about 2.36 million data
+units. Its scatter costs one write beat per group of sequential units (about
+295,000 beats when eight consecutive GMIs share an area beat, as for
+sequential host data), and up to one write beat per unit for random data,
+2.36 million. The count rebuild reads up to 240 million beats on that
+geometry, so even 16 full superblocks of random data (38 million writes,
+at most one a cycle) add about 16% to it, and a cut with its
+six or seven open superblocks partly written adds far less. These figures
+are computed, not run.
 
 Replay time
 ^^^^^^^^^^^
@@ -611,8 +721,8 @@ one beat a cycle, and the journal keeps its rate of 0.25 records a cycle
 (xfill_rate test). The map cache sees the journal's ready low for 216 cycles
 over that fill, one or two cycles at a time.
 
-The DDR write port has three owners: the journal, the checkpoint and the fill
-engine, picked in that order for each address. Each source sends its W beats
+The DDR write port has four owners: the journal, the checkpoint, the fill
+engine and the P2L rebuild, picked in that order for each address. Each source sends its W beats
 only after its address was taken, while ``bft_ddr_arb`` takes an address only
 together with its first beat and then runs that burst to its last beat. So we
 take addresses into a two-entry queue, which the port drains, and serve W
@@ -657,6 +767,11 @@ Ports
      - in
      - 28
      - checkpoint area base, byte address bits 39:12
+   * - reg_p2l_base
+     - in
+     - 28
+     - P2L region base, byte address bits 39:12, for the P2L rebuild of
+       REPLAY
    * - reg_ckpt_length
      - in
      - 24
@@ -862,6 +977,17 @@ Assertions
   ended with a root, and a cover point for a close dropped by a full
   reclaim queue.
 
+``dv/sva/bft_jrnl_rpl_p2l_check.sv`` is bound to ``bft_jrnl_restore`` and
+checks the P2L rebuild: valid/ready rules on ``rbl``, ``rbl_valid`` and
+``rbl_none`` never together and one of them two cycles after the rebuild
+ends, at most 16 members, beats pushed only with room and each with the GMI
+of its burst, P2L writes only during the count rebuild and its drain, each a
+single beat inside the first ``reg_geom_pages`` units of one of the 16
+areas, with whole strobed words that hold a GMI (bit 31 clear), and no
+response owed once the list is offered. Cover points: a beat whose entries
+go to two area beats, a merge of two groups, a rebuild with members and an
+area fill.
+
 Testbench
 ---------
 
@@ -1006,7 +1132,11 @@ Run it with ``make unit-jrnl``. It builds with ``--assert``,
        ``cld``, ``crep`` and ``rcnt`` must carry the snapshots, the walked
        records and the counts of that map, and ``sld`` the summary address
        of every CLOSED or VICTIM superblock that has one (165 of them in
-       s181, 147 in s182); then traffic, a round and recovery
+       s181, 147 in s182). The P2L areas must hold, for the first 16
+       superblocks of the rebuild set that the testbench derives from the
+       snapshot and the walked records, the GMI of the last map entry that
+       points to each position below ``reg_geom_pages`` and all ones
+       elsewhere; then traffic, a round and recovery
    * - xfill
      - sixteen fills (one page, a whole extent, extent 2,047, page 1,023 and
        random short runs) under record traffic, with a checkpoint round
@@ -1074,8 +1204,8 @@ connections and lone ``begin``, ``end`` and ``else``) stay well under the
      - 818
      - 224
    * - ``bft_jrnl.v``
-     - 948
-     - 84
+     - 1002
+     - 85
    * - ``bft_jrnl_rpl_snap.v``
-     - 678
-     - 291
+     - 718
+     - 310

@@ -544,7 +544,18 @@ the reset GC_TUNE holds a user capacity of 0x300000.
        erased (a GC copy whose flip was not durable holds a latest token
        too, but no count). SUMMARY_SCANS must stay 0, SUMMARY_WRITES must
        reach the number of those superblocks that were open at the cut, and
-       every LBA reads its token
+       every LBA reads its token. The P2L areas are checked as in
+       p2l_open_cut
+   * - p2l_open_cut
+     - the cut of dr25_open_cut_summary, and the 16 P2L areas as REPLAY
+       leaves them, copied from the DDR model when its completion arrives.
+       Once the recovery check has settled the reference model, every
+       superblock open at the cut must match one area of its own: the word
+       ``page * 1024 + die * 16 + plane * 4 + unit`` of each NAND unit that
+       holds the latest token of its LBA is that LBA's GMI (or, for a token
+       with two copies on NAND, either that or all ones) and every other word
+       of the first ``reg_geom_pages`` units is all ones. Then every LBA
+       reads its token and the audit is clean
    * - dr24_summary_fail
      - the small pool with room for one grown bad block, filled once, then
        random writes until the program of a data superblock's summary runs.

@@ -18,6 +18,7 @@ rtl/jrnl/bft_jrnl_rpl_load.v
 rtl/jrnl/bft_jrnl_rpl_walk.v
 rtl/jrnl/bft_jrnl_rpl_snap.v
 rtl/jrnl/bft_jrnl_rpl_scan.v
+rtl/jrnl/bft_jrnl_rpl_p2l.v
 rtl/jrnl/bft_jrnl_replay.v
 rtl/jrnl/bft_jrnl_restore.v
 rtl/jrnl/bft_jrnl_ckpt_dirty.v

@@ -1,9 +1,11 @@
 // Top-level tests of summary addresses, spare-low and write-protect
 #include <algorithm>
 #include <map>
+#include <memory>
 #include <set>
 
 #include "bft_regs.h"
+#include "p2l_check.h"
 #include "testlib.h"
 #include "workload.h"
 
@@ -310,14 +312,16 @@ uint64_t summary_writes(Env& e) { return counter(e, BFT_CNT_SUMMARY_WRITES, "SUM
 // Summary addresses
 // ---------------------------------------------------------------------------
 
-// Host and GC superblocks open at a power cut. REPLAY must write the rebuilt P2L of each as its
-// summary, so that GC then collects every data superblock from summaries alone (DR-25).
-void t_dr25_open_cut_summary(Env& e) {
+// A power cut while a host and a GC superblock hold data and have no summary, and the REPLAY after
+// it. The P2L area that REPLAY rebuilt for each of them is checked against the models. Returns the
+// data superblocks open at the cut.
+std::set<unsigned> open_cut_replay(Env& e, std::unique_ptr<Watch>& watch, Rng& rng) {
   small_pool(e);
   boot(e);
   for (unsigned s = 0; s < 2; s++) e.fw.cfg(kCfgStreamMap, 0, s, s);
-  Watch w(e);
-  Rng rng(e.opt.seed);
+  watch = std::make_unique<Watch>(e);
+  Watch& w = *watch;
+  auto areas = p2l_capture(e);
   e.host.qd = 64;
   write_until_gc(e, rng, 2);
 
@@ -363,6 +367,17 @@ void t_dr25_open_cut_summary(Env& e) {
       e.power_cut();
     }
   }
+  for (auto& m : p2l_check(e, *areas, at_cut)) expect(false, m);
+  return at_cut;
+}
+
+// Host and GC superblocks open at a power cut. REPLAY must write the rebuilt P2L of each as its
+// summary, so that GC then collects every data superblock from summaries alone (DR-25).
+void t_dr25_open_cut_summary(Env& e) {
+  std::unique_ptr<Watch> watch;
+  Rng rng(e.opt.seed);
+  std::set<unsigned> at_cut = open_cut_replay(e, watch, rng);
+  Watch& w = *watch;
   expect(summary_scans(e) == 0, "SUMMARY_SCANS is not 0 after REPLAY");
 
   // GC over every data superblock
@@ -384,6 +399,16 @@ void t_dr25_open_cut_summary(Env& e) {
   expect(writes >= counted_at_cut.size(),
          strf("SUMMARY_WRITES is %llu with %zu data superblocks open at the cut (%s) holding counted data",
               (unsigned long long)writes, counted_at_cut.size(), list(counted_at_cut).c_str()));
+  read_all(e);
+  e.audit("end");
+  end_deferred();
+}
+
+// The same cut, for the P2L areas that REPLAY rebuilds for its open superblocks
+void t_p2l_open_cut(Env& e) {
+  std::unique_ptr<Watch> watch;
+  Rng rng(e.opt.seed);
+  open_cut_replay(e, watch, rng);
   read_all(e);
   e.audit("end");
   end_deferred();
@@ -864,6 +889,8 @@ const std::vector<TestDef>& summary_tests() {
   static const std::vector<TestDef> tests = {
       {"dr25_open_cut_summary", "host and GC superblocks open at a cut: REPLAY writes their summaries, GC scans none",
        t_dr25_open_cut_summary},
+      {"p2l_open_cut", "host and GC superblocks open at a cut: each rebuilt P2L area against the models",
+       t_p2l_open_cut},
       {"dr24_summary_fail", "a summary program fails: written again, GC of its superblock scans nothing",
        t_dr24_summary_fail},
       {"dr24_retire_summaries", "DIE_RETIRE of the die that holds summaries, then the die unreadable across a cut",

@@ -21,6 +21,7 @@ module bft_jrnl (
     input wire [27:0] reg_l2p_base,
     input wire [27:0] reg_jrnl_base,
     input wire [27:0] reg_ckpt_base,
+    input wire [27:0] reg_p2l_base,
     input wire [23:0] reg_ckpt_length,
     input wire [30:0] reg_user_capacity,
     input wire [ 3:0] reg_mj_reclaim,
@@ -382,6 +383,25 @@ module bft_jrnl (
   wire                       fill_w_last;
   wire                       fill_b_valid;
 
+  // P2L rebuild of REPLAY
+  wire                       p2l_aw_valid;
+  wire                       p2l_aw_ready;
+  wire [`BFT_DDR_ADDR_W-1:0] p2l_aw_addr;
+  wire [ `BFT_DDR_LEN_W-1:0] p2l_aw_len;
+  wire                       p2l_w_valid;
+  wire                       p2l_w_ready;
+  wire [`BFT_DDR_DATA_W-1:0] p2l_w_data;
+  wire [`BFT_DDR_STRB_W-1:0] p2l_w_strb;
+  wire                       p2l_w_last;
+  wire                       p2l_b_valid;
+  wire                       rbl_valid;
+  wire                       rbl_ready;
+  wire [      `BFT_SB_W-1:0] rbl_sb;
+  wire [  `BFT_HANDLE_W-1:0] rbl_ref;
+  wire [  `BFT_ECOUNT_W-1:0] rbl_ecount;
+  wire                       rbl_last;
+  wire                       rbl_none;
+
   // -------------------------------------------------------------------------
   // Units
   // -------------------------------------------------------------------------
@@ -487,6 +507,7 @@ module bft_jrnl (
       .reg_geom_pages   (reg_geom_pages),
       .reg_l2p_base     (reg_l2p_base),
       .reg_ckpt_base    (reg_ckpt_base),
+      .reg_p2l_base     (reg_p2l_base),
       .covered_extents  (covered_extents),
       .rpl_req_valid    (rpl_req_valid),
       .rpl_req_ready    (rpl_req_ready),
@@ -571,8 +592,31 @@ module bft_jrnl (
       .rcnt_valid       (rcnt_valid),
       .rcnt_ready       (rcnt_ready),
       .rcnt_sb          (rcnt_sb),
-      .rcnt_add         (rcnt_add)
+      .rcnt_add         (rcnt_add),
+      .p2l_aw_valid     (p2l_aw_valid),
+      .p2l_aw_ready     (p2l_aw_ready),
+      .p2l_aw_addr      (p2l_aw_addr),
+      .p2l_aw_len       (p2l_aw_len),
+      .p2l_w_valid      (p2l_w_valid),
+      .p2l_w_ready      (p2l_w_ready),
+      .p2l_w_data       (p2l_w_data),
+      .p2l_w_strb       (p2l_w_strb),
+      .p2l_w_last       (p2l_w_last),
+      .p2l_b_valid      (p2l_b_valid),
+      .rbl_valid        (rbl_valid),
+      .rbl_ready        (rbl_ready),
+      .rbl_sb           (rbl_sb),
+      .rbl_ref          (rbl_ref),
+      .rbl_ecount       (rbl_ecount),
+      .rbl_last         (rbl_last),
+      .rbl_none         (rbl_none)
   );
+
+  // The summary writes of the rebuilt superblocks take the list; until they do, it stays offered.
+  assign rbl_ready = 1'b0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_rbl = &{1'b0, rbl_valid, rbl_sb, rbl_ref, rbl_ecount, rbl_last, rbl_none};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // the superblock that the map/journal stream opens next, as last recorded
   reg       next_map_valid_reg;
@@ -893,6 +937,16 @@ module bft_jrnl (
       .fill_w_strb   (fill_w_strb),
       .fill_w_last   (fill_w_last),
       .fill_b_valid  (fill_b_valid),
+      .p2l_aw_valid  (p2l_aw_valid),
+      .p2l_aw_ready  (p2l_aw_ready),
+      .p2l_aw_addr   (p2l_aw_addr),
+      .p2l_aw_len    (p2l_aw_len),
+      .p2l_w_valid   (p2l_w_valid),
+      .p2l_w_ready   (p2l_w_ready),
+      .p2l_w_data    (p2l_w_data),
+      .p2l_w_strb    (p2l_w_strb),
+      .p2l_w_last    (p2l_w_last),
+      .p2l_b_valid   (p2l_b_valid),
       .m_ddr_aw_valid(m_ddr_aw_valid),
       .m_ddr_aw_ready(m_ddr_aw_ready),
       .m_ddr_aw_addr (m_ddr_aw_addr),

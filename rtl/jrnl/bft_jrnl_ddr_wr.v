@@ -1,4 +1,5 @@
-// Journal DDR write share: the journal, the checkpoint and the fill engine in that priority. The
+// Journal DDR write share: the journal, the checkpoint, the fill engine and the P2L rebuild in that
+// priority. The
 // sources send W beats only after their address was taken, but bft_ddr_arb takes an address only
 // together with its first beat, so addresses are taken here into a two-entry queue and leave from
 // it. W beats and B responses follow address order, which two owner queues record.
@@ -45,6 +46,18 @@ module bft_jrnl_ddr_wr (
     input  wire                       fill_w_last,
     output wire                       fill_b_valid,
 
+    // P2L rebuild of REPLAY
+    input  wire                       p2l_aw_valid,
+    output wire                       p2l_aw_ready,
+    input  wire [`BFT_DDR_ADDR_W-1:0] p2l_aw_addr,
+    input  wire [ `BFT_DDR_LEN_W-1:0] p2l_aw_len,
+    input  wire                       p2l_w_valid,
+    output wire                       p2l_w_ready,
+    input  wire [`BFT_DDR_DATA_W-1:0] p2l_w_data,
+    input  wire [`BFT_DDR_STRB_W-1:0] p2l_w_strb,
+    input  wire                       p2l_w_last,
+    output wire                       p2l_b_valid,
+
     // DDR
     output wire                       m_ddr_aw_valid,
     input  wire                       m_ddr_aw_ready,
@@ -63,8 +76,10 @@ module bft_jrnl_ddr_wr (
   localparam [1:0] OWN_COL = 2'd0;
   localparam [1:0] OWN_CK = 2'd1;
   localparam [1:0] OWN_FILL = 2'd2;
+  localparam [1:0] OWN_P2L = 2'd3;
 
-  wire [1:0] aw_owner = col_aw_valid ? OWN_COL : ck_aw_valid ? OWN_CK : OWN_FILL;
+  wire [1:0] aw_owner = col_aw_valid ? OWN_COL : ck_aw_valid ? OWN_CK :
+                        fill_aw_valid ? OWN_FILL : OWN_P2L;
   wire       w_order_room;
   wire       b_order_room;
   wire       aw_room;
@@ -72,9 +87,10 @@ module bft_jrnl_ddr_wr (
   reg        owner_aw_valid;
   always @(*) begin
     case (aw_owner)
-      OWN_COL: owner_aw_valid = col_aw_valid;
-      OWN_CK:  owner_aw_valid = ck_aw_valid;
-      default: owner_aw_valid = fill_aw_valid;
+      OWN_COL:  owner_aw_valid = col_aw_valid;
+      OWN_CK:   owner_aw_valid = ck_aw_valid;
+      OWN_FILL: owner_aw_valid = fill_aw_valid;
+      default:  owner_aw_valid = p2l_aw_valid;
     endcase
   end
   wire       share_aw_valid = order_room && owner_aw_valid;
@@ -95,9 +111,13 @@ module bft_jrnl_ddr_wr (
         head_w_valid = ck_w_valid;
         head_w_last  = ck_w_last;
       end
-      default: begin
+      OWN_FILL: begin
         head_w_valid = fill_w_valid;
         head_w_last  = fill_w_last;
+      end
+      default: begin
+        head_w_valid = p2l_w_valid;
+        head_w_last  = p2l_w_last;
       end
     endcase
   end
@@ -153,9 +173,13 @@ module bft_jrnl_ddr_wr (
         share_aw_addr = ck_aw_addr;
         share_aw_len  = ck_aw_len;
       end
-      default: begin
+      OWN_FILL: begin
         share_aw_addr = fill_aw_addr;
         share_aw_len  = fill_aw_len;
+      end
+      default: begin
+        share_aw_addr = p2l_aw_addr;
+        share_aw_len  = p2l_aw_len;
       end
     endcase
   end
@@ -172,9 +196,13 @@ module bft_jrnl_ddr_wr (
         share_w_data = ck_w_data;
         share_w_strb = ck_w_strb;
       end
-      default: begin
+      OWN_FILL: begin
         share_w_data = fill_w_data;
         share_w_strb = fill_w_strb;
+      end
+      default: begin
+        share_w_data = p2l_w_data;
+        share_w_strb = p2l_w_strb;
       end
     endcase
   end
@@ -209,11 +237,14 @@ module bft_jrnl_ddr_wr (
   assign col_aw_ready  = aw_grant && (aw_owner == OWN_COL);
   assign ck_aw_ready   = aw_grant && (aw_owner == OWN_CK);
   assign fill_aw_ready = aw_grant && (aw_owner == OWN_FILL);
+  assign p2l_aw_ready  = aw_grant && (aw_owner == OWN_P2L);
   assign col_w_ready   = w_grant && (w_head_owner == OWN_COL);
   assign ck_w_ready    = w_grant && (w_head_owner == OWN_CK);
   assign fill_w_ready  = w_grant && (w_head_owner == OWN_FILL);
+  assign p2l_w_ready   = w_grant && (w_head_owner == OWN_P2L);
   assign col_b_valid   = m_ddr_b_valid && (b_head_owner == OWN_COL);
   assign ck_b_valid    = m_ddr_b_valid && (b_head_owner == OWN_CK);
   assign fill_b_valid  = m_ddr_b_valid && (b_head_owner == OWN_FILL);
+  assign p2l_b_valid   = m_ddr_b_valid && (b_head_owner == OWN_P2L);
 
 endmodule

@@ -1,5 +1,5 @@
 // Journal REPLAY path: the replay sequencer with its root search, checkpoint load, journal walk,
-// snapshot load and count scan. The phases run one at a time, each with its own NAND reads on jop
+// snapshot load, count scan and P2L rebuild. The phases run one at a time, each with its own NAND reads on jop
 // and DDR reads, so the two ports are steered by the phase that runs.
 `include "bft_defs.vh"
 
@@ -11,6 +11,7 @@ module bft_jrnl_restore (
     input  wire [               11:0] reg_geom_pages,
     input  wire [               27:0] reg_l2p_base,
     input  wire [               27:0] reg_ckpt_base,
+    input  wire [               27:0] reg_p2l_base,
     input  wire [               11:0] covered_extents,
 
     // config unit
@@ -111,7 +112,26 @@ module bft_jrnl_restore (
     output wire                       rcnt_valid,
     input  wire                       rcnt_ready,
     output wire [      `BFT_SB_W-1:0] rcnt_sb,
-    output wire [  `BFT_VCOUNT_W-1:0] rcnt_add
+    output wire [  `BFT_VCOUNT_W-1:0] rcnt_add,
+
+    // P2L rebuild: area writes and the rebuilt superblocks
+    output wire                       p2l_aw_valid,
+    input  wire                       p2l_aw_ready,
+    output wire [`BFT_DDR_ADDR_W-1:0] p2l_aw_addr,
+    output wire [ `BFT_DDR_LEN_W-1:0] p2l_aw_len,
+    output wire                       p2l_w_valid,
+    input  wire                       p2l_w_ready,
+    output wire [`BFT_DDR_DATA_W-1:0] p2l_w_data,
+    output wire [`BFT_DDR_STRB_W-1:0] p2l_w_strb,
+    output wire                       p2l_w_last,
+    input  wire                       p2l_b_valid,
+    output wire                       rbl_valid,
+    input  wire                       rbl_ready,
+    output wire [      `BFT_SB_W-1:0] rbl_sb,
+    output wire [  `BFT_HANDLE_W-1:0] rbl_ref,
+    output wire [  `BFT_ECOUNT_W-1:0] rbl_ecount,
+    output wire                       rbl_last,
+    output wire                       rbl_none
 );
 
   localparam [27:0] ROOT_STAGE_OFF = 28'd68;
@@ -214,6 +234,24 @@ module bft_jrnl_restore (
   wire                       load_fill_ready;
   wire [               27:0] load_fill_page;
   wire [               11:0] load_fill_count;
+  wire                       p2l_fill_valid;
+  wire                       p2l_fill_ready;
+  wire [               27:0] p2l_fill_page;
+  wire [               11:0] p2l_fill_count;
+  wire                       rebuild_start;
+  wire                       rebuild_done;
+  wire                       choose_start;
+  wire                       pick_valid;
+  wire [      `BFT_SB_W-1:0] pick_sb;
+  wire                       pick_last;
+  wire [                3:0] pick_state;
+  wire                       pick_mj;
+  wire [  `BFT_ECOUNT_W-1:0] pick_ecount;
+  wire                       pick_summed;
+  wire                       beat_valid;
+  wire                       beat_room;
+  wire [               27:0] beat_gmi;
+  wire [              255:0] beat_data;
 
   assign search_seq = search_root[91:64];
 
@@ -258,8 +296,8 @@ module bft_jrnl_restore (
       .snap_failed      (snap_failed),
       .sweep_start      (sweep_start),
       .sweep_done       (sweep_done),
-      .scan_start       (scan_start),
-      .scan_done        (scan_done),
+      .scan_start       (rebuild_start),
+      .scan_done        (rebuild_done),
       .read_error       (read_error_reg),
       .marks_settled    (marks_settled),
       .fmt_begin        (fmt_begin),
@@ -421,6 +459,14 @@ module bft_jrnl_restore (
                       extent_content_reg[cld_addr[10:0] - 11'd32]),
       .sweep_start(sweep_start),
       .sweep_done(sweep_done),
+      .choose_start(choose_start),
+      .pick_valid(pick_valid),
+      .pick_sb(pick_sb),
+      .pick_last(pick_last),
+      .pick_state(pick_state),
+      .pick_mj(pick_mj),
+      .pick_ecount(pick_ecount),
+      .pick_summed(pick_summed),
       .op_valid(snap_op_valid),
       .op_ready(snap_op_ready),
       .op_pua(snap_op_pua),
@@ -503,7 +549,57 @@ module bft_jrnl_restore (
       .rcnt_valid    (scan_cnt_valid),
       .rcnt_ready    (scan_cnt_ready),
       .rcnt_sb       (scan_cnt_sb),
-      .rcnt_add      (scan_cnt_add)
+      .rcnt_add      (scan_cnt_add),
+      .beat_valid    (beat_valid),
+      .beat_room     (beat_room),
+      .beat_gmi      (beat_gmi),
+      .beat_data     (beat_data)
+  );
+
+  bft_jrnl_rpl_p2l u_rpl_p2l (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .reg_geom_pages(reg_geom_pages),
+      .reg_p2l_base  (reg_p2l_base),
+      .root_sb       (search_root[119:110]),
+      .start         (rebuild_start),
+      .done          (rebuild_done),
+      .choose_start  (choose_start),
+      .pick_valid    (pick_valid),
+      .pick_sb       (pick_sb),
+      .pick_last     (pick_last),
+      .pick_state    (pick_state),
+      .pick_mj       (pick_mj),
+      .pick_ecount   (pick_ecount),
+      .pick_summed   (pick_summed),
+      .fill_valid    (p2l_fill_valid),
+      .fill_ready    (p2l_fill_ready),
+      .fill_page     (p2l_fill_page),
+      .fill_count    (p2l_fill_count),
+      .fill_done     (rpl_fill_done),
+      .scan_start    (scan_start),
+      .scan_done     (scan_done),
+      .beat_valid    (beat_valid),
+      .beat_room     (beat_room),
+      .beat_gmi      (beat_gmi),
+      .beat_data     (beat_data),
+      .m_ddr_aw_valid(p2l_aw_valid),
+      .m_ddr_aw_ready(p2l_aw_ready),
+      .m_ddr_aw_addr (p2l_aw_addr),
+      .m_ddr_aw_len  (p2l_aw_len),
+      .m_ddr_w_valid (p2l_w_valid),
+      .m_ddr_w_ready (p2l_w_ready),
+      .m_ddr_w_data  (p2l_w_data),
+      .m_ddr_w_strb  (p2l_w_strb),
+      .m_ddr_w_last  (p2l_w_last),
+      .m_ddr_b_valid (p2l_b_valid),
+      .rbl_valid     (rbl_valid),
+      .rbl_ready     (rbl_ready),
+      .rbl_sb        (rbl_sb),
+      .rbl_ref       (rbl_ref),
+      .rbl_ecount    (rbl_ecount),
+      .rbl_last      (rbl_last),
+      .rbl_none      (rbl_none)
   );
 
   // DDR read errors during REPLAY fail it
@@ -513,12 +609,15 @@ module bft_jrnl_restore (
     else if (m_ddr_r_valid && m_ddr_r_err) read_error_reg <= 1'b1;
   end
 
-  // fills: the format's or the load's
-  assign rpl_fill_valid  = fmt_fill_valid || load_fill_valid;
-  assign rpl_fill_page   = load_fill_valid ? load_fill_page : fmt_fill_page;
-  assign rpl_fill_count  = load_fill_valid ? load_fill_count : fmt_fill_count;
-  assign fmt_fill_ready  = rpl_fill_ready && !load_fill_valid;
+  // fills: the format's, the load's or the P2L areas'
+  assign rpl_fill_valid  = fmt_fill_valid || load_fill_valid || p2l_fill_valid;
+  assign rpl_fill_page   = load_fill_valid ? load_fill_page :
+                           p2l_fill_valid ? p2l_fill_page : fmt_fill_page;
+  assign rpl_fill_count  = load_fill_valid ? load_fill_count :
+                           p2l_fill_valid ? p2l_fill_count : fmt_fill_count;
+  assign fmt_fill_ready  = rpl_fill_ready && !load_fill_valid && !p2l_fill_valid;
   assign load_fill_ready = rpl_fill_ready;
+  assign p2l_fill_ready  = rpl_fill_ready && !load_fill_valid;
 
   // checkpoint marks of the load and the walk
   assign rpl_mark_busy  = loading || walking;

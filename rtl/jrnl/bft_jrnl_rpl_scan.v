@@ -10,7 +10,9 @@
 // groups of an extent whose dirty bit is clear: the load marks every group
 // with a checkpointed page and the walk every group it changed, so any other
 // group holds only UNMAPPED. Bursts are asked only while the beat buffer has
-// room for them, so the read channel never waits on the sums.
+// room for them, so the read channel never waits on the sums. Every beat
+// also leaves on the beat port with the GMI of its first entry, for the P2L
+// rebuild, and the count waits while that port has no room.
 `include "bft_defs.vh"
 
 module bft_jrnl_rpl_scan (
@@ -41,7 +43,13 @@ module bft_jrnl_rpl_scan (
     output wire                     rcnt_valid,
     input  wire                     rcnt_ready,
     output wire [    `BFT_SB_W-1:0] rcnt_sb,
-    output wire [`BFT_VCOUNT_W-1:0] rcnt_add
+    output wire [`BFT_VCOUNT_W-1:0] rcnt_add,
+
+    // beats to the P2L rebuild, GMI bits 30:3 of entry 0
+    output wire         beat_valid,
+    input  wire         beat_room,
+    output wire [ 27:0] beat_gmi,
+    output wire [255:0] beat_data
 );
 
   localparam [4:0] BURST = 5'd8;
@@ -128,9 +136,43 @@ module bft_jrnl_rpl_scan (
   wire       cur_same = same_run[index_reg];
 
   // one step: a whole beat, or one entry; a new superblock closes the run
-  wire       step = fifo_valid && !emit_reg;
+  wire       step = fifo_valid && !emit_reg && beat_room;
   wire       new_run = step && !whole_beat && cur_nand && !cur_same;
   assign fifo_pop = step && (whole_beat || (index_reg == 3'd7));
+
+  // GMI of each burst asked, bits 30:6, until its last beat is taken
+  reg  [ 2:0] beat_index_reg;
+  wire [24:0] base_gmi;
+  // a base is always in before its beats; the checker watches both
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire        base_valid;
+  wire        base_room;
+  wire [ 2:0] base_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bft_fifo #(
+      .WIDTH(25),
+      .DEPTH(4)
+  ) u_bases (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(ask),
+      .s_ready(base_room),
+      .s_data ({ext_reg[10:0], ext_asked_reg[16:3]}),
+      .m_valid(base_valid),
+      .m_ready(fifo_pop && (beat_index_reg == 3'd7)),
+      .m_data (base_gmi),
+      .count  (base_count)
+  );
+
+  assign beat_valid = fifo_pop;
+  assign beat_gmi   = {base_gmi, beat_index_reg};
+  assign beat_data  = fifo_data;
+
+  always @(posedge clk) begin
+    if (!rst_n || start) beat_index_reg <= 3'd0;
+    else if (fifo_pop) beat_index_reg <= beat_index_reg + 3'd1;
+  end
 
   assign rcnt_valid = emit_reg;
   assign rcnt_sb    = emit_sb_reg;

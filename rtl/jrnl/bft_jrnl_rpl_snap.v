@@ -11,7 +11,9 @@
 // superblock into bft_sbt on sld followed by its count on rcnt: open and
 // erasing superblocks close without a summary, and a free superblock
 // closes when the rebuilt map points into it (its open record was lost) and
-// is marked unclean otherwise.
+// is marked unclean otherwise. Before the count rebuild, a choice pass reads
+// every entry of both tables out on pick, so that the P2L rebuild can choose
+// its superblocks.
 `include "bft_defs.vh"
 `include "bft_sbt_defs.vh"
 
@@ -35,6 +37,16 @@ module bft_jrnl_rpl_snap (
     input  wire        mark_full,
     input  wire        sweep_start,
     output reg         sweep_done,
+
+    // choice pass: one superblock a cycle
+    input  wire                     choose_start,
+    output reg                      pick_valid,
+    output reg  [    `BFT_SB_W-1:0] pick_sb,
+    output reg                      pick_last,
+    output wire [   `BFT_SBS_W-1:0] pick_state,
+    output wire                     pick_mj,
+    output wire [`BFT_ECOUNT_W-1:0] pick_ecount,
+    output wire                     pick_summed,
 
     // count runs of the rebuild
     input  wire                     cnt_valid,
@@ -118,6 +130,7 @@ module bft_jrnl_rpl_snap (
   localparam [4:0] ST_SUM_AR = 5'd17;
   localparam [4:0] ST_SUM_R = 5'd18;
   localparam [4:0] ST_SUM_WRITE = 5'd19;
+  localparam [4:0] ST_CHOOSE = 5'd20;
 
   reg [4:0] state_reg;
   reg [2:0] unit_reg;
@@ -140,9 +153,9 @@ module bft_jrnl_rpl_snap (
 
 
   // -------------------------------------------------------------------------
-  // Shadow table: {unclean, state, erase count} per superblock
+  // Shadow table: {map/journal, unclean, state, erase count} per superblock
   // -------------------------------------------------------------------------
-  localparam SHADOW_W = 21;
+  localparam SHADOW_W = 22;
   reg                 ram_en;
   reg                 ram_we;
   reg  [         9:0] ram_addr;
@@ -169,9 +182,10 @@ module bft_jrnl_rpl_snap (
   always @(*) begin
     rec_entry = ram_rdata;
     case (rec_type)
-      `BFT_RT_SB_OPEN:  rec_entry = {1'b0, `BFT_SBS_OPEN, ram_rdata[15:0]};
-      `BFT_RT_SB_CLOSE: rec_entry = {1'b0, `BFT_SBS_CLOSED, ram_rdata[15:0]};
-      `BFT_RT_SB_ERASE: rec_entry = {1'b0, `BFT_SBS_FREE, sbrec_data[25:10]};
+      `BFT_RT_SB_OPEN:
+      rec_entry = {sbrec_data[12:10] == `BFT_OSB_MJ, 1'b0, `BFT_SBS_OPEN, ram_rdata[15:0]};
+      `BFT_RT_SB_CLOSE: rec_entry = {ram_rdata[21], 1'b0, `BFT_SBS_CLOSED, ram_rdata[15:0]};
+      `BFT_RT_SB_ERASE: rec_entry = {2'b00, `BFT_SBS_FREE, sbrec_data[25:10]};
       default:          rec_entry = ram_rdata;
     endcase
   end
@@ -389,6 +403,23 @@ module bft_jrnl_rpl_snap (
   assign sld_sum_ok  = shadow_summed && (sum_rdata != UNMAPPED);
   assign sld_sum_pua = sum_rdata;
 
+  assign pick_state  = shadow_state;
+  assign pick_mj     = ram_rdata[21];
+  assign pick_ecount = ram_rdata[15:0];
+  assign pick_summed = (sum_rdata != UNMAPPED);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pick_valid <= 1'b0;
+      pick_last  <= 1'b0;
+      pick_sb    <= 10'd0;
+    end else begin
+      pick_valid <= (state_reg == ST_CHOOSE);
+      pick_last  <= (state_reg == ST_CHOOSE) && (sb_reg == 10'd1023);
+      pick_sb    <= sb_reg;
+    end
+  end
+
   assign rcnt_valid = (state_reg == ST_SWEEP_COUNT);
   assign rcnt_sb = sb_reg;
   assign rcnt_add = count_reg;
@@ -397,13 +428,13 @@ module bft_jrnl_rpl_snap (
     ram_en    = 1'b0;
     ram_we    = 1'b0;
     ram_addr  = sb_reg;
-    ram_wdata = {sbt_word[24], sbt_word[23:20], sbt_word[47:32]};
+    ram_wdata = {1'b0, sbt_word[24], sbt_word[23:20], sbt_word[47:32]};
     case (state_reg)
       ST_SBT_WRITE: begin
         ram_en = 1'b1;
         ram_we = 1'b1;
-        ram_wdata = sbt_present_reg ? {sbt_word[24], sbt_word[23:20], sbt_word[47:32]} :
-                                      {1'b1, `BFT_SBS_FREE, 16'd0};
+        ram_wdata = sbt_present_reg ? {1'b0, sbt_word[24], sbt_word[23:20], sbt_word[47:32]} :
+                                      {2'b01, `BFT_SBS_FREE, 16'd0};
       end
       ST_WALK: begin
         ram_en    = sbrec_valid;
@@ -411,7 +442,7 @@ module bft_jrnl_rpl_snap (
         ram_addr  = rec_sb;
         ram_wdata = rec_entry;
       end
-      ST_SWEEP_READ: ram_en = 1'b1;
+      ST_SWEEP_READ, ST_CHOOSE: ram_en = 1'b1;
       default: ;
     endcase
   end
@@ -440,7 +471,7 @@ module bft_jrnl_rpl_snap (
         sum_addr  = rec_sb;
         sum_wdata = rec_sets_sum ? sbrec_data[41:10] : UNMAPPED;
       end
-      ST_SWEEP_READ: sum_en = 1'b1;
+      ST_SWEEP_READ, ST_CHOOSE: sum_en = 1'b1;
       default: ;
     endcase
   end
@@ -640,7 +671,16 @@ module bft_jrnl_rpl_snap (
           if (sweep_start) begin
             sb_reg    <= 10'd0;
             state_reg <= ST_SWEEP_READ;
+          end else if (choose_start) begin
+            sb_reg    <= 10'd0;
+            state_reg <= ST_CHOOSE;
           end
+        end
+
+        // both tables read out, then back to the walk state for the sweep
+        ST_CHOOSE: begin
+          sb_reg <= sb_reg + 10'd1;
+          if (sb_reg == 10'd1023) state_reg <= ST_WALK;
         end
 
         // each superblock: its load, then its count when it has one

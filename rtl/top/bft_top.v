@@ -1471,6 +1471,7 @@ module bft_top (
       .reg_l2p_base      (reg_l2p_base),
       .reg_jrnl_base     (reg_jrnl_base),
       .reg_ckpt_base     (reg_ckpt_base),
+      .reg_p2l_base      (reg_p2l_base),
       .reg_ckpt_length   (reg_ckpt_length),
       .reg_user_capacity (reg_user_capacity),
       .mres_valid        (mres_valid),

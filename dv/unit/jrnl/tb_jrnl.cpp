@@ -42,6 +42,7 @@ constexpr int kRtTrim = 1, kRtSbOpen = 2, kRtSbClose = 3, kRtSbErase = 4, kRtBad
 constexpr uint64_t kJrnlBase = 0x00123;  // 4 KiB pages
 constexpr uint64_t kL2pBase = 0x40000;    // 4 KiB pages
 constexpr uint64_t kCkptBase = 0x240000;  // 4 KiB pages, past the map of 2,048 extents
+constexpr uint64_t kP2lBase = 0x250000;   // 4 KiB pages, past the checkpoint area
 constexpr int kIds = 256;
 
 // Checkpoint area and root format, as written in the formats document
@@ -628,6 +629,7 @@ class Bench {
     dut_->reg_l2p_base = kL2pBase;
     dut_->reg_jrnl_base = kJrnlBase;
     dut_->reg_ckpt_base = kCkptBase;
+    dut_->reg_p2l_base = kP2lBase;
     dut_->reg_ckpt_length = 0;
     dut_->ssnap_done = 0;
     dut_->csnap_done = 0;
@@ -839,7 +841,8 @@ class Bench {
         uint32_t strb = dut_->m_ddr_w_strb;
         uint64_t page = addr >> 12;
         bool index_area = page >= kCkptBase + kIndexOff && page < kCkptBase + kDirOff;
-        if (strb != 0xffffffffu && !index_area) Fail("partial strobe outside the index");
+        bool p2l_area = page >= kP2lBase && page < kP2lBase + 16 * 4096;
+        if (strb != 0xffffffffu && !index_area && !p2l_area) Fail("partial strobe outside the index and the P2L areas");
         auto& d = mem_[addr >> 5];
         for (int i = 0; i < 8; ++i) {
           uint32_t w = dut_->m_ddr_w_data[i];
@@ -1887,6 +1890,7 @@ void TestReplayRebuild(const std::string& name, uint64_t seed, double p_fail, in
                     static_cast<unsigned long long>(walked));
       if (!b.failed()) b.CheckMapRegion(image, CoveredExtents(2u << 20));
       if (!b.failed()) b.CheckLoads(image);
+      if (!b.failed()) b.CheckP2l(image);
     }
     b.allow_replay_map = false;
     b.generate = true;
@@ -1901,7 +1905,8 @@ void TestReplayRebuild(const std::string& name, uint64_t seed, double p_fail, in
   info = "root_seq=" + std::to_string(root_seq) + " units_walked=" + std::to_string(walked) +
          " replay_cycles=" + std::to_string(replay_cycles) + " unit_reads=" +
          std::to_string(b.unit_reads()) + " rcnt=" + std::to_string(b.rcnt_msgs()) +
-         " summaries=" + std::to_string(b.summary_loads());
+         " summaries=" + std::to_string(b.summary_loads()) + " p2l_sbs=" + std::to_string(b.p2l_sbs_) +
+         " p2l_words=" + std::to_string(b.p2l_words_);
   FinishRecover(name, b, info);
 }
 
@@ -2050,6 +2055,7 @@ bool CutAndRebuild(Bench& b, uint32_t capacity) {
       b.Fail("REPLAY after a cut: info " + std::to_string(b.rpl_info()) + ", root " + std::to_string(root_seq));
     if (!b.failed()) b.CheckMapRegion(image, CoveredExtents(capacity));
     if (!b.failed()) b.CheckLoads(image);
+    if (!b.failed()) b.CheckP2l(image);
     b.RestartMapModel(image);
   }
   b.allow_replay_map = false;
