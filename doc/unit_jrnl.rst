@@ -647,28 +647,29 @@ the same root.
 
 On the default geometry (2,304 pages, 64 dies of four planes) the fill of
 one area takes 294,912 beats, and of 16 areas 4.7 million beats, at about
-one beat a cycle. Filling the whole 4,096-unit areas
-would cost 8.4 million beats. A full superblock has about 2.36 million data
-units. Its scatter costs one write beat per group of sequential units (about
-295,000 beats when eight consecutive GMIs share an area beat, as for
-sequential host data), and up to one write beat per unit for random data,
-2.36 million. The count rebuild reads up to 240 million beats on that
-geometry, so even 16 full superblocks of random data (38 million writes,
-at most one a cycle) add about 16% to it, and a cut with its
-six or seven open superblocks partly written adds far less. These figures
-are computed, not run.
+one beat a cycle. Filling the whole 4,096-unit areas would cost 8.4 million
+beats. A full superblock has about 2.36 million data units. Its scatter costs
+one write beat per group of sequential units (about 295,000 beats when eight
+consecutive GMIs share an area beat, as for sequential host data), and up to
+one write beat per unit for random data, 2.36 million. The count rebuild
+reads up to 240 million beats on that geometry, so even 16 full superblocks
+of random data (38 million writes, at most one a cycle) add about 16% to it,
+and a cut with its six or seven open superblocks partly written adds far
+less. These figures are computed, not run.
 
 Replay time
 ^^^^^^^^^^^
 
-On the small geometry the unit testbench measured 3.46 million cycles for a
+On the small geometry the unit testbench measured 3.50 million cycles for a
 REPLAY with 34 covered extents (a capacity of two extents), 784 map pages,
 43 journal units and two extents with entries (``make unit-jrnl``, test
 replay_rebuild_cut_s181, NAND reads of 40 to 440 cycles). The testbench's
 config snapshot has random namespaces that use most of the 34 extents, so
 most of that time is the UNMAPPED fill of their map pages at about one beat
 a cycle (131,072 beats an extent). The count rebuild reads only the dirty
-groups of the two extents with entries, 2,048 beats a group.
+groups of the two extents with entries, 2,048 beats a group. The random
+superblock records of the testbench fill the P2L rebuild set, so the fill of
+its 16 areas adds 32,768 beats.
 
 On the default geometry with a full capacity (about 1,800 extents in use), we
 estimate the load at 240 million cycles if no page was ever checkpointed (fill
