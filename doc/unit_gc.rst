@@ -111,7 +111,12 @@ A victim goes through these steps:
    * - scan
      - every word has been examined, or ``vzero`` came
    * - drain
-     - ``vzero`` came, no lookup is in flight and every relocation resolved
+     - no lookup is in flight and every relocation resolved, and then
+       ``vzero`` came (to the fence), the victim is a drain victim (to its
+       release) or the count has not been settled yet (to the settle)
+   * - settle
+     - the decrements of the relocations have reached ``bft_sbt``, see
+       Summary safety net
    * - fence and journal
      - ``rfence_done``, then ``jrnl_durable_count`` reaches the append count
        taken at the fence request
@@ -121,6 +126,73 @@ A victim goes through these steps:
 A victim whose count is zero at selection goes straight to the drain step. A
 ``vzero`` during the scan stops it early, since a victim with no valid units
 has nothing left to find.
+
+Summary safety net
+------------------
+
+A summary that was lost, is stale or was overwritten can list fewer units
+than the victim holds. The lookups then find nothing more, the relocations
+resolve and the count stays above zero, so without a check the victim would
+wait in its drain step for ever. We settle the count instead. Once no lookup
+is in flight and every relocation has resolved, the context moves to the
+settle step and does three things:
+
+#. It takes a mark, the running count of entries that ``bft_wbuf`` has
+   queued for its count port (``wcnt_pairs_in``). A flip result enters that
+   queue two cycles after it leaves the map cache, the same cycle in which
+   ``bft_gc`` counts the relocation as resolved, and the mark is taken at
+   least two cycles later, so it covers the decrement of every relocation of
+   the victim.
+#. It waits until ``bft_wbuf`` has sent every entry up to the mark
+   (``wcnt_pairs_out``), and until no LOST decrement waits on ``gcnt``. Both
+   counts are 16 bits and are compared by their difference.
+#. It waits eight more cycles. A decrement that ``bft_sbt`` has taken is in
+   the table three cycles later and raises ``vzero`` two cycles after that.
+
+A ``vzero`` during the settle sends the victim to the fence as usual. If the
+count is still above zero at the end, the summary missed some units, unless
+the host still holds some of them. A unit that the host overwrote keeps its
+count until the write-buffer slot that replaced it flips, and that can be
+long after our last relocation. So each context keeps a flag that is set when
+a lookup returns a slot (BUFRES) or a relocation or LOST CAS fails:
+
+.. list-table::
+   :header-rows: 1
+
+   * - victim
+     - flag
+     - next
+   * - summary pass
+     - clear
+     - map scan, which pulses ``BFT_GEV_SUM_SCAN`` like an uncorrectable
+       summary
+   * - summary pass
+     - set
+     - a second pass over the summary in its staging half, with the flag
+       cleared, then the settle again
+   * - map scan
+     - clear
+     - a count that no map entry explains. ``a_map_scan_empty`` fails in
+       simulation, and the victim waits in the drain step for ``vzero`` as
+       before
+   * - map scan
+     - set
+     - waits in the drain step for ``vzero``
+
+A second pass reads no NAND and relocates nothing, because an entry that has
+left the victim never comes back, so it earns no host credits. It only looks
+for slots that have flipped since. Once the host's slots with units of the
+victim have flipped, the count reaches zero and ``vzero`` ends the pass. A
+pass can also see slots that hold units of other superblocks, so under steady
+host writes a summary that missed units may need several passes before one
+sees no slot. If the pool falls to the reserve, pacing stops the host, its
+partial groups are padded, and the next pass finds no slot.
+
+A drain victim goes to its release as before, whatever its count. A trim
+decrement leaves ``bft_trim`` a few cycles after the unmap, and a trim that
+lands between the last lookup and the settle can send a summary victim to a
+map scan it did not need. The map scan then finds nothing and the victim
+waits for ``vzero``.
 
 Summary walk
 ------------
@@ -145,8 +217,9 @@ and summary unit 2 is die 0, plane 0, page 16, unit 0.
 
 A victim without a summary address (``vic_rsp_sum_ok`` low) goes to the map
 scan at once. An uncorrectable summary read turns the victim into a map-scan
-victim once every summary read is back. Every victim that starts a map scan
-pulses ``BFT_GEV_SUM_SCAN``, which the SUMMARY_SCANS counter counts.
+victim once every summary read is back, and so does a summary that misses
+units (see Summary safety net). Every victim that starts a map scan pulses
+``BFT_GEV_SUM_SCAN``, which the SUMMARY_SCANS counter counts.
 
 The summary is what keeps GC cheap after a power cut. At the default geometry
 (64 dies, 4 planes, 1,024 blocks, 2,304 pages) a superblock holds 2,359,296
@@ -351,6 +424,9 @@ Interfaces
    * - ``rfence``
      - pulse, pulse
      - host read fence
+   * - ``wcnt_pairs_in``, ``wcnt_pairs_out``
+     - 16-bit counts
+     - entries queued for, and sent on, the count port of ``bft_wbuf``
    * - ``pace_allow``, ``pace_spend``, ``pace_stop``
      - level, pulse, level
      - host pacing
@@ -370,7 +446,7 @@ Checks
 
 ``dv/sva/bft_gc_check.sv`` asserts the erase gate (empty, no lookup or
 relocation in flight, journal durable), distinct victims, counts that never
-go below zero, the bad-map request holding until its done pulse, the live
+go below zero, a map-scanned victim that settles empty (``a_map_scan_empty``), the bad-map request holding until its done pulse, the live
 queue bound, the beat buffer room, and the handshakes of every output. It
 also checks that no flip result reads the slot table entry that its delayed
 write is still holding.
@@ -495,7 +571,7 @@ its superblock from the GC reserve.
 
 A DDR read error on the scan is not reported. The words of that beat are
 looked up as they came, a wrong word fails the lookup compare, and a missed
-live unit leaves the victim in its drain step. A victim whose summary was
+live unit is found by the map scan of the safety net. A victim whose summary was
 placed before a later program failure marked another block of it bad is
 walked with the final bad map.
 

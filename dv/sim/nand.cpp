@@ -126,6 +126,7 @@ void ChannelCtrl::status(const NandOp& op) {
 void ChannelCtrl::do_read(NandOp& op) {
   const Geometry& g = nand_.geometry();
   Data d = nand_.unit(op.pua);
+  if (faults_.read_hook) faults_.read_hook(op, d);
   bool bad_addr = op.pua.die >= g.dies || op.pua.plane >= g.planes || op.pua.block >= g.blocks ||
                   op.pua.page >= g.pages;
   if (bad_addr) g_check.fail(strf("nand ch%u", channel_), "READ outside the geometry at " + op.pua.str());

@@ -121,6 +121,8 @@ struct FaultPlan {
   std::function<bool(const NandOp&, unsigned& plane)> erase_hook;
   // Extra cycles an operation takes, to hold one program or read in flight
   std::function<uint64_t(const NandOp&)> delay_hook;
+  // Testbench fault: may replace what a READ returns, while the stored unit stays as programmed
+  std::function<void(const NandOp&, Data&)> read_hook;
 };
 
 class ChannelCtrl {

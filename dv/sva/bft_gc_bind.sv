@@ -31,7 +31,8 @@ bind bft_gc bft_gc_check u_gc_check (
     .sum_out0     (sum_out_reg[0]),
     .sum_out1     (sum_out_reg[1]),
     .sum_up       (sum_out_up),
-    .sum_down     (sum_out_down)
+    .sum_down     (sum_out_down),
+    .net_fault    (net_fault)
 );
 
 bind bft_gc_reloc bft_gc_reloc_check #(

@@ -30,7 +30,8 @@ module bft_gc_check (
     input wire [6:0] sum_out0,
     input wire [6:0] sum_out1,
     input wire [1:0] sum_up,
-    input wire [1:0] sum_down
+    input wire [1:0] sum_down,
+    input wire [1:0] net_fault
 );
 
   a_reset_ready :
@@ -97,6 +98,11 @@ module bft_gc_check (
   a_sum_floor1 :
   assert property (@(posedge clk) disable iff (!rst_n)
       (sum_out1 == 7'd0) && !sum_up[1] |-> !sum_down[1]);
+
+  // A victim whose map scan is over, with every decrement of its relocations in the table and no
+  // unit held by the host, is empty. A count left then belongs to no map entry.
+  a_map_scan_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) net_fault == 2'b00);
 
 endmodule
 

@@ -139,6 +139,9 @@ module bft_gc (
     input  wire                       rfence_done,
     input  wire [               31:0] jrnl_append_count,
     input  wire [               31:0] jrnl_durable_count,
+    // running counts of the write buffer's count queue, for the settle of a victim's count
+    input  wire [               15:0] wcnt_pairs_in,
+    input  wire [               15:0] wcnt_pairs_out,
     // pacing
     output wire                       pace_allow,
     input  wire                       pace_spend,
@@ -167,8 +170,13 @@ module bft_gc (
   localparam V_ERASE = 4'd12;
   localparam V_BADRD = 4'd13;
   localparam V_RELEASE = 4'd14;
+  localparam V_SETTLE = 4'd15;
 
   localparam SUM_INFLIGHT = 32;
+  // settle steps: take the mark, wait for the count queues, then cover the table pipeline
+  localparam [3:0] SETTLE_MARK = 4'd0;
+  localparam [3:0] SETTLE_QUEUE = 4'd1;
+  localparam [3:0] SETTLE_END = 4'd10;
   localparam BACKOFF = 10'd1023;
   localparam [27:0] STAGE_OFFSET = 28'h001_0000;
   localparam [27:0] STAGE_HALF = 28'h000_1000;
@@ -187,6 +195,12 @@ module bft_gc (
   reg  [           6:0] lk_cnt_reg                     [0:1];
   reg  [           9:0] rl_cnt_reg                     [0:1];
   reg  [          31:0] taken_reg                      [0:1];
+  reg  [           3:0] settle_step_reg                [0:1];
+  reg  [          15:0] settle_mark_reg                [0:1];
+  // a lookup saw a write-buffer slot, or a relocation lost its entry to the host
+  reg  [           1:0] held_reg;
+  reg  [           1:0] rescan_reg;
+  reg  [           1:0] settled_reg;
 
   // a victim is empty once vzero came for it, or its count was zero at selection
   wire [           1:0] zero_now;
@@ -495,6 +509,8 @@ module bft_gc (
   wire                     done_valid;
   wire                     done_victim;
   wire                     done_placed;
+  wire                     done_ok;
+  wire                     lk_buffered;
   wire                     placed_valid;
   wire                     placed_victim;
   wire                     ev_cas_fail;
@@ -525,6 +541,7 @@ module bft_gc (
       .lk_done_victim  (lk_done_victim),
       .live_valid      (live_valid),
       .live_victim     (live_victim),
+      .buffered_valid  (lk_buffered),
       .rd_valid        (rel_rd_valid),
       .rd_ready        (rel_rd_ready),
       .rd_pua          (rel_rd_pua),
@@ -555,6 +572,7 @@ module bft_gc (
       .done_valid      (done_valid),
       .done_victim     (done_victim),
       .done_placed     (done_placed),
+      .done_ok         (done_ok),
       .placed_valid    (placed_valid),
       .placed_victim   (placed_victim),
       .ev_cas_fail     (ev_cas_fail),
@@ -659,6 +677,14 @@ module bft_gc (
   wire [1:0] rl_down;
   wire [1:0] held_up;
   wire [1:0] held_down;
+  wire [1:0] host_held;
+  wire [1:0] settle_queued;
+  wire [1:0] settle_end;
+  wire [1:0] settle_map;
+  // a map-scanned victim still holds units that no lookup found, read by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] net_fault;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   genvar g;
   generate
@@ -673,6 +699,15 @@ module bft_gc (
       assign rl_down[g]      = done_valid && (done_victim == g);
       assign held_up[g]      = placed_valid && (placed_victim == g);
       assign held_down[g]    = done_valid && done_placed && (done_victim == g);
+      assign host_held[g]    = (lk_buffered && (lk_done_victim == g)) ||
+          (done_valid && !done_ok && (done_victim == g));
+      // Every decrement queued before the mark has left the write buffer, and no LOST decrement
+      // waits in our own queue. The table then needs at most six cycles to show vzero.
+      assign settle_queued[g] = !pairs_behind(wcnt_pairs_out, settle_mark_reg[g]) && !gcnt_valid;
+      assign settle_end[g]    = (state_reg[g] == V_SETTLE) && (settle_step_reg[g] == SETTLE_END) &&
+          !zero_vec[g];
+      assign settle_map[g]    = settle_end[g] && !map_scan_reg[g] && !held_reg[g];
+      assign net_fault[g]     = settle_end[g] && map_scan_reg[g] && !held_reg[g];
     end
   endgenerate
 
@@ -680,13 +715,17 @@ module bft_gc (
   always @(posedge clk) begin
     if (!rst_n) begin
       for (v = 0; v < 2; v = v + 1) begin
-        state_reg[v]   <= V_IDLE;
-        sum_out_reg[v] <= 7'd0;
+        state_reg[v]       <= V_IDLE;
+        settle_step_reg[v] <= SETTLE_MARK;
+        sum_out_reg[v]     <= 7'd0;
         lk_cnt_reg[v]  <= 7'd0;
         rl_cnt_reg[v]  <= 10'd0;
       end
       zero_reg    <= 2'b00;
       sum_bad_reg <= 2'b00;
+      held_reg    <= 2'b00;
+      rescan_reg  <= 2'b00;
+      settled_reg <= 2'b00;
     end else begin
       for (v = 0; v < 2; v = v + 1) begin
         sum_out_reg[v] <= sum_out_reg[v] + {6'd0, sum_out_up[v]} - {6'd0, sum_out_down[v]};
@@ -694,6 +733,7 @@ module bft_gc (
         rl_cnt_reg[v]  <= rl_cnt_reg[v] + {9'd0, rl_up[v]} - {9'd0, rl_down[v]};
         if (sum_out_down[v] && (gst_status != `BFT_NSTS_OK)) sum_bad_reg[v] <= 1'b1;
         if (zero_now[v]) zero_reg[v] <= 1'b1;
+        if (host_held[v]) held_reg[v] <= 1'b1;
 
         case (state_reg[v])
           V_IDLE: begin
@@ -701,6 +741,9 @@ module bft_gc (
               zero_reg[v]    <= (vic_rsp_count == {`BFT_VCOUNT_W{1'b0}}) ||
                   (vzero_valid && (vzero_sb == vic_rsp_sb));
               sum_bad_reg[v] <= 1'b0;
+              held_reg[v]    <= 1'b0;
+              rescan_reg[v]  <= 1'b0;
+              settled_reg[v] <= 1'b0;
               if (vic_rsp_count == {`BFT_VCOUNT_W{1'b0}}) state_reg[v] <= V_DRAIN;
               else if (vic_rsp_sum_ok) state_reg[v] <= V_WALKQ;
               else state_reg[v] <= V_SCANQ;
@@ -730,6 +773,29 @@ module bft_gc (
             end else if (ctx_drain_reg[v] && (lk_cnt_reg[v] == 7'd0) &&
                          (rl_cnt_reg[v] == 10'd0)) begin
               state_reg[v] <= V_RELEASE;
+            end else if (!settled_reg[v] && (lk_cnt_reg[v] == 7'd0) &&
+                         (rl_cnt_reg[v] == 10'd0)) begin
+              state_reg[v]       <= V_SETTLE;
+              settle_step_reg[v] <= SETTLE_MARK;
+            end
+          end
+          // The summary pass is over and the count is not zero yet. Once every decrement that
+          // the relocations queued has reached the table, a count still above zero means the
+          // summary missed units, unless the host holds some of them in write-buffer slots.
+          V_SETTLE: begin
+            if (zero_vec[v]) begin
+              state_reg[v] <= V_FENCEQ;
+            end else if (settle_step_reg[v] == SETTLE_END) begin
+              if (map_scan_reg[v]) begin
+                settled_reg[v] <= 1'b1;
+                state_reg[v]   <= V_DRAIN;
+              end else begin
+                held_reg[v]   <= 1'b0;
+                rescan_reg[v] <= held_reg[v];
+                state_reg[v]  <= V_SCANQ;
+              end
+            end else if ((settle_step_reg[v] != SETTLE_QUEUE) || settle_queued[v]) begin
+              settle_step_reg[v] <= settle_step_reg[v] + 4'd1;
             end
           end
           V_RELEASE: if (vrel_fire && (release_pick == v[0])) state_reg[v] <= V_IDLE;
@@ -752,10 +818,28 @@ module bft_gc (
         map_scan_reg[v] <= !vic_rsp_sum_ok;
       end else if ((state_reg[v] == V_SUMWAIT) && (sum_out_reg[v] == 7'd0) && sum_bad_reg[v]) begin
         map_scan_reg[v] <= 1'b1;
+      end else if (settle_map[v]) begin
+        map_scan_reg[v] <= 1'b1;
       end
       if (fence_grant[v]) taken_reg[v] <= jrnl_append_count;
+      if ((state_reg[v] == V_SETTLE) && (settle_step_reg[v] == SETTLE_MARK)) begin
+        settle_mark_reg[v] <= wcnt_pairs_in;
+      end
     end
   end
+
+  // the write buffer has not yet sent every count entry up to the mark
+  function pairs_behind;
+    input [15:0] sent_count;
+    input [15:0] mark_count;
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [15:0] diff;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      diff = sent_count - mark_count;
+      pairs_behind = diff[15];
+    end
+  endfunction
 
   // the durable count is behind the taken count while their difference is negative
   function count_behind;
@@ -778,10 +862,11 @@ module bft_gc (
   // A victim earns host credits only until its scan ends and its lookups are back. One that
   // waits for the flips of its last relocations earns nothing, so it must not hold the host.
   wire [1:0] earning;
-  assign earning[0] = (lk_cnt_reg[0] != 7'd0) || (state_reg[0] == V_BADRD) ||
-      ((state_reg[0] != V_IDLE) && (state_reg[0] < V_DRAIN));
-  assign earning[1] = (lk_cnt_reg[1] != 7'd0) || (state_reg[1] == V_BADRD) ||
-      ((state_reg[1] != V_IDLE) && (state_reg[1] < V_DRAIN));
+  // A second pass over a summary only looks for slots that have flipped since, so it earns nothing.
+  assign earning[0] = !rescan_reg[0] && ((lk_cnt_reg[0] != 7'd0) || (state_reg[0] == V_BADRD) ||
+      ((state_reg[0] != V_IDLE) && (state_reg[0] < V_DRAIN)));
+  assign earning[1] = !rescan_reg[1] && ((lk_cnt_reg[1] != 7'd0) || (state_reg[1] == V_BADRD) ||
+      ((state_reg[1] != V_IDLE) && (state_reg[1] < V_DRAIN)));
 
   // Only once no victim relocates any more, and after a while, so that a group the next victim
   // would fill is not padded between two victims

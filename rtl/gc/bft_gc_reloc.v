@@ -30,6 +30,8 @@ module bft_gc_reloc (
     output reg                      lk_done_victim,
     output reg                      live_valid,
     output reg                      live_victim,
+    // the map holds a write-buffer slot, which may still owe the victim a decrement
+    output reg                      buffered_valid,
     // relocation reads
     output wire                     rd_valid,
     input  wire                     rd_ready,
@@ -67,6 +69,7 @@ module bft_gc_reloc (
     output reg                      done_valid,
     output reg                      done_victim,
     output reg                      done_placed,
+    output reg                      done_ok,
     output wire                     placed_valid,
     output wire                     placed_victim,
     output reg                      ev_cas_fail,
@@ -111,11 +114,13 @@ module bft_gc_reloc (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      lk_done_valid <= 1'b0;
-      live_valid    <= 1'b0;
+      lk_done_valid  <= 1'b0;
+      live_valid     <= 1'b0;
+      buffered_valid <= 1'b0;
     end else begin
-      lk_done_valid <= r1_valid_reg;
-      live_valid    <= r1_live;
+      lk_done_valid  <= r1_valid_reg;
+      live_valid     <= r1_live;
+      buffered_valid <= r1_valid_reg && `BFT_IS_BUFRES(r1_old_reg);
     end
     lk_done_victim <= r1_victim_reg;
     live_victim    <= r1_victim_reg;
@@ -436,6 +441,7 @@ module bft_gc_reloc (
     end
     done_victim <= c_victim;
     done_placed <= c_slot_reg;
+    done_ok     <= c_ok_reg;
   end
 
   // LOST entries take one count from the victim

@@ -268,6 +268,8 @@ module bft_top (
   wire [       `BFT_SB_W-1:0] wcnt_sb;
   wire [      `BFT_WCO_W-1:0] wcnt_op;
   wire [                15:0] wcnt_flips;
+  wire [                15:0] wcnt_pairs_in;
+  wire [                15:0] wcnt_pairs_out;
   wire [ `BFT_WBUF_EVT_W-1:0] wbuf_events;
 
   // -------------------------------------------------------------------------
@@ -1102,6 +1104,8 @@ module bft_top (
       .wcnt_sb        (wcnt_sb),
       .wcnt_op        (wcnt_op),
       .wcnt_flips     (wcnt_flips),
+      .wcnt_pairs_in  (wcnt_pairs_in),
+      .wcnt_pairs_out (wcnt_pairs_out),
       .tdrop_valid    (tdrop_valid),
       .tdrop_ready    (tdrop_ready),
       .tdrop_slot     (tdrop_slot),
@@ -1765,6 +1769,8 @@ module bft_top (
       .rfence_done       (rfence_done),
       .jrnl_append_count (jrnl_append_count),
       .jrnl_durable_count(jrnl_durable_count),
+      .wcnt_pairs_in     (wcnt_pairs_in),
+      .wcnt_pairs_out    (wcnt_pairs_out),
       .pace_allow        (pace_allow),
       .pace_spend        (pace_spend),
       .pace_stop         (pace_stop),

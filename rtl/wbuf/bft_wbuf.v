@@ -78,6 +78,8 @@ module bft_wbuf (
     output wire [      `BFT_SB_W-1:0] wcnt_sb,
     output wire [     `BFT_WCO_W-1:0] wcnt_op,
     output wire [               15:0] wcnt_flips,
+    output wire [               15:0] wcnt_pairs_in,
+    output wire [               15:0] wcnt_pairs_out,
     input  wire                       tdrop_valid,
     output wire                       tdrop_ready,
     input  wire [    `BFT_SLOT_W-1:0] tdrop_slot,
@@ -738,7 +740,9 @@ module bft_wbuf (
       .wcnt_ready   (wcnt_ready),
       .wcnt_sb      (wcnt_sb),
       .wcnt_op      (wcnt_op),
-      .flips_counted(wcnt_flips)
+      .flips_counted(wcnt_flips),
+      .pairs_queued (wcnt_pairs_in),
+      .pairs_sent   (wcnt_pairs_out)
   );
 
   // -------------------------------------------------------------------------

@@ -19,7 +19,9 @@ module bft_wbuf_cnt (
     input  wire                  wcnt_ready,
     output wire [ `BFT_SB_W-1:0] wcnt_sb,
     output wire [`BFT_WCO_W-1:0] wcnt_op,
-    output reg  [          15:0] flips_counted
+    output reg  [          15:0] flips_counted,
+    output reg  [          15:0] pairs_queued,
+    output reg  [          15:0] pairs_sent
 );
 
   localparam FLIP_DEPTH = 4;
@@ -98,6 +100,17 @@ module bft_wbuf_cnt (
   always @(posedge clk) begin
     if (!rst_n) flips_counted <= 16'd0;
     else if (wcnt_fire && take_flip) flips_counted <= flips_counted + 16'd1;
+  end
+
+  // running counts of flip results and drops queued and fully taken by the superblock table
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pairs_queued <= 16'd0;
+      pairs_sent   <= 16'd0;
+    end else begin
+      if (pair_push) pairs_queued <= pairs_queued + 16'd1;
+      if (pair_pop) pairs_sent <= pairs_sent + 16'd1;
+    end
   end
 
   always @(posedge clk) begin
