@@ -699,15 +699,20 @@ module bft_gc (
       assign rl_down[g]      = done_valid && (done_victim == g);
       assign held_up[g]      = placed_valid && (placed_victim == g);
       assign held_down[g]    = done_valid && done_placed && (done_victim == g);
-      assign host_held[g]    = (lk_buffered && (lk_done_victim == g)) ||
+    end
+  endgenerate
+
+  // Summary safety net. Every decrement queued before the mark has left the write buffer, and no
+  // LOST decrement waits in our own queue. The table then needs at most six cycles to show vzero.
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_net
+      assign host_held[g] = (lk_buffered && (lk_done_victim == g)) ||
           (done_valid && !done_ok && (done_victim == g));
-      // Every decrement queued before the mark has left the write buffer, and no LOST decrement
-      // waits in our own queue. The table then needs at most six cycles to show vzero.
       assign settle_queued[g] = !pairs_behind(wcnt_pairs_out, settle_mark_reg[g]) && !gcnt_valid;
-      assign settle_end[g]    = (state_reg[g] == V_SETTLE) && (settle_step_reg[g] == SETTLE_END) &&
+      assign settle_end[g] = (state_reg[g] == V_SETTLE) && (settle_step_reg[g] == SETTLE_END) &&
           !zero_vec[g];
-      assign settle_map[g]    = settle_end[g] && !map_scan_reg[g] && !held_reg[g];
-      assign net_fault[g]     = settle_end[g] && map_scan_reg[g] && !held_reg[g];
+      assign settle_map[g] = settle_end[g] && !map_scan_reg[g] && !held_reg[g];
+      assign net_fault[g] = settle_end[g] && map_scan_reg[g] && !held_reg[g];
     end
   endgenerate
 
@@ -715,17 +720,15 @@ module bft_gc (
   always @(posedge clk) begin
     if (!rst_n) begin
       for (v = 0; v < 2; v = v + 1) begin
-        state_reg[v]       <= V_IDLE;
-        settle_step_reg[v] <= SETTLE_MARK;
-        sum_out_reg[v]     <= 7'd0;
+        state_reg[v]   <= V_IDLE;
+        sum_out_reg[v] <= 7'd0;
         lk_cnt_reg[v]  <= 7'd0;
         rl_cnt_reg[v]  <= 10'd0;
       end
       zero_reg    <= 2'b00;
       sum_bad_reg <= 2'b00;
-      held_reg    <= 2'b00;
-      rescan_reg  <= 2'b00;
-      settled_reg <= 2'b00;
+
+      for (v = 0; v < 2; v = v + 1) settle_step_reg[v] <= SETTLE_MARK;
     end else begin
       for (v = 0; v < 2; v = v + 1) begin
         sum_out_reg[v] <= sum_out_reg[v] + {6'd0, sum_out_up[v]} - {6'd0, sum_out_down[v]};
@@ -733,7 +736,6 @@ module bft_gc (
         rl_cnt_reg[v]  <= rl_cnt_reg[v] + {9'd0, rl_up[v]} - {9'd0, rl_down[v]};
         if (sum_out_down[v] && (gst_status != `BFT_NSTS_OK)) sum_bad_reg[v] <= 1'b1;
         if (zero_now[v]) zero_reg[v] <= 1'b1;
-        if (host_held[v]) held_reg[v] <= 1'b1;
 
         case (state_reg[v])
           V_IDLE: begin
@@ -741,9 +743,6 @@ module bft_gc (
               zero_reg[v]    <= (vic_rsp_count == {`BFT_VCOUNT_W{1'b0}}) ||
                   (vzero_valid && (vzero_sb == vic_rsp_sb));
               sum_bad_reg[v] <= 1'b0;
-              held_reg[v]    <= 1'b0;
-              rescan_reg[v]  <= 1'b0;
-              settled_reg[v] <= 1'b0;
               if (vic_rsp_count == {`BFT_VCOUNT_W{1'b0}}) state_reg[v] <= V_DRAIN;
               else if (vic_rsp_sum_ok) state_reg[v] <= V_WALKQ;
               else state_reg[v] <= V_SCANQ;
@@ -786,14 +785,7 @@ module bft_gc (
             if (zero_vec[v]) begin
               state_reg[v] <= V_FENCEQ;
             end else if (settle_step_reg[v] == SETTLE_END) begin
-              if (map_scan_reg[v]) begin
-                settled_reg[v] <= 1'b1;
-                state_reg[v]   <= V_DRAIN;
-              end else begin
-                held_reg[v]   <= 1'b0;
-                rescan_reg[v] <= held_reg[v];
-                state_reg[v]  <= V_SCANQ;
-              end
+              state_reg[v] <= map_scan_reg[v] ? V_DRAIN : V_SCANQ;
             end else if ((settle_step_reg[v] != SETTLE_QUEUE) || settle_queued[v]) begin
               settle_step_reg[v] <= settle_step_reg[v] + 4'd1;
             end
@@ -824,6 +816,30 @@ module bft_gc (
       if (fence_grant[v]) taken_reg[v] <= jrnl_append_count;
       if ((state_reg[v] == V_SETTLE) && (settle_step_reg[v] == SETTLE_MARK)) begin
         settle_mark_reg[v] <= wcnt_pairs_in;
+      end
+    end
+  end
+
+  // safety net flags
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_reg    <= 2'b00;
+      rescan_reg  <= 2'b00;
+      settled_reg <= 2'b00;
+    end else begin
+      for (v = 0; v < 2; v = v + 1) begin
+        if ((state_reg[v] == V_IDLE) && take[v]) begin
+          held_reg[v]    <= 1'b0;
+          rescan_reg[v]  <= 1'b0;
+          settled_reg[v] <= 1'b0;
+        end else begin
+          if (host_held[v]) held_reg[v] <= 1'b1;
+          if (settle_end[v] && map_scan_reg[v]) settled_reg[v] <= 1'b1;
+          if (settle_end[v] && !map_scan_reg[v]) begin
+            held_reg[v]   <= 1'b0;
+            rescan_reg[v] <= held_reg[v];
+          end
+        end
       end
     end
   end
