@@ -487,6 +487,12 @@ Results
    * - gc_checkpoint (seed 33), dr18_fail_queued (seed 38)
      - pass
      - ``make test-top``
+   * - gc_summary_missing (seed 95)
+     - passes: the summary units of the odd pages of superblock 14 read as
+       erased, so its summary lists 4 of its 8 live units. The settle sends it
+       to one map scan (SUMMARY_SCANS + 1), every LBA reads back and the audit
+       is clean at cycle 208,362
+     - ``make test-top``
    * - wl_grown_bad (seed 62)
      - fails: background work never stops through the six attempts of the
        phase 1 audit (cycle 520,231)

@@ -2,9 +2,10 @@
 // A victim's summary units are read into its half from the address kept in its table entry,
 // streamed and looked up in the map, and each unit the map still holds at the victim address is
 // read into a GC buffer and placed on a GC stream through a write-buffer slot. A victim without a
-// summary address, or whose summary reads UNCORRECTABLE, is found by a scan of the map region
-// instead. Once the victim is empty and every relocation has resolved, the erase waits for the
-// host read fence and for the journal to be durable up to that point.
+// summary address, whose summary reads UNCORRECTABLE or whose count outlives its summary pass is
+// found by a scan of the map region instead. Once the victim is empty and every relocation has
+// resolved, the erase waits for the host read fence and for the journal to be durable up to that
+// point.
 `include "bft_defs.vh"
 
 module bft_gc (

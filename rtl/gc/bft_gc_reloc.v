@@ -109,7 +109,9 @@ module bft_gc_reloc (
     r1_pos_reg[9:4], r1_pos_reg[3:2], r1_sb, r1_pos_reg[21:10], r1_pos_reg[1:0]
   };
   wire r1_filter = r1_victim_reg ? victim_filter[1] : victim_filter[0];
-  wire r1_live = r1_valid_reg && (r1_old_reg == r1_pua) &&
+  // a slot found by a map scan has no position, so it is never live
+  wire r1_slot = r1_pos_reg[21:10] == `BFT_PAGE_SPECIAL;
+  wire r1_live = r1_valid_reg && !r1_slot && (r1_old_reg == r1_pua) &&
                  (!r1_filter || drain_mask[r1_pua[`BFT_PUA_DIE]]);
 
   always @(posedge clk) begin

@@ -151,7 +151,8 @@ module bft_gc_scan (
     end
   endfunction
 
-  // map words: the position comes from the entry, the GMI from the index
+  // Map words: the position comes from the entry, the GMI from the index. A write-buffer slot is
+  // looked up too, because it may still owe the victim a decrement (see the safety net).
   function map_keep;
     /* verilator lint_off UNUSEDSIGNAL */
     input [31:0] entry;
@@ -161,8 +162,9 @@ module bft_gc_scan (
     input [2:0] planes;
     input [11:0] pages;
     begin
-      map_keep = (entry[13:2] != `BFT_PAGE_SPECIAL) && (entry[23:14] == sb) &&
-          ({1'b0, entry[31:26]} < dies) && ({1'b0, entry[25:24]} < planes) && (entry[13:2] < pages);
+      map_keep = ((entry[13:2] != `BFT_PAGE_SPECIAL) && (entry[23:14] == sb) &&
+          ({1'b0, entry[31:26]} < dies) && ({1'b0, entry[25:24]} < planes) &&
+          (entry[13:2] < pages)) || ((entry[13:2] == `BFT_PAGE_SPECIAL) && (entry[31:24] == 8'd0));
     end
   endfunction
 
