@@ -154,7 +154,9 @@ count is still above zero at the end, the summary missed some units, unless
 the host still holds some of them. A unit that the host overwrote keeps its
 count until the write-buffer slot that replaced it flips, and that can be
 long after our last relocation. So each context keeps a flag that is set when
-a lookup returns a slot (BUFRES) or a relocation or LOST CAS fails:
+a lookup returns a slot (BUFRES) or a relocation or LOST CAS fails. A summary
+pass sees the slot of every held unit that the summary lists, and a map scan
+sees every slot, because it finds the slot itself in the map region.
 
 .. list-table::
    :header-rows: 1
@@ -168,8 +170,9 @@ a lookup returns a slot (BUFRES) or a relocation or LOST CAS fails:
        summary
    * - summary pass
      - set
-     - a second pass over the summary in its staging half, with the flag
-       cleared, then the settle again
+     - once ``bft_wbuf`` has queued a count entry since the last pass
+       started, or after 4,096 cycles, a second pass over the summary in its
+       staging half, with the flag cleared, then the settle again
    * - map scan
      - clear
      - a count that no map entry explains. ``a_map_scan_empty`` fails in
@@ -181,7 +184,11 @@ a lookup returns a slot (BUFRES) or a relocation or LOST CAS fails:
 
 A second pass reads no NAND and relocates nothing, because an entry that has
 left the victim never comes back, so it earns no host credits. It only looks
-for slots that have flipped since. Once the host's slots with units of the
+for slots that have flipped since. Every flip, and every drop of a slot whose
+previous value is a NAND address, queues a count entry, so a pass started
+before any new entry would mostly find nothing new. A trim that drops a slot
+over an unmapped entry queues nothing, which is why the wait also ends after
+4,096 cycles. Once the host's slots with units of the
 victim have flipped, the count reaches zero and ``vzero`` ends the pass. A
 pass can also see slots that hold units of other superblocks, so under steady
 host writes a summary that missed units may need several passes before one
@@ -260,7 +267,9 @@ n = {page, die, plane, unit}. A word is looked up unless bit 31 is set (pad
 outside the geometry, or the GMI lies past the map region, which ends at the
 user capacity rounded up to whole extents. In a map scan word n is the map
 entry of GMI n, read from ``L2P_BASE`` after a CLEAN_ALL, and it is looked up
-when it is a NAND address in the victim inside the geometry.
+when it is a NAND address in the victim inside the geometry, or a write-buffer
+slot (BUFRES). A slot is never live, and its lookup only tells the safety net
+that the host may still hold a unit of the victim.
 
 Each lookup is a GC_LOOKUP with context {0, h, position}. A lookup is issued
 only while the lookups in flight plus the units waiting for a handle leave

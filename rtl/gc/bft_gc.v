@@ -178,6 +178,8 @@ module bft_gc (
   localparam [3:0] SETTLE_MARK = 4'd0;
   localparam [3:0] SETTLE_QUEUE = 4'd1;
   localparam [3:0] SETTLE_END = 4'd10;
+  // a held victim waits for a flip or drop since the start of its last pass
+  localparam [3:0] SETTLE_HOLD = 4'd11;
   localparam BACKOFF = 10'd1023;
   localparam [27:0] STAGE_OFFSET = 28'h001_0000;
   localparam [27:0] STAGE_HALF = 28'h000_1000;
@@ -198,6 +200,8 @@ module bft_gc (
   reg  [          31:0] taken_reg                      [0:1];
   reg  [           3:0] settle_step_reg                [0:1];
   reg  [          15:0] settle_mark_reg                [0:1];
+  reg  [          15:0] pass_mark_reg                  [0:1];
+  reg  [          12:0] hold_wait_reg                  [0:1];
   // a lookup saw a write-buffer slot, or a relocation lost its entry to the host
   reg  [           1:0] held_reg;
   reg  [           1:0] rescan_reg;
@@ -786,7 +790,13 @@ module bft_gc (
             if (zero_vec[v]) begin
               state_reg[v] <= V_FENCEQ;
             end else if (settle_step_reg[v] == SETTLE_END) begin
-              state_reg[v] <= map_scan_reg[v] ? V_DRAIN : V_SCANQ;
+              if (map_scan_reg[v]) state_reg[v] <= V_DRAIN;
+              else if (held_reg[v]) settle_step_reg[v] <= SETTLE_HOLD;
+              else state_reg[v] <= V_SCANQ;
+            end else if (settle_step_reg[v] == SETTLE_HOLD) begin
+              if ((wcnt_pairs_in != pass_mark_reg[v]) || hold_wait_reg[v][12]) begin
+                state_reg[v] <= V_SCANQ;
+              end
             end else if ((settle_step_reg[v] != SETTLE_QUEUE) || settle_queued[v]) begin
               settle_step_reg[v] <= settle_step_reg[v] + 4'd1;
             end
@@ -817,6 +827,15 @@ module bft_gc (
       if (fence_grant[v]) taken_reg[v] <= jrnl_append_count;
       if ((state_reg[v] == V_SETTLE) && (settle_step_reg[v] == SETTLE_MARK)) begin
         settle_mark_reg[v] <= wcnt_pairs_in;
+      end
+      if (scan_start_sum && (scan_victim == v[0])) pass_mark_reg[v] <= wcnt_pairs_in;
+
+      // A slot dropped by a trim over an unmapped entry queues nothing, so a held victim also
+      // passes again after 4,096 cycles.
+      if ((state_reg[v] != V_SETTLE) || (settle_step_reg[v] != SETTLE_HOLD)) begin
+        hold_wait_reg[v] <= 13'd0;
+      end else if (!hold_wait_reg[v][12]) begin
+        hold_wait_reg[v] <= hold_wait_reg[v] + 13'd1;
       end
     end
   end
