@@ -250,6 +250,10 @@ close independent of the map cache in any case.
 superblock until this count has passed every flip it sent for it, so
 ``bft_sbt`` always sees the FLIPs of a superblock before its close.
 
+``wcnt_pairs_in`` and ``wcnt_pairs_out`` give ``bft_gc`` the same kind of
+fence for decrements: once the second has passed a mark taken from the first,
+every decrement queued before the mark is in the table.
+
 Read ports
 ----------
 
@@ -291,6 +295,14 @@ Levels and events
        or the result.
    * - wcnt_flips
      - running count (16 bits, wrapping) of FLIPs taken on ``wcnt``
+   * - wcnt_pairs_in
+     - running count (16 bits, wrapping) of entries pushed into the count
+       queue behind the FLIPs: a flip result, or a drop whose previous value
+       is a NAND address. A result taken from the map cache in cycle c is
+       counted from cycle c + 3.
+   * - wcnt_pairs_out
+     - running count (16 bits, wrapping) of those entries whose last
+       operation (DEC, or LAND and MISS without one) ``bft_sbt`` has taken
    * - wbuf_gen_busy[g]
      - some live slot belongs to flush generation g. Raised the cycle after
        ``wsinit`` and dropped the cycle after the last CAS result of g.
