@@ -302,7 +302,8 @@ Levels and events
        counted from cycle c + 3.
    * - wcnt_pairs_out
      - running count (16 bits, wrapping) of those entries whose last
-       operation (DEC, or LAND and MISS without one) ``bft_sbt`` has taken
+       operation ``bft_sbt`` has taken: the DEC, or the LAND or MISS of a
+       flip whose previous value is not a NAND address
    * - wbuf_gen_busy[g]
      - some live slot belongs to flush generation g. Raised the cycle after
        ``wsinit`` and dropped the cycle after the last CAS result of g.
