@@ -606,5 +606,5 @@ connections and lone ``begin``, ``end`` and ``else``) stay well under the
      - lines
      - statements
    * - ``bft_gc.v``
-     - 889
-     - 251
+     - 1,010
+     - 303
