@@ -138,8 +138,12 @@ the type.
    * - 9
      - SUMMARY_SET
      - 9:0 superblock, 41:10 PUA of unit 0 of its summary written again on
-       the map/journal stream, 57:42 zero. It replaces the summary address
-       that the close record or an earlier SUMMARY_SET gave
+       the map/journal stream, 57:42 erase count of the superblock (the count
+       that its last SB_ERASE carried). It replaces the summary address that
+       the close record or an earlier SUMMARY_SET gave, but only while the
+       superblock is CLOSED or VICTIM with that erase count, so a record
+       that lands after the superblock was collected and reused changes
+       nothing
 
 For example, a CAS that flips GMI 0x0123_4567 to PUA 0x8400_1A06 is journaled
 as ``0x8123_4567_8400_1A06``, stored as bytes ``06 1A 00 84 67 45 23 81``. A

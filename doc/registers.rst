@@ -443,9 +443,11 @@ Counters are read-only.
        summary read UNCORRECTABLE or they had no summary address
    * - 0x528
      - SUMMARY_WRITES
-     - summaries written on the map/journal stream: after a summary program
-       failure, for a die being retired, and for each superblock that REPLAY
-       found open
+     - summaries written again on the map/journal stream, one per accepted
+       run: after a summary program failure, for a die being drained, before
+       the map/journal superblock that holds one is reclaimed or released by
+       REPLAY, and for each superblock whose P2L REPLAY rebuilt. A run placed
+       again is counted once
 
 Status
 ------

@@ -63,6 +63,14 @@ The unit is split into these modules:
      - root candidates, root header and CRC, root program and erase on jop
    * - bft_jrnl_ddr_wr
      - DDR write share of the journal, the checkpoint and the fill engine
+   * - bft_jrnl_sumw_seq
+     - summary passes of REPLAY, die drains and reclaims, and the rewrites
+       that ``bft_alloc`` asks for
+   * - bft_jrnl_sumw
+     - the summary writer: reads, runs on jal, acceptance, address sets and
+       SUMMARY_SET records
+   * - bft_jrnl_sumw_walk
+     - placement walk of one summary
    * - bft_jrnl
      - the modules above, the fill request mux, the jal, jop, map and DDR
        read muxes and the events
@@ -471,8 +479,9 @@ time:
    16-beat buffer, and one record is applied a cycle: map sets as RAW_WRITE
    and trims as UNMAP on ``jrnl_map_*`` (both mark their group dirty), CONFIG
    records on ``crep``, SB_OPEN, SB_CLOSE and SB_ERASE into the shadow table.
-   SB_CLOSE and SUMMARY_SET write the summary address that they carry into
-   the summary table, and SB_OPEN and SB_ERASE write UNMAPPED there.
+   SB_CLOSE writes the summary address that it carries into the summary
+   table, and so does SUMMARY_SET while the shadow entry is CLOSED or VICTIM
+   with the record's erase count. SB_OPEN and SB_ERASE write UNMAPPED there.
    After a CONFIG record the walk waits until ``bft_cfg`` raises
    ``crep_ready`` again, so a create's map page fill is done before a later
    record touches the map, and the walk ends only once the last CONFIG record
@@ -502,15 +511,16 @@ time:
    keeps its format and only superblocks with a count are loaded (as CLOSED).
    This is why the counts are rebuilt ahead of the sweep, and a superblock's
    ``rcnt`` always follows its ``sld``.
-#. Journal restart at sequence 0 and ring slot 0, and a checkpoint round that
+#. Journal restart at sequence 0 and ring slot 0, then the summary pass of
+   REPLAY (see `Summary rewrites`_), and a checkpoint round that
    writes every dirty group (every group with a checkpointed page and every
    group the walk changed), both snapshots and a root. The root logic takes
    the newest root and the erased pages from the search, so the round writes
    to a candidate that does not hold the newest root.
 #. ``rpl_done_valid`` when that root has its status.
 
-Nothing reaches NAND before the closing round, and its root is the only
-write that changes what a later REPLAY finds. A cut at any point before it
+Nothing reaches NAND before the summary pass and the closing round, and the
+root of that round is the only write that changes what a later REPLAY finds. A cut at any point before it
 therefore replays again from the same root, and a cut during the round
 finds either the old root or the new one. The root of the closing round is
 the root that the architecture asks REPLAY to write before it completes and
@@ -619,6 +629,110 @@ take addresses into a two-entry queue, which the port drains, and serve W
 from the owner of the oldest burst whose beats are not all out. W beats and B
 responses follow address order, which two 32-entry owner queues record.
 
+Summary rewrites
+----------------
+
+A data superblock's summary normally sits in its own last good positions and
+its table entry keeps the PUA of summary unit 0. Four cases need the summary
+somewhere else, and in each we write it again on the map/journal stream:
+
+* a summary whose program failed (``bft_alloc`` asks on ``srw`` before the
+  close, and the close carries the new address);
+* a summary with a unit on a die being drained, before the drain's full
+  round;
+* a summary held by a map/journal superblock (a summary written again
+  earlier) before a reclaim releases that superblock;
+* after a cut, every summary held by a map/journal superblock, because
+  REPLAY's closing round turns all of them into erasable CLOSED ones, and
+  the P2L that REPLAY rebuilt for the superblocks open at the cut.
+
+The writer takes one request at a time: the superblock, its erase count, the
+source, an address and the mode. With a DDR source summary unit k is the DDR
+unit ``addr + k``. With a NAND source ``addr`` is the PUA of summary unit 0,
+and unit k lies k positions after it in the placement order of the
+superblock named by the block field, the holder (page by page, every good
+die, every good plane, units 0 to 3, as in :doc:`unit_gc`, "Summary walk").
+We read the holder's bad map on ``jbad`` and read the N units
+(N = ``GEOM_PAGES``) with single-unit reads on jop into a staging area of our
+own at DDR unit address ``P2L_BASE + 0x12000``, next to GC's two staging
+halves. The reads carry op id ``{JRNL, 0, 1, k[10:0]}`` (bit 11 set, bit 12
+clear), at most 32 are in flight, and they share jop with the root
+operations of the rounds, which go first when both wait. A summary with an
+unreadable unit is left where it is.
+
+The N units then go on jal as one run. The writer takes the port once no
+other offer is pending and keeps it until its last unit is taken, and
+``mj_pad`` stays low meanwhile, so no pad position falls inside the run. The
+units carry jal ids ``0x40 + (k mod 32)``, and the last one ``0x7F``. Once the
+run is placed, ``mj_pad`` stays high until ``0x7F`` has its position. The run
+is accepted only when the announcements on jpos came in order, each id once,
+at consecutive positions in one superblock, and ``mj_durable_pos`` has passed
+the latest position of ``0x7F``. A recovery round of ``bft_alloc`` announces
+every reissued unit again before the durable prefix passes the failed
+position, and the last unit with it, so by then nothing of the run is still
+to come. Any other outcome places the whole run again, which the
+``BFT_JEV_SUMMARY_RETRY`` event counts. Every accepted run pulses
+``BFT_JEV_SUMMARY``, which the SUMMARY_WRITES counter counts.
+
+A rewrite for ``bft_alloc`` (mode RETURN) is answered on ``srw_done`` with
+the PUA of unit 0. Every other one (mode SET) sends ``sset`` with the
+superblock, that PUA and the erase count to ``bft_sbt``, which applies it
+only to a CLOSED or VICTIM row with that erase count, so a superblock that
+GC collected in the meantime keeps its new life. Only an applied set appends
+a SUMMARY_SET record, through the side record path behind ``bft_sbt``'s own
+records, and REPLAY applies the record on the same rule.
+
+Passes
+^^^^^^
+
+``bft_jrnl_sumw_seq`` feeds the writer. A rewrite of ``bft_alloc`` goes
+first, between any two steps of a pass. A pass reads the entry of every
+superblock from 1 to ``GEOM_BLOCKS`` - 1 on ``jsnap`` and hands over each
+CLOSED or VICTIM one with a summary address that must move:
+
+.. list-table::
+   :header-rows: 1
+
+   * - pass
+     - when
+     - summaries moved
+   * - REPLAY
+     - after the journal restart, before the closing round
+     - every summary whose holder is not the superblock itself, then each
+       superblock of the rebuilt P2L list from its DDR area
+   * - drain
+     - on ``wl_ckpt_req``, before the full round's marking walk
+     - every summary with a unit on ``wl_ckpt_die``, which a dry walk of its
+       positions decides before any read
+   * - reclaim
+     - before the marking walk of the superblock X to be reclaimed
+     - every summary held by X
+   
+The full round starts only once its pass is done (``bft_jrnl_ckpt`` sees
+``wl_ckpt_req`` gated by it), and the reclaim asks for its walk only once the
+pass for X is done. Both counted rounds after the walk therefore start after
+every new address was set and snapshot it, and so does REPLAY's closing
+round. REPLAY copies the held summaries before it writes the rebuilt ones,
+so the new copies, which lie in the stream's new superblock, are not copied
+again. A cut before the closing root replays again from the old root, and
+finds the old summaries where they were, because nothing is released before
+that root. The P2L rebuild list is empty for now (``rbl_none`` is tied high),
+so REPLAY writes no summary for a superblock that was open at the cut.
+
+Cost at the default geometry
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+With 2,304 pages a summary is N = 2,304 units (9 MiB). Its run takes 2,304
+stream positions, 144 map/journal groups of 16 units, handed over at up to
+one unit a cycle. Spread over 64 dies those groups program in about three
+rounds of tPROG, so a run from DDR is durable about 30,000 cycles after it
+starts when the dies are otherwise idle. A NAND source adds 2,304 reads, 32
+in flight, about 144,000 cycles at tR = 2,000, as for GC's summary read. A
+pass reads 1,023 entries at about ten cycles each (10,000 cycles), and a
+drain pass adds a dry walk of one position a cycle, up to 2,304 cycles per
+summary or 2.4 million cycles (4 ms) over a full table. On the small
+geometry (16 pages) a run is 16 units and a dry walk 16 cycles.
+
 What is not built
 -----------------
 
@@ -665,10 +779,10 @@ Ports
      - in
      - 7, 12
      - root candidates present, pages per block
-   * - reg_geom_planes
+   * - reg_geom_planes, reg_geom_blocks
      - in
-     - 3
-     - not used
+     - 3, 11
+     - planes and superblocks, for the summary walk and passes
    * - mres_*
      - in
      - 
@@ -784,8 +898,9 @@ Ports
        taken
    * - jrnl_events
      - out
-     - 4
-     - pulses: 0 unit closed, 1 record appended, 2 root written, 3 REPLAY done
+     - 6
+     - pulses: 0 unit closed, 1 record appended, 2 root written, 3 REPLAY
+       done, 4 summary written, 5 summary run placed again
    * - ssnap_valid, ssnap_sb
      - out
      - 1, 10
@@ -820,6 +935,38 @@ Ports
      - out
      - 1
      - pulse once every write response of the fill is back
+   * - reg_p2l_base
+     - in
+     - 28
+     - P2L region base, byte address bits 39:12; the summary staging area
+       starts 0x12000 units above it
+   * - srw_valid, srw_ready, srw_sb, srw_ref
+     - in, out, in, in
+     - 1, 1, 10, 32
+     - summary rewrite of ``bft_alloc``: superblock and DDR unit address of
+       P2L unit 0 of its area, valid/ready
+   * - srw_done_valid, srw_done_sb, srw_done_ok, srw_done_pua
+     - out
+     - 1, 10, 1, 32
+     - one answer per rewrite, in order, always taken: PUA of the new
+       summary unit 0
+   * - sset_valid, sset_ready, sset_sb, sset_pua, sset_ecount
+     - out, in, out, out, out
+     - 1, 1, 10, 32, 16
+     - summary address set to ``bft_sbt``, valid/ready
+   * - sset_done_valid, sset_done_ok
+     - in
+     - 1
+     - answer of each set, ``ok`` when it was applied
+   * - jsnap_valid, jsnap_sb, jsnap_done
+     - out, out, in
+     - 1, 10, 1
+     - entry read of a summary pass, held until done; the answer comes on
+       ``ssnap_data`` and ``ssnap_sum``
+   * - jbad_valid, jbad_sb, jbad_done, jbad_map
+     - out, out, in, in
+     - 1, 10, 1, 256
+     - bad map of a summary's holder, held until done
 
 A snapshot request holds valid with a stable address until its done pulse,
 which may come in any later cycle. Valid drops in the cycle after the done
@@ -851,8 +998,8 @@ Assertions
 * a root candidate erase only while no root was written since the format or
   another good candidate holds the newest root, and root programs and erases
   only on block 0 of plane 0 on dies 0 to 3;
-* REPLAY reads carry op id bit 12 and read one unit, and ``jrnl_fatal``
-  stays set until reset;
+* REPLAY reads carry op id bit 12 and summary reads bit 11, never both, and
+  each reads one unit, and ``jrnl_fatal`` stays set until reset;
 * a COPY never writes a staging page whose handed-over unit has not yet
   retired;
 * fill requests held until taken, a non-empty range inside one extent, one
@@ -861,6 +1008,12 @@ Assertions
 * a release held until taken and raised only after two rounds in a row
   ended with a root, and a cover point for a close dropped by a full
   reclaim queue.
+
+``dv/sva/bft_jrnl_sumw_check.sv`` is bound to ``bft_jrnl_sumw`` and checks
+one request at a time with one answer each, the ``jbad`` request rules, the
+valid/ready rules of its reads, run units, address sets and records, at most
+32 reads in flight, run units only while the writer owns jal and with ids
+``0x40`` to ``0x7F``, and that every record it appends is a SUMMARY_SET.
 
 Testbench
 ---------
@@ -923,8 +1076,15 @@ rebuild is computed from the NAND model before the cut by the rules of
 the snapshot entries, the summary address of every superblock loaded with
 ``sld_sum_ok`` (from SBT unit 2, then SB_OPEN, SB_CLOSE, SB_ERASE and
 SUMMARY_SET records of the walk, kept for CLOSED and VICTIM) and the counts
-of the rebuilt map. The allocator model's side records mix SB_OPEN, SB_CLOSE
-and SUMMARY_SET with random arguments.
+of the rebuilt map, where a SUMMARY_SET counts only while the entry is
+CLOSED or VICTIM with the record's erase count. The allocator model's side
+records mix SB_OPEN, SB_CLOSE and SUMMARY_SET with random arguments.
+
+The summary passes read every entry on ``jsnap``, which the model answers as
+FREE with no summary, and fails the test on any ``sset`` or ``jbad``
+request, so the unit tests move no summary. The writer itself is tested at
+the top level (dr24_retire_summaries, mj_reclaim_rounds and the REPLAY
+tests).
 
 The DDR model accepts writes to the map region only while a fill is
 outstanding and only inside its pages, and during REPLAY only in the

@@ -30,6 +30,9 @@ rtl/jrnl/bft_jrnl_ckpt_root.v
 rtl/jrnl/bft_jrnl_ckpt.v
 rtl/jrnl/bft_jrnl_fill.v
 rtl/jrnl/bft_jrnl_ddr_wr.v
+rtl/jrnl/bft_jrnl_sumw_walk.v
+rtl/jrnl/bft_jrnl_sumw.v
+rtl/jrnl/bft_jrnl_sumw_seq.v
 rtl/jrnl/bft_jrnl.v
 rtl/cfg/bft_cfg_tables.v
 rtl/cfg/bft_cfg_clean.v

@@ -371,10 +371,10 @@ module bft_jrnl_check #(
   a_fatal_sticky :
   assert property (@(posedge clk) disable iff (!rst_n) jrnl_fatal |=> jrnl_fatal);
 
-  // REPLAY reads are marked in the op id and read one unit
+  // REPLAY and summary reads are marked in the op id and read one unit
   a_read_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-      jop_valid && jop_kind == `BFT_NK_READ |-> jop_opid[12] && jop_pmask == 4'b0001);
+      jop_valid && jop_kind == `BFT_NK_READ |-> (jop_opid[12] != jop_opid[11]) && jop_pmask == 4'b0001);
 
   // a staging page is copied into only when no unit handed over from it is
   // still waiting to be durable

@@ -77,7 +77,19 @@ module bft_sbt_check (
     input wire                    ssnap_done,
     input wire                    mjrel_valid,
     input wire                    mjrel_ready,
-    input wire [   `BFT_SB_W-1:0] mjrel_sb
+    input wire [   `BFT_SB_W-1:0] mjrel_sb,
+    input wire                    sset_valid,
+    input wire                    sset_ready,
+    input wire [   `BFT_SB_W-1:0] sset_sb,
+    input wire [  `BFT_PUA_W-1:0] sset_pua,
+    input wire [`BFT_ECOUNT_W-1:0] sset_ecount,
+    input wire                    sset_done_valid,
+    input wire                    jsnap_valid,
+    input wire [   `BFT_SB_W-1:0] jsnap_sb,
+    input wire                    jsnap_done,
+    input wire                    jbad_valid,
+    input wire [   `BFT_SB_W-1:0] jbad_sb,
+    input wire                    jbad_done
 );
 
   // table operation codes and states, as in the unit's local definitions
@@ -256,6 +268,34 @@ module bft_sbt_check (
       gbad_valid && !gbad_done |=> gbad_valid && $stable(gbad_sb));
   a_gbad_drop :
   assert property (@(posedge clk) disable iff (!rst_n) gbad_done |=> !gbad_valid);
+
+  // entry and bad-map reads of bft_jrnl, on the same rules
+  a_jsnap_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jsnap_valid && !jsnap_done |=> jsnap_valid && $stable(jsnap_sb));
+  a_jsnap_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) jsnap_done |=> !jsnap_valid);
+  a_jbad_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jbad_valid && !jbad_done |=> jbad_valid && $stable(jbad_sb));
+  a_jbad_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) jbad_done |=> !jbad_valid);
+
+  // summary sets: held until taken, one answer four cycles after each, one at a time
+  bft_hs_check #(
+      .WIDTH(`BFT_SB_W + `BFT_PUA_W + `BFT_ECOUNT_W)
+  ) u_sset_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (sset_valid),
+      .ready  (sset_ready),
+      .payload({sset_sb, sset_pua, sset_ecount})
+  );
+  a_sset_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) sset_valid && sset_ready |-> ##4 sset_done_valid);
+  a_sset_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sset_valid && sset_ready |=> !sset_ready [* 4]);
 
   // pool
   a_got_not_zero :

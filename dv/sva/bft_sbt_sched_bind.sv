@@ -75,7 +75,19 @@ bind bft_sbt bft_sbt_check u_sbt_check (
     .ssnap_done     (ssnap_done),
     .mjrel_valid    (mjrel_valid),
     .mjrel_ready    (mjrel_ready),
-    .mjrel_sb       (mjrel_sb)
+    .mjrel_sb       (mjrel_sb),
+    .sset_valid     (sset_valid),
+    .sset_ready     (sset_ready),
+    .sset_sb        (sset_sb),
+    .sset_pua       (sset_pua),
+    .sset_ecount    (sset_ecount),
+    .sset_done_valid(sset_done_valid),
+    .jsnap_valid    (jsnap_valid),
+    .jsnap_sb       (jsnap_sb),
+    .jsnap_done     (jsnap_done),
+    .jbad_valid     (jbad_valid),
+    .jbad_sb        (jbad_sb),
+    .jbad_done      (jbad_done)
 );
 
 bind bft_sched bft_sched_check u_sched_check (

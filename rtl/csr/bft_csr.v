@@ -421,6 +421,7 @@ module bft_csr (
   // events without a counter or an interrupt
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_events = &{mapc_events[`BFT_MEV_AXI_ERROR], alloc_events[`BFT_AEV_SB_OPEN],
+                         jrnl_events[`BFT_JEV_SUMMARY], jrnl_events[`BFT_JEV_SUMMARY_RETRY],
                          alloc_events[`BFT_AEV_SB_CLOSE], sbt_events[`BFT_BEV_SB_FREED],
                          sbt_events[`BFT_BEV_ERASE_DONE], sbt_events[`BFT_BEV_BAD_MARK],
                          sbt_events[`BFT_BEV_SB_RETIRED]};

@@ -337,11 +337,13 @@
 `define BFT_AEV_SB_OPEN 2
 `define BFT_AEV_SB_CLOSE 3
 
-`define BFT_JRNL_EVT_W 4
+`define BFT_JRNL_EVT_W 6
 `define BFT_JEV_UNIT 0
 `define BFT_JEV_RECORD 1
 `define BFT_JEV_CKPT_DONE 2
 `define BFT_JEV_REPLAY_DONE 3
+`define BFT_JEV_SUMMARY 4
+`define BFT_JEV_SUMMARY_RETRY 5
 
 `define BFT_SBT_EVT_W 5
 `define BFT_BEV_ERASE_FAIL 0

@@ -17,8 +17,10 @@ module bft_jrnl (
     // registers
     input wire [ 6:0] reg_geom_dies,
     input wire [ 2:0] reg_geom_planes,
+    input wire [10:0] reg_geom_blocks,
     input wire [11:0] reg_geom_pages,
     input wire [27:0] reg_l2p_base,
+    input wire [27:0] reg_p2l_base,
     input wire [27:0] reg_jrnl_base,
     input wire [27:0] reg_ckpt_base,
     input wire [23:0] reg_ckpt_length,
@@ -192,7 +194,34 @@ module bft_jrnl (
     input  wire [`BFT_EXTENT_W-1:0] xfill_extent,
     input  wire [             10:0] xfill_first,
     input  wire [             10:0] xfill_end,
-    output wire                     xfill_done
+    output wire                     xfill_done,
+
+    // summary rewrite of a failed summary for bft_alloc
+    input  wire                     srw_valid,
+    output wire                     srw_ready,
+    input  wire [    `BFT_SB_W-1:0] srw_sb,
+    input  wire [`BFT_HANDLE_W-1:0] srw_ref,
+    output wire                     srw_done_valid,
+    output wire [    `BFT_SB_W-1:0] srw_done_sb,
+    output wire                     srw_done_ok,
+    output wire [   `BFT_PUA_W-1:0] srw_done_pua,
+
+    // summary address set, table entries on the snapshot data and the bad
+    // map of a summary's holder
+    output wire                     sset_valid,
+    input  wire                     sset_ready,
+    output wire [    `BFT_SB_W-1:0] sset_sb,
+    output wire [   `BFT_PUA_W-1:0] sset_pua,
+    output wire [`BFT_ECOUNT_W-1:0] sset_ecount,
+    input  wire                     sset_done_valid,
+    input  wire                     sset_done_ok,
+    output wire                     jsnap_valid,
+    output wire [    `BFT_SB_W-1:0] jsnap_sb,
+    input  wire                     jsnap_done,
+    output wire                     jbad_valid,
+    output wire [    `BFT_SB_W-1:0] jbad_sb,
+    input  wire                     jbad_done,
+    input  wire [`BFT_BADMAP_W-1:0] jbad_map
 );
 
   localparam RING_W = 6;
@@ -382,6 +411,40 @@ module bft_jrnl (
   wire                       fill_w_last;
   wire                       fill_b_valid;
 
+  wire                       summary_start;
+  wire                       summary_done;
+  wire                       sumw_busy;
+  wire                       seq_busy;
+  wire                       swrec_valid;
+  wire                       swrec_ready;
+  wire [     `BFT_REC_W-1:0] swrec_data;
+  wire                       side_valid;
+  wire                       side_ready;
+  wire [     `BFT_REC_W-1:0] side_data;
+  wire                       sw_jal_want;
+  wire                       sw_jal_valid;
+  wire                       sw_jal_ready;
+  wire [  `BFT_HANDLE_W-1:0] sw_jal_ref;
+  wire [                7:0] sw_jal_id;
+  wire                       sw_pad;
+  wire                       sw_rd_valid;
+  wire                       sw_rd_ready;
+  wire [     `BFT_PUA_W-1:0] sw_rd_pua;
+  wire [  `BFT_HANDLE_W-1:0] sw_rd_ref;
+  wire [    `BFT_OPID_W-1:0] sw_rd_opid;
+  wire                       sw_ev_write;
+  wire                       sw_ev_retry;
+  wire                       reclaim_copy_valid;
+  wire                       reclaim_copy_done;
+  wire                       drain_copied;
+  wire                       rbl_valid;
+  wire                       rbl_ready;
+  wire [      `BFT_SB_W-1:0] rbl_sb;
+  wire [  `BFT_HANDLE_W-1:0] rbl_ref;
+  wire [  `BFT_ECOUNT_W-1:0] rbl_ecount;
+  wire                       rbl_last;
+  wire                       rbl_none;
+
   // -------------------------------------------------------------------------
   // Units
   // -------------------------------------------------------------------------
@@ -408,9 +471,9 @@ module bft_jrnl (
       .arec_valid      (arec_valid),
       .arec_ready      (arec_ready),
       .arec_data       (arec_data),
-      .srec_valid      (srec_valid),
-      .srec_ready      (srec_ready),
-      .srec_data       (srec_data),
+      .srec_valid      (side_valid),
+      .srec_ready      (side_ready),
+      .srec_data       (side_data),
       .discard         (replay_busy),
       .force_host      (jforce_host),
       .force_ckpt      (force_ckpt),
@@ -493,7 +556,8 @@ module bft_jrnl (
       .rpl_done_valid   (rpl_done_valid),
       .rpl_done_status  (rpl_done_status),
       .rpl_done_info    (rpl_done_info),
-      .journal_idle     (collect_idle && ring_idle && !ckpt_busy && !cfgrec_valid),
+      .journal_idle     (collect_idle && ring_idle && !ckpt_busy && !cfgrec_valid && !seq_busy &&
+                         !sumw_busy),
       .replay_busy      (replay_busy),
       .replay_active    (replay_active),
       .jreset           (jreset),
@@ -501,6 +565,8 @@ module bft_jrnl (
       .clear_done       (clear_done),
       .fmt_round        (fmt_round),
       .rebuild_round    (rebuild_round),
+      .summary_start    (summary_start),
+      .summary_done     (summary_done),
       .first_root_valid (first_root_valid),
       .first_root_status(first_root_status),
       .marks_settled    (marks_settled),
@@ -591,16 +657,35 @@ module bft_jrnl (
   // -------------------------------------------------------------------------
   // jop: REPLAY's reads while it runs, the rounds otherwise
   // -------------------------------------------------------------------------
-  assign jop_valid    = rpl_reads ? rpl_op_valid : ck_jop_valid;
-  assign jop_kind     = rpl_reads ? `BFT_NK_READ : ck_jop_kind;
-  assign jop_pua      = rpl_reads ? rpl_op_pua : ck_jop_pua;
-  assign jop_pmask    = rpl_reads ? 4'b0001 : ck_jop_pmask;
-  assign jop_ref      = rpl_reads ? rpl_op_ref : ck_jop_ref;
-  assign jop_opid     = rpl_reads ? rpl_op_opid : ck_jop_opid;
-  assign jop_urgent   = !rpl_reads && ck_jop_urgent;
-  assign ck_jop_ready = !rpl_reads && jop_ready;
-  assign ck_jst_valid = jst_valid && !jst_opid[12];
+  // The summary writer's reads share the port with the rounds: an offer that
+  // was not taken keeps the port, and the rounds go first otherwise.
+  reg  jop_lock_reg;
+  reg  jop_sw_reg;
+  wire jop_sw = jop_lock_reg ? jop_sw_reg : !ck_jop_valid;
+  wire sw_reads = !rpl_reads && jop_sw;
+
+  assign jop_valid    = rpl_reads ? rpl_op_valid : jop_sw ? sw_rd_valid : ck_jop_valid;
+  assign jop_kind     = (rpl_reads || jop_sw) ? `BFT_NK_READ : ck_jop_kind;
+  assign jop_pua      = rpl_reads ? rpl_op_pua : jop_sw ? sw_rd_pua : ck_jop_pua;
+  assign jop_pmask    = (rpl_reads || jop_sw) ? 4'b0001 : ck_jop_pmask;
+  assign jop_ref      = rpl_reads ? rpl_op_ref : jop_sw ? sw_rd_ref : ck_jop_ref;
+  assign jop_opid     = rpl_reads ? rpl_op_opid : jop_sw ? sw_rd_opid : ck_jop_opid;
+  assign jop_urgent   = !rpl_reads && !jop_sw && ck_jop_urgent;
+  assign ck_jop_ready = !rpl_reads && !jop_sw && jop_ready;
+  assign sw_rd_ready  = sw_reads && jop_ready;
+  // op id bit 11 marks a summary read
+  assign ck_jst_valid = jst_valid && !jst_opid[12] && !jst_opid[11];
   assign jst_ready    = ck_jst_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      jop_lock_reg <= 1'b0;
+      jop_sw_reg   <= 1'b0;
+    end else begin
+      jop_lock_reg <= !rpl_reads && jop_valid && !jop_ready;
+      jop_sw_reg   <= jop_sw;
+    end
+  end
 
   // DDR reads: one REPLAY phase at a time, or the marks of a full round,
   // which never runs during REPLAY
@@ -643,6 +728,8 @@ module bft_jrnl (
       .close_valid   (mjc_valid),
       .close_mj      (mjc_mj),
       .close_sb      (mjc_sb),
+      .copy_valid    (reclaim_copy_valid),
+      .copy_done     (reclaim_copy_done),
       .req           (reclaim_req),
       .target        (reclaim_sb),
       .walk_start    (full_mark_start && full_mark_reclaim),
@@ -684,7 +771,7 @@ module bft_jrnl (
       .peek_row(peek_row),
       .peek_data_valid(peek_data_valid),
       .peek_data(peek_data),
-      .full_req(wl_ckpt_req),
+      .full_req(wl_ckpt_req && drain_copied),
       .root_avoid(root_avoid),
       .full_mark_start(full_mark_start),
       .full_mark_reclaim(full_mark_reclaim),
@@ -833,26 +920,33 @@ module bft_jrnl (
   assign ck_map_ready    = !replay_busy && jrnl_map_ready;
 
   // -------------------------------------------------------------------------
-  // jal: journal units first, an offer is held until taken
+  // jal: journal units first, an offer is held until taken. A summary run
+  // takes the port once no offer is pending and keeps it to its last unit,
+  // so its units take consecutive positions.
   // -------------------------------------------------------------------------
   reg  jal_lock_reg;
   reg  jal_owner_reg;
+  reg  jal_sw_reg;
   wire jal_owner = jal_lock_reg ? jal_owner_reg : !u_jal_valid;
 
-  assign jal_valid   = jal_owner ? c_jal_valid : u_jal_valid;
-  assign jal_ref     = jal_owner ? c_jal_ref : u_jal_ref;
-  assign jal_id      = jal_owner ? c_jal_id : u_jal_id;
-  assign jal_urgent  = !jal_owner && u_jal_urgent;
-  assign u_jal_ready = jal_ready && !jal_owner;
-  assign c_jal_ready = jal_ready && jal_owner;
+  assign jal_valid    = jal_sw_reg ? sw_jal_valid : jal_owner ? c_jal_valid : u_jal_valid;
+  assign jal_ref      = jal_sw_reg ? sw_jal_ref : jal_owner ? c_jal_ref : u_jal_ref;
+  assign jal_id       = jal_sw_reg ? sw_jal_id : jal_owner ? c_jal_id : u_jal_id;
+  assign jal_urgent   = !jal_sw_reg && !jal_owner && u_jal_urgent;
+  assign u_jal_ready  = jal_ready && !jal_sw_reg && !jal_owner;
+  assign c_jal_ready  = jal_ready && !jal_sw_reg && jal_owner;
+  assign sw_jal_ready = jal_ready && jal_sw_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       jal_lock_reg  <= 1'b0;
       jal_owner_reg <= 1'b0;
+      jal_sw_reg    <= 1'b0;
     end else begin
-      jal_lock_reg  <= jal_valid && !jal_ready;
+      jal_lock_reg  <= !jal_sw_reg && jal_valid && !jal_ready;
       jal_owner_reg <= jal_owner;
+      if (!jal_sw_reg) jal_sw_reg <= sw_jal_want && !(jal_valid && !jal_ready);
+      else jal_sw_reg <= sw_jal_want;
     end
   end
 
@@ -923,6 +1017,8 @@ module bft_jrnl (
       events_reg[`BFT_JEV_RECORD]      <= record_pulse;
       events_reg[`BFT_JEV_CKPT_DONE]   <= root_event;
       events_reg[`BFT_JEV_REPLAY_DONE] <= rpl_done_valid;
+      events_reg[`BFT_JEV_SUMMARY]     <= sw_ev_write;
+      events_reg[`BFT_JEV_SUMMARY_RETRY] <= sw_ev_retry;
     end
   end
 
@@ -942,7 +1038,145 @@ module bft_jrnl (
 
   // forced journal units and the tail of a checkpoint round both need their
   // partial map/journal group padded and issued
+  // and a summary run, once placed, needs its group issued, while no pad may
+  // fall inside the run
   assign mj_urgent = units_urgent || ckpt_pad_request;
-  assign mj_pad = units_pad || ckpt_pad_request;
+  assign mj_pad = ((units_pad || ckpt_pad_request) && !jal_sw_reg) || sw_pad;
+
+  // -------------------------------------------------------------------------
+  // Summary rewrites
+  // -------------------------------------------------------------------------
+  // side records: bft_sbt's first, then the SUMMARY_SET records
+  assign side_valid  = srec_valid || swrec_valid;
+  assign side_data   = srec_valid ? srec_data : swrec_data;
+  assign srec_ready  = side_ready;
+  assign swrec_ready = side_ready && !srec_valid;
+
+  // P2L rebuild list of REPLAY: empty
+  assign rbl_valid  = 1'b0;
+  assign rbl_sb     = {`BFT_SB_W{1'b0}};
+  assign rbl_ref    = {`BFT_HANDLE_W{1'b0}};
+  assign rbl_ecount = {`BFT_ECOUNT_W{1'b0}};
+  assign rbl_last   = 1'b0;
+  assign rbl_none   = 1'b1;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire rbl_unused = rbl_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire                     wr_valid;
+  wire                     wr_ready;
+  wire [    `BFT_SB_W-1:0] wr_sb;
+  wire [`BFT_ECOUNT_W-1:0] wr_ecount;
+  wire                     wr_nand;
+  wire [   `BFT_PUA_W-1:0] wr_addr;
+  wire                     wr_return;
+  wire                     wr_filter;
+  wire [   `BFT_DIE_W-1:0] wr_die;
+  wire                     wr_done_valid;
+  wire                     wr_done_ok;
+  wire [   `BFT_PUA_W-1:0] wr_done_pua;
+
+  bft_jrnl_sumw_seq u_sumw_seq (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .reg_geom_blocks(reg_geom_blocks),
+      .srw_valid     (srw_valid),
+      .srw_ready     (srw_ready),
+      .srw_sb        (srw_sb),
+      .srw_ref       (srw_ref),
+      .srw_done_valid(srw_done_valid),
+      .srw_done_sb   (srw_done_sb),
+      .srw_done_ok   (srw_done_ok),
+      .srw_done_pua  (srw_done_pua),
+      .rpl_start     (summary_start),
+      .rpl_done      (summary_done),
+      .drain_req     (wl_ckpt_req),
+      .drain_die     (wl_ckpt_die),
+      .drain_copied  (drain_copied),
+      .reclaim_valid (reclaim_copy_valid && !replay_active),
+      .reclaim_sb    (reclaim_sb),
+      .reclaim_done  (reclaim_copy_done),
+      .rbl_valid     (rbl_valid),
+      .rbl_ready     (rbl_ready),
+      .rbl_sb        (rbl_sb),
+      .rbl_ref       (rbl_ref),
+      .rbl_ecount    (rbl_ecount),
+      .rbl_last      (rbl_last),
+      .rbl_none      (rbl_none),
+      .snap_valid    (jsnap_valid),
+      .snap_sb       (jsnap_sb),
+      .snap_done     (jsnap_done),
+      .snap_data     (ssnap_data),
+      .snap_sum      (ssnap_sum),
+      .wr_valid      (wr_valid),
+      .wr_ready      (wr_ready),
+      .wr_sb         (wr_sb),
+      .wr_ecount     (wr_ecount),
+      .wr_nand       (wr_nand),
+      .wr_addr       (wr_addr),
+      .wr_return     (wr_return),
+      .wr_filter     (wr_filter),
+      .wr_die        (wr_die),
+      .wr_done_valid (wr_done_valid),
+      .wr_done_ok    (wr_done_ok),
+      .wr_done_pua   (wr_done_pua),
+      .busy          (seq_busy)
+  );
+
+  bft_jrnl_sumw u_sumw (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .reg_geom_dies  (reg_geom_dies),
+      .reg_geom_planes(reg_geom_planes),
+      .reg_geom_pages (reg_geom_pages),
+      .reg_p2l_base   (reg_p2l_base),
+      .req_valid      (wr_valid),
+      .req_ready      (wr_ready),
+      .req_sb         (wr_sb),
+      .req_ecount     (wr_ecount),
+      .req_nand       (wr_nand),
+      .req_addr       (wr_addr),
+      .req_return     (wr_return),
+      .req_filter     (wr_filter),
+      .req_die        (wr_die),
+      .done_valid     (wr_done_valid),
+      .done_ok        (wr_done_ok),
+      .done_pua       (wr_done_pua),
+      .jbad_valid     (jbad_valid),
+      .jbad_sb        (jbad_sb),
+      .jbad_done      (jbad_done),
+      .jbad_map       (jbad_map),
+      .rd_valid       (sw_rd_valid),
+      .rd_ready       (sw_rd_ready),
+      .rd_pua         (sw_rd_pua),
+      .rd_ref         (sw_rd_ref),
+      .rd_opid        (sw_rd_opid),
+      .st_valid       (jst_valid && !jst_opid[12] && jst_opid[11]),
+      .st_status      (jst_status),
+      .jal_want       (sw_jal_want),
+      .jal_valid      (sw_jal_valid),
+      .jal_ready      (sw_jal_ready),
+      .jal_ref        (sw_jal_ref),
+      .jal_id         (sw_jal_id),
+      .pad            (sw_pad),
+      .jpos_valid     (jpos_valid),
+      .jpos_id        (jpos_id),
+      .jpos_pos       (jpos_pos),
+      .jpos_pua       (jpos_pua),
+      .mj_durable_pos (mj_durable_pos),
+      .sset_valid     (sset_valid),
+      .sset_ready     (sset_ready),
+      .sset_sb        (sset_sb),
+      .sset_pua       (sset_pua),
+      .sset_ecount    (sset_ecount),
+      .sset_done_valid(sset_done_valid),
+      .sset_done_ok   (sset_done_ok),
+      .rec_valid      (swrec_valid),
+      .rec_ready      (swrec_ready),
+      .rec_data       (swrec_data),
+      .ev_write       (sw_ev_write),
+      .ev_retry       (sw_ev_retry),
+      .busy           (sumw_busy)
+  );
 
 endmodule

@@ -23,7 +23,9 @@ module bft_jrnl_reclaim #(
     input wire                 close_mj,
     input wire [`BFT_SB_W-1:0] close_sb,
 
-    // marking walks
+    // summaries held by the target copied forward, then its marking walk
+    output wire                 copy_valid,
+    input  wire                 copy_done,
     output wire                 req,
     output wire [`BFT_SB_W-1:0] target,
     input  wire                 walk_start,
@@ -54,6 +56,7 @@ module bft_jrnl_reclaim #(
   reg [DEPTH_W:0] count_reg;
   reg [DEPTH_W:0] marked_reg;
   reg walking_reg;
+  reg copied_reg;
   reg [DEPTH_W-1:0] walk_index_reg;
   reg [STAMP_W-1:0] started_reg;
   reg [STAMP_W-1:0] last_ok_reg;
@@ -79,9 +82,11 @@ module bft_jrnl_reclaim #(
   // A close that finds the queue full is dropped, and its superblock stays
   // MAPJ until the next REPLAY. The checker reports it.
   assign overflow = close_valid && close_mj && full;
-  assign waiting = count_reg;
-  assign target = queue_reg[next_index];
-  assign req = (unmarked > {{(DEPTH_W - 3) {1'b0}}, reg_mj_reclaim}) && !walking_reg;
+  assign waiting  = count_reg;
+  assign target   = queue_reg[next_index];
+  wire want = (unmarked > {{(DEPTH_W - 3) {1'b0}}, reg_mj_reclaim}) && !walking_reg;
+  assign copy_valid = want && !copied_reg;
+  assign req = want && copied_reg;
   assign rounds_wanted = (marked_reg != {(DEPTH_W + 1) {1'b0}});
 
   always @(posedge clk) begin
@@ -91,6 +96,7 @@ module bft_jrnl_reclaim #(
       count_reg      <= {(DEPTH_W + 1) {1'b0}};
       marked_reg     <= {(DEPTH_W + 1) {1'b0}};
       walking_reg    <= 1'b0;
+      copied_reg     <= 1'b0;
       walk_index_reg <= {DEPTH_W{1'b0}};
       started_reg    <= {STAMP_W{1'b0}};
       last_ok_reg    <= {STAMP_W{1'b0}};
@@ -99,6 +105,11 @@ module bft_jrnl_reclaim #(
       if (pop) head_reg <= head_reg + 1'b1;
       if (push && !pop) count_reg <= count_reg + 1'b1;
       else if (pop && !push) count_reg <= count_reg - 1'b1;
+
+      // The summaries of the next entry move before its walk, so the two
+      // rounds counted after the walk snapshot their new addresses.
+      if (walk_start) copied_reg <= 1'b0;
+      else if (copy_done) copied_reg <= 1'b1;
 
       // walks
       if (walk_start) begin

@@ -62,6 +62,9 @@ module bft_jrnl_replay (
     output reg        fmt_round,
     output reg        rebuild_round,
     input  wire       first_root_valid,
+    // summary rewrites between the journal restart and the closing round
+    output reg        summary_start,
+    input  wire       summary_done,
     input  wire [3:0] first_root_status,
 
     output reg  fmt_start,
@@ -110,6 +113,7 @@ module bft_jrnl_replay (
   localparam [4:0] ST_SNAP = 5'd15;
   localparam [4:0] ST_CLDS = 5'd16;
   localparam [4:0] ST_SETTLE = 5'd17;
+  localparam [4:0] ST_SUMMARY = 5'd18;
   // after the cache is dropped
   localparam [1:0] POST_SWEEP = 2'd1;
   localparam [1:0] POST_SCAN = 2'd2;
@@ -138,7 +142,8 @@ module bft_jrnl_replay (
   reg [ 1:0] post_reg;
 
   // the journal reset cycle still discards, so no record meets the reset
-  assign busy = ((state_reg != ST_IDLE) && (state_reg != ST_ROOT)) || jreset;
+  assign busy = ((state_reg != ST_IDLE) && (state_reg != ST_ROOT) && (state_reg != ST_SUMMARY)) ||
+                jreset;
   assign active = (state_reg != ST_IDLE);
   assign searching = (state_reg == ST_SEARCH);
   assign loading = (state_reg == ST_LOAD);
@@ -192,6 +197,7 @@ module bft_jrnl_replay (
       fmt_begin       <= 1'b0;
       fmt_round       <= 1'b0;
       rebuild_round   <= 1'b0;
+      summary_start   <= 1'b0;
       jreset          <= 1'b0;
       search_start    <= 1'b0;
       load_start      <= 1'b0;
@@ -204,6 +210,7 @@ module bft_jrnl_replay (
       fmt_begin      <= 1'b0;
       fmt_round      <= 1'b0;
       rebuild_round  <= 1'b0;
+      summary_start  <= 1'b0;
       jreset         <= 1'b0;
       search_start   <= 1'b0;
       load_start     <= 1'b0;
@@ -336,10 +343,23 @@ module bft_jrnl_replay (
             rpl_done_status      <= `BFT_CFGS_FATAL;
             rpl_done_info[31:24] <= {OUT_FAILED, read_error ? WHY_DDR_ERROR : WHY_UNREADABLE};
             state_reg            <= ST_IDLE;
+          end else if (rebuild_reg) begin
+            // Summaries move on the restarted journal, and the closing round
+            // then snapshots their new addresses.
+            jreset        <= 1'b1;
+            summary_start <= 1'b1;
+            state_reg     <= ST_SUMMARY;
           end else begin
             jreset        <= 1'b1;
             fmt_round     <= 1'b1;
-            rebuild_round <= rebuild_reg;
+            rebuild_round <= 1'b0;
+            state_reg     <= ST_ROOT;
+          end
+        end
+        ST_SUMMARY: begin
+          if (summary_done) begin
+            fmt_round     <= 1'b1;
+            rebuild_round <= 1'b1;
             state_reg     <= ST_ROOT;
           end
         end

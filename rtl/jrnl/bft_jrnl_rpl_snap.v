@@ -198,7 +198,12 @@ module bft_jrnl_rpl_snap (
       .rdata(sum_rdata)
   );
 
-  wire rec_sets_sum = (rec_type == `BFT_RT_SB_CLOSE) || (rec_type == `BFT_RT_SUMMARY_SET);
+  // A SUMMARY_SET counts only in the life of the superblock that it names:
+  // the shadow entry, read in the first phase, must be CLOSED or VICTIM with
+  // the record's erase count.
+  wire sumset_live = ((ram_rdata[19:16] == `BFT_SBS_CLOSED) || (ram_rdata[19:16] == `BFT_SBS_VICTIM)) &&
+                     (ram_rdata[15:0] == sbrec_data[57:42]);
+  wire rec_sets_sum = (rec_type == `BFT_RT_SB_CLOSE) || ((rec_type == `BFT_RT_SUMMARY_SET) && sumset_live);
   wire rec_clears_sum = (rec_type == `BFT_RT_SB_OPEN) || (rec_type == `BFT_RT_SB_ERASE);
 
   // the entry of beat word word_reg of an SBT snapshot beat; valid and bad

@@ -137,7 +137,22 @@ module bft_sbt #(
     input  wire [     `BFT_SB_W-1:0] ssnap_sb,
     output wire                      ssnap_done,
     output wire [              63:0] ssnap_data,
-    output wire [    `BFT_PUA_W-1:0] ssnap_sum
+    output wire [    `BFT_PUA_W-1:0] ssnap_sum,
+    // summary address set by bft_jrnl, and the bad map of a summary's holder
+    input  wire                      sset_valid,
+    output wire                      sset_ready,
+    input  wire [     `BFT_SB_W-1:0] sset_sb,
+    input  wire [    `BFT_PUA_W-1:0] sset_pua,
+    input  wire [ `BFT_ECOUNT_W-1:0] sset_ecount,
+    output wire                      sset_done_valid,
+    output wire                      sset_done_ok,
+    input  wire                      jsnap_valid,
+    input  wire [     `BFT_SB_W-1:0] jsnap_sb,
+    output wire                      jsnap_done,
+    input  wire                      jbad_valid,
+    input  wire [     `BFT_SB_W-1:0] jbad_sb,
+    output wire                      jbad_done,
+    output wire [ `BFT_BADMAP_W-1:0] jbad_map
 );
 
   // The synchronous reset also closes the ports directly, so no transfer is taken in the
@@ -281,7 +296,10 @@ module bft_sbt #(
   // a released drain victim goes ahead of the count ports
   wire sel_rel = free_slot && vrel_valid && !sweep_force;
   wire sel_mjrel = free_slot && mjrel_valid && !vrel_valid && !sweep_force;
-  wire count_slot = free_slot && !sweep_force && !sel_rel && !sel_mjrel;
+  wire sset_busy;
+  wire                  sel_sset = free_slot && sset_valid && !sset_busy && !vrel_valid &&
+                                   !mjrel_valid && !sweep_force;
+  wire count_slot = free_slot && !sweep_force && !sel_rel && !sel_mjrel && !sel_sset;
   wire [3:0] count_grant;
   wire count_any;
 
@@ -301,8 +319,10 @@ module bft_sbt #(
   assign rcnt_ready = count_grant[2] && count_slot;
   assign gcnt_ready = count_grant[3] && count_slot;
   assign sld_ready  = sld_slot;
-  wire sel_sweep = free_slot && sweep_due_reg && !count_any && !sel_rel && !sel_mjrel;
+  wire                  sel_sweep = free_slot && sweep_due_reg && !count_any && !sel_rel &&
+                                    !sel_mjrel && !sel_sset;
   assign vrel_ready  = sel_rel;
+  assign sset_ready  = sel_sset;
   assign mjrel_ready = sel_mjrel;
 
   always @(posedge clk) begin
@@ -385,6 +405,13 @@ module bft_sbt #(
       op_sb                  = mjrel_sb;
       op_arg[`BFT_STA_TIME]  = close_time_reg;
       op_arg[`BFT_STA_STATE] = `BFT_SBS_CLOSED;
+    end else if (sel_sset) begin
+      // a close that only sets the summary, and only in the life that ecount names
+      op_code                  = `BFT_STO_CLOSE;
+      op_sb                    = sset_sb;
+      op_arg[`BFT_STA_SSET]    = 1'b1;
+      op_arg[`BFT_STA_ECOUNT]  = sset_ecount;
+      op_arg[`BFT_STA_SUM_PUA] = sset_pua;
     end else if (count_any && count_grant[0]) begin
       op_code = wcnt_code;
       op_sb   = wcnt_sb;
@@ -433,6 +460,37 @@ module bft_sbt #(
       .wb_new     (wb_new),
       .busy       (table_busy)
   );
+
+  // -------------------------------------------------------------------------
+  // Summary set: one at a time, answered from the row it met in stage two
+  // -------------------------------------------------------------------------
+  reg [2:0] sset_stage_reg;
+  reg [`BFT_ECOUNT_W-1:0] sset_ecount_reg;
+  reg sset_done_reg;
+  reg sset_ok_reg;
+  wire [`BFT_SBS_W-1:0] sset_state = res_old[`BFT_SBE_STATE];
+  wire                  sset_match = ((sset_state == `BFT_SBS_CLOSED) || (sset_state == `BFT_SBS_VICTIM)) &&
+                                     (res_old[`BFT_SBE_ECOUNT] == sset_ecount_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sset_stage_reg <= 3'd0;
+      sset_done_reg  <= 1'b0;
+      sset_ok_reg    <= 1'b0;
+    end else begin
+      sset_stage_reg <= {sset_stage_reg[1:0], sel_sset};
+      sset_done_reg  <= sset_stage_reg[2];
+      if (sset_stage_reg[2]) sset_ok_reg <= sset_match;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sel_sset) sset_ecount_reg <= sset_ecount;
+  end
+
+  assign sset_busy       = |sset_stage_reg || sset_done_reg;
+  assign sset_done_valid = sset_done_reg;
+  assign sset_done_ok    = sset_ok_reg;
 
   // -------------------------------------------------------------------------
   // Retired superblocks, from every written row
@@ -536,6 +594,14 @@ module bft_sbt #(
                                             !gbad_cap_reg && !gbad_done_reg &&
                                             !pool_brd_valid && !gce_brd_valid;
   wire gbad_go = gbad_brd_valid && ird_ready;
+  reg jbad_cap_reg;
+  reg jbad_done_reg;
+  reg jbad_block_reg;
+  reg [`BFT_BADMAP_W-1:0] jbad_map_reg;
+  wire                     jbad_brd_valid = jbad_valid && port_open && !jbad_block_reg &&
+                                            !jbad_cap_reg && !jbad_done_reg &&
+                                            !pool_brd_valid && !gce_brd_valid && !gbad_brd_valid;
+  wire jbad_go = jbad_brd_valid && ird_ready;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -556,6 +622,27 @@ module bft_sbt #(
 
   assign gbad_done = gbad_done_reg;
   assign gbad_map  = gbad_map_reg;
+
+  // bft_jrnl's reads, after bft_gc's, on the same rules
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      jbad_cap_reg   <= 1'b0;
+      jbad_done_reg  <= 1'b0;
+      jbad_block_reg <= 1'b0;
+    end else begin
+      jbad_cap_reg  <= jbad_go;
+      jbad_done_reg <= jbad_cap_reg;
+      if (jbad_done_reg) jbad_block_reg <= 1'b1;
+      else if (!jbad_valid) jbad_block_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (jbad_cap_reg) jbad_map_reg <= badrd_map;
+  end
+
+  assign jbad_done = jbad_done_reg;
+  assign jbad_map  = jbad_map_reg;
   wire                 mark_valid;
   wire                 mark_ready;
   wire [`BFT_SB_W-1:0] mark_sb;
@@ -571,10 +658,11 @@ module bft_sbt #(
       .rd_valid(badrd_valid),
       .rd_sb(badrd_sb),
       .rd_map(badrd_map),
-      .ird_valid(pool_brd_valid || gce_brd_valid || gbad_brd_valid || read_brd_valid),
+      .ird_valid(pool_brd_valid || gce_brd_valid || gbad_brd_valid || jbad_brd_valid ||
+                 read_brd_valid),
       .ird_ready(ird_ready),
       .ird_sb     (pool_brd_valid ? pool_brd_sb : gce_brd_valid ? gce_brd_sb :
-                   gbad_brd_valid ? gbad_sb : read_sb_reg),
+                   gbad_brd_valid ? gbad_sb : jbad_brd_valid ? jbad_sb : read_sb_reg),
       .wr_valid(bad_wr_valid),
       .wr_sb(bad_wr_sb),
       .wr_index(bad_wr_index),
@@ -813,7 +901,9 @@ module bft_sbt #(
   // debug port sends a pulse, which waits in a flag, and the snapshot port
   // holds valid until its done pulse. When both wait, the port that did not
   // go last goes next. A snapshot request is blocked from its answer until
-  // valid drops, so one valid period is answered once.
+  // valid drops, so one valid period is answered once. The summary passes of
+  // bft_jrnl read entries on a port of the same kind, taken when neither of
+  // the others waits, and get the answer on the snapshot data.
   // -------------------------------------------------------------------------
   localparam [2:0] D_IDLE = 3'd0;
   localparam [2:0] D_TABLE = 3'd1;
@@ -825,6 +915,8 @@ module bft_sbt #(
 
   reg  [          2:0] read_state_reg;
   reg                  read_snap_reg;
+  reg                  read_jsnap_reg;
+  reg                  jsnap_block_reg;
   reg                  last_snap_reg;
   reg                  dbg_pend_reg;
   reg  [`BFT_SB_W-1:0] dbg_sb_reg;
@@ -839,12 +931,18 @@ module bft_sbt #(
 
   wire                 snap_req = ssnap_valid && !snap_block_reg && port_open;
   wire                 dbg_req = dbg_pend_reg && port_open;
-  wire                 read_start = (read_state_reg == D_IDLE) && (snap_req || dbg_req);
+  // A round's snapshot requests leave short gaps between them, so the entry
+  // port waits until the snapshot port has been idle for seven cycles rather
+  // than slow the round down.
+  reg  [          2:0] snap_quiet_reg;
+  wire                 jsnap_req = jsnap_valid && !jsnap_block_reg && port_open && (&snap_quiet_reg);
+  wire                 read_start = (read_state_reg == D_IDLE) && (snap_req || dbg_req || jsnap_req);
+  wire                 pick_jsnap = !snap_req && !dbg_req;
   wire                 pick_snap = snap_req && (!dbg_req || !last_snap_reg);
 
   assign read_tbl_valid = read_state_reg == D_TABLE;
   assign read_brd_valid = (read_state_reg == D_BAD) && !pool_brd_valid && !gce_brd_valid &&
-                          !gbad_brd_valid;
+                          !gbad_brd_valid && !jbad_brd_valid;
 
   reg [4:0] part_next[0:15];
   reg [8:0] sum_next;
@@ -862,17 +960,24 @@ module bft_sbt #(
   // requests
   always @(posedge clk) begin
     if (!rst_n) begin
-      dbg_pend_reg   <= 1'b0;
-      snap_block_reg <= 1'b0;
-      last_snap_reg  <= 1'b0;
+      dbg_pend_reg    <= 1'b0;
+      snap_block_reg  <= 1'b0;
+      jsnap_block_reg <= 1'b0;
+      snap_quiet_reg  <= 3'd0;
+      last_snap_reg   <= 1'b0;
     end else begin
+      if (ssnap_valid) snap_quiet_reg <= 3'd0;
+      else if (!(&snap_quiet_reg)) snap_quiet_reg <= snap_quiet_reg + 3'd1;
+      if ((read_state_reg == D_DONE) && read_jsnap_reg) jsnap_block_reg <= 1'b1;
+      else if (!jsnap_valid) jsnap_block_reg <= 1'b0;
+
       if (dbg_sbt_valid && port_open) dbg_pend_reg <= 1'b1;
-      else if (read_start && !pick_snap) dbg_pend_reg <= 1'b0;
+      else if (read_start && !pick_snap && !pick_jsnap) dbg_pend_reg <= 1'b0;
 
       if ((read_state_reg == D_DONE) && read_snap_reg) snap_block_reg <= 1'b1;
       else if (!ssnap_valid) snap_block_reg <= 1'b0;
 
-      if (read_start) last_snap_reg <= pick_snap;
+      if (read_start && !pick_jsnap) last_snap_reg <= pick_snap;
     end
   end
 
@@ -885,12 +990,14 @@ module bft_sbt #(
     if (!rst_n) begin
       read_state_reg <= D_IDLE;
       read_snap_reg  <= 1'b0;
+      read_jsnap_reg <= 1'b0;
     end else begin
       case (read_state_reg)
         D_IDLE: begin
           if (read_start) begin
             read_state_reg <= D_TABLE;
             read_snap_reg  <= pick_snap;
+            read_jsnap_reg <= pick_jsnap;
           end
         end
         D_TABLE: if (sel_read) read_state_reg <= D_TRES;
@@ -904,7 +1011,7 @@ module bft_sbt #(
   end
 
   always @(posedge clk) begin
-    if (read_start) read_sb_reg <= pick_snap ? ssnap_sb : dbg_sb_reg;
+    if (read_start) read_sb_reg <= pick_snap ? ssnap_sb : pick_jsnap ? jsnap_sb : dbg_sb_reg;
     if (read_state_reg == D_TRES && res_valid)
       read_sum_reg <= res_old[`BFT_SBE_SUM_OK] ? res_old[`BFT_SBE_SUM_PUA] : `BFT_MAP_UNMAPPED;
     if (read_state_reg == D_TRES && res_valid)
@@ -927,15 +1034,20 @@ module bft_sbt #(
   // done rises with the data register loaded
   reg dbg_done_reg;
   reg snap_done_reg;
+  reg jsnap_done_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
-      dbg_done_reg  <= 1'b0;
-      snap_done_reg <= 1'b0;
+      dbg_done_reg   <= 1'b0;
+      snap_done_reg  <= 1'b0;
+      jsnap_done_reg <= 1'b0;
     end else begin
-      dbg_done_reg  <= (read_state_reg == D_DONE) && !read_snap_reg;
-      snap_done_reg <= (read_state_reg == D_DONE) && read_snap_reg;
+      dbg_done_reg   <= (read_state_reg == D_DONE) && !read_snap_reg && !read_jsnap_reg;
+      snap_done_reg  <= (read_state_reg == D_DONE) && read_snap_reg;
+      jsnap_done_reg <= (read_state_reg == D_DONE) && read_jsnap_reg;
     end
   end
+
+  assign jsnap_done = jsnap_done_reg;
 
   assign dbg_sbt_done = dbg_done_reg;
   assign dbg_sbt_data = read_data_reg;

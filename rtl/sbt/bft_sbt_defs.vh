@@ -54,6 +54,8 @@
 `define BFT_STA_UNCLEAN 20
 // a CLOSE that only returns a released VICTIM to CLOSED, keeping its close time and summary
 `define BFT_STA_KEEP 30
+// a CLOSE that only sets the summary address, if the row is CLOSED or VICTIM with that erase count
+`define BFT_STA_SSET 29
 `define BFT_STA_SUM_OK 31
 `define BFT_STA_SUM_PUA 63:32
 

@@ -126,6 +126,9 @@ module bft_sbt_table #(
   wire pend_zero = s2_old_reg[`BFT_SBE_PEND] == {PW{1'b0}};
   wire ecount_max = s2_old_reg[`BFT_SBE_ECOUNT] == {`BFT_ECOUNT_W{1'b1}};
   wire [15:0] ecount_inc = s2_old_reg[`BFT_SBE_ECOUNT] + {15'd0, !ecount_max};
+  wire        sset_match = ((s2_old_reg[`BFT_SBE_STATE] == `BFT_SBS_CLOSED) ||
+                            (s2_old_reg[`BFT_SBE_STATE] == `BFT_SBS_VICTIM)) &&
+                           (s2_old_reg[`BFT_SBE_ECOUNT] == s2_arg_reg[`BFT_STA_ECOUNT]);
 
   always @(*) begin
     s2_new = s2_old_reg;
@@ -151,7 +154,12 @@ module bft_sbt_table #(
         s2_new[`BFT_SBE_VCOUNT] = count_sum[VW] ? {VW{1'b1}} : count_sum[VW-1:0];
       end
       `BFT_STO_CLOSE: begin
-        if (s2_arg_reg[`BFT_STA_KEEP]) begin
+        if (s2_arg_reg[`BFT_STA_SSET]) begin
+          if (sset_match) begin
+            s2_new[`BFT_SBE_SUM_OK]  = 1'b1;
+            s2_new[`BFT_SBE_SUM_PUA] = s2_arg_reg[`BFT_STA_SUM_PUA];
+          end
+        end else if (s2_arg_reg[`BFT_STA_KEEP]) begin
           if (s2_old_reg[`BFT_SBE_STATE] == `BFT_SBS_VICTIM)
             s2_new[`BFT_SBE_STATE] = `BFT_SBS_CLOSED;
         end else begin

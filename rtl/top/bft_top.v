@@ -442,6 +442,29 @@ module bft_top (
   // Snapshots and map region clean
   // -------------------------------------------------------------------------
   wire                        ssnap_valid;
+  // summary rewrites: bft_alloc's requests and answers, address sets, bad maps
+  wire                        srw_ready;
+  wire                        srw_done_valid;
+  wire [       `BFT_SB_W-1:0] srw_done_sb;
+  wire                        srw_done_ok;
+  wire [      `BFT_PUA_W-1:0] srw_done_pua;
+  wire                        sset_valid;
+  wire                        sset_ready;
+  wire [       `BFT_SB_W-1:0] sset_sb;
+  wire [      `BFT_PUA_W-1:0] sset_pua;
+  wire [   `BFT_ECOUNT_W-1:0] sset_ecount;
+  wire                        sset_done_valid;
+  wire                        sset_done_ok;
+  wire                        jsnap_valid;
+  wire [       `BFT_SB_W-1:0] jsnap_sb;
+  wire                        jsnap_done;
+  wire                        jbad_valid;
+  wire [       `BFT_SB_W-1:0] jbad_sb;
+  wire                        jbad_done;
+  wire [   `BFT_BADMAP_W-1:0] jbad_map;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire srw_unused = &{1'b0, srw_ready, srw_done_valid, srw_done_sb, srw_done_ok, srw_done_pua};
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [       `BFT_SB_W-1:0] ssnap_sb;
   wire                        ssnap_done;
   wire [                63:0] ssnap_data;
@@ -760,8 +783,7 @@ module bft_top (
       .drain_left         (drain_left),
       .retired_mask       (cfg_retired_mask),
       .wl_events          (wl_events),
-      // no summary is written again on the map/journal stream yet
-      .summary_write      (1'b0),
+      .summary_write      (jrnl_events[`BFT_JEV_SUMMARY]),
       .cap_limit          (cap_limit),
       .cap_floor          (cap_floor),
       .cap_active         (cap_active),
@@ -1356,7 +1378,21 @@ module bft_top (
       .ssnap_sb       (ssnap_sb),
       .ssnap_done     (ssnap_done),
       .ssnap_data     (ssnap_data),
-      .ssnap_sum      (ssnap_sum)
+      .ssnap_sum      (ssnap_sum),
+      .sset_valid     (sset_valid),
+      .sset_ready     (sset_ready),
+      .sset_sb        (sset_sb),
+      .sset_pua       (sset_pua),
+      .sset_ecount    (sset_ecount),
+      .sset_done_valid(sset_done_valid),
+      .sset_done_ok   (sset_done_ok),
+      .jsnap_valid    (jsnap_valid),
+      .jsnap_sb       (jsnap_sb),
+      .jsnap_done     (jsnap_done),
+      .jbad_valid     (jbad_valid),
+      .jbad_sb        (jbad_sb),
+      .jbad_done      (jbad_done),
+      .jbad_map       (jbad_map)
   );
 
   bft_sched u_sched (
@@ -1467,6 +1503,7 @@ module bft_top (
       .reg_mj_reclaim    (reg_mj_reclaim),
       .reg_geom_dies     (reg_geom_dies),
       .reg_geom_planes   (reg_geom_planes),
+      .reg_geom_blocks   (reg_geom_blocks),
       .reg_geom_pages    (reg_geom_pages),
       .reg_l2p_base      (reg_l2p_base),
       .reg_jrnl_base     (reg_jrnl_base),
@@ -1599,7 +1636,31 @@ module bft_top (
       .xfill_extent      (xfill_extent),
       .xfill_first       (xfill_first),
       .xfill_end         (xfill_end),
-      .xfill_done        (xfill_done)
+      .xfill_done        (xfill_done),
+      .reg_p2l_base      (reg_p2l_base),
+      // bft_alloc's summary rewrites are not connected yet
+      .srw_valid         (1'b0),
+      .srw_ready         (srw_ready),
+      .srw_sb            ({`BFT_SB_W{1'b0}}),
+      .srw_ref           ({`BFT_HANDLE_W{1'b0}}),
+      .srw_done_valid    (srw_done_valid),
+      .srw_done_sb       (srw_done_sb),
+      .srw_done_ok       (srw_done_ok),
+      .srw_done_pua      (srw_done_pua),
+      .sset_valid        (sset_valid),
+      .sset_ready        (sset_ready),
+      .sset_sb           (sset_sb),
+      .sset_pua          (sset_pua),
+      .sset_ecount       (sset_ecount),
+      .sset_done_valid   (sset_done_valid),
+      .sset_done_ok      (sset_done_ok),
+      .jsnap_valid       (jsnap_valid),
+      .jsnap_sb          (jsnap_sb),
+      .jsnap_done        (jsnap_done),
+      .jbad_valid        (jbad_valid),
+      .jbad_sb           (jbad_sb),
+      .jbad_done         (jbad_done),
+      .jbad_map          (jbad_map)
   );
 
   bft_trim u_trim (

@@ -41,6 +41,7 @@ constexpr int kRtTrim = 1, kRtSbOpen = 2, kRtSbClose = 3, kRtSbErase = 4, kRtBad
 
 constexpr uint64_t kJrnlBase = 0x00123;  // 4 KiB pages
 constexpr uint64_t kL2pBase = 0x40000;    // 4 KiB pages
+constexpr uint64_t kP2lBase = 0x300000;   // 4 KiB pages, summary staging only
 constexpr uint64_t kCkptBase = 0x240000;  // 4 KiB pages, past the map of 2,048 extents
 constexpr int kIds = 256;
 
@@ -625,12 +626,22 @@ class Bench {
     dut_->reg_geom_dies = 8;
     dut_->reg_geom_planes = 4;
     dut_->reg_geom_pages = 16;
+    dut_->reg_geom_blocks = 128;
     dut_->reg_l2p_base = kL2pBase;
+    dut_->reg_p2l_base = kP2lBase;
     dut_->reg_jrnl_base = kJrnlBase;
     dut_->reg_ckpt_base = kCkptBase;
     dut_->reg_ckpt_length = 0;
     dut_->ssnap_done = 0;
     dut_->csnap_done = 0;
+    dut_->jsnap_done = 0;
+    dut_->srw_valid = 0;
+    dut_->srw_sb = 0;
+    dut_->srw_ref = 0;
+    dut_->sset_ready = 0;
+    dut_->sset_done_valid = 0;
+    dut_->sset_done_ok = 0;
+    dut_->jbad_done = 0;
     dut_->xfill_valid = 0;
     dut_->xfill_extent = 0;
     dut_->xfill_first = 0;

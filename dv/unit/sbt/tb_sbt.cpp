@@ -300,6 +300,18 @@ class Env {
   bool gbad_answered = false;
   bool gbad_gap = false;
   std::vector<bool> gbad_map;
+  // bft_jrnl's ports: summary sets, entry reads and bad-map reads
+  bool sset_on = false, sset_answered = false, sset_ok = false, sset_want_ok = false;
+  unsigned sset_sb = 0, sset_ecount = 0;
+  uint32_t sset_pua = 0;
+  uint64_t sset_taken_at = 0, sset_lat = 0;
+  bool jsnap_on = false, jsnap_gap = false, jsnap_answered = false;
+  unsigned jsnap_sb = 0;
+  uint64_t jsnap_word = 0;
+  uint32_t jsnap_sum = 0;
+  bool jbad_on = false, jbad_gap = false, jbad_answered = false;
+  unsigned jbad_sb = 0;
+  std::vector<bool> jbad_map;
   // snapshot requester: holds valid until done, then stays low 1 to 3 cycles
   std::deque<unsigned> snap_list;
   bool snap_valid = false;
@@ -422,6 +434,16 @@ class Env {
     top->gbad_valid = gbad_on && !in_reset && !gbad_gap;
     gbad_gap = false;
     top->gbad_sb = gbad_sb;
+    top->sset_valid = sset_on && !in_reset;
+    top->sset_sb = sset_sb;
+    top->sset_pua = sset_pua;
+    top->sset_ecount = sset_ecount;
+    top->jsnap_valid = jsnap_on && !in_reset && !jsnap_gap;
+    jsnap_gap = false;
+    top->jsnap_sb = jsnap_sb;
+    top->jbad_valid = jbad_on && !in_reset && !jbad_gap;
+    jbad_gap = false;
+    top->jbad_sb = jbad_sb;
     if (dbg_now) dbg_since = cycle;
     if (!snap_valid && !in_reset && snap_gap == 0 && !snap_list.empty()) {
       snap_valid = true;
@@ -475,6 +497,16 @@ class Env {
     bool vz = top->vzero_valid;
     unsigned vz_sb = top->vzero_sb;
     bool gce_f = top->gce_valid && top->gce_ready;
+    bool sset_f = top->sset_valid && top->sset_ready;
+    bool sset_d = top->sset_done_valid;
+    bool sset_d_ok = top->sset_done_ok;
+    bool jsnap_d = top->jsnap_done;
+    bool jbad_d = top->jbad_done;
+    std::vector<bool> jmap;
+    if (jbad_d) {
+      jmap.assign(256, false);
+      for (int i = 0; i < 256; i++) jmap[i] = (top->jbad_map[i / 32] >> (i % 32)) & 1;
+    }
     bool gbad_d = top->gbad_done;
     std::vector<bool> gmap;
     if (gbad_d) {
@@ -556,6 +588,38 @@ class Env {
       if (m.state[gce_sb] != kVictim || m.vcount[gce_sb] != 0)
         fail(strf("GC erase of superblock %u, which is not an empty victim", gce_sb));
       m.state[gce_sb] = kErasing;
+    }
+    if (sset_f) {
+      // applied only to a CLOSED or VICTIM row of the erase count given
+      sset_on = false;
+      sset_taken_at = cycle;
+      unsigned st = m.state[sset_sb];
+      sset_want_ok = (st == kClosed || st == kVictim) && m.ecount[sset_sb] == sset_ecount;
+      if (sset_want_ok) {
+        m.sum_ok[sset_sb] = true;
+        m.sum_pua[sset_sb] = sset_pua;
+      }
+    }
+    if (sset_d) {
+      if (sset_answered) fail("summary set answered twice");
+      sset_answered = true;
+      sset_ok = sset_d_ok;
+      sset_lat = cycle - sset_taken_at;
+    }
+    if (jsnap_d) {
+      if (!jsnap_on) fail("entry read answer without a request");
+      jsnap_on = false;
+      jsnap_gap = true;
+      jsnap_answered = true;
+      jsnap_word = top->ssnap_data;
+      jsnap_sum = top->ssnap_sum;
+    }
+    if (jbad_d) {
+      if (!jbad_on) fail("jbad answer without a request");
+      jbad_on = false;
+      jbad_gap = true;
+      jbad_answered = true;
+      jbad_map = jmap;
     }
     if (gbad_d) {
       if (!gbad_on) fail("gbad answer without a request");
@@ -1810,6 +1874,60 @@ void test_gbad() {
   report("gbad");
 }
 
+// Summary sets of bft_jrnl against rows of several states and of the right and the wrong erase
+// count, each followed by an entry read and a bad-map read on bft_jrnl's own ports
+void test_summary_set() {
+  Geometry g;
+  g.blocks = 40;
+  Env e(g, 77);
+  e.format();
+  const unsigned states[] = {kFree, kOpen, kClosed, kClosed, kRetired};
+  for (unsigned sb = 1; sb < 40; sb++) {
+    unsigned st = states[e.rng() % 5];
+    e.ldq.push_back({sb, st, unsigned(e.rng() % 50), st == kFree, e.pct(50), uint32_t(e.rng())});
+  }
+  e.drain_counts();
+  const uint64_t mask = 0x00FFFFFF07FFFFFFull;
+  unsigned applied = 0, refused = 0;
+  uint64_t lat_max = 0;
+  for (int i = 0; i < 120 && g_fail.empty(); i++) {
+    unsigned sb = 1 + unsigned(e.rng() % 39);
+    e.sset_on = true;
+    e.sset_sb = sb;
+    e.sset_pua = uint32_t(e.rng());
+    e.sset_ecount = e.m.ecount[sb] + (e.pct(30) ? 1 : 0);
+    e.sset_answered = false;
+    if (!e.wait([&] { return e.sset_answered; }, 200)) fail("summary set never answered");
+    if (e.sset_ok != e.sset_want_ok)
+      fail(strf("summary set of %u (state %u) answered %d, expected %d", sb, e.m.state[sb], e.sset_ok,
+                e.sset_want_ok));
+    (e.sset_ok ? applied : refused)++;
+    lat_max = std::max(lat_max, e.sset_lat);
+    e.jsnap_on = true;
+    e.jsnap_sb = sb;
+    e.jsnap_answered = false;
+    if (!e.wait([&] { return e.jsnap_answered; }, 200)) fail("entry read never answered");
+    uint32_t want = e.m.sum_ok[sb] ? e.m.sum_pua[sb] : 0xFFFFFFFFu;
+    if (e.jsnap_sum != want) fail(strf("summary address of %u is %08x, expected %08x", sb, e.jsnap_sum, want));
+    if ((e.jsnap_word & mask) != (e.m.debug_word(sb) & mask))
+      fail(strf("entry word of %u is %016llx, expected %016llx", sb, (unsigned long long)e.jsnap_word,
+                (unsigned long long)e.m.debug_word(sb)));
+    e.jbad_on = true;
+    e.jbad_sb = sb;
+    e.jbad_answered = false;
+    if (!e.wait([&] { return e.jbad_answered; }, 200)) fail("jbad read never answered");
+    for (int b = 0; b < 256; b++)
+      if (e.jbad_map.size() != 256 || e.jbad_map[b] != e.m.bad[sb][b]) {
+        fail(strf("jbad map of %u wrong at bit %d", sb, b));
+        break;
+      }
+  }
+  if (!applied || !refused) fail(strf("summary sets applied %u, refused %u: both must occur", applied, refused));
+  e.audit("summary_set");
+  report("summary_set", strf("(%u applied, %u refused, answer %llu cycles after the handshake)", applied, refused,
+                             (unsigned long long)lat_max));
+}
+
 // Reset with a selection and a GC erase in flight, then requests from the first cycle after
 void test_reset_victims() {
   Geometry g;
@@ -2138,6 +2256,7 @@ int main(int argc, char** argv) {
   if (want("sld_rcnt")) test_sld_rcnt();
   if (want("wear_order")) test_wear_order();
   if (want("gbad")) test_gbad();
+  if (want("summary_set")) test_summary_set();
   if (want("reset_victims")) test_reset_victims();
   if (want("index_burst")) test_index_burst();
   if (want("mixed")) test_mixed();

@@ -1,0 +1,27 @@
+// Bind of the summary writer checker
+bind bft_jrnl_sumw bft_jrnl_sumw_check u_sumw_check (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .req_valid (req_valid),
+    .req_ready (req_ready),
+    .done_valid(done_valid),
+    .jbad_valid(jbad_valid),
+    .jbad_sb   (jbad_sb),
+    .jbad_done (jbad_done),
+    .rd_valid  (rd_valid),
+    .rd_ready  (rd_ready),
+    .rd_pua    (rd_pua),
+    .rd_ref    (rd_ref),
+    .reads     (reads_reg),
+    .jal_want  (jal_want),
+    .jal_valid (jal_valid),
+    .jal_ready (jal_ready),
+    .jal_ref   (jal_ref),
+    .jal_id    (jal_id),
+    .sset_valid(sset_valid),
+    .sset_ready(sset_ready),
+    .rec_valid (rec_valid),
+    .rec_ready (rec_ready),
+    .rec_data  (rec_data),
+    .busy      (busy)
+);
