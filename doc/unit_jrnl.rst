@@ -707,7 +707,7 @@ CLOSED or VICTIM one with a summary address that must move:
    * - reclaim
      - before the marking walk of the superblock X to be reclaimed
      - every summary held by X
-   
+
 The full round starts only once its pass is done (``bft_jrnl_ckpt`` sees
 ``wl_ckpt_req`` gated by it), and the reclaim asks for its walk only once the
 pass for X is done. Both counted rounds after the walk therefore start after
@@ -716,8 +716,7 @@ round. REPLAY copies the held summaries before it writes the rebuilt ones,
 so the new copies, which lie in the stream's new superblock, are not copied
 again. A cut before the closing root replays again from the old root, and
 finds the old summaries where they were, because nothing is released before
-that root. The P2L rebuild list is empty for now (``rbl_none`` is tied high),
-so REPLAY writes no summary for a superblock that was open at the cut.
+that root.
 
 Cost at the default geometry
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -735,6 +734,11 @@ geometry (16 pages) a run is 16 units and a dry walk 16 cycles.
 
 What is not built
 -----------------
+
+* The P2L rebuild list of REPLAY is tied empty (``rbl_none`` high), so REPLAY
+  writes no summary for a superblock that was open at the cut, and GC
+  collects it by a map scan. ``srw_valid`` is tied low at the top, so a
+  summary whose program failed is not written again either.
 
 * A reclaim needs its walk and two rounds, and walks run one at a time. A
   stream that fills superblocks faster than that (many FLUSHes during long
@@ -1234,8 +1238,8 @@ connections and lone ``begin``, ``end`` and ``else``) stay well under the
      - 818
      - 224
    * - ``bft_jrnl.v``
-     - 948
-     - 84
+     - 1,182
+     - 110
    * - ``bft_jrnl_rpl_snap.v``
-     - 678
-     - 291
+     - 683
+     - 293

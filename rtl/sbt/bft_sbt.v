@@ -931,11 +931,7 @@ module bft_sbt #(
 
   wire                 snap_req = ssnap_valid && !snap_block_reg && port_open;
   wire                 dbg_req = dbg_pend_reg && port_open;
-  // A round's snapshot requests leave short gaps between them, so the entry
-  // port waits until the snapshot port has been idle for seven cycles rather
-  // than slow the round down.
-  reg  [          2:0] snap_quiet_reg;
-  wire                 jsnap_req = jsnap_valid && !jsnap_block_reg && port_open && (&snap_quiet_reg);
+  wire                 jsnap_req = jsnap_valid && !jsnap_block_reg && port_open;
   wire                 read_start = (read_state_reg == D_IDLE) && (snap_req || dbg_req || jsnap_req);
   wire                 pick_jsnap = !snap_req && !dbg_req;
   wire                 pick_snap = snap_req && (!dbg_req || !last_snap_reg);
@@ -963,11 +959,8 @@ module bft_sbt #(
       dbg_pend_reg    <= 1'b0;
       snap_block_reg  <= 1'b0;
       jsnap_block_reg <= 1'b0;
-      snap_quiet_reg  <= 3'd0;
       last_snap_reg   <= 1'b0;
     end else begin
-      if (ssnap_valid) snap_quiet_reg <= 3'd0;
-      else if (!(&snap_quiet_reg)) snap_quiet_reg <= snap_quiet_reg + 3'd1;
       if ((read_state_reg == D_DONE) && read_jsnap_reg) jsnap_block_reg <= 1'b1;
       else if (!jsnap_valid) jsnap_block_reg <= 1'b0;
 
