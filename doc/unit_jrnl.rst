@@ -519,10 +519,13 @@ time:
    to a candidate that does not hold the newest root.
 #. ``rpl_done_valid`` when that root has its status.
 
-Nothing reaches NAND before the summary pass and the closing round, and the
-root of that round is the only write that changes what a later REPLAY finds. A cut at any point before it
-therefore replays again from the same root, and a cut during the round
-finds either the old root or the new one. The root of the closing round is
+Nothing reaches NAND before the summary pass, and the root of the closing
+round is the only write that changes what a later REPLAY finds. The summary
+pass and the round write only to the restarted stream, in superblocks that
+the old snapshot and journal show as free, so a later REPLAY marks them
+unclean, and its walk skips their units as out of sequence. A cut at any
+point before the closing root therefore replays again from the same root,
+and a cut during the round finds either the old root or the new one. The root of the closing round is
 the root that the architecture asks REPLAY to write before it completes and
 before GC starts. It names the start of the new journal and is a full
 checkpoint of its own: every page of the old checkpoint is written again, so
