@@ -315,8 +315,8 @@ module bft_top (
   wire                        srw_ready;
   wire [       `BFT_SB_W-1:0] srw_sb;
   wire [   `BFT_HANDLE_W-1:0] srw_ref;
-  reg                         srw_done_valid;
-  reg  [       `BFT_SB_W-1:0] srw_done_sb;
+  wire                        srw_done_valid;
+  wire [       `BFT_SB_W-1:0] srw_done_sb;
   wire                        srw_done_ok;
   wire [      `BFT_PUA_W-1:0] srw_done_pua;
   wire                        badrd_valid;
@@ -447,6 +447,22 @@ module bft_top (
   wire                        tdrop_ready;
   wire [     `BFT_SLOT_W-1:0] tdrop_slot;
   wire [ `BFT_TRIM_EVT_W-1:0] trim_events;
+
+  // summary address sets, table reads and bad maps of the summary writer
+  wire                        sset_valid;
+  wire                        sset_ready;
+  wire [       `BFT_SB_W-1:0] sset_sb;
+  wire [      `BFT_PUA_W-1:0] sset_pua;
+  wire [   `BFT_ECOUNT_W-1:0] sset_ecount;
+  wire                        sset_done_valid;
+  wire                        sset_done_ok;
+  wire                        jsnap_valid;
+  wire [       `BFT_SB_W-1:0] jsnap_sb;
+  wire                        jsnap_done;
+  wire                        jbad_valid;
+  wire [       `BFT_SB_W-1:0] jbad_sb;
+  wire                        jbad_done;
+  wire [   `BFT_BADMAP_W-1:0] jbad_map;
 
   // -------------------------------------------------------------------------
   // Snapshots and map region clean
@@ -770,8 +786,7 @@ module bft_top (
       .drain_left         (drain_left),
       .retired_mask       (cfg_retired_mask),
       .wl_events          (wl_events),
-      // no summary is written again on the map/journal stream yet
-      .summary_write      (1'b0),
+      .summary_write      (jrnl_events[`BFT_JEV_SUMMARY]),
       .cap_limit          (cap_limit),
       .cap_floor          (cap_floor),
       .cap_active         (cap_active),
@@ -1376,7 +1391,21 @@ module bft_top (
       .ssnap_sb       (ssnap_sb),
       .ssnap_done     (ssnap_done),
       .ssnap_data     (ssnap_data),
-      .ssnap_sum      (ssnap_sum)
+      .ssnap_sum      (ssnap_sum),
+      .sset_valid     (sset_valid),
+      .sset_ready     (sset_ready),
+      .sset_sb        (sset_sb),
+      .sset_pua       (sset_pua),
+      .sset_ecount    (sset_ecount),
+      .sset_done_valid(sset_done_valid),
+      .sset_done_ok   (sset_done_ok),
+      .jsnap_valid    (jsnap_valid),
+      .jsnap_sb       (jsnap_sb),
+      .jsnap_done     (jsnap_done),
+      .jbad_valid     (jbad_valid),
+      .jbad_sb        (jbad_sb),
+      .jbad_done      (jbad_done),
+      .jbad_map       (jbad_map)
   );
 
   bft_sched u_sched (
@@ -1470,28 +1499,6 @@ module bft_top (
       .sched_events       (sched_events)
   );
 
-  // -------------------------------------------------------------------------
-  // Summary rewrite answer (placeholder for the journal's summary writer)
-  // -------------------------------------------------------------------------
-  // Every request is answered as not written one cycle later, so the superblock closes
-  // without a summary address and GC scans it like any superblock that has none.
-  assign srw_ready    = rst_n;
-  assign srw_done_ok  = 1'b0;
-  assign srw_done_pua = `BFT_MAP_UNMAPPED;
-
-  always @(posedge clk) begin
-    if (!rst_n) srw_done_valid <= 1'b0;
-    else srw_done_valid <= srw_valid && srw_ready;
-  end
-
-  always @(posedge clk) begin
-    if (srw_valid && srw_ready) srw_done_sb <= srw_sb;
-  end
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_srw = &{1'b0, srw_ref};
-  /* verilator lint_on UNUSEDSIGNAL */
-
   bft_jrnl u_jrnl (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -1509,6 +1516,7 @@ module bft_top (
       .reg_mj_reclaim    (reg_mj_reclaim),
       .reg_geom_dies     (reg_geom_dies),
       .reg_geom_planes   (reg_geom_planes),
+      .reg_geom_blocks   (reg_geom_blocks),
       .reg_geom_pages    (reg_geom_pages),
       .reg_l2p_base      (reg_l2p_base),
       .reg_jrnl_base     (reg_jrnl_base),
@@ -1642,7 +1650,30 @@ module bft_top (
       .xfill_extent      (xfill_extent),
       .xfill_first       (xfill_first),
       .xfill_end         (xfill_end),
-      .xfill_done        (xfill_done)
+      .xfill_done        (xfill_done),
+      // bft_alloc's summary rewrites are not connected yet
+      .srw_valid         (srw_valid),
+      .srw_ready         (srw_ready),
+      .srw_sb            (srw_sb),
+      .srw_ref           (srw_ref),
+      .srw_done_valid    (srw_done_valid),
+      .srw_done_sb       (srw_done_sb),
+      .srw_done_ok       (srw_done_ok),
+      .srw_done_pua      (srw_done_pua),
+      .sset_valid        (sset_valid),
+      .sset_ready        (sset_ready),
+      .sset_sb           (sset_sb),
+      .sset_pua          (sset_pua),
+      .sset_ecount       (sset_ecount),
+      .sset_done_valid   (sset_done_valid),
+      .sset_done_ok      (sset_done_ok),
+      .jsnap_valid       (jsnap_valid),
+      .jsnap_sb          (jsnap_sb),
+      .jsnap_done        (jsnap_done),
+      .jbad_valid        (jbad_valid),
+      .jbad_sb           (jbad_sb),
+      .jbad_done         (jbad_done),
+      .jbad_map          (jbad_map)
   );
 
   bft_trim u_trim (
