@@ -95,9 +95,12 @@ module bft_jrnl_sumw_seq (
   reg [`BFT_SBS_W-1:0] entry_state_reg;
   reg [`BFT_ECOUNT_W-1:0] entry_ecount_reg;
   reg [`BFT_PUA_W-1:0] entry_sum_reg;
+  reg entry_empty_reg;
 
+  // A superblock without valid units needs no summary, since GC erases it at once. After a cut
+  // that lost its SB_ERASE record it may even be free on NAND.
   wire entry_live = ((entry_state_reg == `BFT_SBS_CLOSED) || (entry_state_reg == `BFT_SBS_VICTIM)) &&
-                    (entry_sum_reg != `BFT_MAP_UNMAPPED);
+                    (entry_sum_reg != `BFT_MAP_UNMAPPED) && !entry_empty_reg;
   wire [`BFT_SB_W-1:0] holder = entry_sum_reg[`BFT_PUA_BLOCK];
   wire entry_moves = entry_live && ((pass_reg == P_DRAIN) ||
                                     ((pass_reg == P_RECLAIM) && (holder == target_reg)) ||
@@ -214,6 +217,7 @@ module bft_jrnl_sumw_seq (
       entry_state_reg  <= snap_data[23:20];
       entry_ecount_reg <= snap_data[47:32];
       entry_sum_reg    <= snap_sum;
+      entry_empty_reg  <= (snap_data[19:0] == 20'd0);
     end
     if (srw_valid && srw_ready) srw_done_sb <= srw_sb;
     if ((state_reg == Q_SRW_WAIT) && wr_done_valid) begin
@@ -224,7 +228,7 @@ module bft_jrnl_sumw_seq (
 
   // the rest of an entry is not needed here
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_entry = &{1'b0, snap_data[63:48], snap_data[31:24], snap_data[19:0]};
+  wire unused_entry = &{1'b0, snap_data[63:48], snap_data[31:24]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
