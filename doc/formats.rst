@@ -180,14 +180,20 @@ whole extent is UNMAPPED. Every round writes both index units.
 SBT snapshot
 ------------
 
-The SBT snapshot is three 4 KiB units. Units 0 and 1 hold the 1,024
+The SBT snapshot is eleven 4 KiB units. Units 0 and 1 hold the 1,024
 superblock entries as 64-bit words, entry *b* at byte ``8 b`` of the 8 KiB
 pair (unit ``b >> 9``). Unit 2 holds the summary address of superblock *b*
 as a 32-bit word at byte ``4 b``: the PUA of its summary unit 0, or UNMAPPED
 when it has none. Summary unit *k* lies *k* positions after unit 0 in the
 placement order of the superblock that holds unit 0, which is the
 superblock itself or, for a summary written again, a map/journal
-superblock. Each entry is read from ``bft_sbt`` during the round:
+superblock. Units 3 to 10 hold the bad maps, one 256-bit row per
+superblock: the row of superblock *b* is at byte ``32 b`` of the 32 KiB
+(unit ``3 + (b >> 7)``, one DDR beat), and its bit ``4 d + p`` is set when
+block *b* of plane *p* on die *d* is bad, factory or grown. For example,
+a grown bad block on die 5, plane 2 of superblock 130 sets bit 22 of the
+row at byte 64 of unit 4. Each entry is read from ``bft_sbt`` during the
+round, and each row from its bad maps:
 
 .. list-table:: SBT snapshot entry
    :header-rows: 1
@@ -250,7 +256,7 @@ Root page
 
 A root is one 16 KiB page programmed to block 0, plane 0 of a root candidate
 (dies 0 to 3), at the next free page of that block. Its four 4 KiB units are
-identical copies. Bytes 0 to 67 of a unit hold the root, and bytes 68 to 4,095
+identical copies. Bytes 0 to 99 of a unit hold the root, and bytes 100 to 4,095
 are undefined and must be ignored.
 
 .. list-table:: root
@@ -261,7 +267,7 @@ are undefined and must be ignored.
    * - 0 to 3
      - magic 0x52544642 (``BFTR``)
    * - 4 to 7
-     - format version, 2
+     - format version, 3
    * - 8 to 11
      - root sequence: 1 for the first root after a format, then one more per
        root
@@ -286,11 +292,17 @@ are undefined and must be ignored.
      - flags: bit 0 set on the first root after a format, other bits zero
    * - 60 to 63
      - PUA of SBT snapshot unit 2
-   * - 64 to 67
+   * - 64 + 4 *k* to 67 + 4 *k*
+     - PUA of SBT snapshot unit 3 + *k* (bad maps), *k* below 8
+   * - 96 to 99
      - CRC-32 (IEEE 802.3, reflected, initial and final value 0xFFFF_FFFF) of
-       bytes 0 to 63
+       bytes 0 to 95
 
 A unit is a valid root when its magic, version and CRC are right. REPLAY
+also takes a root of version 2, which ends with its CRC of bytes 0 to 63
+at bytes 64 to 67 and names no bad-map unit. REPLAY from such a root
+restores no bad map from the snapshot, only the BAD_BLOCK records of the
+walk. REPLAY
 reads every candidate block: it finds the first erased page by bisection
 (an unreadable page counts as programmed) and reads down from the page below
 it to the first valid root, which is the newest root of that block. It takes
@@ -304,7 +316,10 @@ extent that was written starts at the full extent, and that of any other
 extent at 0, because the map region does not survive the cut. It walks the journal from the unit in bytes 12 to 15, expecting the
 sequence in bytes 16 to 19, and applies every record whose record number
 (the unit's first record number plus its index) is at least the one in bytes
-20 to 23. Every PUA that a root names lies in the durable prefix of the
+20 to 23. Before the walk, every bad-map row of the snapshot is ORed into
+the bad maps of ``bft_sbt``, which already hold the factory bad blocks
+loaded over APB, and the walk marks the block of every BAD_BLOCK record it
+applies. Only superblocks below ``GEOM_BLOCKS`` are loaded. Every PUA that a root names lies in the durable prefix of the
 map/journal stream when the root is programmed.
 
 The covered extents are ``ceil(USER_CAPACITY / 2^20) + 32``, at most 2,048.
@@ -332,7 +347,9 @@ The checkpoint keeps its staging copies and its live directory in DDR at
      - root staging, the four units of the root page
    * - 72
      - SBT snapshot unit 2 (summary addresses)
-   * - 73 to 125
+   * - 73 to 80
+     - SBT snapshot units 3 to 10 (bad maps)
+   * - 81 to 125
      - unused
    * - 126, 127
      - index units 0 and 1 (live, written in place)
@@ -345,5 +362,5 @@ last handed-over copy is durable. A format fills pages 126 to
 ``127 + extents`` with UNMAPPED, and nothing of the map region (map pages are
 filled when a namespace that needs them is created). REPLAY reads the index
 and directory units of the root back into pages 126 on, the snapshots into
-pages 64 to 67 and 72, the root candidates' pages into page 68, and uses pages
+pages 64 to 67 and 72 to 80, the root candidates' pages into page 68, and uses pages
 0 to 63 as a ring for the journal units it walks.

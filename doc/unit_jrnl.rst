@@ -252,8 +252,10 @@ A round runs these steps:
    directory beats are acknowledged, the directory unit of that extent goes
    on jal, and when it retires its PUA goes into the index with a 4-byte
    strobed write.
-#. Once the snapshot beats are acknowledged, the five snapshot units go on
-   jal: SBT units 0 and 1, config units 0 and 1, then SBT unit 2.
+#. Once the snapshot beats are acknowledged, the thirteen snapshot units go
+   on jal: SBT units 0 and 1, config units 0 and 1, then SBT units 2 to 10.
+   SBT units 3 to 10 are the bad maps, read on ``bsnap`` one row a beat after
+   the summary addresses.
 #. With every map page, directory unit and snapshot unit retired, hand both
    index units to jal and wait until they retire.
 #. Stage the root (below), and program it once ``jrnl_durable_count`` has
@@ -442,12 +444,15 @@ time:
    candidates wins, and the first erased page of every candidate is kept for
    the root logic. With no valid root, REPLAY formats (below).
 #. ``fmt_start`` to ``bft_sbt`` and the bitmap clear start, as for a format.
-#. Snapshot load: the five snapshot units into pages 64 to 67 and 72. The SBT
+#. Snapshot load: the thirteen snapshot units into pages 64 to 67 and 72 to
+   80 (a version 2 root names no bad-map units). The SBT
    entries go into a 1,024-entry shadow table (state, unclean, erase count),
    and SBT unit 2 into a 1,024 x 32-bit summary table, eight addresses a
    beat. The pass over the shadow table writes UNMAPPED into every summary
-   entry first, so a root without unit 2 leaves no stale address. The
-   namespace entries of the config snapshot and then its extent table are read
+   entry first, so a root without unit 2 leaves no stale address. Then every
+   bad-map row of a superblock below ``GEOM_BLOCKS`` that is not empty goes to
+   ``bft_sbt`` on ``bld``, one DDR beat each, ORed over the factory marks.
+   The namespace entries of the config snapshot and then its extent table are read
    once to find the extents that active namespaces use (entries [base, base +
    count) of each active namespace), one entry a cycle.
 #. Checkpoint load: both index units into their live pages, then per covered
@@ -470,7 +475,8 @@ time:
    An accepted unit's record beats come in bursts of up to eight into a
    16-beat buffer, and one record is applied a cycle: map sets as RAW_WRITE
    and trims as UNMAP on ``jrnl_map_*`` (both mark their group dirty), CONFIG
-   records on ``crep``, SB_OPEN, SB_CLOSE and SB_ERASE into the shadow table.
+   records on ``crep``, SB_OPEN, SB_CLOSE and SB_ERASE into the shadow table,
+   and BAD_BLOCK as a mark on ``rmark``.
    SB_CLOSE and SUMMARY_SET write the summary address that they carry into
    the summary table, and SB_OPEN and SB_ERASE write UNMAPPED there.
    After a CONFIG record the walk waits until ``bft_cfg`` raises
@@ -625,9 +631,6 @@ What is not built
 * A reclaim needs its walk and two rounds, and walks run one at a time. A
   stream that fills superblocks faster than that (many FLUSHes during long
   rounds) keeps more than ``MJ_RECLAIM`` of them until it slows down.
-* The SBT snapshot carries no bad-block maps and no summary flags, so REPLAY
-  loads every closed superblock with ``sld_sum_ok`` low and BAD_BLOCK records
-  of the walk change nothing. Factory bad blocks come from the APB load.
 * ``cld_epoch`` is 0, because neither the snapshot nor the root holds the
   epoch.
 * A NEXT_MAP_SB record whose unit failed to program is copied by the
@@ -665,6 +668,10 @@ Ports
      - in
      - 7, 12
      - root candidates present, pages per block
+   * - reg_geom_blocks
+     - in
+     - 11
+     - superblocks whose bad-map rows REPLAY loads
    * - reg_geom_planes
      - in
      - 3
@@ -797,6 +804,23 @@ Ports
        summary address (UNMAPPED without a summary). A round asks every
        superblock twice, for the entry in SBT units 0 and 1 and then for the
        summary address in unit 2
+   * - bsnap_valid, bsnap_sb
+     - out
+     - 1, 10
+     - bad-map row request of the round, held until ``bsnap_done``
+   * - bsnap_done, bsnap_map
+     - in
+     - 1, 256
+     - answer pulse with the row, for SBT units 3 to 10
+   * - bld_valid, bld_sb, bld_map; bld_ready
+     - out; in
+     - 1, 10, 256; 1
+     - REPLAY: a bad-map row of the snapshot, ORed into the row in ``bft_sbt``
+   * - rmark_valid, rmark_sb, rmark_index; rmark_ready
+     - out; in
+     - 1, 10, 8; 1
+     - REPLAY walk: the block of a BAD_BLOCK record, marked bad without a
+       record
    * - csnap_valid, csnap_addr
      - out
      - 1, 12

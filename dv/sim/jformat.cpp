@@ -101,17 +101,17 @@ uint32_t crc32_ieee(const uint8_t* p, size_t n) {
 std::string check_root_page(const std::vector<BlobPtr>& units, uint32_t* sequence) {
   if (units.size() != 4) return "a root page needs four units";
   const uint8_t* r = units[0]->data();
-  for (unsigned i = 1; i < 4; i++)
-    if (memcmp(units[i]->data(), r, kRootBytes))
-      return strf("unit %u differs from unit 0 in bytes 0 to %u", i, kRootBytes - 1);
   uint32_t magic, version, seq, crc;
   memcpy(&magic, r, 4);
   memcpy(&version, r + 4, 4);
   memcpy(&seq, r + 8, 4);
-  memcpy(&crc, r + kRootBytes - 4, 4);
   if (magic != kRootMagic) return strf("magic 0x%08x", magic);
-  if (version != kRootVersion) return strf("version %u", version);
-  uint32_t want = crc32_ieee(r, kRootBytes - 4);
+  if (version != kRootVersion && version != kRootVersionOld) return strf("version %u", version);
+  unsigned bytes = version == kRootVersion ? kRootBytes : kRootBytesOld;
+  for (unsigned i = 1; i < 4; i++)
+    if (memcmp(units[i]->data(), r, bytes)) return strf("unit %u differs from unit 0 in bytes 0 to %u", i, bytes - 1);
+  memcpy(&crc, r + bytes - 4, 4);
+  uint32_t want = crc32_ieee(r, bytes - 4);
   if (want != crc) return strf("CRC 0x%08x, computed 0x%08x", crc, want);
   if (sequence) *sequence = seq;
   return "";
@@ -152,18 +152,21 @@ Root parse_root(const Blob& b) {
   }
   r.flags = word(b, 14);
   r.sbt[2] = word(b, 15);
+  if (word(b, 1) == kRootVersion)
+    for (unsigned i = 0; i < 8; i++) r.bad[i] = word(b, 16 + i);
   return r;
 }
 
 BlobPtr make_root_unit(const Root& r) {
   auto b = std::make_shared<Blob>();
   b->fill(0);
-  uint32_t w[17] = {kRootMagic,  kRootVersion, r.sequence, r.start_pua, r.start_seq, r.start_record,
+  uint32_t w[25] = {kRootMagic,  kRootVersion, r.sequence, r.start_pua, r.start_seq, r.start_record,
                     r.round,     r.extents,    r.index[0], r.index[1],  r.sbt[0],    r.sbt[1],
-                    r.config[0], r.config[1],  r.flags,    r.sbt[2],    0};
+                    r.config[0], r.config[1],  r.flags,    r.sbt[2]};
+  for (unsigned i = 0; i < 8; i++) w[16 + i] = r.bad[i];
   memcpy(b->data(), w, sizeof w);
-  w[16] = crc32_ieee(b->data(), kRootBytes - 4);
-  memcpy(b->data() + kRootBytes - 4, &w[16], 4);
+  w[24] = crc32_ieee(b->data(), kRootBytes - 4);
+  memcpy(b->data() + kRootBytes - 4, &w[24], 4);
   return b;
 }
 

@@ -59,9 +59,12 @@ BlobPtr make_journal_unit(uint32_t seq, uint32_t first, const std::vector<uint64
 namespace bft {
 
 constexpr uint32_t kRootMagic = 0x52544642u;
-constexpr uint32_t kRootVersion = 2;
+constexpr uint32_t kRootVersion = 3;
+// a version 2 root names no bad-map units and is still taken by REPLAY
+constexpr uint32_t kRootVersionOld = 2;
 // bytes of a root unit that the root defines, its CRC included
-constexpr unsigned kRootBytes = 68;
+constexpr unsigned kRootBytes = 100;
+constexpr unsigned kRootBytesOld = 68;
 
 // CRC-32 of IEEE 802.3, reflected, initial and final value 0xFFFFFFFF
 uint32_t crc32_ieee(const uint8_t* p, size_t n);
@@ -79,6 +82,7 @@ struct Root {
   uint32_t sbt[3] = {0, 0, 0};  // unit 2 holds the summary addresses
   uint32_t config[2] = {0, 0};
   uint32_t flags = 0;
+  uint32_t bad[8] = {~0u, ~0u, ~0u, ~0u, ~0u, ~0u, ~0u, ~0u};  // bad-map units, UNMAPPED in a version 2 root
 };
 
 Root parse_root(const Blob& b);

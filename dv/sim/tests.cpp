@@ -984,6 +984,7 @@ const std::vector<TestDef>& all_tests() {
     for (auto& t : mj_tests()) all.push_back(t);
     for (auto& t : cover_tests()) all.push_back(t);
     for (auto& t : summary_tests()) all.push_back(t);
+    for (auto& t : badmap_tests()) all.push_back(t);
   }
   return all;
 }

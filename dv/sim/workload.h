@@ -23,6 +23,7 @@ const std::vector<TestDef>& wl_tests();
 const std::vector<TestDef>& mj_tests();
 const std::vector<TestDef>& cover_tests();
 const std::vector<TestDef>& summary_tests();
+const std::vector<TestDef>& badmap_tests();
 bool known_workload(const std::string& name);
 
 // Runs a workload to its op count or fill target, then drains; returns host units written

@@ -58,6 +58,16 @@ module bft_sbt_check (
     input wire                    gbad_valid,
     input wire [   `BFT_SB_W-1:0] gbad_sb,
     input wire                    gbad_done,
+    input wire                    bsnap_valid,
+    input wire [   `BFT_SB_W-1:0] bsnap_sb,
+    input wire                    bsnap_done,
+    input wire                    bld_valid,
+    input wire                    bld_ready,
+    input wire [   `BFT_SB_W-1:0] bld_sb,
+    input wire                    rmark_valid,
+    input wire                    rmark_ready,
+    input wire [   `BFT_SB_W-1:0] rmark_sb,
+    input wire [             7:0] rmark_index,
     input wire                    gcnt_valid,
     input wire                    gcnt_ready,
     input wire [   `BFT_SB_W-1:0] gcnt_sb,
@@ -182,6 +192,25 @@ module bft_sbt_check (
       .ready(badmark_ready),
       .payload({badmark_sb, badmark_index})
   );
+  // the row of bld is not compared, to keep the checker small
+  bft_hs_check #(
+      .WIDTH(10)
+  ) u_bld (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(bld_valid),
+      .ready(bld_ready),
+      .payload(bld_sb)
+  );
+  bft_hs_check #(
+      .WIDTH(18)
+  ) u_rmark (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(rmark_valid),
+      .ready(rmark_ready),
+      .payload({rmark_sb, rmark_index})
+  );
   bft_hs_check #(
       .WIDTH(36)
   ) u_ers (
@@ -256,6 +285,15 @@ module bft_sbt_check (
       gbad_valid && !gbad_done |=> gbad_valid && $stable(gbad_sb));
   a_gbad_drop :
   assert property (@(posedge clk) disable iff (!rst_n) gbad_done |=> !gbad_valid);
+
+  // bad-map rows of the checkpoint, under the same rules
+  a_bsnap_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bsnap_valid && !bsnap_done |=> bsnap_valid && $stable(bsnap_sb));
+  a_bsnap_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) bsnap_done |=> !bsnap_valid);
+  a_bsnap_asked :
+  assert property (@(posedge clk) disable iff (!rst_n) bsnap_done |-> bsnap_valid);
 
   // pool
   a_got_not_zero :

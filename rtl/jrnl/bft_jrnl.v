@@ -18,6 +18,7 @@ module bft_jrnl (
     input wire [ 6:0] reg_geom_dies,
     input wire [ 2:0] reg_geom_planes,
     input wire [11:0] reg_geom_pages,
+    input wire [10:0] reg_geom_blocks,
     input wire [27:0] reg_l2p_base,
     input wire [27:0] reg_jrnl_base,
     input wire [27:0] reg_ckpt_base,
@@ -185,6 +186,20 @@ module bft_jrnl (
     output wire [         11:0] csnap_addr,
     input  wire                 csnap_done,
     input  wire [         63:0] csnap_data,
+
+    // bad maps: checkpoint row reads, REPLAY row loads and walk marks
+    output wire                     bsnap_valid,
+    output wire [    `BFT_SB_W-1:0] bsnap_sb,
+    input  wire                     bsnap_done,
+    input  wire [`BFT_BADMAP_W-1:0] bsnap_map,
+    output wire                     bld_valid,
+    input  wire                     bld_ready,
+    output wire [    `BFT_SB_W-1:0] bld_sb,
+    output wire [`BFT_BADMAP_W-1:0] bld_map,
+    output wire                     rmark_valid,
+    input  wire                     rmark_ready,
+    output wire [    `BFT_SB_W-1:0] rmark_sb,
+    output wire [              7:0] rmark_index,
 
     // map page fills for bft_cfg
     input  wire                     xfill_valid,
@@ -485,6 +500,7 @@ module bft_jrnl (
       .reg_geom_dies    (reg_geom_dies),
       .reg_geom_planes  (reg_geom_planes),
       .reg_geom_pages   (reg_geom_pages),
+      .reg_geom_blocks  (reg_geom_blocks),
       .reg_l2p_base     (reg_l2p_base),
       .reg_ckpt_base    (reg_ckpt_base),
       .covered_extents  (covered_extents),
@@ -571,7 +587,15 @@ module bft_jrnl (
       .rcnt_valid       (rcnt_valid),
       .rcnt_ready       (rcnt_ready),
       .rcnt_sb          (rcnt_sb),
-      .rcnt_add         (rcnt_add)
+      .rcnt_add         (rcnt_add),
+      .bld_valid        (bld_valid),
+      .bld_ready        (bld_ready),
+      .bld_sb           (bld_sb),
+      .bld_map          (bld_map),
+      .rmark_valid      (rmark_valid),
+      .rmark_ready      (rmark_ready),
+      .rmark_sb         (rmark_sb),
+      .rmark_index      (rmark_index)
   );
 
   // the superblock that the map/journal stream opens next, as last recorded
@@ -755,6 +779,10 @@ module bft_jrnl (
       .ssnap_done(ssnap_done),
       .ssnap_data(ssnap_data),
       .ssnap_sum(ssnap_sum),
+      .bsnap_valid(bsnap_valid),
+      .bsnap_sb(bsnap_sb),
+      .bsnap_done(bsnap_done),
+      .bsnap_map(bsnap_map),
       .csnap_valid(csnap_valid),
       .csnap_addr(csnap_addr),
       .csnap_done(csnap_done),

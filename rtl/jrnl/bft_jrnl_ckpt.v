@@ -127,6 +127,10 @@ module bft_jrnl_ckpt (
     input  wire                 ssnap_done,
     input  wire [         63:0] ssnap_data,
     input  wire [         31:0] ssnap_sum,
+    output wire                 bsnap_valid,
+    output wire [`BFT_SB_W-1:0] bsnap_sb,
+    input  wire                 bsnap_done,
+    input  wire [`BFT_BADMAP_W-1:0] bsnap_map,
     output wire                 csnap_valid,
     output wire [         11:0] csnap_addr,
     input  wire                 csnap_done,
@@ -181,7 +185,7 @@ module bft_jrnl_ckpt (
   reg [31:0] last_root_reg;
   reg        length_hit_reg;
   reg [ 1:0] snap_step_reg;
-  reg [ 2:0] snap_unit_reg;
+  reg [ 3:0] snap_unit_reg;
   reg [15:0] snap_fence_reg;
   reg        index_unit_reg;
 
@@ -235,6 +239,7 @@ module bft_jrnl_ckpt (
   wire [`BFT_PUA_W-1:0] snap_pua2;
   wire [`BFT_PUA_W-1:0] snap_pua3;
   wire [`BFT_PUA_W-1:0] snap_pua4;
+  wire [           255:0] snap_bad_puas;
   wire [`BFT_PUA_W-1:0] index_pua0;
   wire [`BFT_PUA_W-1:0] index_pua1;
 
@@ -387,6 +392,7 @@ module bft_jrnl_ckpt (
       .snap_pua2     (snap_pua2),
       .snap_pua3     (snap_pua3),
       .snap_pua4     (snap_pua4),
+      .snap_bad_puas (snap_bad_puas),
       .index_pua0    (index_pua0),
       .index_pua1    (index_pua1),
       .idle          (ring_idle),
@@ -403,6 +409,10 @@ module bft_jrnl_ckpt (
       .ssnap_done (ssnap_done),
       .ssnap_data (ssnap_data),
       .ssnap_sum  (ssnap_sum),
+      .bsnap_valid(bsnap_valid),
+      .bsnap_sb   (bsnap_sb),
+      .bsnap_done (bsnap_done),
+      .bsnap_map  (bsnap_map),
       .csnap_valid(csnap_valid),
       .csnap_addr (csnap_addr),
       .csnap_done (csnap_done),
@@ -448,6 +458,7 @@ module bft_jrnl_ckpt (
       .cfg_pua0      (snap_pua2),
       .cfg_pua1      (snap_pua3),
       .sbt_pua2      (snap_pua4),
+      .bad_puas      (snap_bad_puas),
       .flags         ({31'd0, fmt_round_reg && !rebuilt_reg}),
       .done          (root_done),
       .done_status   (root_status),
@@ -625,7 +636,7 @@ module bft_jrnl_ckpt (
       extents_reg       <= 12'd0;
       last_root_reg     <= 32'd0;
       snap_step_reg     <= 2'd0;
-      snap_unit_reg     <= 3'd0;
+      snap_unit_reg     <= 4'd0;
       snap_fence_reg    <= 16'd0;
       index_unit_reg    <= 1'b0;
       force_out         <= 1'b0;
@@ -710,13 +721,13 @@ module bft_jrnl_ckpt (
         2'd1: begin
           if (!snap_gap[15]) begin
             snap_step_reg <= 2'd2;
-            snap_unit_reg <= 3'd0;
+            snap_unit_reg <= 4'd0;
           end
         end
         2'd2: begin
           if (snap_ready) begin
-            snap_unit_reg <= snap_unit_reg + 3'd1;
-            if (snap_unit_reg == 3'd4) snap_step_reg <= 2'd3;
+            snap_unit_reg <= snap_unit_reg + 4'd1;
+            if (snap_unit_reg == 4'd12) snap_step_reg <= 2'd3;
           end
         end
         default: ;

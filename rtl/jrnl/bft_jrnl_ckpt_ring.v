@@ -30,7 +30,7 @@ module bft_jrnl_ckpt_ring #(
     // snapshot and index units
     input  wire       snap_valid,
     output wire       snap_ready,
-    input  wire [2:0] snap_index,
+    input  wire [3:0] snap_index,
     input  wire       index_valid,
     output wire       index_ready,
     input  wire       index_index,
@@ -60,6 +60,7 @@ module bft_jrnl_ckpt_ring #(
     output reg  [`BFT_PUA_W-1:0] snap_pua2,
     output reg  [`BFT_PUA_W-1:0] snap_pua3,
     output reg  [`BFT_PUA_W-1:0] snap_pua4,
+    output reg  [           255:0] snap_bad_puas,
     output reg  [`BFT_PUA_W-1:0] index_pua0,
     output reg  [`BFT_PUA_W-1:0] index_pua1,
     output wire                  idle,
@@ -158,10 +159,10 @@ module bft_jrnl_ckpt_ring #(
       load_base   = dir_base;
       load_offset = dirq_data[26:16];
     end else if (load_snap) begin
-      // snapshot unit 4, the summary addresses, is staged past the root
-      load_entry  = {KIND_SNAP, 19'd0, snap_index};
+      // snapshot units from 4 on, the summary addresses and the bad maps, are staged past the root
+      load_entry  = {KIND_SNAP, 18'd0, snap_index};
       load_base   = snap_base;
-      load_offset = snap_index[2] ? 11'd8 : {9'd0, snap_index[1:0]};
+      load_offset = {6'd0, (snap_index >= 4'd4) ? {1'b0, snap_index} + 5'd4 : {1'b0, snap_index}};
     end else if (load_index) begin
       load_entry  = {KIND_INDEX, 21'd0, index_index};
       load_base   = index_base;
@@ -315,16 +316,18 @@ module bft_jrnl_ckpt_ring #(
       snap_pua2  <= `BFT_MAP_UNMAPPED;
       snap_pua3  <= `BFT_MAP_UNMAPPED;
       snap_pua4  <= `BFT_MAP_UNMAPPED;
+      snap_bad_puas <= {8{`BFT_MAP_UNMAPPED}};
       index_pua0 <= `BFT_MAP_UNMAPPED;
       index_pua1 <= `BFT_MAP_UNMAPPED;
     end else if (act_go) begin
       if (act_kind == KIND_SNAP) begin
-        case (act_entry_reg[2:0])
-          3'd0: snap_pua0 <= act_pua_reg;
-          3'd1: snap_pua1 <= act_pua_reg;
-          3'd2: snap_pua2 <= act_pua_reg;
-          3'd3: snap_pua3 <= act_pua_reg;
-          default: snap_pua4 <= act_pua_reg;
+        case (act_entry_reg[3:0])
+          4'd0: snap_pua0 <= act_pua_reg;
+          4'd1: snap_pua1 <= act_pua_reg;
+          4'd2: snap_pua2 <= act_pua_reg;
+          4'd3: snap_pua3 <= act_pua_reg;
+          4'd4: snap_pua4 <= act_pua_reg;
+          default: snap_bad_puas[{act_entry_reg[2:0] - 3'd5, 5'd0}+:32] <= act_pua_reg;
         endcase
       end
       if (act_kind == KIND_INDEX) begin

@@ -39,6 +39,7 @@ module bft_jrnl_ckpt_root (
     input wire [31:0] cfg_pua1,
     input wire [31:0] flags,
     input wire [31:0] sbt_pua2,
+    input wire [255:0] bad_puas,
 
     output reg         done,
     output reg  [ 3:0] done_status,
@@ -78,7 +79,7 @@ module bft_jrnl_ckpt_root (
 );
 
   localparam [31:0] ROOT_MAGIC = 32'h5254_4642;
-  localparam [31:0] ROOT_VERSION = 32'd2;
+  localparam [31:0] ROOT_VERSION = 32'd3;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_CRC = 3'd1;
@@ -97,7 +98,7 @@ module bft_jrnl_ckpt_root (
   reg            newest_valid_reg;
   reg     [ 1:0] newest_reg;
   reg     [27:0] seq_reg;
-  reg     [ 3:0] word_reg;
+  reg     [ 4:0] word_reg;
   reg     [31:0] crc_reg;
   reg     [ 1:0] beat_reg;
   reg     [ 1:0] copy_reg;
@@ -159,7 +160,7 @@ module bft_jrnl_ckpt_root (
 
   reg [31:0] header_word;
   always @(*) begin
-    case (word_reg)
+    case (word_reg[3:0])
       4'd0: header_word = ROOT_MAGIC;
       4'd1: header_word = ROOT_VERSION;
       4'd2: header_word = {4'd0, seq_reg + 28'd1};
@@ -177,6 +178,8 @@ module bft_jrnl_ckpt_root (
       4'd14: header_word = flags;
       default: header_word = sbt_pua2;
     endcase
+    // words 16 to 23: the bad-map units
+    if (word_reg[4]) header_word = bad_puas[{word_reg[2:0], 5'd0}+:32];
   end
 
   wire [`BFT_DDR_DATA_W-1:0] beat_low = {
@@ -196,10 +199,11 @@ module bft_jrnl_ckpt_root (
   wire [`BFT_DDR_DATA_W-1:0] beat_check = {224'd0, ~crc_reg};
 
   // The root and three copies fill the four units of the page. Only the
-  // first three beats of each unit are written.
+  // first four beats of each unit are written.
   assign w_valid = (state_reg == ST_STAGE);
   assign w_addr  = {root_base + {26'd0, copy_reg}, 5'd0, beat_reg};
-  assign w_data  = (beat_reg == 2'd0) ? beat_low : (beat_reg == 2'd1) ? beat_high : beat_check;
+  assign w_data  = (beat_reg == 2'd0) ? beat_low : (beat_reg == 2'd1) ? beat_high :
+                   (beat_reg == 2'd2) ? bad_puas : beat_check;
   assign w_strb  = {`BFT_DDR_STRB_W{1'b1}};
 
   // -------------------------------------------------------------------------
@@ -320,7 +324,7 @@ module bft_jrnl_ckpt_root (
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg   <= ST_IDLE;
-      word_reg    <= 4'd0;
+      word_reg    <= 5'd0;
       crc_reg     <= 32'hFFFF_FFFF;
       beat_reg    <= 2'd0;
       copy_reg    <= 2'd0;
@@ -335,14 +339,14 @@ module bft_jrnl_ckpt_root (
         ST_IDLE: begin
           if (write) begin
             state_reg <= ST_CRC;
-            word_reg  <= 4'd0;
+            word_reg  <= 5'd0;
             crc_reg   <= 32'hFFFF_FFFF;
           end
         end
         ST_CRC: begin
           crc_reg  <= crc32_word(crc_reg, header_word);
-          word_reg <= word_reg + 4'd1;
-          if (word_reg == 4'd15) begin
+          word_reg <= word_reg + 5'd1;
+          if (word_reg == 5'd23) begin
             state_reg <= ST_STAGE;
             beat_reg  <= 2'd0;
             copy_reg  <= 2'd0;
@@ -350,9 +354,9 @@ module bft_jrnl_ckpt_root (
         end
         ST_STAGE: begin
           if (w_ready) begin
-            beat_reg <= (beat_reg == 2'd2) ? 2'd0 : beat_reg + 2'd1;
-            if (beat_reg == 2'd2) copy_reg <= copy_reg + 2'd1;
-            if ((beat_reg == 2'd2) && (copy_reg == 2'd3)) begin
+            beat_reg <= beat_reg + 2'd1;
+            if (beat_reg == 2'd3) copy_reg <= copy_reg + 2'd1;
+            if ((beat_reg == 2'd3) && (copy_reg == 2'd3)) begin
               state_reg <= ST_FENCE;
               fence_reg <= w_push_count + 16'd1;
             end

@@ -1,9 +1,10 @@
 // Superblock-table and config snapshots of a checkpoint round
 //
 // We read the 1,024 superblock entries from bft_sbt, then their summary
-// addresses in a second pass, and then the namespace and extent tables from
+// addresses in a second pass and their bad maps in a third, one row a beat,
+// and then the namespace and extent tables from
 // bft_cfg, one request at a time, pack the answers into 256-bit beats and
-// write them to the five snapshot staging pages. Each
+// write them to the thirteen snapshot staging pages. Each
 // request holds valid until its done pulse, and valid drops for at least one
 // cycle before the next request. Config unit 0 holds the namespace entries,
 // their unmapping ends and the GC tuning, unit 1 the extent table, and an
@@ -22,6 +23,10 @@ module bft_jrnl_ckpt_snap (
     input  wire                 ssnap_done,
     input  wire [         63:0] ssnap_data,
     input  wire [         31:0] ssnap_sum,
+    output reg                  bsnap_valid,
+    output reg  [`BFT_SB_W-1:0] bsnap_sb,
+    input  wire                 bsnap_done,
+    input  wire [`BFT_BADMAP_W-1:0] bsnap_map,
     output reg                  csnap_valid,
     output reg  [         11:0] csnap_addr,
     input  wire                 csnap_done,
@@ -46,9 +51,11 @@ module bft_jrnl_ckpt_snap (
   localparam [3:0] PH_UNMAP = 4'd6;
   localparam [3:0] PH_GC = 4'd7;
   localparam [3:0] PH_SUM = 4'd8;
+  localparam [3:0] PH_BAD = 4'd9;
 
-  // summary addresses go to the page after the root staging
-  localparam [27:0] SUM_PAGE = 28'd8;
+  // summary addresses and bad maps go to the pages after the root staging
+  localparam [3:0] UNIT_SUM = 4'd4;
+  localparam [3:0] UNIT_BAD = 4'd5;
 
   localparam [1:0] S_ASK = 2'd0;
   localparam [1:0] S_WAIT = 2'd1;
@@ -59,15 +66,15 @@ module bft_jrnl_ckpt_snap (
   reg [1:0] step_reg;
   reg [10:0] index_reg;
   reg [`BFT_DDR_DATA_W-1:0] beat_reg;
-  reg [2:0] unit_reg;
+  reg [3:0] unit_reg;
   reg [6:0] beat_index_reg;
   reg reads_over_reg;
 
-  wire done_in = ssnap_done || csnap_done;
+  wire done_in = ssnap_done || csnap_done || bsnap_done;
   wire [63:0] data_in = ssnap_done ? ssnap_data : csnap_data;
 
   // last entry of a beat and of a phase
-  wire beat_full = (phase_reg == PH_EXT) ? (index_reg[3:0] == 4'hF) :
+  wire beat_full = (phase_reg == PH_BAD) ? 1'b1 : (phase_reg == PH_EXT) ? (index_reg[3:0] == 4'hF) :
                    (phase_reg == PH_SUM) ? (index_reg[2:0] == 3'd7) :
                    (index_reg[1:0] == 2'd3) || ((phase_reg == PH_GC) && index_reg[0]);
   reg phase_end;
@@ -75,6 +82,7 @@ module bft_jrnl_ckpt_snap (
     case (phase_reg)
       PH_SBT: phase_end = (index_reg == 11'd1023);
       PH_SUM: phase_end = (index_reg == 11'd1023);
+      PH_BAD: phase_end = (index_reg == 11'd1023);
       PH_NS: phase_end = (index_reg == 11'd31);
       PH_UNMAP: phase_end = (index_reg == 11'd31);
       PH_GC: phase_end = (index_reg == 11'd1);
@@ -84,9 +92,9 @@ module bft_jrnl_ckpt_snap (
   end
 
   assign w_valid = (step_reg == S_WRITE) && (phase_reg != PH_IDLE) && (phase_reg != PH_DONE);
-  // two SBT pages, the two config pages, then the summary addresses
-  wire [2:0] unit_sel = (phase_reg == PH_ZERO) ? 3'd2 : unit_reg;
-  wire [27:0] unit_page = unit_sel[2] ? SUM_PAGE : {26'd0, unit_sel[1:0]};
+  // two SBT pages, the two config pages, then from page 8 the summary addresses and the bad maps
+  wire [3:0] unit_sel = (phase_reg == PH_ZERO) ? 4'd2 : unit_reg;
+  wire [27:0] unit_page = {23'd0, (unit_sel >= UNIT_SUM) ? {1'b0, unit_sel} + 5'd4 : {1'b0, unit_sel}};
   assign w_addr     = {snap_base + unit_page, beat_index_reg};
   assign w_data     = beat_reg;
   assign w_strb     = {`BFT_DDR_STRB_W{1'b1}};
@@ -100,12 +108,14 @@ module bft_jrnl_ckpt_snap (
       phase_reg      <= PH_IDLE;
       step_reg       <= S_ASK;
       index_reg      <= 11'd0;
-      unit_reg       <= 3'd0;
+      unit_reg       <= 4'd0;
       beat_index_reg <= 7'd0;
       reads_over_reg <= 1'b0;
       ssnap_valid    <= 1'b0;
       csnap_valid    <= 1'b0;
+      bsnap_valid    <= 1'b0;
       ssnap_sb       <= {`BFT_SB_W{1'b0}};
+      bsnap_sb       <= {`BFT_SB_W{1'b0}};
       csnap_addr     <= 12'd0;
     end else if (start) begin
       phase_reg      <= PH_SBT;
@@ -118,6 +128,10 @@ module bft_jrnl_ckpt_snap (
           if ((phase_reg == PH_SBT) || (phase_reg == PH_SUM)) begin
             ssnap_valid <= 1'b1;
             ssnap_sb    <= index_reg[`BFT_SB_W-1:0];
+            step_reg    <= S_WAIT;
+          end else if (phase_reg == PH_BAD) begin
+            bsnap_valid <= 1'b1;
+            bsnap_sb    <= index_reg[`BFT_SB_W-1:0];
             step_reg    <= S_WAIT;
           end else if (phase_reg == PH_NS) begin
             csnap_valid <= 1'b1;
@@ -143,17 +157,20 @@ module bft_jrnl_ckpt_snap (
           if (done_in) begin
             ssnap_valid <= 1'b0;
             csnap_valid <= 1'b0;
+            bsnap_valid <= 1'b0;
             if (beat_full) begin
               step_reg <= S_WRITE;
-              beat_index_reg <= (phase_reg == PH_EXT) ? index_reg[10:4] :
+              beat_index_reg <= (phase_reg == PH_BAD) ? index_reg[6:0] :
+                                (phase_reg == PH_EXT) ? index_reg[10:4] :
                                 (phase_reg == PH_SUM) ? index_reg[9:3] :
                                 (phase_reg == PH_NS) ? {4'd0, index_reg[4:2]} :
                                 (phase_reg == PH_UNMAP) ? {4'd1, index_reg[4:2]} :
                                 (phase_reg == PH_GC) ? 7'd16 : index_reg[8:2];
-              unit_reg       <= (phase_reg == PH_EXT) ? 3'd3 :
-                                (phase_reg == PH_SUM) ? 3'd4 :
+              unit_reg       <= (phase_reg == PH_BAD) ? UNIT_BAD + {1'b0, index_reg[9:7]} :
+                                (phase_reg == PH_EXT) ? 4'd3 :
+                                (phase_reg == PH_SUM) ? UNIT_SUM :
                                 ((phase_reg == PH_NS) || (phase_reg == PH_UNMAP) ||
-                                 (phase_reg == PH_GC)) ? 3'd2 : {2'd0, index_reg[9]};
+                                 (phase_reg == PH_GC)) ? 4'd2 : {3'd0, index_reg[9]};
             end else begin
               step_reg  <= S_GAP;
               index_reg <= index_reg + 11'd1;
@@ -169,7 +186,8 @@ module bft_jrnl_ckpt_snap (
               index_reg <= 11'd0;
               case (phase_reg)
                 PH_SBT:   phase_reg <= PH_SUM;
-                PH_SUM:   phase_reg <= PH_NS;
+                PH_SUM:   phase_reg <= PH_BAD;
+                PH_BAD:   phase_reg <= PH_NS;
                 PH_NS:    phase_reg <= PH_UNMAP;
                 PH_UNMAP: phase_reg <= PH_GC;
                 PH_GC: begin
@@ -199,6 +217,7 @@ module bft_jrnl_ckpt_snap (
       if (phase_reg == PH_EXT)
         beat_reg[{index_reg[3:0], 4'd0}+:16] <= {data_in[42:38], data_in[10:0]};
       else if (phase_reg == PH_SUM) beat_reg[{index_reg[2:0], 5'd0}+:32] <= ssnap_sum;
+      else if (phase_reg == PH_BAD) beat_reg <= bsnap_map;
       else beat_reg[{index_reg[1:0], 6'd0}+:64] <= data_in;
     end
   end

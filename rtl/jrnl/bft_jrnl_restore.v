@@ -9,6 +9,7 @@ module bft_jrnl_restore (
     input  wire [                6:0] reg_geom_dies,
     input  wire [                2:0] reg_geom_planes,
     input  wire [               11:0] reg_geom_pages,
+    input  wire [               10:0] reg_geom_blocks,
     input  wire [               27:0] reg_l2p_base,
     input  wire [               27:0] reg_ckpt_base,
     input  wire [               11:0] covered_extents,
@@ -111,7 +112,15 @@ module bft_jrnl_restore (
     output wire                       rcnt_valid,
     input  wire                       rcnt_ready,
     output wire [      `BFT_SB_W-1:0] rcnt_sb,
-    output wire [  `BFT_VCOUNT_W-1:0] rcnt_add
+    output wire [  `BFT_VCOUNT_W-1:0] rcnt_add,
+    output wire                       bld_valid,
+    input  wire                       bld_ready,
+    output wire [      `BFT_SB_W-1:0] bld_sb,
+    output wire [  `BFT_BADMAP_W-1:0] bld_map,
+    output wire                       rmark_valid,
+    input  wire                       rmark_ready,
+    output wire [      `BFT_SB_W-1:0] rmark_sb,
+    output wire [                7:0] rmark_index
 );
 
   localparam [27:0] ROOT_STAGE_OFF = 28'd68;
@@ -127,7 +136,7 @@ module bft_jrnl_restore (
   wire                       search_error;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [               11:0] search_page;
-  wire [              511:0] search_root;
+  wire [              767:0] search_root;
   wire [               31:0] walk_units;
   wire [               31:0] walk_records;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -398,19 +407,25 @@ module bft_jrnl_restore (
       .crep_data      (crep_data),
       .sbrec_valid    (walk_sbrec_valid),
       .sbrec_ready    (walk_sbrec_ready),
-      .sbrec_data     (walk_sbrec_data)
+      .sbrec_data     (walk_sbrec_data),
+      .bad_valid      (rmark_valid),
+      .bad_ready      (rmark_ready),
+      .bad_sb         (rmark_sb),
+      .bad_index      (rmark_index)
   );
 
   bft_jrnl_rpl_snap u_rpl_snap (
       .clk(clk),
       .rst_n(rst_n),
       .reg_ckpt_base(reg_ckpt_base),
+      .reg_geom_blocks(reg_geom_blocks),
       .load_start(snap_start),
       .sbt_pua0(search_root[351:320]),
       .sbt_pua1(search_root[383:352]),
       .sbt_pua2(search_root[511:480]),
       .cfg_pua0(search_root[415:384]),
       .cfg_pua1(search_root[447:416]),
+      .bad_puas(search_root[767:512]),
       .load_done(snap_done),
       .failed(snap_failed),
       .cld_start(cld_start),
@@ -457,7 +472,11 @@ module bft_jrnl_restore (
       .rcnt_valid(rcnt_valid),
       .rcnt_ready(rcnt_ready),
       .rcnt_sb(rcnt_sb),
-      .rcnt_add(rcnt_add)
+      .rcnt_add(rcnt_add),
+      .bld_valid(bld_valid),
+      .bld_ready(bld_ready),
+      .bld_sb(bld_sb),
+      .bld_map(bld_map)
   );
 
   // Extents that a namespace of the config snapshot uses: the load fills them

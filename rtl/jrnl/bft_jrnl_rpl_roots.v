@@ -5,8 +5,10 @@
 // after them. We find n by bisection (an unreadable page counts as
 // programmed), then read down from page n - 1 until a page holds a valid root,
 // which is the newest root of that block. The newest of the candidates wins.
-// Each page is read by NAND into the root staging unit and its first three DDR
-// beats are checked: magic, version and the CRC over bytes 0 to 63.
+// Each page is read by NAND into the root staging unit and its first four DDR
+// beats are checked: magic, version and the CRC, over bytes 0 to 95 in a
+// version 3 root and over bytes 0 to 63 in a version 2 root, which names no
+// bad-map units.
 `include "bft_defs.vh"
 
 module bft_jrnl_rpl_roots (
@@ -21,7 +23,7 @@ module bft_jrnl_rpl_roots (
     output reg          found,
     output reg  [  1:0] found_die,
     output reg  [ 11:0] found_page,
-    output reg  [511:0] found_root,
+    output reg  [767:0] found_root,
     output reg  [ 47:0] cand_next,
     output reg          read_error,
 
@@ -44,7 +46,8 @@ module bft_jrnl_rpl_roots (
 );
 
   localparam [31:0] ROOT_MAGIC = 32'h5254_4642;
-  localparam [31:0] ROOT_VERSION = 32'd2;
+  localparam [31:0] ROOT_VERSION = 32'd3;
+  localparam [31:0] ROOT_VERSION_OLD = 32'd2;
 
   localparam [3:0] ST_IDLE = 4'd0;
   localparam [3:0] ST_CAND = 4'd1;
@@ -67,7 +70,7 @@ module bft_jrnl_rpl_roots (
   reg     [ 12:0] hi_reg;
   reg     [ 11:0] page_reg;
   reg     [  1:0] beat_reg;
-  reg     [543:0] root_reg;
+  reg     [799:0] root_reg;
   reg     [  4:0] word_reg;
   reg     [ 31:0] crc_reg;
 
@@ -76,7 +79,7 @@ module bft_jrnl_rpl_roots (
   assign op_pua   = {4'd0, cand_reg[1:0], 2'd0, 10'd0, page_reg, 2'd0};
   assign ar_valid = (state_reg == ST_AR);
   assign ar_addr  = {stage_page, 12'd0};
-  assign ar_len   = `BFT_DDR_LEN_W'd2;
+  assign ar_len   = `BFT_DDR_LEN_W'd3;
 
   function [31:0] crc32_word;
     input [31:0] crc;
@@ -93,7 +96,7 @@ module bft_jrnl_rpl_roots (
   reg [31:0] root_word;
   always @(*) begin
     root_word = 32'd0;
-    for (i = 0; i < 16; i = i + 1) if (word_reg[3:0] == i[3:0]) root_word = root_reg[32*i+:32];
+    for (i = 0; i < 24; i = i + 1) if (word_reg == i[4:0]) root_word = root_reg[32*i+:32];
   end
 
   // the page read is erased when the beats read are all ones
@@ -104,8 +107,11 @@ module bft_jrnl_rpl_roots (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] seq_gap = root_seq - best_seq;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire        header_ok = (root_reg[31:0] == ROOT_MAGIC) && (root_reg[63:32] == ROOT_VERSION);
-  wire        crc_ok = (~crc_reg == root_reg[543:512]);
+  wire        version_new = (root_reg[63:32] == ROOT_VERSION);
+  wire        header_ok = (root_reg[31:0] == ROOT_MAGIC) &&
+                          (version_new || (root_reg[63:32] == ROOT_VERSION_OLD));
+  wire        crc_ok = (~crc_reg == (version_new ? root_reg[799:768] : root_reg[543:512]));
+  wire [4:0]  crc_last = version_new ? 5'd23 : 5'd15;
   wire        newer = !found || (!seq_gap[31] && (seq_gap != 32'd0));
   // bisection point; bit 0 of the sum drops out
   /* verilator lint_off UNUSEDSIGNAL */
@@ -114,7 +120,7 @@ module bft_jrnl_rpl_roots (
   wire        status_ok = (st_status == `BFT_NSTS_OK);
   wire        cand_present = (cand_reg != 3'd4) && ({4'd0, cand_reg} < reg_geom_dies);
 
-  // r_last is implied by the three-beat burst
+  // r_last is implied by the four-beat burst
   /* verilator lint_off UNUSEDSIGNAL */
   wire        unused_last = r_last;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -128,7 +134,7 @@ module bft_jrnl_rpl_roots (
       hi_reg     <= 13'd0;
       page_reg   <= 12'd0;
       beat_reg   <= 2'd0;
-      root_reg   <= 544'd0;
+      root_reg   <= 800'd0;
       word_reg   <= 5'd0;
       crc_reg    <= 32'hFFFF_FFFF;
       op_valid   <= 1'b0;
@@ -136,7 +142,7 @@ module bft_jrnl_rpl_roots (
       found      <= 1'b0;
       found_die  <= 2'd0;
       found_page <= 12'd0;
-      found_root <= 512'd0;
+      found_root <= 768'd0;
       cand_next  <= 48'd0;
       read_error <= 1'b0;
     end else begin
@@ -203,11 +209,12 @@ module bft_jrnl_rpl_roots (
         end
         ST_BEAT: begin
           if (r_valid) begin
-            if (beat_reg == 2'd2) root_reg[543:512] <= r_data[31:0];
+            if (beat_reg == 2'd3) root_reg[799:768] <= r_data[31:0];
+            else if (beat_reg == 2'd2) root_reg[767:512] <= r_data;
             else if (beat_reg == 2'd1) root_reg[511:256] <= r_data;
             else root_reg[255:0] <= r_data;
             beat_reg <= beat_reg + 2'd1;
-            if (beat_reg == 2'd2) state_reg <= ST_CHECK;
+            if (beat_reg == 2'd3) state_reg <= ST_CHECK;
           end
         end
         ST_CHECK: begin
@@ -226,7 +233,7 @@ module bft_jrnl_rpl_roots (
         ST_CRC: begin
           crc_reg  <= crc32_word(crc_reg, root_word);
           word_reg <= word_reg + 5'd1;
-          if (word_reg == 5'd15) state_reg <= ST_JUDGE;
+          if (word_reg == crc_last) state_reg <= ST_JUDGE;
         end
         // the last valid root of a block is its newest
         ST_JUDGE: begin
@@ -237,7 +244,8 @@ module bft_jrnl_rpl_roots (
               found      <= 1'b1;
               found_die  <= cand_reg[1:0];
               found_page <= page_reg;
-              found_root <= root_reg[511:0];
+              // an old root names no bad-map unit
+              found_root <= {version_new ? root_reg[767:512] : {256{1'b1}}, root_reg[511:0]};
             end
             state_reg <= ST_NEXT;
           end

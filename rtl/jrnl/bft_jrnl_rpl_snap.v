@@ -6,7 +6,8 @@
 // into a shadow table (state, unclean, erase count), which the superblock
 // records of the journal walk then update, and the summary addresses of the
 // third SBT unit into a table that the close and SUMMARY_SET records of the
-// walk update. The count rebuild then sums its
+// walk update. The bad maps of the SBT snapshot go row by row to bft_sbt on
+// bld, before the walk. The count rebuild then sums its
 // runs per superblock into a count table, and the sweep loads every
 // superblock into bft_sbt on sld followed by its count on rcnt: open and
 // erasing superblocks close without a summary, and a free superblock
@@ -19,6 +20,7 @@ module bft_jrnl_rpl_snap (
     input wire        clk,
     input wire        rst_n,
     input wire [27:0] reg_ckpt_base,
+    input wire [10:0] reg_geom_blocks,
 
     input  wire        load_start,
     input  wire [31:0] sbt_pua0,
@@ -26,6 +28,7 @@ module bft_jrnl_rpl_snap (
     input  wire [31:0] sbt_pua2,
     input  wire [31:0] cfg_pua0,
     input  wire [31:0] cfg_pua1,
+    input  wire [255:0] bad_puas,
     output reg         load_done,
     output reg         failed,
     input  wire        cld_start,
@@ -84,6 +87,12 @@ module bft_jrnl_rpl_snap (
     output wire                     sld_sum_ok,
     output wire [   `BFT_PUA_W-1:0] sld_sum_pua,
 
+    // bad-map rows to bft_sbt
+    output wire                     bld_valid,
+    input  wire                     bld_ready,
+    output wire [    `BFT_SB_W-1:0] bld_sb,
+    output wire [`BFT_BADMAP_W-1:0] bld_map,
+
     // rebuilt valid counts to bft_sbt
     output wire                     rcnt_valid,
     input  wire                     rcnt_ready,
@@ -118,10 +127,13 @@ module bft_jrnl_rpl_snap (
   localparam [4:0] ST_SUM_AR = 5'd17;
   localparam [4:0] ST_SUM_R = 5'd18;
   localparam [4:0] ST_SUM_WRITE = 5'd19;
+  localparam [4:0] ST_BAD_AR = 5'd20;
+  localparam [4:0] ST_BAD_R = 5'd21;
+  localparam [4:0] ST_BAD_LOAD = 5'd22;
 
   reg [4:0] state_reg;
-  reg [2:0] unit_reg;
-  reg [2:0] out_reg;
+  reg [3:0] unit_reg;
+  reg [3:0] out_reg;
   reg [7:0] beat_reg;
   reg [9:0] sb_reg;
   reg [3:0] word_reg;
@@ -130,13 +142,18 @@ module bft_jrnl_rpl_snap (
   reg sbt_present_reg;
   reg cfg_present_reg;
   reg sum_present_reg;
+  reg bad_present_reg;
 
   wire op_fire = op_valid && op_ready;
-  wire [2:0] out_next = out_reg + {2'd0, op_fire} - {2'd0, st_valid};
-  wire [31:0] unit_pua = (unit_reg == 3'd0) ? sbt_pua0 : (unit_reg == 3'd1) ? sbt_pua1 :
-                         (unit_reg == 3'd2) ? cfg_pua0 : (unit_reg == 3'd3) ? cfg_pua1 : sbt_pua2;
-  // the summary unit is staged past the root pages
-  wire [27:0] unit_page = (unit_reg == 3'd4) ? 28'd8 : {26'd0, unit_reg[1:0]};
+  wire [3:0] out_next = out_reg + {3'd0, op_fire} - {3'd0, st_valid};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [3:0] bad_unit = unit_reg - 4'd5;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [31:0] unit_pua = (unit_reg == 4'd0) ? sbt_pua0 : (unit_reg == 4'd1) ? sbt_pua1 :
+                         (unit_reg == 4'd2) ? cfg_pua0 : (unit_reg == 4'd3) ? cfg_pua1 :
+                         (unit_reg == 4'd4) ? sbt_pua2 : bad_puas[{bad_unit[2:0], 5'd0}+:32];
+  // the summary and bad-map units are staged past the root pages
+  wire [27:0] unit_page = {23'd0, (unit_reg >= 4'd4) ? {1'b0, unit_reg} + 5'd4 : {1'b0, unit_reg}};
 
 
   // -------------------------------------------------------------------------
@@ -257,13 +274,14 @@ module bft_jrnl_rpl_snap (
                              (addr_reg == RETIRED_ADDR);
 
   assign ar_valid = (state_reg == ST_SBT_AR) || (state_reg == ST_CFG_AR) ||
-                    (state_reg == ST_USE_AR) || (state_reg == ST_SUM_AR);
+                    (state_reg == ST_USE_AR) || (state_reg == ST_SUM_AR) || (state_reg == ST_BAD_AR);
   // The snapshot pages come from registers, so no add of CKPT_BASE sits on the DDR address.
   reg  [27:0] snap_page0_reg;
   reg  [27:0] snap_page1_reg;
   reg  [27:0] snap_page2_reg;
   reg  [27:0] snap_page3_reg;
   reg  [27:0] snap_page4_reg;
+  reg  [27:0] bad_page_reg;
 
   always @(posedge clk) begin
     snap_page0_reg <= reg_ckpt_base + SNAP_OFF;
@@ -282,6 +300,7 @@ module bft_jrnl_rpl_snap (
   assign ar_len = `BFT_DDR_LEN_W'd0;
   assign ar_addr  = (state_reg == ST_USE_AR) ? {use_page, use_beat, 5'd0} :
                     (state_reg == ST_SUM_AR) ? {snap_page4_reg, beat_reg[6:0], 5'd0} :
+                    (state_reg == ST_BAD_AR) ? {bad_page_reg, sb_reg[6:0], 5'd0} :
                     (state_reg == ST_SBT_AR) ?
                     {beat_reg[7] ? snap_page1_reg : snap_page0_reg, beat_reg[6:0], 5'd0} :
                     {cfg_byte[12] ? snap_page3_reg : snap_page2_reg, cfg_byte[11:5], 5'd0};
@@ -389,6 +408,12 @@ module bft_jrnl_rpl_snap (
   assign sld_sum_ok  = shadow_summed && (sum_rdata != UNMAPPED);
   assign sld_sum_pua = sum_rdata;
 
+  // bad-map rows, one a beat; an empty row adds nothing
+  assign bld_valid = (state_reg == ST_BAD_LOAD) && (data_reg != 256'd0);
+  assign bld_sb    = sb_reg;
+  assign bld_map   = data_reg;
+  wire bad_last = ({1'b0, sb_reg} + 11'd1 >= reg_geom_blocks);
+
   assign rcnt_valid = (state_reg == ST_SWEEP_COUNT);
   assign rcnt_sb = sb_reg;
   assign rcnt_add = count_reg;
@@ -448,8 +473,8 @@ module bft_jrnl_rpl_snap (
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg       <= ST_IDLE;
-      unit_reg        <= 3'd0;
-      out_reg         <= 3'd0;
+      unit_reg        <= 4'd0;
+      out_reg         <= 4'd0;
       beat_reg        <= 8'd0;
       sb_reg          <= 10'd0;
       word_reg        <= 4'd0;
@@ -458,6 +483,8 @@ module bft_jrnl_rpl_snap (
       sbt_present_reg <= 1'b0;
       cfg_present_reg <= 1'b0;
       sum_present_reg <= 1'b0;
+      bad_present_reg <= 1'b0;
+      bad_page_reg    <= 28'd0;
       rec_phase_reg   <= 1'b0;
       op_valid        <= 1'b0;
       op_pua          <= {`BFT_PUA_W{1'b0}};
@@ -481,8 +508,13 @@ module bft_jrnl_rpl_snap (
         ST_IDLE: begin
           if (load_start) begin
             state_reg       <= ST_READ;
-            unit_reg        <= 3'd0;
+            unit_reg        <= 4'd0;
             failed          <= 1'b0;
+            bad_present_reg <= (sbt_pua0 != UNMAPPED) && (sbt_pua1 != UNMAPPED) &&
+                               !(|{bad_puas[31:0] == UNMAPPED, bad_puas[63:32] == UNMAPPED,
+                                   bad_puas[95:64] == UNMAPPED, bad_puas[127:96] == UNMAPPED,
+                                   bad_puas[159:128] == UNMAPPED, bad_puas[191:160] == UNMAPPED,
+                                   bad_puas[223:192] == UNMAPPED, bad_puas[255:224] == UNMAPPED});
             sbt_present_reg <= (sbt_pua0 != UNMAPPED) && (sbt_pua1 != UNMAPPED);
             sum_present_reg <= (sbt_pua0 != UNMAPPED) && (sbt_pua1 != UNMAPPED) &&
                                (sbt_pua2 != UNMAPPED);
@@ -505,12 +537,12 @@ module bft_jrnl_rpl_snap (
               op_pua   <= unit_pua;
               op_ref   <= {4'd0, reg_ckpt_base + SNAP_OFF + unit_page};
             end
-            if (unit_reg == 3'd4) state_reg <= ST_READ_WAIT;
-            else unit_reg <= unit_reg + 3'd1;
+            if (unit_reg == 4'd12) state_reg <= ST_READ_WAIT;
+            else unit_reg <= unit_reg + 4'd1;
           end
         end
         ST_READ_WAIT: begin
-          if (!op_valid && out_reg == 3'd0) begin
+          if (!op_valid && out_reg == 4'd0) begin
             beat_reg  <= 8'd0;
             sb_reg    <= 10'd0;
             state_reg <= sbt_present_reg ? ST_SBT_AR : ST_SBT_WRITE;
@@ -536,8 +568,11 @@ module bft_jrnl_rpl_snap (
             // 128 extent table beats
             beat_reg      <= 8'd0;
             ns_active_reg <= 32'd0;
-            state_reg     <= sum_present_reg ? ST_SUM_AR : cfg_present_reg ? ST_USE_AR : ST_IDLE;
-            load_done     <= !sum_present_reg && !cfg_present_reg;
+            sb_reg        <= 10'd0;
+            bad_page_reg  <= reg_ckpt_base + SNAP_OFF + 28'd9;
+            state_reg     <= sum_present_reg ? ST_SUM_AR : bad_present_reg ? ST_BAD_AR :
+                             cfg_present_reg ? ST_USE_AR : ST_IDLE;
+            load_done     <= !sum_present_reg && !bad_present_reg && !cfg_present_reg;
           end else if (sbt_present_reg && word_reg[1:0] == 2'd3) begin
             beat_reg  <= beat_reg + 8'd1;
             state_reg <= ST_SBT_AR;
@@ -560,11 +595,34 @@ module bft_jrnl_rpl_snap (
           if (word_reg[2:0] == 3'd7) begin
             if (beat_reg == 8'd127) begin
               beat_reg  <= 8'd0;
-              state_reg <= cfg_present_reg ? ST_USE_AR : ST_IDLE;
-              load_done <= !cfg_present_reg;
+              state_reg <= bad_present_reg ? ST_BAD_AR : cfg_present_reg ? ST_USE_AR : ST_IDLE;
+              load_done <= !bad_present_reg && !cfg_present_reg;
             end else begin
               beat_reg  <= beat_reg + 8'd1;
               state_reg <= ST_SUM_AR;
+            end
+          end
+        end
+
+        // one bad-map row a beat, up to the last superblock of the geometry
+        ST_BAD_AR: begin
+          if (ar_ready) state_reg <= ST_BAD_R;
+        end
+        ST_BAD_R: begin
+          if (r_valid) begin
+            data_reg  <= r_data;
+            state_reg <= ST_BAD_LOAD;
+          end
+        end
+        ST_BAD_LOAD: begin
+          if (!bld_valid || bld_ready) begin
+            sb_reg <= sb_reg + 10'd1;
+            if (sb_reg[6:0] == 7'd127) bad_page_reg <= bad_page_reg + 28'd1;
+            if (bad_last) begin
+              state_reg <= cfg_present_reg ? ST_USE_AR : ST_IDLE;
+              load_done <= !cfg_present_reg;
+            end else begin
+              state_reg <= ST_BAD_AR;
             end
           end
         end

@@ -5,8 +5,9 @@
 // staging pages, and judge the positions in order. An unreadable position,
 // one without the journal magic and a journal unit that is not the next
 // expected sequence are skipped. An accepted unit's records are applied in
-// order: map sets as RAW_WRITE, trims as UNMAP, config records on crep and
-// superblock records on sbrec. NEXT_MAP_SB names the superblock that follows
+// order: map sets as RAW_WRITE, trims as UNMAP, config records on crep,
+// superblock records on sbrec and grown bad blocks on bad as marks to
+// bft_sbt. NEXT_MAP_SB names the superblock that follows
 // the current one. The walk ends after a full stripe of erased positions, or
 // at the end of a superblock with no successor.
 `include "bft_defs.vh"
@@ -59,7 +60,11 @@ module bft_jrnl_rpl_walk (
     output wire [`BFT_REC_W-1:0] crep_data,
     output wire                  sbrec_valid,
     input  wire                  sbrec_ready,
-    output wire [`BFT_REC_W-1:0] sbrec_data
+    output wire [`BFT_REC_W-1:0] sbrec_data,
+    output wire                  bad_valid,
+    input  wire                  bad_ready,
+    output wire [ `BFT_SB_W-1:0] bad_sb,
+    output wire [           7:0] bad_index
 );
 
   localparam [31:0] JOURNAL_MAGIC = 32'h4A52_4E4C;
@@ -270,8 +275,8 @@ module bft_jrnl_rpl_walk (
   wire rec_trim = !rec_mapset && (rec_type == `BFT_RT_TRIM);
   wire rec_config = !rec_mapset && (rec_type == `BFT_RT_CONFIG);
   wire        rec_sb = !rec_mapset && ((rec_type == `BFT_RT_SB_OPEN) || (rec_type == `BFT_RT_SB_CLOSE) ||
-                                       (rec_type == `BFT_RT_SB_ERASE) || (rec_type == `BFT_RT_BAD_BLOCK) ||
-                                       (rec_type == `BFT_RT_SUMMARY_SET));
+                                       (rec_type == `BFT_RT_SB_ERASE) || (rec_type == `BFT_RT_SUMMARY_SET));
+  wire rec_bad = !rec_mapset && (rec_type == `BFT_RT_BAD_BLOCK);
   // NEXT_MAP_SB, or the one that a round-start record repeats
   wire        rec_next = !rec_mapset && ((rec_type == `BFT_RT_NEXT_MAP_SB) ||
                                          ((rec_type == `BFT_RT_CKPT_START) && rec[42])) &&
@@ -286,9 +291,11 @@ module bft_jrnl_rpl_walk (
   wire want_map = in_records && rec_live && (rec_mapset || rec_trim);
   wire want_crep = in_records && rec_live && rec_config;
   wire want_sb = in_records && rec_live && rec_sb;
+  wire want_bad = in_records && rec_live && rec_bad;
   wire        rec_done = in_records &&
                          (want_map ? (map_ready && mark_room) :
-                          want_crep ? crep_ready : want_sb ? sbrec_ready : 1'b1);
+                          want_crep ? crep_ready : want_sb ? sbrec_ready :
+                          want_bad ? bad_ready : 1'b1);
   wire rec_last = (rec_index_reg + 10'd1 == rec_count_reg);
 
   assign map_valid   = want_map && mark_room;
@@ -301,6 +308,9 @@ module bft_jrnl_rpl_walk (
   assign crep_data   = rec;
   assign sbrec_valid = want_sb;
   assign sbrec_data  = rec;
+  assign bad_valid   = want_bad;
+  assign bad_sb      = rec[`BFT_SB_W-1:0];
+  assign bad_index   = rec[17:10];
 
   // a beat leaves the buffer after its last record
   assign fifo_pop    = rec_done && !rec_in_header && ((rec_slot[1:0] == 2'd3) || rec_last);
@@ -414,7 +424,7 @@ module bft_jrnl_rpl_walk (
           end
           if (rec_done) begin
             rec_index_reg <= rec_index_reg + 10'd1;
-            if (want_map || want_crep || want_sb) records_applied <= records_applied + 32'd1;
+            if (want_map || want_crep || want_sb || want_bad) records_applied <= records_applied + 32'd1;
             if (rec_live && rec_next) begin
               next_sb_reg       <= rec[9:0];
               next_sb_valid_reg <= 1'b1;

@@ -4,7 +4,8 @@
 // that priority, with the four count ports served round robin. Every written row is
 // passed to the victim index, which keeps closed superblocks bucketed by count and age.
 // The free pool hands out superblocks, erasing unclean ones first, and the GC erase
-// returns emptied victims to it. Grown bad blocks and erases are journalled through srec.
+// returns emptied victims to it. Grown bad blocks and erases are journalled through srec,
+// except the marks that REPLAY restores, which the journal already holds.
 `include "bft_defs.vh"
 `include "bft_sbt_defs.vh"
 
@@ -137,7 +138,20 @@ module bft_sbt #(
     input  wire [     `BFT_SB_W-1:0] ssnap_sb,
     output wire                      ssnap_done,
     output wire [              63:0] ssnap_data,
-    output wire [    `BFT_PUA_W-1:0] ssnap_sum
+    output wire [    `BFT_PUA_W-1:0] ssnap_sum,
+    // bad maps: checkpoint row reads, REPLAY row loads and journal-walk marks
+    input  wire                      bsnap_valid,
+    input  wire [     `BFT_SB_W-1:0] bsnap_sb,
+    output wire                      bsnap_done,
+    output wire [ `BFT_BADMAP_W-1:0] bsnap_map,
+    input  wire                      bld_valid,
+    output wire                      bld_ready,
+    input  wire [     `BFT_SB_W-1:0] bld_sb,
+    input  wire [ `BFT_BADMAP_W-1:0] bld_map,
+    input  wire                      rmark_valid,
+    output wire                      rmark_ready,
+    input  wire [     `BFT_SB_W-1:0] rmark_sb,
+    input  wire [               7:0] rmark_index
 );
 
   // The synchronous reset also closes the ports directly, so no transfer is taken in the
@@ -556,6 +570,36 @@ module bft_sbt #(
 
   assign gbad_done = gbad_done_reg;
   assign gbad_map  = gbad_map_reg;
+
+  // checkpoint row reads, held and answered like gbad
+  reg bsnap_cap_reg;
+  reg bsnap_done_reg;
+  reg bsnap_block_reg;
+  reg [`BFT_BADMAP_W-1:0] bsnap_map_reg;
+  wire                     bsnap_brd_valid = bsnap_valid && port_open && !bsnap_block_reg &&
+                                             !bsnap_cap_reg && !bsnap_done_reg &&
+                                             !pool_brd_valid && !gce_brd_valid && !gbad_brd_valid;
+  wire bsnap_go = bsnap_brd_valid && ird_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bsnap_cap_reg   <= 1'b0;
+      bsnap_done_reg  <= 1'b0;
+      bsnap_block_reg <= 1'b0;
+    end else begin
+      bsnap_cap_reg  <= bsnap_go;
+      bsnap_done_reg <= bsnap_cap_reg;
+      if (bsnap_done_reg) bsnap_block_reg <= 1'b1;
+      else if (!bsnap_valid) bsnap_block_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (bsnap_cap_reg) bsnap_map_reg <= badrd_map;
+  end
+
+  assign bsnap_done = bsnap_done_reg;
+  assign bsnap_map  = bsnap_map_reg;
   wire                 mark_valid;
   wire                 mark_ready;
   wire [`BFT_SB_W-1:0] mark_sb;
@@ -571,10 +615,11 @@ module bft_sbt #(
       .rd_valid(badrd_valid),
       .rd_sb(badrd_sb),
       .rd_map(badrd_map),
-      .ird_valid(pool_brd_valid || gce_brd_valid || gbad_brd_valid || read_brd_valid),
+      .ird_valid  (pool_brd_valid || gce_brd_valid || gbad_brd_valid || bsnap_brd_valid ||
+                   read_brd_valid),
       .ird_ready(ird_ready),
       .ird_sb     (pool_brd_valid ? pool_brd_sb : gce_brd_valid ? gce_brd_sb :
-                   gbad_brd_valid ? gbad_sb : read_sb_reg),
+                   gbad_brd_valid ? gbad_sb : bsnap_brd_valid ? bsnap_sb : read_sb_reg),
       .wr_valid(bad_wr_valid),
       .wr_sb(bad_wr_sb),
       .wr_index(bad_wr_index),
@@ -583,6 +628,10 @@ module bft_sbt #(
       .mark_ready(mark_ready),
       .mark_sb(mark_sb),
       .mark_index(mark_index),
+      .ld_valid(bld_valid && port_open),
+      .ld_ready(bld_ready),
+      .ld_sb(bld_sb),
+      .ld_map(bld_map),
       .wr_overflow(bad_wr_overflow),
       .geom_dies(reg_geom_dies),
       .geom_planes(reg_geom_planes),
@@ -614,12 +663,16 @@ module bft_sbt #(
   wire                  pool_fail_ready = mark_room;
   wire                  gce_fail_ready = mark_room && !pool_fail_valid;
   wire                  gce_rec_ready = rec_in_ready && !pool_rec_valid;
+  wire                  mark_grown = pool_fail_valid || gce_fail_valid || (badmark_valid && port_open);
   assign badmark_ready = mark_room && !pool_fail_valid && !gce_fail_valid && port_open;
-  assign mark_valid = pool_fail_valid || gce_fail_valid || (badmark_valid && port_open);
-  assign mark_sb = pool_fail_valid ? pool_fail_sb : gce_fail_valid ? gce_fail_sb : badmark_sb;
-  assign mark_index = pool_fail_valid ? pool_fail_index :
-                      gce_fail_valid ? gce_fail_index : badmark_index;
-  wire mark_take = mark_valid && mark_room;
+  // a restored mark needs no record room, as it makes no record
+  assign rmark_ready = mark_ready && !rec_other && !mark_grown && port_open;
+  assign mark_valid = mark_grown || (rmark_valid && port_open);
+  assign mark_sb = pool_fail_valid ? pool_fail_sb : gce_fail_valid ? gce_fail_sb :
+                   badmark_valid ? badmark_sb : rmark_sb;
+  assign mark_index = pool_fail_valid ? pool_fail_index : gce_fail_valid ? gce_fail_index :
+                      badmark_valid ? badmark_index : rmark_index;
+  wire mark_take = mark_grown && mark_room;
 
   wire rec_push = rec_other || mark_take;
   wire [`BFT_REC_W-1:0] rec_push_data = pool_rec_valid ? pool_rec_data :
@@ -844,7 +897,7 @@ module bft_sbt #(
 
   assign read_tbl_valid = read_state_reg == D_TABLE;
   assign read_brd_valid = (read_state_reg == D_BAD) && !pool_brd_valid && !gce_brd_valid &&
-                          !gbad_brd_valid;
+                          !gbad_brd_valid && !bsnap_brd_valid;
 
   reg [4:0] part_next[0:15];
   reg [8:0] sum_next;

@@ -2,8 +2,9 @@
 // bft_alloc's read port has the RAM whenever it asks. Single-bit updates (factory marks from
 // APB, grown marks) go through one read-modify-write engine that takes one update every two
 // cycles, and a read of a row with an update in the engine returns the row with that update
-// applied, so an accepted mark is visible at once. Rows never written since reset read as
-// all good. A background pass counts the bad blocks of the pool superblocks on the dies and
+// applied, so an accepted mark is visible at once. REPLAY loads whole rows through the same
+// engine, ORed into what is there, so factory marks loaded before it stay. Rows never written
+// since reset read as all good. A background pass counts the bad blocks of the pool superblocks on the dies and
 // planes in service, using the port only when nobody else wants it, and runs again while
 // anything it depends on has changed since its start.
 `include "bft_defs.vh"
@@ -26,6 +27,10 @@ module bft_sbt_bad (
     output wire                     mark_ready,
     input  wire [    `BFT_SB_W-1:0] mark_sb,
     input  wire [              7:0] mark_index,
+    input  wire                     ld_valid,
+    output wire                     ld_ready,
+    input  wire [    `BFT_SB_W-1:0] ld_sb,
+    input  wire [`BFT_BADMAP_W-1:0] ld_map,
     output wire                     wr_overflow,
     input  wire [              6:0] geom_dies,
     input  wire [              2:0] geom_planes,
@@ -77,19 +82,23 @@ module bft_sbt_bad (
   reg  [`BFT_SB_W-1:0] upd_sb_reg;
   reg  [          7:0] upd_index_reg;
   reg                  upd_bad_reg;
+  reg                  upd_or_reg;
+  reg  [       MW-1:0] upd_map_reg;
   reg  [       MW-1:0] upd_row_reg;
 
   wire                 engine_free = !upd_valid_reg && !rd_valid;
   assign factory_ready = engine_free;
   assign mark_ready    = engine_free && !factory_valid && live;
+  assign ld_ready      = engine_free && !factory_valid && !mark_valid && live;
   wire load_factory = factory_valid && factory_ready;
   wire load_mark = mark_valid && mark_ready;
-  wire load = load_factory || load_mark;
-  wire [`BFT_SB_W-1:0] load_sb = load_factory ? factory_data[UW-1:9] : mark_sb;
+  wire load_row = ld_valid && ld_ready;
+  wire load = load_factory || load_mark || load_row;
+  wire [`BFT_SB_W-1:0] load_sb = load_factory ? factory_data[UW-1:9] : load_mark ? mark_sb : ld_sb;
 
   // one port: alloc's read first, then the engine, then internal reads
   wire upd_write = upd_valid_reg && !rd_valid;
-  assign ird_ready = engine_free && !factory_valid && !mark_valid;
+  assign ird_ready = engine_free && !factory_valid && !mark_valid && !ld_valid;
   wire                 ird_go = ird_valid && ird_ready;
   wire                 count_go;
   wire [`BFT_SB_W-1:0] count_sb;
@@ -124,6 +133,7 @@ module bft_sbt_bad (
   // -------------------------------------------------------------------------
   reg        out_live_reg;
   reg        out_fwd_reg;
+  reg        out_or_reg;
   reg  [7:0] out_index_reg;
   reg        out_bad_reg;
   wire       read_now = ram_en && !upd_write;
@@ -132,6 +142,7 @@ module bft_sbt_bad (
     if (read_now) begin
       out_live_reg  <= live_reg[ram_addr];
       out_fwd_reg   <= upd_valid_reg && (upd_sb_reg == ram_addr);
+      out_or_reg    <= upd_or_reg;
       out_index_reg <= upd_index_reg;
       out_bad_reg   <= upd_bad_reg;
     end
@@ -140,7 +151,9 @@ module bft_sbt_bad (
   reg [MW-1:0] read_row;
   always @(*) begin
     read_row = out_live_reg ? ram_rdata : {MW{1'b0}};
-    if (out_fwd_reg) read_row[out_index_reg] = out_bad_reg;
+    // a pending row load holds its map until it is written, so it can be ORed in here
+    if (out_fwd_reg && out_or_reg) read_row = read_row | upd_map_reg;
+    else if (out_fwd_reg) read_row[out_index_reg] = out_bad_reg;
   end
 
   assign rd_map = read_row;
@@ -149,7 +162,8 @@ module bft_sbt_bad (
   reg [MW-1:0] land_row;
   always @(*) begin
     land_row = read_row;
-    land_row[upd_index_reg] = upd_bad_reg;
+    if (upd_or_reg) land_row = read_row | upd_map_reg;
+    else land_row[upd_index_reg] = upd_bad_reg;
     ram_wdata = upd_land_reg ? land_row : upd_row_reg;
   end
 
@@ -177,10 +191,16 @@ module bft_sbt_bad (
       upd_sb_reg    <= factory_data[UW-1:9];
       upd_index_reg <= factory_data[8:1];
       upd_bad_reg   <= factory_data[0];
+      upd_or_reg    <= 1'b0;
     end else if (load_mark) begin
       upd_sb_reg    <= mark_sb;
       upd_index_reg <= mark_index;
       upd_bad_reg   <= 1'b1;
+      upd_or_reg    <= 1'b0;
+    end else if (load_row) begin
+      upd_sb_reg  <= ld_sb;
+      upd_or_reg  <= 1'b1;
+      upd_map_reg <= ld_map;
     end
     if (upd_land_reg) upd_row_reg <= land_row;
   end
@@ -219,7 +239,8 @@ module bft_sbt_bad (
                                 (geom_blocks != blocks_reg);
 
   // the count reads go last on the port
-  assign count_go = scan_want && engine_free && !factory_valid && !mark_valid && !ird_valid;
+  assign count_go = scan_want && engine_free && !factory_valid && !mark_valid && !ld_valid &&
+                    !ird_valid;
   assign count_sb = scan_sb_reg[`BFT_SB_W-1:0];
 
   reg  [         4:0] part_next     [0:15];

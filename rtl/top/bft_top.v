@@ -446,6 +446,18 @@ module bft_top (
   wire                        ssnap_done;
   wire [                63:0] ssnap_data;
   wire [                31:0] ssnap_sum;
+  wire                        bsnap_valid;
+  wire [       `BFT_SB_W-1:0] bsnap_sb;
+  wire                        bsnap_done;
+  wire [   `BFT_BADMAP_W-1:0] bsnap_map;
+  wire                        bld_valid;
+  wire                        bld_ready;
+  wire [       `BFT_SB_W-1:0] bld_sb;
+  wire [   `BFT_BADMAP_W-1:0] bld_map;
+  wire                        rmark_valid;
+  wire                        rmark_ready;
+  wire [       `BFT_SB_W-1:0] rmark_sb;
+  wire [                 7:0] rmark_index;
   wire                        csnap_valid;
   wire [                11:0] csnap_addr;
   wire                        csnap_done;
@@ -1356,7 +1368,19 @@ module bft_top (
       .ssnap_sb       (ssnap_sb),
       .ssnap_done     (ssnap_done),
       .ssnap_data     (ssnap_data),
-      .ssnap_sum      (ssnap_sum)
+      .ssnap_sum      (ssnap_sum),
+      .bsnap_valid    (bsnap_valid),
+      .bsnap_sb       (bsnap_sb),
+      .bsnap_done     (bsnap_done),
+      .bsnap_map      (bsnap_map),
+      .bld_valid      (bld_valid),
+      .bld_ready      (bld_ready),
+      .bld_sb         (bld_sb),
+      .bld_map        (bld_map),
+      .rmark_valid    (rmark_valid),
+      .rmark_ready    (rmark_ready),
+      .rmark_sb       (rmark_sb),
+      .rmark_index    (rmark_index)
   );
 
   bft_sched u_sched (
@@ -1468,6 +1492,7 @@ module bft_top (
       .reg_geom_dies     (reg_geom_dies),
       .reg_geom_planes   (reg_geom_planes),
       .reg_geom_pages    (reg_geom_pages),
+      .reg_geom_blocks   (reg_geom_blocks),
       .reg_l2p_base      (reg_l2p_base),
       .reg_jrnl_base     (reg_jrnl_base),
       .reg_ckpt_base     (reg_ckpt_base),
@@ -1594,6 +1619,18 @@ module bft_top (
       .csnap_addr        (csnap_addr),
       .csnap_done        (csnap_done),
       .csnap_data        (csnap_data),
+      .bsnap_valid       (bsnap_valid),
+      .bsnap_sb          (bsnap_sb),
+      .bsnap_done        (bsnap_done),
+      .bsnap_map         (bsnap_map),
+      .bld_valid         (bld_valid),
+      .bld_ready         (bld_ready),
+      .bld_sb            (bld_sb),
+      .bld_map           (bld_map),
+      .rmark_valid       (rmark_valid),
+      .rmark_ready       (rmark_ready),
+      .rmark_sb          (rmark_sb),
+      .rmark_index       (rmark_index),
       .xfill_valid       (xfill_valid),
       .xfill_ready       (xfill_ready),
       .xfill_extent      (xfill_extent),

@@ -287,6 +287,8 @@ class Bench {
     clds_.clear();
     slds_.clear();
     sld_pua_.clear();
+    blds_.clear();
+    rmarks_.clear();
     rcnt_.clear();
     creps_.clear();
     rcnt_msgs_ = 0;
@@ -630,6 +632,10 @@ class Bench {
     dut_->reg_ckpt_base = kCkptBase;
     dut_->reg_ckpt_length = 0;
     dut_->ssnap_done = 0;
+    dut_->bsnap_done = 0;
+    dut_->bld_ready = 0;
+    dut_->rmark_ready = 0;
+    dut_->reg_geom_blocks = 1024;
     dut_->csnap_done = 0;
     dut_->xfill_valid = 0;
     dut_->xfill_extent = 0;
@@ -714,6 +720,8 @@ class Bench {
     dut_->cld_done = run && !cld_due_.empty() && cld_due_.front() == cycle_;
     dut_->sld_ready = run && Chance(0.7);
     dut_->rcnt_ready = run && Chance(0.7);
+    dut_->bld_ready = run && bad_rng_() % 5 < 3;
+    dut_->rmark_ready = run && bad_rng_() % 5 < 3;
 
     // DDR reads: bursts in order, beats after a random delay
     dut_->m_ddr_ar_ready = run && Chance(0.7);
@@ -892,6 +900,16 @@ class Bench {
                    (static_cast<uint32_t>(dut_->sld_ecount) << 8);
       if (!slds_.emplace(dut_->sld_sb, e).second) Fail("superblock loaded twice");
       if (dut_->sld_sum_ok) sld_pua_[dut_->sld_sb] = dut_->sld_sum_pua;
+    }
+    if (dut_->bld_valid && dut_->bld_ready) {
+      if (!in_replay_) Fail("bld outside REPLAY");
+      std::array<uint32_t, 8> row;
+      for (int k = 0; k < 8; ++k) row[k] = dut_->bld_map[k];
+      if (!blds_.emplace(dut_->bld_sb, row).second) Fail("bad-map row loaded twice");
+    }
+    if (dut_->rmark_valid && dut_->rmark_ready) {
+      if (!in_replay_) Fail("rmark outside REPLAY");
+      rmarks_.push_back(dut_->rmark_sb | (static_cast<uint32_t>(dut_->rmark_index) << 10));
     }
     if (dut_->rcnt_valid && dut_->rcnt_ready) {
       if (!in_replay_) Fail("rcnt outside REPLAY");
@@ -1384,6 +1402,8 @@ class Bench {
   std::vector<std::pair<uint32_t, uint64_t>> clds_;
   std::map<uint32_t, uint32_t> slds_;
   std::map<uint32_t, uint32_t> sld_pua_;
+  std::map<uint32_t, std::array<uint32_t, 8>> blds_;
+  std::vector<uint32_t> rmarks_;
   std::map<uint32_t, uint64_t> rcnt_;
   uint64_t rcnt_msgs_ = 0;
   // NAND of the map/journal stream by global unit: data, or unreadable

@@ -300,6 +300,14 @@ class Env {
   bool gbad_answered = false;
   bool gbad_gap = false;
   std::vector<bool> gbad_map;
+  // REPLAY loads of bad-map rows and walk marks, and checkpoint row reads
+  std::deque<std::pair<unsigned, std::vector<bool>>> bldq;
+  std::deque<std::pair<unsigned, unsigned>> rmarkq;
+  bool bsnap_on = false;
+  unsigned bsnap_sb = 0;
+  bool bsnap_answered = false;
+  bool bsnap_gap = false;
+  std::vector<bool> bsnap_map;
   // snapshot requester: holds valid until done, then stays low 1 to 3 cycles
   std::deque<unsigned> snap_list;
   bool snap_valid = false;
@@ -422,6 +430,19 @@ class Env {
     top->gbad_valid = gbad_on && !in_reset && !gbad_gap;
     gbad_gap = false;
     top->gbad_sb = gbad_sb;
+    top->bld_valid = !bldq.empty() && !in_reset;
+    top->bld_sb = bldq.empty() ? 0 : bldq.front().first;
+    for (int w = 0; w < 8; w++) {
+      uint32_t v = 0;
+      for (int i = 0; i < 32 && !bldq.empty(); i++) v |= uint32_t(bldq.front().second[32 * w + i]) << i;
+      top->bld_map[w] = v;
+    }
+    top->rmark_valid = !rmarkq.empty() && !in_reset;
+    top->rmark_sb = rmarkq.empty() ? 0 : rmarkq.front().first;
+    top->rmark_index = rmarkq.empty() ? 0 : rmarkq.front().second;
+    top->bsnap_valid = bsnap_on && !in_reset && !bsnap_gap;
+    bsnap_gap = false;
+    top->bsnap_sb = bsnap_sb;
     if (dbg_now) dbg_since = cycle;
     if (!snap_valid && !in_reset && snap_gap == 0 && !snap_list.empty()) {
       snap_valid = true;
@@ -459,6 +480,14 @@ class Env {
     bool rec_f = top->srec_valid && top->srec_ready;
     uint64_t rec = top->srec_data;
     bool mark_f = top->badmark_valid && top->badmark_ready;
+    bool bld_f = top->bld_valid && top->bld_ready;
+    bool rmark_f = top->rmark_valid && top->rmark_ready;
+    bool bsnap_d = top->bsnap_done;
+    std::vector<bool> bsmap;
+    if (bsnap_d) {
+      bsmap.assign(256, false);
+      for (int i = 0; i < 256; i++) bsmap[i] = (top->bsnap_map[i / 32] >> (i % 32)) & 1;
+    }
     bool fmt_done = top->fmt_done;
     bool dbg_d = top->dbg_sbt_done;
     uint64_t dbg_w = top->dbg_sbt_data;
@@ -538,6 +567,23 @@ class Env {
       markq.pop_front();
       m.bad[mk.first][mk.second] = true;
       expect_rec.push_back(bad_rec(mk.first, mk.second));
+    }
+    if (bld_f) {
+      auto& row = bldq.front();
+      for (int i = 0; i < 256; i++)
+        if (row.second[i]) m.bad[row.first][i] = true;
+      bldq.pop_front();
+    }
+    if (rmark_f) {
+      m.bad[rmarkq.front().first][rmarkq.front().second] = true;
+      rmarkq.pop_front();
+    }
+    if (bsnap_d) {
+      if (!bsnap_on) fail("bsnap answer without a request");
+      bsnap_on = false;
+      bsnap_gap = true;
+      bsnap_answered = true;
+      bsnap_map = bsmap;
     }
     if (vic_f) {
       vic_on = false;
@@ -1811,6 +1857,51 @@ void test_gbad() {
 }
 
 // Reset with a selection and a GC erase in flight, then requests from the first cycle after
+// REPLAY's bad-map loads: factory marks first, then whole rows ORed in and single marks with no
+// record, beside badrd reads; every row read back on bsnap and counted in the debug word and the pool
+void test_bad_load() {
+  Geometry g;
+  g.blocks = 48;
+  g.dies = 6;
+  g.planes = 3;
+  Env e(g, 89);
+  for (int i = 0; i < 40; i++) e.factory_bad(1 + unsigned(e.rng() % 47), unsigned(e.rng() % 24), true);
+  e.format();
+  size_t records = e.records.size();
+  uint64_t marks0 = e.events[3];
+  for (int i = 0; i < 30; i++) {
+    std::vector<bool> row(256, false);
+    for (int k = 0; k < 1 + int(e.rng() % 4); k++) row[e.rng() % 256] = true;
+    e.bldq.push_back({1 + unsigned(e.rng() % 47), row});
+  }
+  for (int i = 0; i < 30; i++) e.rmarkq.push_back({1 + unsigned(e.rng() % 47), unsigned(e.rng() % 256)});
+  for (int i = 0; i < 200 && !(e.bldq.empty() && e.rmarkq.empty()); i++) {
+    e.badrd_now = e.pct(40);
+    e.badrd_sb = unsigned(e.rng() % 48);
+    e.step();
+  }
+  if (!e.wait([&] { return e.bldq.empty() && e.rmarkq.empty(); }, 2000)) fail("bld or rmark never taken");
+  e.run(4);
+  if (e.records.size() != records) fail("a REPLAY load wrote a record");
+  if (e.events[3] != marks0) fail("a REPLAY load counted a BAD_MARK event");
+  for (unsigned sb = 0; sb < g.blocks && g_fail.empty(); sb++) {
+    e.bsnap_on = true;
+    e.bsnap_sb = sb;
+    e.bsnap_answered = false;
+    if (!e.wait([&] { return e.bsnap_answered; }, 200)) fail(strf("bsnap read of %u never answered", sb));
+    for (int b = 0; b < 256; b++)
+      if (e.bsnap_map.size() != 256 || e.bsnap_map[b] != e.m.bad[sb][b])
+        fail(strf("bsnap map of %u wrong at bit %d", sb, b));
+    e.run(1 + int(e.rng() % 3));
+    uint64_t w = e.debug_read(sb);
+    if (((w >> 48) & 0xFF) != e.m.bad_count(sb))
+      fail(strf("debug bad-block count of %u is %u, expected %u", sb, unsigned((w >> 48) & 0xFF),
+                e.m.bad_count(sb)));
+  }
+  e.check_pool("bad_load");
+  report("bad_load");
+}
+
 void test_reset_victims() {
   Geometry g;
   g.blocks = 32;
@@ -2138,6 +2229,7 @@ int main(int argc, char** argv) {
   if (want("sld_rcnt")) test_sld_rcnt();
   if (want("wear_order")) test_wear_order();
   if (want("gbad")) test_gbad();
+  if (want("bad_load")) test_bad_load();
   if (want("reset_victims")) test_reset_victims();
   if (want("index_burst")) test_index_burst();
   if (want("mixed")) test_mixed();
