@@ -316,10 +316,11 @@ extent that was written starts at the full extent, and that of any other
 extent at 0, because the map region does not survive the cut. It walks the journal from the unit in bytes 12 to 15, expecting the
 sequence in bytes 16 to 19, and applies every record whose record number
 (the unit's first record number plus its index) is at least the one in bytes
-20 to 23. Before the walk, every bad-map row of the snapshot is ORed into
-the bad maps of ``bft_sbt``, which already hold the factory bad blocks
-loaded over APB, and the walk marks the block of every BAD_BLOCK record it
-applies. Only superblocks below ``GEOM_BLOCKS`` are loaded. Every PUA that a root names lies in the durable prefix of the
+20 to 23. After the config snapshot and before the walk, every bad-map row
+of the snapshot is ORed into the bad maps of ``bft_sbt``, which already
+hold the factory bad blocks loaded over APB, and the walk marks the block of
+every BAD_BLOCK record it applies. Only superblocks below ``GEOM_BLOCKS``
+are loaded. Every PUA that a root names lies in the durable prefix of the
 map/journal stream when the root is programmed.
 
 The covered extents are ``ceil(USER_CAPACITY / 2^20) + 32``, at most 2,048.

@@ -209,7 +209,9 @@ A write to BAD_LOAD sends one bad-block update to the superblock table in the
 next cycle. The fields are the superblock in bits 9:0, the block index (die
 \* 4 + plane) in bits 23:16 and the new bad bit in bit 31. A read returns the
 fields last written. As an example, marking plane 2 of die 5 bad in
-superblock 17 is a write of 0x80160011.
+superblock 17 is a write of 0x80160011. Firmware loads the factory bad
+blocks this way after reset and before REPLAY, which restores the grown bad
+blocks over them from the checkpoint and the journal.
 
 Changing the geometry or a DDR base is allowed only while I/O is disabled,
 that is, after reset and before REPLAY completes. The block does not check this.

@@ -449,10 +449,8 @@ time:
    entries go into a 1,024-entry shadow table (state, unclean, erase count),
    and SBT unit 2 into a 1,024 x 32-bit summary table, eight addresses a
    beat. The pass over the shadow table writes UNMAPPED into every summary
-   entry first, so a root without unit 2 leaves no stale address. Then every
-   bad-map row of a superblock below ``GEOM_BLOCKS`` that is not empty goes to
-   ``bft_sbt`` on ``bld``, one DDR beat each, ORed over the factory marks.
-   The namespace entries of the config snapshot and then its extent table are read
+   entry first, so a root without unit 2 leaves no stale address. The
+   namespace entries of the config snapshot and then its extent table are read
    once to find the extents that active namespaces use (entries [base, base +
    count) of each active namespace), one entry a cycle.
 #. Checkpoint load: both index units into their live pages, then per covered
@@ -470,6 +468,14 @@ time:
    extents 32 to 2,079. An extent that the load wrote is loaded with a clean
    mark of 1,024, any other with 0, because the map region does not survive
    the cut.
+#. Bad maps: every bad-map row of a superblock below ``GEOM_BLOCKS`` that is
+   not empty goes to ``bft_sbt`` on ``bld``, one DDR beat each, ORed over the
+   factory marks, and ``cld_over`` follows the last row. The rows wait for
+   the config load because its GC_TUNE levels are a change that decides
+   USER_OVER (:doc:`interface`, Capacity rule). That decision is taken thousands
+   of cycles before the first row, against the limit without the grown bad
+   blocks, so a drive that was at its limit before the cut keeps its host
+   port open and is write-protected instead.
 #. INVAL_ALL, then the journal walk (:doc:`formats`, Journal unit). Up to 64
    positions are read ahead into checkpoint pages 0 to 63 and judged in order.
    An accepted unit's record beats come in bursts of up to eight into a

@@ -122,19 +122,19 @@ module bft_jrnl_ckpt (
     input  wire [              3:0] jst_status,
 
     // snapshots
-    output wire                 ssnap_valid,
-    output wire [`BFT_SB_W-1:0] ssnap_sb,
-    input  wire                 ssnap_done,
-    input  wire [         63:0] ssnap_data,
-    input  wire [         31:0] ssnap_sum,
-    output wire                 bsnap_valid,
-    output wire [`BFT_SB_W-1:0] bsnap_sb,
-    input  wire                 bsnap_done,
+    output wire                     ssnap_valid,
+    output wire [    `BFT_SB_W-1:0] ssnap_sb,
+    input  wire                     ssnap_done,
+    input  wire [             63:0] ssnap_data,
+    input  wire [             31:0] ssnap_sum,
+    output wire                     bsnap_valid,
+    output wire [    `BFT_SB_W-1:0] bsnap_sb,
+    input  wire                     bsnap_done,
     input  wire [`BFT_BADMAP_W-1:0] bsnap_map,
-    output wire                 csnap_valid,
-    output wire [         11:0] csnap_addr,
-    input  wire                 csnap_done,
-    input  wire [         63:0] csnap_data,
+    output wire                     csnap_valid,
+    output wire [             11:0] csnap_addr,
+    input  wire                     csnap_done,
+    input  wire [             63:0] csnap_data,
 
     // DDR writes
     output wire                       m_ddr_aw_valid,
@@ -239,7 +239,7 @@ module bft_jrnl_ckpt (
   wire [`BFT_PUA_W-1:0] snap_pua2;
   wire [`BFT_PUA_W-1:0] snap_pua3;
   wire [`BFT_PUA_W-1:0] snap_pua4;
-  wire [           255:0] snap_bad_puas;
+  wire [255:0] snap_bad_puas;
   wire [`BFT_PUA_W-1:0] index_pua0;
   wire [`BFT_PUA_W-1:0] index_pua1;
 

@@ -60,7 +60,7 @@ module bft_jrnl_ckpt_ring #(
     output reg  [`BFT_PUA_W-1:0] snap_pua2,
     output reg  [`BFT_PUA_W-1:0] snap_pua3,
     output reg  [`BFT_PUA_W-1:0] snap_pua4,
-    output reg  [           255:0] snap_bad_puas,
+    output reg  [         255:0] snap_bad_puas,
     output reg  [`BFT_PUA_W-1:0] index_pua0,
     output reg  [`BFT_PUA_W-1:0] index_pua1,
     output wire                  idle,
@@ -311,11 +311,11 @@ module bft_jrnl_ckpt_ring #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      snap_pua0  <= `BFT_MAP_UNMAPPED;
-      snap_pua1  <= `BFT_MAP_UNMAPPED;
-      snap_pua2  <= `BFT_MAP_UNMAPPED;
-      snap_pua3  <= `BFT_MAP_UNMAPPED;
-      snap_pua4  <= `BFT_MAP_UNMAPPED;
+      snap_pua0 <= `BFT_MAP_UNMAPPED;
+      snap_pua1 <= `BFT_MAP_UNMAPPED;
+      snap_pua2 <= `BFT_MAP_UNMAPPED;
+      snap_pua3 <= `BFT_MAP_UNMAPPED;
+      snap_pua4 <= `BFT_MAP_UNMAPPED;
       snap_bad_puas <= {8{`BFT_MAP_UNMAPPED}};
       index_pua0 <= `BFT_MAP_UNMAPPED;
       index_pua1 <= `BFT_MAP_UNMAPPED;
@@ -327,7 +327,7 @@ module bft_jrnl_ckpt_ring #(
           4'd2: snap_pua2 <= act_pua_reg;
           4'd3: snap_pua3 <= act_pua_reg;
           4'd4: snap_pua4 <= act_pua_reg;
-          default: snap_bad_puas[{act_entry_reg[2:0] - 3'd5, 5'd0}+:32] <= act_pua_reg;
+          default: snap_bad_puas[{act_entry_reg[2:0]-3'd5, 5'd0}+:32] <= act_pua_reg;
         endcase
       end
       if (act_kind == KIND_INDEX) begin

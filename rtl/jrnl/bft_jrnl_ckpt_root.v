@@ -26,19 +26,19 @@ module bft_jrnl_ckpt_root (
     input wire        go,
 
     // header fields
-    input wire [31:0] journal_pua,
-    input wire [31:0] journal_seq,
-    input wire [31:0] start_record,
-    input wire [31:0] round,
-    input wire [31:0] extents,
-    input wire [31:0] index_pua0,
-    input wire [31:0] index_pua1,
-    input wire [31:0] sbt_pua0,
-    input wire [31:0] sbt_pua1,
-    input wire [31:0] cfg_pua0,
-    input wire [31:0] cfg_pua1,
-    input wire [31:0] flags,
-    input wire [31:0] sbt_pua2,
+    input wire [ 31:0] journal_pua,
+    input wire [ 31:0] journal_seq,
+    input wire [ 31:0] start_record,
+    input wire [ 31:0] round,
+    input wire [ 31:0] extents,
+    input wire [ 31:0] index_pua0,
+    input wire [ 31:0] index_pua1,
+    input wire [ 31:0] sbt_pua0,
+    input wire [ 31:0] sbt_pua1,
+    input wire [ 31:0] cfg_pua0,
+    input wire [ 31:0] cfg_pua1,
+    input wire [ 31:0] flags,
+    input wire [ 31:0] sbt_pua2,
     input wire [255:0] bad_puas,
 
     output reg         done,
@@ -201,10 +201,10 @@ module bft_jrnl_ckpt_root (
   // The root and three copies fill the four units of the page. Only the
   // first four beats of each unit are written.
   assign w_valid = (state_reg == ST_STAGE);
-  assign w_addr  = {root_base + {26'd0, copy_reg}, 5'd0, beat_reg};
+  assign w_addr = {root_base + {26'd0, copy_reg}, 5'd0, beat_reg};
   assign w_data  = (beat_reg == 2'd0) ? beat_low : (beat_reg == 2'd1) ? beat_high :
                    (beat_reg == 2'd2) ? bad_puas : beat_check;
-  assign w_strb  = {`BFT_DDR_STRB_W{1'b1}};
+  assign w_strb = {`BFT_DDR_STRB_W{1'b1}};
 
   // -------------------------------------------------------------------------
   // Operations on jop

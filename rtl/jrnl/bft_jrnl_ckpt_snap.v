@@ -23,9 +23,9 @@ module bft_jrnl_ckpt_snap (
     input  wire                 ssnap_done,
     input  wire [         63:0] ssnap_data,
     input  wire [         31:0] ssnap_sum,
-    output reg                  bsnap_valid,
-    output reg  [`BFT_SB_W-1:0] bsnap_sb,
-    input  wire                 bsnap_done,
+    output reg                      bsnap_valid,
+    output reg  [    `BFT_SB_W-1:0] bsnap_sb,
+    input  wire                     bsnap_done,
     input  wire [`BFT_BADMAP_W-1:0] bsnap_map,
     output reg                  csnap_valid,
     output reg  [         11:0] csnap_addr,
@@ -74,7 +74,8 @@ module bft_jrnl_ckpt_snap (
   wire [63:0] data_in = ssnap_done ? ssnap_data : csnap_data;
 
   // last entry of a beat and of a phase
-  wire beat_full = (phase_reg == PH_BAD) ? 1'b1 : (phase_reg == PH_EXT) ? (index_reg[3:0] == 4'hF) :
+  wire beat_full = (phase_reg == PH_BAD) ? 1'b1 :
+                   (phase_reg == PH_EXT) ? (index_reg[3:0] == 4'hF) :
                    (phase_reg == PH_SUM) ? (index_reg[2:0] == 3'd7) :
                    (index_reg[1:0] == 2'd3) || ((phase_reg == PH_GC) && index_reg[0]);
   reg phase_end;
@@ -94,7 +95,8 @@ module bft_jrnl_ckpt_snap (
   assign w_valid = (step_reg == S_WRITE) && (phase_reg != PH_IDLE) && (phase_reg != PH_DONE);
   // two SBT pages, the two config pages, then from page 8 the summary addresses and the bad maps
   wire [3:0] unit_sel = (phase_reg == PH_ZERO) ? 4'd2 : unit_reg;
-  wire [27:0] unit_page = {23'd0, (unit_sel >= UNIT_SUM) ? {1'b0, unit_sel} + 5'd4 : {1'b0, unit_sel}};
+  wire [4:0] unit_wide = {1'b0, unit_sel};
+  wire [27:0] unit_page = {23'd0, (unit_sel >= UNIT_SUM) ? unit_wide + 5'd4 : unit_wide};
   assign w_addr     = {snap_base + unit_page, beat_index_reg};
   assign w_data     = beat_reg;
   assign w_strb     = {`BFT_DDR_STRB_W{1'b1}};

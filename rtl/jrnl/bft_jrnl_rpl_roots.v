@@ -100,29 +100,29 @@ module bft_jrnl_rpl_roots (
   end
 
   // the page read is erased when the beats read are all ones
-  wire        erased = &root_reg;
+  wire erased = &root_reg;
   wire [31:0] root_seq = root_reg[95:64];
   wire [31:0] best_seq = found_root[95:64];
   // only the sign of the wrapping distance matters
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] seq_gap = root_seq - best_seq;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire        version_new = (root_reg[63:32] == ROOT_VERSION);
+  wire version_new = (root_reg[63:32] == ROOT_VERSION);
   wire        header_ok = (root_reg[31:0] == ROOT_MAGIC) &&
                           (version_new || (root_reg[63:32] == ROOT_VERSION_OLD));
-  wire        crc_ok = (~crc_reg == (version_new ? root_reg[799:768] : root_reg[543:512]));
-  wire [4:0]  crc_last = version_new ? 5'd23 : 5'd15;
-  wire        newer = !found || (!seq_gap[31] && (seq_gap != 32'd0));
+  wire crc_ok = (~crc_reg == (version_new ? root_reg[799:768] : root_reg[543:512]));
+  wire [4:0] crc_last = version_new ? 5'd23 : 5'd15;
+  wire newer = !found || (!seq_gap[31] && (seq_gap != 32'd0));
   // bisection point; bit 0 of the sum drops out
   /* verilator lint_off UNUSEDSIGNAL */
   wire [12:0] mid_sum = lo_reg + hi_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire        status_ok = (st_status == `BFT_NSTS_OK);
-  wire        cand_present = (cand_reg != 3'd4) && ({4'd0, cand_reg} < reg_geom_dies);
+  wire status_ok = (st_status == `BFT_NSTS_OK);
+  wire cand_present = (cand_reg != 3'd4) && ({4'd0, cand_reg} < reg_geom_dies);
 
   // r_last is implied by the four-beat burst
   /* verilator lint_off UNUSEDSIGNAL */
-  wire        unused_last = r_last;
+  wire unused_last = r_last;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin

@@ -6,8 +6,8 @@
 // into a shadow table (state, unclean, erase count), which the superblock
 // records of the journal walk then update, and the summary addresses of the
 // third SBT unit into a table that the close and SUMMARY_SET records of the
-// walk update. The bad maps of the SBT snapshot go row by row to bft_sbt on
-// bld, before the walk. The count rebuild then sums its
+// walk update. After the config load, the bad maps of the SBT snapshot go
+// row by row to bft_sbt on bld. The count rebuild then sums its
 // runs per superblock into a count table, and the sweep loads every
 // superblock into bft_sbt on sld followed by its count on rcnt: open and
 // erasing superblocks close without a summary, and a free superblock
@@ -274,7 +274,8 @@ module bft_jrnl_rpl_snap (
                              (addr_reg == RETIRED_ADDR);
 
   assign ar_valid = (state_reg == ST_SBT_AR) || (state_reg == ST_CFG_AR) ||
-                    (state_reg == ST_USE_AR) || (state_reg == ST_SUM_AR) || (state_reg == ST_BAD_AR);
+                    (state_reg == ST_USE_AR) || (state_reg == ST_SUM_AR) ||
+                    (state_reg == ST_BAD_AR);
   // The snapshot pages come from registers, so no add of CKPT_BASE sits on the DDR address.
   reg  [27:0] snap_page0_reg;
   reg  [27:0] snap_page1_reg;
@@ -520,10 +521,12 @@ module bft_jrnl_rpl_snap (
                                (sbt_pua2 != UNMAPPED);
             cfg_present_reg <= (cfg_pua0 != UNMAPPED) && (cfg_pua1 != UNMAPPED);
           end else if (cld_start) begin
-            addr_reg  <= 12'd0;
-            word_reg  <= 4'd0;
-            state_reg <= cfg_present_reg ? ST_CFG_AR : ST_WALK;
-            cld_over  <= !cfg_present_reg;
+            addr_reg     <= 12'd0;
+            word_reg     <= 4'd0;
+            sb_reg       <= 10'd0;
+            bad_page_reg <= reg_ckpt_base + SNAP_OFF + 28'd9;
+            state_reg    <= cfg_present_reg ? ST_CFG_AR : bad_present_reg ? ST_BAD_AR : ST_WALK;
+            cld_over     <= !cfg_present_reg && !bad_present_reg;
           end else if (sweep_start) begin
             sweep_done <= 1'b1;
           end
@@ -568,11 +571,8 @@ module bft_jrnl_rpl_snap (
             // 128 extent table beats
             beat_reg      <= 8'd0;
             ns_active_reg <= 32'd0;
-            sb_reg        <= 10'd0;
-            bad_page_reg  <= reg_ckpt_base + SNAP_OFF + 28'd9;
-            state_reg     <= sum_present_reg ? ST_SUM_AR : bad_present_reg ? ST_BAD_AR :
-                             cfg_present_reg ? ST_USE_AR : ST_IDLE;
-            load_done     <= !sum_present_reg && !bad_present_reg && !cfg_present_reg;
+            state_reg     <= sum_present_reg ? ST_SUM_AR : cfg_present_reg ? ST_USE_AR : ST_IDLE;
+            load_done     <= !sum_present_reg && !cfg_present_reg;
           end else if (sbt_present_reg && word_reg[1:0] == 2'd3) begin
             beat_reg  <= beat_reg + 8'd1;
             state_reg <= ST_SBT_AR;
@@ -595,8 +595,8 @@ module bft_jrnl_rpl_snap (
           if (word_reg[2:0] == 3'd7) begin
             if (beat_reg == 8'd127) begin
               beat_reg  <= 8'd0;
-              state_reg <= bad_present_reg ? ST_BAD_AR : cfg_present_reg ? ST_USE_AR : ST_IDLE;
-              load_done <= !bad_present_reg && !cfg_present_reg;
+              state_reg <= cfg_present_reg ? ST_USE_AR : ST_IDLE;
+              load_done <= !cfg_present_reg;
             end else begin
               beat_reg  <= beat_reg + 8'd1;
               state_reg <= ST_SUM_AR;
@@ -604,7 +604,9 @@ module bft_jrnl_rpl_snap (
           end
         end
 
-        // one bad-map row a beat, up to the last superblock of the geometry
+        // One bad-map row a beat, up to the last superblock of the geometry. The
+        // rows go in only after the config load, so the USER_OVER decision that
+        // its GC_TUNE levels bring is taken before the grown bad blocks return.
         ST_BAD_AR: begin
           if (ar_ready) state_reg <= ST_BAD_R;
         end
@@ -619,8 +621,8 @@ module bft_jrnl_rpl_snap (
             sb_reg <= sb_reg + 10'd1;
             if (sb_reg[6:0] == 7'd127) bad_page_reg <= bad_page_reg + 28'd1;
             if (bad_last) begin
-              state_reg <= cfg_present_reg ? ST_USE_AR : ST_IDLE;
-              load_done <= !cfg_present_reg;
+              cld_over  <= 1'b1;
+              state_reg <= ST_WALK;
             end else begin
               state_reg <= ST_BAD_AR;
             end
@@ -682,8 +684,8 @@ module bft_jrnl_rpl_snap (
             addr_reg <= cfg_next_addr;
             word_reg <= word_reg + 4'd1;
             if (cfg_last) begin
-              cld_over  <= 1'b1;
-              state_reg <= ST_WALK;
+              cld_over  <= !bad_present_reg;
+              state_reg <= bad_present_reg ? ST_BAD_AR : ST_WALK;
             end else if (cfg_beat_end) begin
               state_reg <= ST_CFG_AR;
             end else begin

@@ -275,7 +275,8 @@ module bft_jrnl_rpl_walk (
   wire rec_trim = !rec_mapset && (rec_type == `BFT_RT_TRIM);
   wire rec_config = !rec_mapset && (rec_type == `BFT_RT_CONFIG);
   wire        rec_sb = !rec_mapset && ((rec_type == `BFT_RT_SB_OPEN) || (rec_type == `BFT_RT_SB_CLOSE) ||
-                                       (rec_type == `BFT_RT_SB_ERASE) || (rec_type == `BFT_RT_SUMMARY_SET));
+                                       (rec_type == `BFT_RT_SB_ERASE) ||
+                                       (rec_type == `BFT_RT_SUMMARY_SET));
   wire rec_bad = !rec_mapset && (rec_type == `BFT_RT_BAD_BLOCK);
   // NEXT_MAP_SB, or the one that a round-start record repeats
   wire        rec_next = !rec_mapset && ((rec_type == `BFT_RT_NEXT_MAP_SB) ||
@@ -424,7 +425,8 @@ module bft_jrnl_rpl_walk (
           end
           if (rec_done) begin
             rec_index_reg <= rec_index_reg + 10'd1;
-            if (want_map || want_crep || want_sb || want_bad) records_applied <= records_applied + 32'd1;
+            if (want_map || want_crep || want_sb || want_bad)
+              records_applied <= records_applied + 32'd1;
             if (rec_live && rec_next) begin
               next_sb_reg       <= rec[9:0];
               next_sb_valid_reg <= 1'b1;

@@ -663,7 +663,8 @@ module bft_sbt #(
   wire                  pool_fail_ready = mark_room;
   wire                  gce_fail_ready = mark_room && !pool_fail_valid;
   wire                  gce_rec_ready = rec_in_ready && !pool_rec_valid;
-  wire                  mark_grown = pool_fail_valid || gce_fail_valid || (badmark_valid && port_open);
+  wire                  mark_grown = pool_fail_valid || gce_fail_valid ||
+                                     (badmark_valid && port_open);
   assign badmark_ready = mark_room && !pool_fail_valid && !gce_fail_valid && port_open;
   // a restored mark needs no record room, as it makes no record
   assign rmark_ready = mark_ready && !rec_other && !mark_grown && port_open;

@@ -4,9 +4,9 @@
 // cycles, and a read of a row with an update in the engine returns the row with that update
 // applied, so an accepted mark is visible at once. REPLAY loads whole rows through the same
 // engine, ORed into what is there, so factory marks loaded before it stay. Rows never written
-// since reset read as all good. A background pass counts the bad blocks of the pool superblocks on the dies and
-// planes in service, using the port only when nobody else wants it, and runs again while
-// anything it depends on has changed since its start.
+// since reset read as all good. A background pass counts the bad blocks of the pool
+// superblocks on the dies and planes in service, using the port only when nobody else wants
+// it, and runs again while anything it depends on has changed since its start.
 `include "bft_defs.vh"
 
 module bft_sbt_bad (
