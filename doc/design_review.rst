@@ -223,8 +223,9 @@ split of the map-cache way compare.
        small-pool top-level test at the tightest legal pool and GC_TUNE;
        top/spare_write_protect (five grown bad blocks at
        the limit: spare-low while host commands go on, write-protect at the
-       floor across a power cycle, and its end by a shrink), a known failure
-       after the power cycle, because REPLAY restores no grown bad block
+       floor across a power cycle, and its end by a shrink),
+       top/badmap_replay (grown bad blocks from a checkpoint and from the
+       journal alone restored by REPLAY, with the rule's levels)
    * - DR-23
      - Credits earned by GC admit a 256-unit WRITE on a stream with 16 units
        of room. A GC stream takes the last superblock above the reserve, the

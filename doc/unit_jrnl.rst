@@ -929,7 +929,11 @@ It also checks both snapshots against the answers given in that round,
 including the clean marks in 64-page steps, and SBT unit 2 against the
 summary addresses of the second pass (the SBT model answers every request
 with its entry and a summary address that changes now and then, UNMAPPED in
-one case of four).
+one case of four), and SBT units 3 to 10 against the bad-map rows it gave on
+``bsnap``, from a sparse table that gains a bit now and then. After a
+REPLAY it compares the rows on ``bld`` with the non-empty rows of the root's
+bad-map units, and the marks on ``rmark`` with the BAD_BLOCK records of the
+walk, in order.
 
 The DDR model takes writes as ``bft_ddr_arb`` does: an address only while its
 first beat is offered and no other burst is open, and beats only for the open

@@ -584,6 +584,18 @@ the reset GC_TUNE holds a user capacity of 0x300000.
        WRITE_PROTECT, while FLUSH, a READ of every LBA and CHECKPOINT work,
        before and after a power cycle. A shrink to the limit must end both
        conditions, and writes run again
+   * - badmap_replay
+     - the small pool with two factory bad blocks loaded over APB and room
+       for seven grown ones. Four failures (host program and erase in turn,
+       one superblock each) before a CHECKPOINT, three more after it with
+       CKPT_LENGTH 0 and no root written before the cut, so they are in the
+       journal alone. Before the cut and after REPLAY, the bad-block count of
+       every superblock in the debug window must equal the testbench's own
+       record of factory and injected bad blocks, and CAP_LIMIT and
+       CAP_FLOOR the rule for their sum. Writes then run until every failed
+       superblock was erased again, and no PROGRAM or ERASE on the NAND
+       ports may name a bad block. Every LBA reads its token and the audit
+       is clean
    * - default_geometry
      - 64 dies, 4 planes, 1,024 blocks and 2,304 pages, a namespace of one
        extent: 8-unit WRITEs at both ends, every sixty-fourth of the range

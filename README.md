@@ -189,7 +189,7 @@ run again.
 | capacity limit, small geometry, reset and tightest GC_TUNE | 198,016 and 211,344 units | rule of `doc/interface.rst` | `make unit-cfg` |
 | capacity limit, default geometry, same | 2,209,536,000 and 2,225,002,752 units | same | `make unit-cfg` |
 | NS_CREATE commit, small pool at its limit, QD 128 mixed traffic | 38,649 cycles | at most 50,000 | `make test` (commit_busy) |
-| capacity limit and floor, small pool at the tightest GC_TUNE, five grown bad blocks | limit 1,428 to 1,348 and floor 1,500 to 1,420 units, 16 a block, spare-low from the first and write-protect from the fifth, as the rule gives | rule of `doc/interface.rst` | `make test` (spare_write_protect, before its power cycle) |
+| capacity limit and floor, small pool at the tightest GC_TUNE, five grown bad blocks | limit 1,428 to 1,348 and floor 1,500 to 1,420 units, 16 a block, spare-low from the first and write-protect from the fifth, as the rule gives | rule of `doc/interface.rst` | `make test` (spare_write_protect, before and after its power cycle) |
 | map scans of GC after an unreadable summary | 1, for that superblock only | 1 | `make test` (summary_uncorrectable) |
 | map scans of GC after a cut, 14 superblocks collected | 3, the superblocks open at the cut; the 11 closed ones are read from their restored summary addresses | 0 | `make test` (dr25_open_cut_summary, a known failure) |
 | GC model WA, randwrite, 2 fills, seed 11, greedy and cost-benefit, over the second fill | 1.4217 and 1.4220 | reference | `make measure-wa-greedy`, `make measure-wa-cb` |
@@ -210,11 +210,12 @@ rule of `bft_cmd_in`, bounded at depth 10; ownership of the write-buffer free
 list and of the free superblock pool by k-induction; and the victim answer
 bound, bounded at depth 24 (`doc/formal.rst`).
 
-Test status: every unit testbench passes. Of the 82 top-level tests of the CI
+Test status: every unit testbench passes but for the journal's `ckpt_reset`
+test (see Known issues). Of the 83 top-level tests of the CI
 list (`dv/tests/cases/top.list` and `top_fast.list`), the 3 in
-`dv/tests/cases/top_known.list` that are in it (`dr25_open_cut_summary`,
-`dr24_summary_fail` and `spare_write_protect`) fail for the reasons given
-there and below, and the others pass. Of the 4 tests of `make test-long`,
+`dv/tests/cases/top_known.list` that are in it (`dr25_open_cut_summary` and
+`dr24_summary_fail`) fail for the reasons given there and below, and the
+others pass. Of the 4 tests of `make test-long`,
 outside CI for their length, 3 pass and `dr24_retire_summaries` fails for
 its listed reason. One `.ci/run` of this tree on the 8-core machine took 2,108 s (35 minutes) and 179 CPU-minutes, every stage passing: test 1,222 s, coverage 6 s, formal 354 s and mutants 526 s (`doc/verification.rst`, Continuous integration).
 
@@ -224,7 +225,7 @@ its listed reason. One `.ci/run` of this tree on the 8-core machine took 2,108 s
 | --- | --- |
 | timing at 575 MHz | no whole-design run has finished on this RTL (see the synthesis row above). Each unit alone (`make synth SYNTH_TOP=<unit>`, `doc/synthesis.rst`), before the flow's buffering, which only made each figure worse: `bft_cfg` +27.6 ps, `bft_wbuf` +102 ps and `bft_gc` +114 ps meet the clock. `bft_mapc` is at -66.8 ps on its four client ready outputs (valid input through the six-way arbiter to ready), with every register path met. `bft_alloc` is at -233.2 ps, from the `reg_geom_pages` input into the stream registers of `bft_alloc_ctx`, and -98 ps on a register path through it. `bft_jrnl` -320 ps (CKPT_BASE address adds of the REPLAY walk, input to output) and `bft_sbt` -200 ps (`take_ready` input to output) were not run again. These stand after two attempts |
 | WA target missed | greedy 1.5820, 1.113 times the model, and cost-benefit 1.6054, 1.129 times (target 1.10), after two attempts. Of the 0.160 of WA between greedy and the model, 0.079 is extra relocation (more superblocks held out of the data pool: GC runs between higher levels than the model, map/journal superblocks and victims waiting for their erase), 0.039 map/journal padding (nearly every journal unit programmed in a group of its own), 0.021 checkpoint, 0.012 summary and 0.005 host padding (`doc/verification.rst`, Write amplification). The figure is over the second fill, while the drive is still filling; a third fill has not been run |
-| REPLAY restores no grown bad block | the SBT snapshot keeps a bad-block count per superblock, not its bad map, and the journal walk ignores BAD_BLOCK records, so after a power cycle every grown bad block reads as good: the capacity limit and floor go back up and the block can be programmed again. `spare_write_protect` fails after its power cycle for this reason. The fix (the bad maps as more SBT snapshot units, loaded into `bft_sbt_bad` by REPLAY, and BAD_BLOCK records of the walk applied) is not built |
+| REPLAY walk ends at a long run of UNMAPPED map pages | the walk takes a unit whose first 32 bytes are all ones as erased, and a map page whose first eight entries are UNMAPPED reads that way. A round that writes a full stripe (128 units on the small geometry) of such pages in a row ends the walk there, and journal units after them are not replayed. The journal unit testbench's `ckpt_reset` test meets such a run (145 pages after the first round) and fails with the map region short of the journal's later records |
 | summaries are not written again (DR-24, DR-25) | the summary address is kept in the superblock table, the close record and the SBT snapshot, and REPLAY restores it, so closed superblocks keep their summaries across a power cycle. A superblock whose summary program failed and every superblock that REPLAY found open have no summary and are relocated with a scan of the map region, which at the default geometry reads 7.5 GB per victim, and summaries on a die being retired are not moved. SUMMARY_WRITES stays 0, and `dr25_open_cut_summary`, `dr24_summary_fail` and `dr24_retire_summaries` fail. A rewritten summary on the map/journal stream will also need the map/journal reclaim to keep that superblock while a data superblock points into it |
 | USER_OVER is decided on a change only | USER_OVER is decided by the first limit pass after USER_CAPACITY, MJ_RECLAIM, the GC_TUNE levels or the geometry change, so a write of the same value decides nothing, and a USER_CAPACITY written before REPLAY restores the pool counts is judged against the higher limit of that moment |
 | two program failures on one stream in quick succession | the retry queue holds 32 units and the status walker reads a unit while 29 are free, so two failed groups of one stream close together can still stop the walker, and with it the erase status that would open the stream's next superblock. A complete fix gives erase statuses a path of their own |
