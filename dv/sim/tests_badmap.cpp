@@ -75,8 +75,7 @@ void write_random(Env& e, uint64_t units, Rng& rng, const std::function<bool()>&
 
 // The bad-block count of every superblock in the table against the factory marks and the failures
 // that the testbench injected, and CAP_LIMIT and CAP_FLOOR against the rule for their sum
-void check_table(Env& e, const std::set<Block>& factory, const std::set<Block>& grown, unsigned margin,
-                 const std::string& when) {
+void check_table(Env& e, const std::set<Block>& factory, const std::set<Block>& grown, const std::string& when) {
   std::map<unsigned, unsigned> want;
   for (auto& b : factory) want[b[2]]++;
   for (auto& b : grown) want[b[2]]++;
@@ -102,8 +101,7 @@ void check_table(Env& e, const std::set<Block>& factory, const std::set<Block>& 
           strf("%s: CAP_LIMIT %u and CAP_FLOOR %u; the capacity rule with %u bad blocks gives %llu and %llu",
                when.c_str(), limit, floor, bad, (unsigned long long)l.limit, (unsigned long long)l.floor));
   // the namespace was sized with room to spare, so neither level is crossed
-  require(margin > 0 && status == BFT_CAP_VALID,
-          strf("%s: CAP_STATUS reads 0x%x, expected VALID alone", when.c_str(), status));
+  require(status == BFT_CAP_VALID, strf("%s: CAP_STATUS reads 0x%x, expected VALID alone", when.c_str(), status));
 }
 
 // Program and erase failures on several superblocks, some of them taken by a CHECKPOINT and the
@@ -201,35 +199,29 @@ void t_badmap_replay(Env& e) {
   require(e.roots_written == roots,
           strf("%llu roots were written after the CHECKPOINT, so the later failures are not in the journal alone",
                (unsigned long long)(e.roots_written - roots)));
-  check_table(e, factory, grown, kMargin, "before the cut");
+  check_table(e, factory, grown, "before the cut");
 
   // Across a power cycle
   cut_recover(e, "grown bad blocks");
-  check_table(e, factory, grown, kMargin, "after REPLAY");
+  check_table(e, factory, grown, "after REPLAY");
 
   // No PROGRAM or ERASE reaches a bad block, while traffic makes GC erase and refill the pool
   std::set<Block> bad = grown;
   bad.insert(factory.begin(), factory.end());
   std::string hit;
   unsigned touched = 0;
+  std::set<unsigned> erased_failed;
   e.on_nand_op = [&](const NandOp& op, uint64_t) {
     if (op.kind != kNkProgram && op.kind != kNkErase) return;
-    bool in_failed = false;
     for (unsigned p = 0; p < 4; p++) {
-      if (!((op.pmask >> p) & 1)) continue;
       Block b = {op.die, p, op.pua.block};
-      if (bad.count(b) && hit.empty())
+      if (((op.pmask >> p) & 1) && bad.count(b) && hit.empty())
         hit = strf("%s to bad block %s at %s after REPLAY", op.kind == kNkErase ? "ERASE" : "PROGRAM",
                    name(b).c_str(), op.pua.str().c_str());
-      if (failed_sbs.count(op.pua.block)) in_failed = true;
     }
-    if (in_failed) touched++;
-  };
-  std::set<unsigned> erased_failed;
-  auto on_erase = e.on_nand_op;
-  e.on_nand_op = [&](const NandOp& op, uint64_t now) {
-    on_erase(op, now);
-    if (op.kind == kNkErase && failed_sbs.count(op.pua.block)) erased_failed.insert(op.pua.block);
+    if (!failed_sbs.count(op.pua.block)) return;
+    touched++;
+    if (op.kind == kNkErase) erased_failed.insert(op.pua.block);
   };
   for (unsigned round = 0; round < 8 && erased_failed.size() < failed_sbs.size(); round++) write_random(e, size, rng);
   f = e.host.flush();
@@ -238,7 +230,7 @@ void t_badmap_replay(Env& e) {
   e.on_nand_op = nullptr;
   require(hit.empty(), hit);
   require(!erased_failed.empty(), "traffic after REPLAY erased none of the superblocks with grown bad blocks");
-  check_table(e, factory, grown, kMargin, "after traffic");
+  check_table(e, factory, grown, "after traffic");
   printf("MEASURE badmap: %u program and %u erase failures on %zu superblocks, %zu in the CHECKPOINT and %zu in the "
          "journal alone, %zu factory bad blocks; after REPLAY %zu of those superblocks erased again and %u operations "
          "on them, none on a bad block\n",
