@@ -190,10 +190,10 @@ superblock itself or, for a summary written again, a map/journal
 superblock. Units 3 to 10 hold the bad maps, one 256-bit row per
 superblock: the row of superblock *b* is at byte ``32 b`` of the 32 KiB
 (unit ``3 + (b >> 7)``, one DDR beat), and its bit ``4 d + p`` is set when
-block *b* of plane *p* on die *d* is bad, factory or grown. For example,
-a grown bad block on die 5, plane 2 of superblock 130 sets bit 22 of the
-row at byte 64 of unit 4. Each entry is read from ``bft_sbt`` during the
-round, and each row from its bad maps:
+block *b* of plane *p* on die *d* is bad, factory or grown, as the bad maps
+of ``bft_sbt`` held it when the round read that row. For example, a grown
+bad block on die 5, plane 2 of superblock 130 sets bit 22 of the row at
+byte 64 of unit 4. Each entry is read from ``bft_sbt`` during the round:
 
 .. list-table:: SBT snapshot entry
    :header-rows: 1
