@@ -180,7 +180,7 @@ whole extent is UNMAPPED. Every round writes both index units.
 SBT snapshot
 ------------
 
-The SBT snapshot is eleven 4 KiB units. Units 0 and 1 hold the 1,024
+The SBT snapshot is up to eleven 4 KiB units. Units 0 and 1 hold the 1,024
 superblock entries as 64-bit words, entry *b* at byte ``8 b`` of the 8 KiB
 pair (unit ``b >> 9``). Unit 2 holds the summary address of superblock *b*
 as a 32-bit word at byte ``4 b``: the PUA of its summary unit 0, or UNMAPPED
@@ -193,7 +193,10 @@ superblock: the row of superblock *b* is at byte ``32 b`` of the 32 KiB
 block *b* of plane *p* on die *d* is bad, factory or grown, as the bad maps
 of ``bft_sbt`` held it when the round read that row. For example, a grown
 bad block on die 5, plane 2 of superblock 130 sets bit 22 of the row at
-byte 64 of unit 4. Each entry is read from ``bft_sbt`` during the round:
+byte 64 of unit 4. A round writes only the bad-map units that hold a
+superblock below ``GEOM_BLOCKS`` (one unit on the small geometry) and its
+root names the others UNMAPPED, so their rows are all zero. Each entry is
+read from ``bft_sbt`` during the round:
 
 .. list-table:: SBT snapshot entry
    :header-rows: 1
@@ -293,7 +296,8 @@ are undefined and must be ignored.
    * - 60 to 63
      - PUA of SBT snapshot unit 2
    * - 64 + 4 *k* to 67 + 4 *k*
-     - PUA of SBT snapshot unit 3 + *k* (bad maps), *k* below 8
+     - PUA of SBT snapshot unit 3 + *k* (bad maps), *k* below 8, UNMAPPED
+       when the unit lies past the geometry
    * - 96 to 99
      - CRC-32 (IEEE 802.3, reflected, initial and final value 0xFFFF_FFFF) of
        bytes 0 to 95

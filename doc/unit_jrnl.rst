@@ -252,10 +252,12 @@ A round runs these steps:
    directory beats are acknowledged, the directory unit of that extent goes
    on jal, and when it retires its PUA goes into the index with a 4-byte
    strobed write.
-#. Once the snapshot beats are acknowledged, the thirteen snapshot units go
-   on jal: SBT units 0 and 1, config units 0 and 1, then SBT units 2 to 10.
-   SBT units 3 to 10 are the bad maps, read on ``bsnap`` one row a beat after
-   the summary addresses.
+#. Once the snapshot beats are acknowledged, the snapshot units go on jal:
+   SBT units 0 and 1, config units 0 and 1, then SBT unit 2 and the bad-map
+   units up to the last one that the geometry uses (SBT units 3 to 10 at
+   1,024 superblocks, unit 3 alone up to 128). The rows are read on
+   ``bsnap`` one a beat after the summary addresses, and rows past the
+   geometry are written as zero without a read.
 #. With every map page, directory unit and snapshot unit retired, hand both
    index units to jal and wait until they retire.
 #. Stage the root (below), and program it once ``jrnl_durable_count`` has
@@ -444,8 +446,8 @@ time:
    candidates wins, and the first erased page of every candidate is kept for
    the root logic. With no valid root, REPLAY formats (below).
 #. ``fmt_start`` to ``bft_sbt`` and the bitmap clear start, as for a format.
-#. Snapshot load: the thirteen snapshot units into pages 64 to 67 and 72 to
-   80 (a version 2 root names no bad-map units). The SBT
+#. Snapshot load: the snapshot units that the root names into pages 64 to
+   67 and 72 to 80 (a version 2 root names no bad-map units). The SBT
    entries go into a 1,024-entry shadow table (state, unclean, erase count),
    and SBT unit 2 into a 1,024 x 32-bit summary table, eight addresses a
    beat. The pass over the shadow table writes UNMAPPED into every summary
@@ -677,7 +679,7 @@ Ports
    * - reg_geom_blocks
      - in
      - 11
-     - superblocks whose bad-map rows REPLAY loads
+     - superblocks whose bad-map rows a round writes and REPLAY loads
    * - reg_geom_planes
      - in
      - 3

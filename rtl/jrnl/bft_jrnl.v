@@ -686,6 +686,7 @@ module bft_jrnl (
       .clk(clk),
       .rst_n(rst_n),
       .reg_geom_dies(reg_geom_dies),
+      .reg_geom_blocks(reg_geom_blocks),
       .reg_geom_pages(reg_geom_pages),
       .reg_ckpt_base(reg_ckpt_base),
       .reg_ckpt_length(reg_ckpt_length),

@@ -13,6 +13,7 @@ module bft_jrnl_ckpt (
     input wire rst_n,
 
     input wire [ 6:0] reg_geom_dies,
+    input wire [10:0] reg_geom_blocks,
     input wire [11:0] reg_geom_pages,
     input wire [27:0] reg_ckpt_base,
     input wire [23:0] reg_ckpt_length,
@@ -404,6 +405,7 @@ module bft_jrnl_ckpt (
       .rst_n      (rst_n),
       .start      (snap_start),
       .snap_base  (snap_base_reg),
+      .geom_blocks(reg_geom_blocks),
       .ssnap_valid(ssnap_valid),
       .ssnap_sb   (ssnap_sb),
       .ssnap_done (ssnap_done),
@@ -560,6 +562,11 @@ module bft_jrnl_ckpt (
   wire [15:0] snap_gap = ack_count_reg - snap_fence_reg;
   /* verilator lint_on UNUSEDSIGNAL */
   wire snaps_in = (snap_step_reg == 2'd3);
+  // the bad-map units past the geometry are not written, and the root names them UNMAPPED
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [10:0] blocks_last = reg_geom_blocks - 11'd1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [3:0] snap_last = 4'd5 + {1'b0, blocks_last[9:7]};
   wire round_work_done = pages_done && snaps_in && captured_reg && ring_idle && writes_idle;
 
   // full round requests: 0 idle, 1 marking, 2 first round, 3 second round,
@@ -727,7 +734,7 @@ module bft_jrnl_ckpt (
         2'd2: begin
           if (snap_ready) begin
             snap_unit_reg <= snap_unit_reg + 4'd1;
-            if (snap_unit_reg == 4'd12) snap_step_reg <= 2'd3;
+            if (snap_unit_reg == snap_last) snap_step_reg <= 2'd3;
           end
         end
         default: ;

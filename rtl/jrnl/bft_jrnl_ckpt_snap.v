@@ -2,9 +2,10 @@
 //
 // We read the 1,024 superblock entries from bft_sbt, then their summary
 // addresses in a second pass and their bad maps in a third, one row a beat,
-// and then the namespace and extent tables from
+// up to the last bad-map unit that the geometry uses (rows past the geometry
+// are zero), and then the namespace and extent tables from
 // bft_cfg, one request at a time, pack the answers into 256-bit beats and
-// write them to the thirteen snapshot staging pages. Each
+// write them to the snapshot staging pages. Each
 // request holds valid until its done pulse, and valid drops for at least one
 // cycle before the next request. Config unit 0 holds the namespace entries,
 // their unmapping ends and the GC tuning, unit 1 the extent table, and an
@@ -17,6 +18,7 @@ module bft_jrnl_ckpt_snap (
     input wire        rst_n,
     input wire        start,
     input wire [27:0] snap_base,
+    input wire [10:0] geom_blocks,
 
     output reg                  ssnap_valid,
     output reg  [`BFT_SB_W-1:0] ssnap_sb,
@@ -70,6 +72,13 @@ module bft_jrnl_ckpt_snap (
   reg [6:0] beat_index_reg;
   reg reads_over_reg;
 
+  // last bad-map unit in use, and whether the row at index_reg lies in the geometry
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [10:0] blocks_last = geom_blocks - 11'd1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [2:0] bad_last_unit = blocks_last[9:7];
+  wire row_in_geometry = index_reg < geom_blocks;
+
   wire done_in = ssnap_done || csnap_done || bsnap_done;
   wire [63:0] data_in = ssnap_done ? ssnap_data : csnap_data;
 
@@ -83,7 +92,7 @@ module bft_jrnl_ckpt_snap (
     case (phase_reg)
       PH_SBT: phase_end = (index_reg == 11'd1023);
       PH_SUM: phase_end = (index_reg == 11'd1023);
-      PH_BAD: phase_end = (index_reg == 11'd1023);
+      PH_BAD: phase_end = (index_reg == {1'b0, bad_last_unit, 7'h7F});
       PH_NS: phase_end = (index_reg == 11'd31);
       PH_UNMAP: phase_end = (index_reg == 11'd31);
       PH_GC: phase_end = (index_reg == 11'd1);
@@ -131,10 +140,15 @@ module bft_jrnl_ckpt_snap (
             ssnap_valid <= 1'b1;
             ssnap_sb    <= index_reg[`BFT_SB_W-1:0];
             step_reg    <= S_WAIT;
-          end else if (phase_reg == PH_BAD) begin
+          end else if ((phase_reg == PH_BAD) && row_in_geometry) begin
             bsnap_valid <= 1'b1;
             bsnap_sb    <= index_reg[`BFT_SB_W-1:0];
             step_reg    <= S_WAIT;
+          end else if (phase_reg == PH_BAD) begin
+            // a zero row past the geometry
+            step_reg       <= S_WRITE;
+            beat_index_reg <= index_reg[6:0];
+            unit_reg       <= UNIT_BAD + {1'b0, index_reg[9:7]};
           end else if (phase_reg == PH_NS) begin
             csnap_valid <= 1'b1;
             csnap_addr  <= {7'd0, index_reg[4:0]};

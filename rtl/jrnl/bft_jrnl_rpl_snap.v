@@ -511,11 +511,9 @@ module bft_jrnl_rpl_snap (
             state_reg       <= ST_READ;
             unit_reg        <= 4'd0;
             failed          <= 1'b0;
+            // the units past the geometry are UNMAPPED, and the pass reads no row of them
             bad_present_reg <= (sbt_pua0 != UNMAPPED) && (sbt_pua1 != UNMAPPED) &&
-                               !(|{bad_puas[31:0] == UNMAPPED, bad_puas[63:32] == UNMAPPED,
-                                   bad_puas[95:64] == UNMAPPED, bad_puas[127:96] == UNMAPPED,
-                                   bad_puas[159:128] == UNMAPPED, bad_puas[191:160] == UNMAPPED,
-                                   bad_puas[223:192] == UNMAPPED, bad_puas[255:224] == UNMAPPED});
+                               (bad_puas[31:0] != UNMAPPED);
             sbt_present_reg <= (sbt_pua0 != UNMAPPED) && (sbt_pua1 != UNMAPPED);
             sum_present_reg <= (sbt_pua0 != UNMAPPED) && (sbt_pua1 != UNMAPPED) &&
                                (sbt_pua2 != UNMAPPED);
