@@ -264,8 +264,12 @@ A round runs these steps:
    directory beats are acknowledged, the directory unit of that extent goes
    on jal, and when it retires its PUA goes into the index with a 4-byte
    strobed write.
-#. Once the snapshot beats are acknowledged, the five snapshot units go on
-   jal: SBT units 0 and 1, config units 0 and 1, then SBT unit 2.
+#. Once the snapshot beats are acknowledged, the snapshot units go on jal:
+   SBT units 0 and 1, config units 0 and 1, then SBT unit 2 and the bad-map
+   units up to the last one that the geometry uses (SBT units 3 to 10 at
+   1,024 superblocks, unit 3 alone up to 128). The rows are read on
+   ``bsnap`` one a beat after the summary addresses, and rows past the
+   geometry are written as zero without a read.
 #. With every map page, directory unit and snapshot unit retired, hand both
    index units to jal and wait until they retire.
 #. Stage the root (below), and program it once ``jrnl_durable_count`` has
@@ -454,7 +458,8 @@ time:
    candidates wins, and the first erased page of every candidate is kept for
    the root logic. With no valid root, REPLAY formats (below).
 #. ``fmt_start`` to ``bft_sbt`` and the bitmap clear start, as for a format.
-#. Snapshot load: the five snapshot units into pages 64 to 67 and 72. The SBT
+#. Snapshot load: the snapshot units that the root names into pages 64 to
+   67 and 72 to 80 (a version 2 root names no bad-map units). The SBT
    entries go into a 1,024-entry shadow table (state, unclean, erase count),
    and SBT unit 2 into a 1,024 x 32-bit summary table, eight addresses a
    beat. The pass over the shadow table writes UNMAPPED into every summary
@@ -477,12 +482,21 @@ time:
    extents 32 to 2,079. An extent that the load wrote is loaded with a clean
    mark of 1,024, any other with 0, because the map region does not survive
    the cut.
+#. Bad maps: every bad-map row of a superblock below ``GEOM_BLOCKS`` that is
+   not empty goes to ``bft_sbt`` on ``bld``, one DDR beat each, ORed over the
+   factory marks, and ``cld_over`` follows the last row. The rows wait for
+   the config load because its GC_TUNE levels are a change that decides
+   USER_OVER (:doc:`interface`, Capacity rule). That decision is taken thousands
+   of cycles before the first row, against the limit without the grown bad
+   blocks, so a drive that was at its limit before the cut keeps its host
+   port open and is write-protected instead.
 #. INVAL_ALL, then the journal walk (:doc:`formats`, Journal unit). Up to 64
    positions are read ahead into checkpoint pages 0 to 63 and judged in order.
    An accepted unit's record beats come in bursts of up to eight into a
    16-beat buffer, and one record is applied a cycle: map sets as RAW_WRITE
    and trims as UNMAP on ``jrnl_map_*`` (both mark their group dirty), CONFIG
-   records on ``crep``, SB_OPEN, SB_CLOSE and SB_ERASE into the shadow table.
+   records on ``crep``, SB_OPEN, SB_CLOSE and SB_ERASE into the shadow table,
+   and BAD_BLOCK as a mark on ``rmark``.
    SB_CLOSE writes the summary address that it carries into the summary
    table, and so does SUMMARY_SET while the shadow entry is CLOSED or VICTIM
    with the record's erase count. SB_OPEN and SB_ERASE write UNMAPPED there.
@@ -857,9 +871,6 @@ What is not built
 * A reclaim needs its walk and two rounds, and walks run one at a time. A
   stream that fills superblocks faster than that (many FLUSHes during long
   rounds) keeps more than ``MJ_RECLAIM`` of them until it slows down.
-* The SBT snapshot carries no bad-block maps and no summary flags, so REPLAY
-  loads every closed superblock with ``sld_sum_ok`` low and BAD_BLOCK records
-  of the walk change nothing. Factory bad blocks come from the APB load.
 * ``cld_epoch`` is 0, because neither the snapshot nor the root holds the
   epoch.
 * A NEXT_MAP_SB record whose unit failed to program is copied by the
@@ -905,7 +916,8 @@ Ports
    * - reg_geom_planes, reg_geom_blocks
      - in
      - 3, 11
-     - planes and superblocks, for the summary walk and passes
+     - planes and superblocks, for the summary walk and passes, and the
+       superblocks whose bad-map rows a round writes and REPLAY loads
    * - mres_*
      - in
      - 
@@ -1035,6 +1047,23 @@ Ports
        summary address (UNMAPPED without a summary). A round asks every
        superblock twice, for the entry in SBT units 0 and 1 and then for the
        summary address in unit 2
+   * - bsnap_valid, bsnap_sb
+     - out
+     - 1, 10
+     - bad-map row request of the round, held until ``bsnap_done``
+   * - bsnap_done, bsnap_map
+     - in
+     - 1, 256
+     - answer pulse with the row, for SBT units 3 to 10
+   * - bld_valid, bld_sb, bld_map; bld_ready
+     - out; in
+     - 1, 10, 256; 1
+     - REPLAY: a bad-map row of the snapshot, ORed into the row in ``bft_sbt``
+   * - rmark_valid, rmark_sb, rmark_index; rmark_ready
+     - out; in
+     - 1, 10, 8; 1
+     - REPLAY walk: the block of a BAD_BLOCK record, marked bad without a
+       record
    * - csnap_valid, csnap_addr
      - out
      - 1, 12
@@ -1186,7 +1215,11 @@ It also checks both snapshots against the answers given in that round,
 including the clean marks in 64-page steps, and SBT unit 2 against the
 summary addresses of the second pass (the SBT model answers every request
 with its entry and a summary address that changes now and then, UNMAPPED in
-one case of four).
+one case of four), and SBT units 3 to 10 against the bad-map rows it gave on
+``bsnap``, from a sparse table that gains a bit now and then. After a
+REPLAY it compares the rows on ``bld`` with the non-empty rows of the root's
+bad-map units, and the marks on ``rmark`` with the BAD_BLOCK records of the
+walk, in order.
 
 The DDR model takes writes as ``bft_ddr_arb`` does: an address only while its
 first beat is offered and no other burst is open, and beats only for the open

@@ -188,6 +188,20 @@ module bft_jrnl (
     input  wire                 csnap_done,
     input  wire [         63:0] csnap_data,
 
+    // bad maps: checkpoint row reads, REPLAY row loads and walk marks
+    output wire                     bsnap_valid,
+    output wire [    `BFT_SB_W-1:0] bsnap_sb,
+    input  wire                     bsnap_done,
+    input  wire [`BFT_BADMAP_W-1:0] bsnap_map,
+    output wire                     bld_valid,
+    input  wire                     bld_ready,
+    output wire [    `BFT_SB_W-1:0] bld_sb,
+    output wire [`BFT_BADMAP_W-1:0] bld_map,
+    output wire                     rmark_valid,
+    input  wire                     rmark_ready,
+    output wire [    `BFT_SB_W-1:0] rmark_sb,
+    output wire [              7:0] rmark_index,
+
     // map page fills for bft_cfg
     input  wire                     xfill_valid,
     output wire                     xfill_ready,
@@ -561,6 +575,7 @@ module bft_jrnl (
       .reg_geom_dies    (reg_geom_dies),
       .reg_geom_planes  (reg_geom_planes),
       .reg_geom_pages   (reg_geom_pages),
+      .reg_geom_blocks  (reg_geom_blocks),
       .reg_l2p_base     (reg_l2p_base),
       .reg_ckpt_base    (reg_ckpt_base),
       .reg_p2l_base     (reg_p2l_base),
@@ -668,7 +683,15 @@ module bft_jrnl (
       .rbl_ref          (rbl_ref),
       .rbl_ecount       (rbl_ecount),
       .rbl_last         (rbl_last),
-      .rbl_none         (rbl_none)
+      .rbl_none         (rbl_none),
+      .bld_valid        (bld_valid),
+      .bld_ready        (bld_ready),
+      .bld_sb           (bld_sb),
+      .bld_map          (bld_map),
+      .rmark_valid      (rmark_valid),
+      .rmark_ready      (rmark_ready),
+      .rmark_sb         (rmark_sb),
+      .rmark_index      (rmark_index)
   );
 
 
@@ -781,6 +804,7 @@ module bft_jrnl (
       .clk(clk),
       .rst_n(rst_n),
       .reg_geom_dies(reg_geom_dies),
+      .reg_geom_blocks(reg_geom_blocks),
       .reg_geom_pages(reg_geom_pages),
       .reg_ckpt_base(reg_ckpt_base),
       .reg_ckpt_length(reg_ckpt_length),
@@ -874,6 +898,10 @@ module bft_jrnl (
       .ssnap_done(ssnap_done),
       .ssnap_data(ssnap_data),
       .ssnap_sum(ssnap_sum),
+      .bsnap_valid(bsnap_valid),
+      .bsnap_sb(bsnap_sb),
+      .bsnap_done(bsnap_done),
+      .bsnap_map(bsnap_map),
       .csnap_valid(csnap_valid),
       .csnap_addr(csnap_addr),
       .csnap_done(csnap_done),

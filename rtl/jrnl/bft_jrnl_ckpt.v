@@ -13,6 +13,7 @@ module bft_jrnl_ckpt (
     input wire rst_n,
 
     input wire [ 6:0] reg_geom_dies,
+    input wire [10:0] reg_geom_blocks,
     input wire [11:0] reg_geom_pages,
     input wire [27:0] reg_ckpt_base,
     input wire [23:0] reg_ckpt_length,
@@ -122,15 +123,19 @@ module bft_jrnl_ckpt (
     input  wire [              3:0] jst_status,
 
     // snapshots
-    output wire                 ssnap_valid,
-    output wire [`BFT_SB_W-1:0] ssnap_sb,
-    input  wire                 ssnap_done,
-    input  wire [         63:0] ssnap_data,
-    input  wire [         31:0] ssnap_sum,
-    output wire                 csnap_valid,
-    output wire [         11:0] csnap_addr,
-    input  wire                 csnap_done,
-    input  wire [         63:0] csnap_data,
+    output wire                     ssnap_valid,
+    output wire [    `BFT_SB_W-1:0] ssnap_sb,
+    input  wire                     ssnap_done,
+    input  wire [             63:0] ssnap_data,
+    input  wire [             31:0] ssnap_sum,
+    output wire                     bsnap_valid,
+    output wire [    `BFT_SB_W-1:0] bsnap_sb,
+    input  wire                     bsnap_done,
+    input  wire [`BFT_BADMAP_W-1:0] bsnap_map,
+    output wire                     csnap_valid,
+    output wire [             11:0] csnap_addr,
+    input  wire                     csnap_done,
+    input  wire [             63:0] csnap_data,
 
     // DDR writes
     output wire                       m_ddr_aw_valid,
@@ -181,7 +186,7 @@ module bft_jrnl_ckpt (
   reg [31:0] last_root_reg;
   reg        length_hit_reg;
   reg [ 1:0] snap_step_reg;
-  reg [ 2:0] snap_unit_reg;
+  reg [ 3:0] snap_unit_reg;
   reg [15:0] snap_fence_reg;
   reg        index_unit_reg;
 
@@ -235,6 +240,7 @@ module bft_jrnl_ckpt (
   wire [`BFT_PUA_W-1:0] snap_pua2;
   wire [`BFT_PUA_W-1:0] snap_pua3;
   wire [`BFT_PUA_W-1:0] snap_pua4;
+  wire [255:0] snap_bad_puas;
   wire [`BFT_PUA_W-1:0] index_pua0;
   wire [`BFT_PUA_W-1:0] index_pua1;
 
@@ -387,6 +393,7 @@ module bft_jrnl_ckpt (
       .snap_pua2     (snap_pua2),
       .snap_pua3     (snap_pua3),
       .snap_pua4     (snap_pua4),
+      .snap_bad_puas (snap_bad_puas),
       .index_pua0    (index_pua0),
       .index_pua1    (index_pua1),
       .idle          (ring_idle),
@@ -398,11 +405,16 @@ module bft_jrnl_ckpt (
       .rst_n      (rst_n),
       .start      (snap_start),
       .snap_base  (snap_base_reg),
+      .geom_blocks(reg_geom_blocks),
       .ssnap_valid(ssnap_valid),
       .ssnap_sb   (ssnap_sb),
       .ssnap_done (ssnap_done),
       .ssnap_data (ssnap_data),
       .ssnap_sum  (ssnap_sum),
+      .bsnap_valid(bsnap_valid),
+      .bsnap_sb   (bsnap_sb),
+      .bsnap_done (bsnap_done),
+      .bsnap_map  (bsnap_map),
       .csnap_valid(csnap_valid),
       .csnap_addr (csnap_addr),
       .csnap_done (csnap_done),
@@ -448,6 +460,7 @@ module bft_jrnl_ckpt (
       .cfg_pua0      (snap_pua2),
       .cfg_pua1      (snap_pua3),
       .sbt_pua2      (snap_pua4),
+      .bad_puas      (snap_bad_puas),
       .flags         ({31'd0, fmt_round_reg && !rebuilt_reg}),
       .done          (root_done),
       .done_status   (root_status),
@@ -549,6 +562,11 @@ module bft_jrnl_ckpt (
   wire [15:0] snap_gap = ack_count_reg - snap_fence_reg;
   /* verilator lint_on UNUSEDSIGNAL */
   wire snaps_in = (snap_step_reg == 2'd3);
+  // the bad-map units past the geometry are not written, and the root names them UNMAPPED
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [10:0] blocks_last = reg_geom_blocks - 11'd1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [3:0] snap_last = 4'd5 + {1'b0, blocks_last[9:7]};
   wire round_work_done = pages_done && snaps_in && captured_reg && ring_idle && writes_idle;
 
   // full round requests: 0 idle, 1 marking, 2 first round, 3 second round,
@@ -625,7 +643,7 @@ module bft_jrnl_ckpt (
       extents_reg       <= 12'd0;
       last_root_reg     <= 32'd0;
       snap_step_reg     <= 2'd0;
-      snap_unit_reg     <= 3'd0;
+      snap_unit_reg     <= 4'd0;
       snap_fence_reg    <= 16'd0;
       index_unit_reg    <= 1'b0;
       force_out         <= 1'b0;
@@ -710,13 +728,13 @@ module bft_jrnl_ckpt (
         2'd1: begin
           if (!snap_gap[15]) begin
             snap_step_reg <= 2'd2;
-            snap_unit_reg <= 3'd0;
+            snap_unit_reg <= 4'd0;
           end
         end
         2'd2: begin
           if (snap_ready) begin
-            snap_unit_reg <= snap_unit_reg + 3'd1;
-            if (snap_unit_reg == 3'd4) snap_step_reg <= 2'd3;
+            snap_unit_reg <= snap_unit_reg + 4'd1;
+            if (snap_unit_reg == snap_last) snap_step_reg <= 2'd3;
           end
         end
         default: ;

@@ -472,6 +472,18 @@ module bft_top (
   wire                        ssnap_done;
   wire [                63:0] ssnap_data;
   wire [                31:0] ssnap_sum;
+  wire                        bsnap_valid;
+  wire [       `BFT_SB_W-1:0] bsnap_sb;
+  wire                        bsnap_done;
+  wire [   `BFT_BADMAP_W-1:0] bsnap_map;
+  wire                        bld_valid;
+  wire                        bld_ready;
+  wire [       `BFT_SB_W-1:0] bld_sb;
+  wire [   `BFT_BADMAP_W-1:0] bld_map;
+  wire                        rmark_valid;
+  wire                        rmark_ready;
+  wire [       `BFT_SB_W-1:0] rmark_sb;
+  wire [                 7:0] rmark_index;
   wire                        csnap_valid;
   wire [                11:0] csnap_addr;
   wire                        csnap_done;
@@ -1405,7 +1417,19 @@ module bft_top (
       .jbad_valid     (jbad_valid),
       .jbad_sb        (jbad_sb),
       .jbad_done      (jbad_done),
-      .jbad_map       (jbad_map)
+      .jbad_map       (jbad_map),
+      .bsnap_valid    (bsnap_valid),
+      .bsnap_sb       (bsnap_sb),
+      .bsnap_done     (bsnap_done),
+      .bsnap_map      (bsnap_map),
+      .bld_valid      (bld_valid),
+      .bld_ready      (bld_ready),
+      .bld_sb         (bld_sb),
+      .bld_map        (bld_map),
+      .rmark_valid    (rmark_valid),
+      .rmark_ready    (rmark_ready),
+      .rmark_sb       (rmark_sb),
+      .rmark_index    (rmark_index)
   );
 
   bft_sched u_sched (
@@ -1645,6 +1669,18 @@ module bft_top (
       .csnap_addr        (csnap_addr),
       .csnap_done        (csnap_done),
       .csnap_data        (csnap_data),
+      .bsnap_valid       (bsnap_valid),
+      .bsnap_sb          (bsnap_sb),
+      .bsnap_done        (bsnap_done),
+      .bsnap_map         (bsnap_map),
+      .bld_valid         (bld_valid),
+      .bld_ready         (bld_ready),
+      .bld_sb            (bld_sb),
+      .bld_map           (bld_map),
+      .rmark_valid       (rmark_valid),
+      .rmark_ready       (rmark_ready),
+      .rmark_sb          (rmark_sb),
+      .rmark_index       (rmark_index),
       .xfill_valid       (xfill_valid),
       .xfill_ready       (xfill_ready),
       .xfill_extent      (xfill_extent),
