@@ -30,15 +30,22 @@ uint32_t blob_word(const Blob& b, unsigned i) {
 // the number of its erases seen at the ports. An erase that a power cut may have caught before its
 // SB_ERASE record was durable (no FLUSH accepted well after it in the same power cycle) may or may
 // not be in the count that REPLAY restores, so it widens the allowed range by one.
+//
+// A summary is held while durable state names it. A REPLAY writes nothing that a later REPLAY needs
+// until its closing root, so the summaries that a REPLAY cut before any root of its power cycle
+// wrote are named by nothing, and the address named before them stands.
 class Ledger {
  public:
   struct Address {
     uint32_t pua;
     uint64_t cycle;
+    uint32_t life = 0;
+    bool replay = false;
   };
   uint64_t sets = 0, sets_in_replay = 0, gc_reads = 0;
-  std::map<unsigned, std::vector<Address>> closes;  // SB_CLOSE records by superblock
-  std::map<unsigned, Address> current;              // latest summary address of each superblock
+  std::map<unsigned, std::vector<Address>> closes;   // SB_CLOSE records by superblock
+  std::map<unsigned, std::vector<Address>> history;  // summary addresses of each superblock, UNMAPPED once gone
+  std::map<unsigned, std::vector<Address>> set_records;  // SUMMARY_SET records by superblock
   std::map<unsigned, uint64_t> last_gc_read;
 
   Ledger(Env& env, Watch& watch) : e(env), w(watch), die_erases(env.geom.blocks), events(env.geom.blocks) {
@@ -48,11 +55,32 @@ class Ledger {
       flushes.push_back({e.nand.life, c.t_accept});
       if (previous_flush) previous_flush(c);
     };
+    for (auto& c : e.ch) {
+      previous_done.push_back(c->on_program_done);
+      auto previous = c->on_program_done;
+      c->on_program_done = [this, previous](const NandOp& op, uint64_t now) {
+        if (op.pua.block == 0 && op.status == kNsOk) last_root[e.nand.life] = now;
+        if (previous) previous(op, now);
+      };
+    }
     margin = 20 * e.opt.timing.t_erase + 20000;
   }
   ~Ledger() {
     w.extra = nullptr;
     e.host.on_flush_done = previous_flush;
+    for (size_t i = 0; i < e.ch.size() && i < previous_done.size(); i++) e.ch[i]->on_program_done = previous_done[i];
+  }
+
+  // Summary address of sb that durable state names, false if none
+  bool named(unsigned sb, uint32_t& pua) const {
+    auto it = history.find(sb);
+    if (it == history.end()) return false;
+    for (auto a = it->second.rbegin(); a != it->second.rend(); ++a) {
+      if (!held(*a)) continue;
+      pua = a->pua;
+      return pua != kMapUnmapped;
+    }
+    return false;
   }
 
   // Superblock erases seen so far
@@ -73,8 +101,10 @@ class Ledger {
   // Superblocks whose latest summary lies in another superblock, by holding superblock
   std::map<unsigned, std::set<unsigned>> holders() const {
     std::map<unsigned, std::set<unsigned>> out;
-    for (auto& kv : current) {
-      unsigned h = Pua::decode(kv.second.pua).block;
+    uint32_t pua;
+    for (auto& kv : history) {
+      if (!named(kv.first, pua)) continue;
+      unsigned h = Pua::decode(pua).block;
       if (h != kv.first) out[h].insert(kv.first);
     }
     return out;
@@ -128,6 +158,19 @@ class Ledger {
   std::vector<std::string> problems;
   uint64_t dropped = 0, margin = 0;
   std::function<void(Cmd&)> previous_flush;
+  std::vector<std::function<void(const NandOp&, uint64_t)>> previous_done;
+  std::map<uint32_t, uint64_t> last_root;  // power cycle, cycle of its last root program
+
+  // Written outside REPLAY, in the REPLAY still running, or before a root of its power cycle
+  bool held(const Address& a) const {
+    if (!a.replay || a.life == e.nand.life) return true;
+    auto r = last_root.find(a.life);
+    return r != last_root.end() && r->second > a.cycle;
+  }
+
+  void name(unsigned sb, uint32_t pua, uint64_t now) {
+    history[sb].push_back({pua, now, e.nand.life, !e.fw.replay_done});
+  }
 
   void problem(const std::string& m) {
     g_check.note("summary check: " + m);
@@ -194,7 +237,7 @@ class Ledger {
       unsigned n = ++die_erases[b][op.die];
       if (n > events[b].size()) {
         events[b].push_back({now, now, e.nand.life});
-        erased(b);
+        erased(b, now);
       } else {
         events[b][n - 1].last = now;
       }
@@ -221,11 +264,8 @@ class Ledger {
         if (j.mapset) continue;
         if (j.type == kRecSbClose) {
           closes[j.sb].push_back({j.pua, now});
-          if (j.pua == kMapUnmapped) {
-            current.erase(j.sb);
-            continue;
-          }
-          current[j.sb] = {j.pua, now};
+          name(j.sb, j.pua, now);
+          if (j.pua == kMapUnmapped) continue;
           if (j.sb && j.sb < e.geom.blocks && w.sb[j.sb].data && !erased_since(j.sb, j.pua))
             check_content(j.sb, j.pua, now, !e.fw.replay_done,
                           strf("SB_CLOSE of superblock %u with summary at %s (cycle %llu)", j.sb,
@@ -256,16 +296,20 @@ class Ledger {
   }
 
   // An erase of a superblock that still holds the latest summary of one whose data GC still needs
-  void erased(unsigned b) {
-    current.erase(b);
-    for (auto& kv : current) {
-      Pua p = Pua::decode(kv.second.pua);
-      if (p.block != b || kv.first == b || !w.sb[kv.first].data) continue;
+  void erased(unsigned b, uint64_t now) {
+    history[b].push_back({kMapUnmapped, now, e.nand.life, false});
+    for (auto& kv : history) {
+      uint32_t pua;
+      if (kv.first == b || !named(kv.first, pua)) continue;
+      const Address& at =
+          *std::find_if(kv.second.rbegin(), kv.second.rend(), [&](const Address& a) { return held(a); });
+      Pua p = Pua::decode(pua);
+      if (p.block != b || !w.sb[kv.first].data) continue;
       unsigned n = sole_copies(kv.first);
       if (n)
         problem(strf("superblock %u is erased while it holds the latest summary of superblock %u (%s, programmed "
                      "by cycle %llu), which holds the only copy of %u latest units",
-                     b, kv.first, p.str().c_str(), (unsigned long long)kv.second.cycle, n));
+                     b, kv.first, p.str().c_str(), (unsigned long long)at.cycle, n));
     }
   }
 
@@ -290,7 +334,8 @@ class Ledger {
     if (at.block == sb || w.sb[at.block].data)
       problem(what + strf(": the summary lies in superblock %u, a data superblock, not on the map/journal stream",
                           at.block));
-    current[sb] = {pua, now};
+    name(sb, pua, now);
+    set_records[sb].push_back(history[sb].back());
 
     // Erase count against the erases seen at the ports
     size_t n = events[sb].size(), uncertain = 0;
@@ -562,6 +607,8 @@ void t_summary_fail_cut(Env& e) {
   g_check.note(strf("GC %s superblock %u before the cut", led.last_gc_read.count(failed) ? "read from" : "did not touch",
                     failed));
 
+  // The power cycle clears SUMMARY_WRITES
+  uint64_t before_cut = summary_writes(e);
   cut_recover(e, "after the summary failure");
   led.settle();
   expect(summary_scans(e) == 0, "SUMMARY_SCANS is not 0 after REPLAY");
@@ -576,9 +623,10 @@ void t_summary_fail_cut(Env& e) {
                "records (%llu in REPLAY)",
                failed, pua, data.size(), (unsigned long long)led.sets, (unsigned long long)led.sets_in_replay));
   expect(scans == 0, strf("SUMMARY_SCANS is %llu after GC of every data superblock", (unsigned long long)scans));
-  expect(writes >= 2, strf("SUMMARY_WRITES is %llu; the failed summary is written once by bft_alloc and copied "
-                           "forward by REPLAY",
-                           (unsigned long long)writes));
+  expect(before_cut + writes >= 2,
+         strf("SUMMARY_WRITES is %llu before the cut and %llu after it; the failed summary is written once by "
+              "bft_alloc and copied forward by REPLAY",
+              (unsigned long long)before_cut, (unsigned long long)writes));
   read_all(e);
   e.audit("end");
   led.finish();
@@ -611,11 +659,12 @@ void t_summary_reclaim(Env& e) {
                "the map/journal stream, so there is no map/journal superblock to reclaim (SUMMARY_WRITES %llu)",
                failed, pua, (unsigned long long)summary_writes(e)));
   require(!w.erased.count(failed), strf("GC erased superblock %u before the cut; the case needs it", failed));
+  uint64_t before_cut = summary_writes(e);
   cut_recover(e, "after the summary failure");
   led.settle();
 
-  auto cur = led.current.find(failed);
-  uint32_t at = cur == led.current.end() ? pua : cur->second.pua;
+  uint32_t at = pua, named_at;
+  if (led.named(failed, named_at)) at = named_at;
   unsigned holder = Pua::decode(at).block;
   g_check.note(strf("after REPLAY the summary of superblock %u lies at %s, in superblock %u (state %u)", failed,
                     Pua::decode(at).str().c_str(), holder, sb_state(e, holder)));
@@ -632,8 +681,8 @@ void t_summary_reclaim(Env& e) {
                strf("superblock %u is erased", holder));
   require(!w.erased.count(failed),
           strf("GC took superblock %u before the released superblock %u; the case needs the reverse", failed, holder));
-  auto moved = led.current.find(failed);
-  uint32_t now_at = moved == led.current.end() ? kMapUnmapped : moved->second.pua;
+  uint32_t now_at = kMapUnmapped;
+  led.named(failed, now_at);
   expect(foreign(now_at, failed) && Pua::decode(now_at).block != holder,
          strf("superblock %u was erased while the summary of superblock %u had no other copy", holder, failed));
   collect(e, w, {failed}, rng, 8, "after the reclaim");
@@ -643,9 +692,10 @@ void t_summary_reclaim(Env& e) {
           strf("superblock %u, summary in superblock %u after REPLAY, then at 0x%08x, %llu SUMMARY_SET records",
                failed, holder, now_at, (unsigned long long)led.sets));
   expect(scans == 0, strf("SUMMARY_SCANS is %llu after GC of superblock %u", (unsigned long long)scans, failed));
-  expect(writes >= 3, strf("SUMMARY_WRITES is %llu; the failed summary is written by bft_alloc, copied forward by "
-                           "REPLAY and again by the reclaim",
-                           (unsigned long long)writes));
+  expect(before_cut + writes >= 3,
+         strf("SUMMARY_WRITES is %llu before the cut and %llu after it; the failed summary is written by bft_alloc, "
+              "copied forward by REPLAY and again by the reclaim",
+              (unsigned long long)before_cut, (unsigned long long)writes));
   read_all(e);
   e.audit("end");
   led.finish();
@@ -654,7 +704,8 @@ void t_summary_reclaim(Env& e) {
 
 // Host and GC superblocks open at a cut, REPLAY, and a second cut one cycle after REPLAY completes,
 // before GC can run. The second REPLAY finds the rebuilt summaries on map/journal superblocks that it
-// turns into erasable ones, so it must copy each forward.
+// turns into erasable ones, so it must copy each forward. The power cycle clears SUMMARY_WRITES, so
+// the writes of the first REPLAY are judged by its SUMMARY_SET records.
 void t_dr25_double_cut(Env& e) {
   small_pool(e);
   boot(e);
@@ -666,10 +717,12 @@ void t_dr25_double_cut(Env& e) {
 
   bool armed = true;
   uint64_t gc_reads = 0, erases = 0, first_done = 0;
+  uint32_t first_life = 0;
   e.on_tick = [&] {
     if (!armed || !e.fw.replay_done) return;
     armed = false;
     first_done = e.cycle;
+    first_life = e.nand.life;
     gc_reads = led.gc_reads;
     erases = e.nand.stats.erase_ops;
     e.schedule_cut(e.cycle + 1);
@@ -707,10 +760,21 @@ void t_dr25_double_cut(Env& e) {
   expect(scans == 0, strf("SUMMARY_SCANS is %llu after GC of every superblock; the superblocks open at the first cut "
                           "were %s",
                           (unsigned long long)scans, list(at_cut).c_str()));
-  expect(writes >= 2 * open.size(),
-         strf("SUMMARY_WRITES is %llu; %zu superblocks open at the first cut hold counted data (%s), each rebuilt by "
-              "the first REPLAY and copied forward by the second",
+  expect(writes >= open.size(),
+         strf("SUMMARY_WRITES is %llu after the second power-up; %zu superblocks open at the first cut hold counted "
+              "data (%s), each copied forward by the second REPLAY",
               (unsigned long long)writes, open.size(), list(open).c_str()));
+  for (unsigned b : open) {
+    unsigned first = 0, second = 0;
+    for (auto& a : led.set_records[b]) {
+      if (!a.replay) continue;
+      if (a.life == first_life) first++;
+      if (a.life == e.nand.life) second++;
+    }
+    expect(first && second, strf("superblock %u has %u SUMMARY_SET records from the first REPLAY and %u from the "
+                                 "second; it must be rebuilt by the first and copied forward by the second",
+                                 b, first, second));
+  }
   read_all(e);
   e.audit("end");
   led.finish();

@@ -191,7 +191,7 @@ run again.
 | NS_CREATE commit, small pool at its limit, QD 128 mixed traffic | 38,649 cycles | at most 50,000 | `make test` (commit_busy) |
 | capacity limit and floor, small pool at the tightest GC_TUNE, five grown bad blocks | limit 1,428 to 1,348 and floor 1,500 to 1,420 units, 16 a block, spare-low from the first and write-protect from the fifth, as the rule gives | rule of `doc/interface.rst` | `make test` (spare_write_protect, before and after its power cycle) |
 | map scans of GC after an unreadable summary | 1, for that superblock only | 1 | `make test` (summary_uncorrectable) |
-| map scans of GC after a cut, 14 superblocks collected | 3, the superblocks open at the cut; the 11 closed ones are read from their restored summary addresses | 0 | `make test` (dr25_open_cut_summary, a known failure) |
+| map scans of GC after a cut, 14 superblocks collected | 0: REPLAY rebuilds the summaries of the 3 superblocks open at the cut (SUMMARY_WRITES 3), and the 11 closed ones are read from their restored summary addresses | 0 | `make test` (dr25_open_cut_summary) |
 | GC model WA, randwrite, 2 fills, seed 11, greedy and cost-benefit, over the second fill | 1.4217 and 1.4220 | reference | `make measure-wa-greedy`, `make measure-wa-cb` |
 | block WA, greedy, same run | 1.5820, 1.113 x model (missed) | at most 1.10 x model | `make measure-wa-greedy` |
 | block WA, cost-benefit, same run | 1.6054, 1.129 x model (missed) | at most 1.10 x model | `make measure-wa-cb` |
@@ -211,13 +211,14 @@ list and of the free superblock pool by k-induction; and the victim answer
 bound, bounded at depth 24 (`doc/formal.rst`).
 
 Test status: every unit testbench passes but for the journal's `ckpt_reset`
-test (see Known issues). Of the 83 top-level tests of the CI
-list (`dv/tests/cases/top.list` and `top_fast.list`), the 3 in
-`dv/tests/cases/top_known.list` that are in it (`dr25_open_cut_summary` and
-`dr24_summary_fail`) fail for the reasons given there and below, and the
-others pass. Of the 4 tests of `make test-long`,
-outside CI for their length, 3 pass and `dr24_retire_summaries` fails for
-its listed reason. One `.ci/run` of this tree on the 8-core machine took 2,108 s (35 minutes) and 179 CPU-minutes, every stage passing: test 1,222 s, coverage 6 s, formal 354 s and mutants 526 s (`doc/verification.rst`, Continuous integration).
+test (see Known issues). The CI list holds 91 top-level tests
+(`dv/tests/cases/top.list` and `top_fast.list`), and
+`dv/tests/cases/top_known.list` is empty. The summary tests
+(`dr24_summary_fail`, `dr24_retire_summaries`, `dr25_open_cut_summary`,
+`dr25_double_cut`, `dr25_cut_in_replay`, `summary_fail_cut`,
+`summary_reclaim`, `summary_set_record`), `p2l_open_cut` and
+`badmap_replay` pass on this tree, and the whole list has not been run on it.
+The 3 tests of `make test-long` are outside CI for their length. One `.ci/run` of this tree on the 8-core machine took 2,108 s (35 minutes) and 179 CPU-minutes, every stage passing: test 1,222 s, coverage 6 s, formal 354 s and mutants 526 s (`doc/verification.rst`, Continuous integration).
 
 ## Known issues
 
@@ -226,7 +227,6 @@ its listed reason. One `.ci/run` of this tree on the 8-core machine took 2,108 s
 | timing at 575 MHz | no whole-design run has finished on this RTL (see the synthesis row above). Each unit alone (`make synth SYNTH_TOP=<unit>`, `doc/synthesis.rst`), before the flow's buffering, which only made each figure worse: `bft_cfg` +27.6 ps, `bft_wbuf` +102 ps and `bft_gc` +114 ps meet the clock. `bft_mapc` is at -66.8 ps on its four client ready outputs (valid input through the six-way arbiter to ready), with every register path met. `bft_alloc` is at -233.2 ps, from the `reg_geom_pages` input into the stream registers of `bft_alloc_ctx`, and -98 ps on a register path through it. `bft_jrnl` -320 ps (CKPT_BASE address adds of the REPLAY walk, input to output) and `bft_sbt` -200 ps (`take_ready` input to output) were not run again. These stand after two attempts |
 | WA target missed | greedy 1.5820, 1.113 times the model, and cost-benefit 1.6054, 1.129 times (target 1.10), after two attempts. Of the 0.160 of WA between greedy and the model, 0.079 is extra relocation (more superblocks held out of the data pool: GC runs between higher levels than the model, map/journal superblocks and victims waiting for their erase), 0.039 map/journal padding (nearly every journal unit programmed in a group of its own), 0.021 checkpoint, 0.012 summary and 0.005 host padding (`doc/verification.rst`, Write amplification). The figure is over the second fill, while the drive is still filling; a third fill has not been run |
 | REPLAY walk ends at a long run of UNMAPPED map pages | the walk takes a unit whose first 32 bytes are all ones as erased, and a map page whose first eight entries are UNMAPPED reads that way. A round that writes a full stripe (128 units on the small geometry) of such pages in a row ends the walk there, and journal units after them are not replayed. The journal unit testbench's `ckpt_reset` test meets such a run (145 pages after the first round) and fails with the map region short of the journal's later records |
-| summaries are not written again (DR-24, DR-25) | the summary address is kept in the superblock table, the close record and the SBT snapshot, and REPLAY restores it, so closed superblocks keep their summaries across a power cycle. A superblock whose summary program failed and every superblock that REPLAY found open have no summary and are relocated with a scan of the map region, which at the default geometry reads 7.5 GB per victim, and summaries on a die being retired are not moved. SUMMARY_WRITES stays 0, and `dr25_open_cut_summary`, `dr25_double_cut`, `dr25_cut_in_replay`, `dr24_summary_fail`, `dr24_retire_summaries`, `summary_fail_cut`, `summary_reclaim` and `summary_set_record` fail. A rewritten summary on the map/journal stream will also need the map/journal reclaim to keep that superblock while a data superblock points into it |
 | USER_OVER is decided on a change only | USER_OVER is decided by the first limit pass after USER_CAPACITY, MJ_RECLAIM, the GC_TUNE levels or the geometry change, so a write of the same value decides nothing, and a USER_CAPACITY written before REPLAY restores the pool counts is judged against the higher limit of that moment |
 | two program failures on one stream in quick succession | the retry queue holds 32 units and the status walker reads a unit while 29 are free, so two failed groups of one stream close together can still stop the walker, and with it the erase status that would open the stream's next superblock. A complete fix gives erase statuses a path of their own |
 | layout | `make pnr` lays out `bft_ddr_arb` alone, which passes, and `make gate` and `make reset-x` pass on its routed netlist. The layout of `bft_csr` was stopped in global routing after 101 minutes (after clock tree synthesis: 27,996 cells, 3,819 um2, setup +176.1 ps and hold +0.006 ps at the slow corner on placement estimates). The other units and a reduced-size `bft_top` have not been laid out: about 30,000 cells route in an hour here |
