@@ -266,8 +266,7 @@ split of the map-cache way compare.
        summary written again is reclaimed and erased, then GC of the data
        superblock with no map scan), top/summary_set_record (every
        SUMMARY_SET record on NAND against the formats and the reference
-       model), all known failures until the rewrite is built;
-       top/summary_uncorrectable (the map scan after an unreadable summary)
+       model); top/summary_uncorrectable (the map scan after an unreadable summary)
    * - DR-25
      - After a cut, GC reads the summary positions of a superblock that was
        open at the cut, finds them erased, and either hangs or falls back to
@@ -282,8 +281,7 @@ split of the map-cache way compare.
        (the same with cuts inside REPLAY), top/summary_fail_cut (a summary
        written again on a map/journal superblock across a cut),
        top/summary_set_record (the SUMMARY_SET records of the rebuild
-       checked against the formats and the reference model), all known
-       failures until the rebuild is built
+       checked against the formats and the reference model)
    * - DR-26
      - With the way compare and the hit select in separate stages, a fill's
        last row lands, the line becomes valid and MSHR ``m`` is released in

@@ -193,7 +193,11 @@ each SUMMARY_SET record in it is checked when its unit is programmed:
 The record layout checked is the one of the formats (Records), with the erase
 count in bits 57:42. An erase of a superblock that still holds the latest
 summary (from a SB_CLOSE or SUMMARY_SET record) of a superblock that holds the
-only copy of some LBA's latest token fails as well. The content check is also
+only copy of some LBA's latest token fails as well. Only a summary that durable
+state names is held this way. A REPLAY writes nothing that a later REPLAY needs
+until its closing root, so a SUMMARY_SET record that a REPLAY appended and that
+no root of the same power cycle followed names nothing, and the address named
+before it stands. The content check is also
 run on the summary that every SB_CLOSE record names, which is how it was
 tried on the block before any SUMMARY_SET record existed.
 
@@ -624,7 +628,8 @@ the reset GC_TUNE holds a user capacity of 0x300000.
        it). After REPLAY, which turns every map/journal superblock into an
        erasable one, writes go on until every data superblock with counted
        data has been erased. SUMMARY_SCANS must stay 0, SUMMARY_WRITES must
-       reach 2 and every LBA reads its token
+       reach 2 (read before the cut and at the end, because the power cycle
+       clears it) and every LBA reads its token
    * - summary_reclaim
      - as summary_fail_cut up to REPLAY, then MJ_RECLAIM 0 and CHECKPOINT
        rounds until the superblock that holds the failed superblock's
@@ -635,15 +640,17 @@ the reset GC_TUNE holds a user capacity of 0x300000.
        queued for priority GC at its next run, before any reclaim. The
        failed superblock must still hold data at that erase, its latest
        summary must then lie in another superblock, and after GC of it
-       SUMMARY_SCANS must read 0, SUMMARY_WRITES at least 3, and every LBA
-       reads its token
+       SUMMARY_SCANS must read 0, SUMMARY_WRITES at least 3 (summed over
+       both power cycles), and every LBA reads its token
    * - dr25_double_cut
      - as dr25_open_cut_summary, with a second power cut one cycle after
        the first REPLAY completes, before GC can run, and a second REPLAY.
        SUMMARY_SCANS must stay 0 through GC of every superblock with
-       counted data, and SUMMARY_WRITES must reach twice the number of
-       superblocks open at the first cut that hold counted data (rebuilt
-       by the first REPLAY, copied forward by the second)
+       counted data. Each superblock open at the first cut that holds
+       counted data must have a SUMMARY_SET record from the first REPLAY
+       (rebuilt) and one from the second (copied forward), and
+       SUMMARY_WRITES, cleared by the power cycle, must reach their number
+       after the second
    * - dr25_cut_in_replay
      - as dr25_open_cut_summary, with power cuts inside the first REPLAY:
        after 1 to 4 of its NAND programs, at a random cycle between its
