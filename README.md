@@ -77,9 +77,16 @@ checkpoints. It moves addresses and buffer handles, never data.
 - Superblock summaries: every data superblock carries its own P2L in its last
   positions, written from one of two P2L areas per stream. The summary
   address is kept in the superblock table, carried by the close record and
-  stored in the table snapshot, so GC reads each summary from its address,
-  after a power cycle too, and falls back to the map scan only for a
-  superblock without a summary or with an unreadable one (SUMMARY_SCANS).
+  stored in the table snapshot. A summary whose program fails is written
+  again on the map/journal stream before its superblock closes, a die drain
+  copies every summary with a unit on the die, a map/journal superblock is
+  released only after the summaries it holds are copied, and REPLAY rebuilds
+  the P2L of up to 16 superblocks open at the cut and writes it as their
+  summaries. GC reads every summary from its address and falls back to the
+  map scan only for an unreadable summary or one that missed live units
+  (SUMMARY_SCANS); SUMMARY_WRITES counts the summaries written again.
+- Grown bad blocks survive a power cycle: the bad maps are part of the SBT
+  snapshot and REPLAY applies the BAD_BLOCK records of the journal walk.
 - Die scheduler with 64 queues of 16 entries, reads ahead of programs,
   suspend and resume limits, a starvation bound, urgent journal groups on a
   program port of their own, so a config record never waits behind host
@@ -227,8 +234,9 @@ The 3 tests of `make test-long` are outside CI for their length. One `.ci/run` o
 | timing at 575 MHz | no whole-design run has finished on this RTL (see the synthesis row above). Each unit alone (`make synth SYNTH_TOP=<unit>`, `doc/synthesis.rst`), before the flow's buffering, which only made each figure worse: `bft_cfg` +27.6 ps, `bft_wbuf` +102 ps and `bft_gc` +114 ps meet the clock. `bft_mapc` is at -66.8 ps on its four client ready outputs (valid input through the six-way arbiter to ready), with every register path met. `bft_alloc` is at -233.2 ps, from the `reg_geom_pages` input into the stream registers of `bft_alloc_ctx`, and -98 ps on a register path through it. `bft_jrnl` -320 ps (CKPT_BASE address adds of the REPLAY walk, input to output) and `bft_sbt` -200 ps (`take_ready` input to output) were not run again. These stand after two attempts |
 | WA target missed | greedy 1.5820, 1.113 times the model, and cost-benefit 1.6054, 1.129 times (target 1.10), after two attempts. Of the 0.160 of WA between greedy and the model, 0.079 is extra relocation (more superblocks held out of the data pool: GC runs between higher levels than the model, map/journal superblocks and victims waiting for their erase), 0.039 map/journal padding (nearly every journal unit programmed in a group of its own), 0.021 checkpoint, 0.012 summary and 0.005 host padding (`doc/verification.rst`, Write amplification). The figure is over the second fill, while the drive is still filling; a third fill has not been run |
 | REPLAY walk ends at a long run of UNMAPPED map pages | the walk takes a unit whose first 32 bytes are all ones as erased, and a map page whose first eight entries are UNMAPPED reads that way. A round that writes a full stripe (128 units on the small geometry) of such pages in a row ends the walk there, and journal units after them are not replayed. The journal unit testbench's `ckpt_reset` test meets such a run (145 pages after the first round) and fails with the map region short of the journal's later records |
+| REPLAY rebuilds at most 16 summaries | the P2L rebuild uses the 16 P2L areas, so a REPLAY that finds more than 16 data superblocks open at the cut, or closed without a summary, leaves the rest without one and GC relocates each of them by a map scan (SUMMARY_SCANS). Seven streams are open at most, so only a cut that also lost many close records meets this, and no test reaches it |
+| a summary copy with an unreadable unit | a summary that a drain or a reclaim copies from NAND and that has an unreadable unit is left where it was. Once its map/journal superblock is released, or its die is gone, GC finds the summary wrong and relocates that superblock by a map scan |
 | USER_OVER is decided on a change only | USER_OVER is decided by the first limit pass after USER_CAPACITY, MJ_RECLAIM, the GC_TUNE levels or the geometry change, so a write of the same value decides nothing, and a USER_CAPACITY written before REPLAY restores the pool counts is judged against the higher limit of that moment |
-| two program failures on one stream in quick succession | the retry queue holds 32 units and the status walker reads a unit while 29 are free, so two failed groups of one stream close together can still stop the walker, and with it the erase status that would open the stream's next superblock. A complete fix gives erase statuses a path of their own |
 | layout | `make pnr` lays out `bft_ddr_arb` alone, which passes, and `make gate` and `make reset-x` pass on its routed netlist. The layout of `bft_csr` was stopped in global routing after 101 minutes (after clock tree synthesis: 27,996 cells, 3,819 um2, setup +176.1 ps and hold +0.006 ps at the slow corner on placement estimates). The other units and a reduced-size `bft_top` have not been laid out: about 30,000 cells route in an hour here |
 | CI on two cores | one `taskset -c 6,7 ./.ci/run` of the tree before the second harness, the ccache mutant runs and the summary and spare tests took 6,506 s (108 minutes, 200 CPU-minutes) with the other six cores loaded, inside the 120-minute limit but not by much. The final tree has not been run on two cores; its CPU time on eight cores gives the estimate in `doc/verification.rst`, Continuous integration |
 | soak not complete | `make soak` ran its three seeds side by side on the RTL before the summary addresses and the pool counts, with every recovery check and audit on, until it was stopped for machine time: seed 3 reached power cut 21, seed 4 cut 29 and seed 5 cut 19 of their 50, with every recovery check held, every audit clean and no flushed write lost. The soak has not run to its end, and not on the final RTL |
