@@ -57,7 +57,10 @@ or above ``GEOM_DIES`` are not read, and bad blocks are read like any other
 (they read erased or unreadable). After the last page of a superblock the
 walk goes on at page 0 of the superblock named by the latest NEXT_MAP_SB
 record it applied, or by the CKPT_START record it started from. A unit is
-erased when its first 32 bytes are all ones. The walk skips an unreadable
+erased when its read returns status ERASED. Content never makes a unit
+erased, because a map page that begins with UNMAPPED entries, a directory
+unit of UNMAPPED words and a summary unit of pad words all begin with 32
+bytes of ones. The walk skips an unreadable
 unit, a unit without the magic (map pages, directory units, padding) and a
 journal unit whose sequence is not the next one expected (a copy left behind
 when a failed program was reissued). It ends after a full stripe of
@@ -312,7 +315,8 @@ at bytes 64 to 67 and names no bad-map unit. REPLAY from such a root
 restores no bad map from the snapshot, only the BAD_BLOCK records of the
 walk. REPLAY
 reads every candidate block: it finds the first erased page by bisection
-(an unreadable page counts as programmed) and reads down from the page below
+(a page that reads ERASED or as all ones is erased, an unreadable page counts
+as programmed) and reads down from the page below
 it to the first valid root, which is the newest root of that block. It takes
 the valid root with the highest root sequence (compared as wrapping 32-bit
 numbers). It then reads both index units, the directory units they name for

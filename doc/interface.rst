@@ -742,7 +742,7 @@ NAND status (s_nstat)
    * - 15:0
      - op id
    * - 19:16
-     - 0 OK, 1 PROGRAM_FAIL, 2 ERASE_FAIL, 3 UNCORRECTABLE
+     - 0 OK, 1 PROGRAM_FAIL, 2 ERASE_FAIL, 3 UNCORRECTABLE, 4 ERASED
    * - 25:20
      - die
    * - 27:26
@@ -750,6 +750,34 @@ NAND status (s_nstat)
 
 Every READ, PROGRAM and ERASE gets exactly one status. The channel
 controller may hold a status while ``s_nstat_ready`` is low.
+
+A READ of a page that has not been programmed since its block was last erased
+returns ERASED, and its data reads as all ones. The channel controller detects
+this itself, so content never decides it: a programmed page that happens to
+read as all ones returns OK. A page whose program was cut by a power loss
+counts as programmed and reads UNCORRECTABLE. Only REPLAY expects ERASED (the
+end of the journal walk and the root search). Every other reader takes it as a
+failed read, as it takes UNCORRECTABLE.
+
+.. list-table::
+   :header-rows: 1
+
+   * - reader
+     - outcome of an ERASED read
+   * - host READ
+     - a MEDIA record for the unit, as for UNCORRECTABLE
+   * - GC relocation read
+     - the entry is set to LOST, as for UNCORRECTABLE
+   * - GC summary read
+     - the summary is bad and the victim is found by a map scan
+   * - summary writer, NAND source
+     - the summary is left where it is
+   * - REPLAY checkpoint, snapshot and directory loads
+     - the load fails
+   * - REPLAY journal walk
+     - the position is erased
+   * - REPLAY root search
+     - the page is erased
 
 Reset
 -----

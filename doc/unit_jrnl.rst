@@ -452,7 +452,7 @@ time:
 #. Root search. Each present candidate block is bisected for its first erased
    page, with single-unit NAND reads of plane 0, unit 0 into the root staging
    unit and a three-beat DDR read of each (an unreadable page counts as
-   programmed, an all-ones page as erased). A valid root has format version 2
+   programmed, a page that reads ERASED or as all ones as erased). A valid root has format version 2
    and a good CRC over bytes 0 to 63. The block is then read down from
    the page below until a valid root turns up. The newest valid root over the
    candidates wins, and the first erased page of every candidate is kept for
@@ -492,7 +492,11 @@ time:
    port open and is write-protected instead.
 #. INVAL_ALL, then the journal walk (:doc:`formats`, Journal unit). Up to 64
    positions are read ahead into checkpoint pages 0 to 63 and judged in order.
-   An accepted unit's record beats come in bursts of up to eight into a
+   The read status alone marks a position erased (ERASED), and the walk
+   ends after a full stripe of them. A position that reads OK has its header
+   beat read from DDR and is judged on magic and sequence only, even when it
+   is all ones, because map pages that begin with UNMAPPED entries and summary
+   units of pad words look erased by content. An accepted unit's record beats come in bursts of up to eight into a
    16-beat buffer, and one record is applied a cycle: map sets as RAW_WRITE
    and trims as UNMAP on ``jrnl_map_*`` (both mark their group dirty), CONFIG
    records on ``crep``, SB_OPEN, SB_CLOSE and SB_ERASE into the shadow table,
@@ -1233,7 +1237,8 @@ forces that record's unit out. Every
 program keeps its units on a NAND model that survives a cut (a failed
 program reads UNCORRECTABLE, an unfinished one reads erased), and the next
 life's stream starts in a fresh superblock. Single-unit reads on jop return
-a root candidate page, a stream unit or an erased unit into DDR. The map
+a root candidate page, a stream unit or an erased unit into DDR, the last
+with status ERASED. The map
 cache model writes RAW_WRITE and UNMAP through to the map region and answers
 CLEAN_ALL, and during REPLAY a COPY takes the map region. Models of
 ``bft_cfg`` and ``bft_sbt`` take ``cld`` (with ``cld_done`` three cycles

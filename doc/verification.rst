@@ -456,6 +456,11 @@ the reset GC_TUNE holds a user capacity of 0x300000.
    * - replay_cut
      - writes and FLUSHes, cut, REPLAY, more writes, cut, and a cut inside
        the REPLAY that follows
+   * - replay_unmapped_run
+     - one unit deep in each of 24 map page groups of a one-extent namespace,
+       CHECKPOINT, so the round writes 384 map pages that begin with UNMAPPED
+       entries, then journaled writes and FLUSHes and a cut; every flushed
+       write must be replayed and REPLAY must meet positions that read ERASED
    * - dr16_second_cut
      - two cuts right after the format and NS_CREATE, then writes, FLUSH, cut,
        REPLAY, writes, FLUSH and a second cut with CKPT_LENGTH at its maximum

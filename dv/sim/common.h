@@ -44,6 +44,7 @@ constexpr unsigned kNsOk = 0;
 constexpr unsigned kNsProgramFail = 1;
 constexpr unsigned kNsEraseFail = 2;
 constexpr unsigned kNsUncorrectable = 3;
+constexpr unsigned kNsErased = 4;
 
 constexpr unsigned kCfgNsCreate = 1;
 constexpr unsigned kCfgNsResize = 2;

@@ -178,6 +178,8 @@ bool unit_erased(const Data& d) {
   return true;
 }
 
+bool unit_never_programmed(const Data& d) { return d.kind == Data::kErased; }
+
 bool unit_unreadable(const Data& d) { return d.kind == Data::kCorrupt || d.kind == Data::kMedia; }
 
 RootFound newest_root(const Geometry& g, const UnitReader& read) {
@@ -368,7 +370,7 @@ void walk_journal(const Geometry& g, const Root& r, const UnitReader& read, std:
       p.block = sb;
       p.page = page;
       d = read(p);
-      if (unit_erased(d)) {
+      if (unit_never_programmed(d)) {
         if (++erased_run >= stripe) {
           w.end = strf("a stripe of erased units ending at %s", p.str().c_str());
           return;

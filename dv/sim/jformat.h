@@ -92,6 +92,8 @@ BlobPtr make_root_unit(const Root& r);
 // NAND content as REPLAY reads it, whatever power cycle programmed it
 using UnitReader = std::function<Data(const Pua&)>;
 bool unit_erased(const Data& d);
+// What the channel controller reports as ERASED: never programmed since the block's erase
+bool unit_never_programmed(const Data& d);
 bool unit_unreadable(const Data& d);
 
 struct RootFound {

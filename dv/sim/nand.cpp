@@ -126,6 +126,8 @@ void ChannelCtrl::status(const NandOp& op) {
 void ChannelCtrl::do_read(NandOp& op) {
   const Geometry& g = nand_.geometry();
   Data d = nand_.unit(op.pua);
+  // ERASED follows what the array holds, not what a read hook makes of the content
+  bool erased = d.kind == Data::kErased;
   if (faults_.read_hook) faults_.read_hook(op, d);
   bool bad_addr = op.pua.die >= g.dies || op.pua.plane >= g.planes || op.pua.block >= g.blocks ||
                   op.pua.page >= g.pages;
@@ -133,8 +135,9 @@ void ChannelCtrl::do_read(NandOp& op) {
   bool fail = d.kind == Data::kCorrupt || faults_.uncorrectable_at.count(op.pua.encode()) ||
               ((faults_.unreadable_dies >> op.pua.die) & 1) ||
               (faults_.uncorrectable_rate > 0 && rng_.chance(faults_.uncorrectable_rate));
-  op.status = fail ? kNsUncorrectable : kNsOk;
+  op.status = fail ? kNsUncorrectable : erased ? kNsErased : kNsOk;
   if (fail) nand_.stats.uncorrectable++;
+  if (!fail && erased) nand_.stats.erased_reads++;
   nand_.stats.read_ops++;
   if (op.refs.empty()) return;
   bool to_ddr = op.refs[0].first;
@@ -177,6 +180,8 @@ void ChannelCtrl::do_program(NandOp& op) {
       a.unit = u;
       Data d = idx < op.data.size() ? op.data[idx] : Data::corrupt();
       if (fail && p == fail_plane) d = Data::corrupt();
+      // all ones from a buffer that held an erased read, but programmed
+      if (d.kind == Data::kErased) d = Data::of_blob(d.as_blob());
       d.life = nand_.life;
       nand_.set_unit(a, d);
     }

@@ -95,7 +95,7 @@ class Nand {
     uint64_t program_ops = 0, erase_ops = 0, read_ops = 0;
     uint64_t units_programmed = 0, units_from_handle = 0, units_from_ddr = 0;
     uint64_t units_pad = 0, units_journal = 0, units_gc = 0;
-    uint64_t program_fails = 0, erase_fails = 0, uncorrectable = 0;
+    uint64_t program_fails = 0, erase_fails = 0, uncorrectable = 0, erased_reads = 0;
     uint64_t suspends = 0;
     uint64_t register_hits = 0, suspended_programs = 0;
   } stats;

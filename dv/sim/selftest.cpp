@@ -142,6 +142,9 @@ void test_nand() {
   Pua r;
   r.block = 8;
   expect(b.nand.unit(r).kind == Data::kCorrupt, "unacknowledged program lost on power cut");
+  b.read(r, 0x0010, 0x904);
+  b.run(2200);
+  expect(((b.statuses.back() >> 16) & 0xF) == kNsUncorrectable, "read of a page cut in its program is UNCORRECTABLE");
 
   // Erase clears the block
   b.beats.push_back(ChannelBench::header(kNkErase, 0x1, 0x400C, Pua{0, 0, 5, 0, 0}.encode()));
@@ -149,6 +152,10 @@ void test_nand() {
   Pua p0 = p;
   p0.plane = 0;
   expect(b.nand.unit(p0).kind == Data::kErased, "erased unit reads erased");
+  b.read(p0, 0x0011, 0x905);
+  b.run(2200);
+  expect(((b.statuses.back() >> 16) & 0xF) == kNsErased && (b.statuses.back() & 0xFFFF) == 0x0011,
+         "read of an erased page is ERASED");
 
   // A PROGRAM to another block runs while an ERASE is suspended, and the erase ends after RESUME
   errors = g_check.count();

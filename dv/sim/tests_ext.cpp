@@ -746,6 +746,38 @@ void t_dr12_resize_cut(Env& e) {
   e.audit("end");
 }
 
+// A checkpoint round of many map pages that begin with UNMAPPED entries, then journaled writes and a
+// cut. Such pages read all ones in their first 32 bytes, so the walk must not take them for erased.
+void t_replay_unmapped_run(Env& e) {
+  wide_geometry(e);
+  e.opt.user_capacity = 0x300000;
+  boot(e);
+  e.fw.write(BFT_REG_CKPT_LENGTH, BFT_REG_CKPT_LENGTH_MASK);
+  Rng rng(e.opt.seed);
+  e.fw.ns_create(2, 0x100000);
+
+  // one unit deep in the last page of each of 24 groups dirties 384 pages that all begin UNMAPPED
+  const uint32_t kGroupUnits = 16 * 1024;
+  const unsigned kGroups = 24;
+  for (unsigned g = 0; g < kGroups; g++) e.host.write(2, g * kGroupUnits + 15 * 1024 + 500, 1);
+  e.wait_done(e.host.flush(), 800000);
+  uint16_t s = e.fw.cfg_send(kCfgCheckpoint);
+  require(Firmware::cfgc_status(e.fw.cfg_wait(s)) == kCfgsOk, "CHECKPOINT not OK");
+  require(Firmware::cfgc_status(e.fw.cfg_wait(s, true, 3000000)) == kCfgsOk, "CHECKPOINT root not OK");
+  uint64_t erased_before = e.nand.stats.erased_reads;
+
+  // journaled writes after the round's map pages
+  write_flush(e, 2, 0, 200, 3, rng, 0x8000);
+  cut_recover(e, "after a round of UNMAPPED pages");
+  uint64_t erased_reads = e.nand.stats.erased_reads - erased_before;
+  printf("MEASURE replay_unmapped_run: %u groups, %llu ERASED reads in REPLAY, %llu cycles of REPLAY\n", kGroups,
+         (unsigned long long)erased_reads, (unsigned long long)e.replay_cycles_last);
+  require(erased_reads > 0, "REPLAY read no position with status ERASED");
+  for (unsigned g = 0; g < kGroups; g++) e.host.read(2, g * kGroupUnits + 15 * 1024 + 500, 1);
+  e.drain();
+  e.audit("end");
+}
+
 // A cut inside REPLAY, then REPLAY again
 void t_replay_cut(Env& e) {
   boot(e);
@@ -1274,6 +1306,8 @@ const std::vector<TestDef>& more_tests() {
       {"epoch_record_order", "no record of the grown range ahead of its CONFIG record", t_epoch_record_order},
       {"dr12_resize_cut", "cut during NS_RESIZE with new-epoch writes and FLUSH in flight", t_dr12_resize_cut},
       {"replay_cut", "a cut inside REPLAY", t_replay_cut},
+      {"replay_unmapped_run", "journal units after a checkpoint round of UNMAPPED-leading map pages are replayed",
+       t_replay_unmapped_run},
       {"dr16_second_cut", "a second cut before the next checkpoint root, and two cuts after a format", t_dr16_second_cut},
       {"dr06_journal_fail_cut", "journal program failure, FLUSH, cut, REPLAY", t_dr06_journal_fail_cut},
       {"dr14_root_fail", "root program failure, rounds, cut during a root erase", t_dr14_root_fail},

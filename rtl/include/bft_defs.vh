@@ -225,6 +225,7 @@
 `define BFT_NSTS_PROGRAM_FAIL 4'd1
 `define BFT_NSTS_ERASE_FAIL 4'd2
 `define BFT_NSTS_UNCORRECTABLE 4'd3
+`define BFT_NSTS_ERASED 4'd4
 
 // Op id: class in the top bits, owner index below
 `define BFT_OPID_W 16

@@ -2,8 +2,9 @@
 //
 // Roots are programmed in page order into block 0 of plane 0 on dies 0 to 3,
 // so each candidate block holds programmed pages [0, n) and erased pages
-// after them. We find n by bisection (an unreadable page counts as
-// programmed), then read down from page n - 1 until a page holds a valid root,
+// after them. We find n by bisection (a page that reads with status ERASED or
+// as all ones is erased, an unreadable one counts as programmed), then read
+// down from page n - 1 until a page holds a valid root,
 // which is the newest root of that block. The newest of the candidates wins.
 // Each page is read by NAND into the root staging unit and its first four DDR
 // beats are checked: magic, version and the CRC, over bytes 0 to 95 in a
@@ -118,6 +119,7 @@ module bft_jrnl_rpl_roots (
   wire [12:0] mid_sum = lo_reg + hi_reg;
   /* verilator lint_on UNUSEDSIGNAL */
   wire status_ok = (st_status == `BFT_NSTS_OK);
+  wire status_erased = (st_status == `BFT_NSTS_ERASED);
   wire cand_present = (cand_reg != 3'd4) && ({4'd0, cand_reg} < reg_geom_dies);
 
   // r_last is implied by the four-beat burst
@@ -195,7 +197,10 @@ module bft_jrnl_rpl_roots (
           if (st_valid) begin
             if (status_ok) state_reg <= ST_AR;
             else if (scan_reg) state_reg <= ST_LOWER;
-            else begin
+            else if (status_erased) begin
+              hi_reg    <= {1'b0, page_reg};
+              state_reg <= ST_BISECT;
+            end else begin
               lo_reg    <= {1'b0, page_reg} + 13'd1;
               state_reg <= ST_BISECT;
             end

@@ -8,8 +8,8 @@
 // order: map sets as RAW_WRITE, trims as UNMAP, config records on crep,
 // superblock records on sbrec and grown bad blocks on bad as marks to
 // bft_sbt. NEXT_MAP_SB names the superblock that follows
-// the current one. The walk ends after a full stripe of erased positions, or
-// at the end of a superblock with no successor.
+// the current one. The walk ends after a full stripe of positions that read
+// with status ERASED, or at the end of a superblock with no successor.
 `include "bft_defs.vh"
 
 module bft_jrnl_rpl_walk (
@@ -90,6 +90,7 @@ module bft_jrnl_rpl_walk (
   reg  [ 6:0] held_reg;
   reg  [63:0] slot_done_reg;
   reg  [63:0] slot_ok_reg;
+  reg  [63:0] slot_erased_reg;
   reg         issuing_reg;
   reg         at_end_reg;
   reg         chain_end_reg;
@@ -123,27 +124,29 @@ module bft_jrnl_rpl_walk (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      sb_reg        <= 10'd0;
-      page_reg      <= 12'd0;
-      die_reg       <= 6'd0;
-      plane_reg     <= 2'd0;
-      unit_reg      <= 2'd0;
-      issue_reg     <= 6'd0;
-      held_reg      <= 7'd0;
-      slot_done_reg <= 64'd0;
-      slot_ok_reg   <= 64'd0;
-      issuing_reg   <= 1'b0;
-      at_end_reg    <= 1'b0;
-      chain_end_reg <= 1'b0;
-      stripe_reg    <= 11'd0;
-      op_offer_reg  <= 1'b0;
+      sb_reg          <= 10'd0;
+      page_reg        <= 12'd0;
+      die_reg         <= 6'd0;
+      plane_reg       <= 2'd0;
+      unit_reg        <= 2'd0;
+      issue_reg       <= 6'd0;
+      held_reg        <= 7'd0;
+      slot_done_reg   <= 64'd0;
+      slot_ok_reg     <= 64'd0;
+      slot_erased_reg <= 64'd0;
+      issuing_reg     <= 1'b0;
+      at_end_reg      <= 1'b0;
+      chain_end_reg   <= 1'b0;
+      stripe_reg      <= 11'd0;
+      op_offer_reg    <= 1'b0;
     end else begin
       op_offer_reg <= op_valid && !op_ready;
       held_reg <= held_reg + {6'd0, op_fire} - {6'd0, head_pop};
       if (head_pop) slot_done_reg[head_reg] <= 1'b0;
       if (st_valid) begin
         slot_done_reg[st_tag] <= 1'b1;
-        slot_ok_reg[st_tag]   <= (st_status == `BFT_NSTS_OK);
+        slot_ok_reg[st_tag] <= (st_status == `BFT_NSTS_OK);
+        slot_erased_reg[st_tag] <= (st_status == `BFT_NSTS_ERASED);
       end
 
       if (start) begin
@@ -208,6 +211,7 @@ module bft_jrnl_rpl_walk (
 
   wire         head_ready = (held_reg != 7'd0) && slot_done_reg[head_reg];
   wire         head_ok = slot_ok_reg[head_reg];
+  wire         head_erased = slot_erased_reg[head_reg];
 
   // beat buffer: record beats are taken as they come
   wire         fifo_valid;
@@ -241,8 +245,11 @@ module bft_jrnl_rpl_walk (
   wire [31:0] hdr_seq = header_reg[63:32];
   wire [15:0] hdr_count = header_reg[79:64];
   wire [15:1] hdr_flags = header_reg[95:81];
+  // the forced flag does not change how a unit is replayed
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire hdr_forced = header_reg[80];
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [31:0] hdr_first = header_reg[127:96];
-  wire hdr_erased = &header_reg;
   wire        hdr_accept = (hdr_magic == JOURNAL_MAGIC) && (hdr_seq == expect_seq_reg) &&
                            (hdr_count != 16'd0) && (hdr_count <= 16'd510) && (hdr_flags[15:1] == 15'd0);
 
@@ -316,7 +323,7 @@ module bft_jrnl_rpl_walk (
   // a beat leaves the buffer after its last record
   assign fifo_pop    = rec_done && !rec_in_header && ((rec_slot[1:0] == 2'd3) || rec_last);
 
-  wire head_accept = (head_state_reg == HS_JUDGE) && !hdr_erased && hdr_accept;
+  wire head_accept = (head_state_reg == HS_JUDGE) && hdr_accept;
   assign head_pop = ((head_state_reg == HS_JUDGE) && !head_accept) ||
                     ((head_state_reg == HS_WAIT) && head_ready && !head_ok && !stop_reg && !chain_end_reg) ||
                     ((head_state_reg == HS_DRAIN) && head_ready) || (rec_done && rec_last);
@@ -331,7 +338,8 @@ module bft_jrnl_rpl_walk (
   assign ar_addr  = {reg_ckpt_base + {22'd0, head_reg}, ar_beat_reg[6:0], 5'd0};
   assign ar_len   = {{(`BFT_DDR_LEN_W - 4) {1'b0}}, ar_len_reg};
 
-  wire stop_now = (head_state_reg == HS_JUDGE) && hdr_erased && (erased_run_reg + 11'd1 >= stripe_reg);
+  wire stop_now = (head_state_reg == HS_WAIT) && head_ready && head_erased &&
+                  (erased_run_reg + 11'd1 >= stripe_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -389,7 +397,10 @@ module bft_jrnl_rpl_walk (
           if (stop_reg || chain_end_reg) begin
             head_state_reg <= HS_DRAIN;
           end else if (head_ready) begin
-            if (!head_ok) begin
+            if (head_erased) begin
+              erased_run_reg <= erased_run_reg + 11'd1;
+              if (stop_now) stop_reg <= 1'b1;
+            end else if (!head_ok) begin
               // unreadable: neither erased nor a unit
               erased_run_reg <= 11'd0;
             end else begin
@@ -406,14 +417,11 @@ module bft_jrnl_rpl_walk (
             head_state_reg <= HS_JUDGE;
           end
         end
+        // content never makes a position erased: map pages of UNMAPPED
+        // entries and pad words read as all ones too
         HS_JUDGE: begin
           head_state_reg <= HS_WAIT;
-          if (hdr_erased) begin
-            erased_run_reg <= erased_run_reg + 11'd1;
-            if (stop_now) stop_reg <= 1'b1;
-          end else begin
-            erased_run_reg <= 11'd0;
-          end
+          erased_run_reg <= 11'd0;
         end
         HS_RECORDS: begin
           if (ask_records) begin

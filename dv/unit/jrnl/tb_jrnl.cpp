@@ -33,7 +33,7 @@ constexpr int kClHost = 0, kClWbuf = 1, kClTrim = 2, kClJrnl = 3, kClGc = 4, kCl
 constexpr int kOpLookup = 0, kOpUpdate = 1, kOpCas = 2, kOpUnmap = 3, kOpRawWrite = 6, kOpCleanAll = 7,
               kOpInvalAll = 8, kOpGcLookup = 9, kOpGcCas = 10, kOpCopy = 5;
 constexpr int kNkRead = 1, kNkProgram = 2, kNkErase = 3;
-constexpr int kNstOk = 0, kNstProgramFail = 1, kNstEraseFail = 2, kNstUncorrectable = 3;
+constexpr int kNstOk = 0, kNstProgramFail = 1, kNstEraseFail = 2, kNstUncorrectable = 3, kNstErased = 4;
 
 // Record types
 constexpr int kRtTrim = 1, kRtSbOpen = 2, kRtSbClose = 3, kRtSbErase = 4, kRtBadBlock = 5,
@@ -41,7 +41,6 @@ constexpr int kRtTrim = 1, kRtSbOpen = 2, kRtSbClose = 3, kRtSbErase = 4, kRtBad
 
 constexpr uint64_t kJrnlBase = 0x00123;  // 4 KiB pages
 constexpr uint64_t kL2pBase = 0x40000;    // 4 KiB pages
-constexpr uint64_t kP2lBase = 0x300000;   // 4 KiB pages, summary staging only
 constexpr uint64_t kCkptBase = 0x240000;  // 4 KiB pages, past the map of 2,048 extents
 constexpr uint64_t kP2lBase = 0x250000;   // 4 KiB pages, past the checkpoint area
 constexpr int kIds = 256;
@@ -634,7 +633,6 @@ class Bench {
     dut_->reg_p2l_base = kP2lBase;
     dut_->reg_jrnl_base = kJrnlBase;
     dut_->reg_ckpt_base = kCkptBase;
-    dut_->reg_p2l_base = kP2lBase;
     dut_->reg_ckpt_length = 0;
     dut_->ssnap_done = 0;
     dut_->bsnap_done = 0;
@@ -814,7 +812,7 @@ class Bench {
     if (dut_->jal_valid && dut_->jal_ready) {
       uint32_t id = dut_->jal_id;
       if (id < 128) {
-        if (id != jal_next_slot_) Fail("jal out of ring order");
+        if (id != jal_next_slot_) Fail("jal out of ring order: id " + std::to_string(id) + " expected " + std::to_string(jal_next_slot_));
         if (dut_->jal_ref != kJrnlBase + id) Fail("jal ref is not the ring slot address");
         jal_next_slot_ = (jal_next_slot_ + 1) % kRing;
       } else {

@@ -210,8 +210,8 @@ rule of `bft_cmd_in`, bounded at depth 10; ownership of the write-buffer free
 list and of the free superblock pool by k-induction; and the victim answer
 bound, bounded at depth 24 (`doc/formal.rst`).
 
-Test status: every unit testbench passes but for the journal's `ckpt_reset`
-test (see Known issues). Of the 83 top-level tests of the CI
+Test status: every unit testbench passes but for the journal's `replay_rebuild`
+and `mj_reclaim` tests (see Known issues). Of the 84 top-level tests of the CI
 list (`dv/tests/cases/top.list` and `top_fast.list`), the 3 in
 `dv/tests/cases/top_known.list` that are in it (`dr25_open_cut_summary` and
 `dr24_summary_fail`) fail for the reasons given there and below, and the
@@ -225,7 +225,7 @@ its listed reason. One `.ci/run` of this tree on the 8-core machine took 2,108 s
 | --- | --- |
 | timing at 575 MHz | no whole-design run has finished on this RTL (see the synthesis row above). Each unit alone (`make synth SYNTH_TOP=<unit>`, `doc/synthesis.rst`), before the flow's buffering, which only made each figure worse: `bft_cfg` +27.6 ps, `bft_wbuf` +102 ps and `bft_gc` +114 ps meet the clock. `bft_mapc` is at -66.8 ps on its four client ready outputs (valid input through the six-way arbiter to ready), with every register path met. `bft_alloc` is at -233.2 ps, from the `reg_geom_pages` input into the stream registers of `bft_alloc_ctx`, and -98 ps on a register path through it. `bft_jrnl` -320 ps (CKPT_BASE address adds of the REPLAY walk, input to output) and `bft_sbt` -200 ps (`take_ready` input to output) were not run again. These stand after two attempts |
 | WA target missed | greedy 1.5820, 1.113 times the model, and cost-benefit 1.6054, 1.129 times (target 1.10), after two attempts. Of the 0.160 of WA between greedy and the model, 0.079 is extra relocation (more superblocks held out of the data pool: GC runs between higher levels than the model, map/journal superblocks and victims waiting for their erase), 0.039 map/journal padding (nearly every journal unit programmed in a group of its own), 0.021 checkpoint, 0.012 summary and 0.005 host padding (`doc/verification.rst`, Write amplification). The figure is over the second fill, while the drive is still filling; a third fill has not been run |
-| REPLAY walk ends at a long run of UNMAPPED map pages | the walk takes a unit whose first 32 bytes are all ones as erased, and a map page whose first eight entries are UNMAPPED reads that way. A round that writes a full stripe (128 units on the small geometry) of such pages in a row ends the walk there, and journal units after them are not replayed. The journal unit testbench's `ckpt_reset` test meets such a run (145 pages after the first round) and fails with the map region short of the journal's later records |
+| journal testbench allocator model and summary units | the summary writer hands its units over on `jal` with ids 64 to 95, and the journal unit testbench's allocator model takes every id below 128 for a journal ring slot. Once summaries are written it stops with "jal out of ring order", so `replay_rebuild` (both seeds) and `mj_reclaim` fail |
 | summaries are not written again (DR-24, DR-25) | the summary address is kept in the superblock table, the close record and the SBT snapshot, and REPLAY restores it, so closed superblocks keep their summaries across a power cycle. A superblock whose summary program failed and every superblock that REPLAY found open have no summary and are relocated with a scan of the map region, which at the default geometry reads 7.5 GB per victim, and summaries on a die being retired are not moved. SUMMARY_WRITES stays 0, and `dr25_open_cut_summary`, `dr25_double_cut`, `dr25_cut_in_replay`, `dr24_summary_fail`, `dr24_retire_summaries`, `summary_fail_cut`, `summary_reclaim` and `summary_set_record` fail. A rewritten summary on the map/journal stream will also need the map/journal reclaim to keep that superblock while a data superblock points into it |
 | USER_OVER is decided on a change only | USER_OVER is decided by the first limit pass after USER_CAPACITY, MJ_RECLAIM, the GC_TUNE levels or the geometry change, so a write of the same value decides nothing, and a USER_CAPACITY written before REPLAY restores the pool counts is judged against the higher limit of that moment |
 | two program failures on one stream in quick succession | the retry queue holds 32 units and the status walker reads a unit while 29 are free, so two failed groups of one stream close together can still stop the walker, and with it the erase status that would open the stream's next superblock. A complete fix gives erase statuses a path of their own |
