@@ -452,7 +452,7 @@ time:
 #. Root search. Each present candidate block is bisected for its first erased
    page, with single-unit NAND reads of plane 0, unit 0 into the root staging
    unit and a three-beat DDR read of each (an unreadable page counts as
-   programmed, an all-ones page as erased). A valid root has format version 2
+   programmed, a page that reads ERASED or as all ones as erased). A valid root has format version 2
    and a good CRC over bytes 0 to 63. The block is then read down from
    the page below until a valid root turns up. The newest valid root over the
    candidates wins, and the first erased page of every candidate is kept for
@@ -492,7 +492,11 @@ time:
    port open and is write-protected instead.
 #. INVAL_ALL, then the journal walk (:doc:`formats`, Journal unit). Up to 64
    positions are read ahead into checkpoint pages 0 to 63 and judged in order.
-   An accepted unit's record beats come in bursts of up to eight into a
+   The read status alone marks a position erased (ERASED), and the walk
+   ends after a full stripe of them. A position that reads OK has its header
+   beat read from DDR and is judged on magic and sequence only, even when it
+   is all ones, because map pages that begin with UNMAPPED entries and summary
+   units of pad words look erased by content. An accepted unit's record beats come in bursts of up to eight into a
    16-beat buffer, and one record is applied a cycle: map sets as RAW_WRITE
    and trims as UNMAP on ``jrnl_map_*`` (both mark their group dirty), CONFIG
    records on ``crep``, SB_OPEN, SB_CLOSE and SB_ERASE into the shadow table,
@@ -792,7 +796,8 @@ The N units then go on jal as one run. The writer takes the port once no
 other offer is pending and keeps it until its last unit is taken, and
 ``mj_pad`` stays low meanwhile, so no pad position falls inside the run. The
 units carry jal ids ``0x40 + (k mod 32)``, and the last one ``0x7F``. Once the
-run is placed, ``mj_pad`` stays high until ``0x7F`` has its position. The run
+run is placed, ``mj_pad`` stays high until ``0x7F`` has its position, and
+``mj_urgent`` with it, so the padded group goes ahead of host programs. The run
 is accepted only when the announcements on jpos came in order, each id once,
 at consecutive positions in one superblock, and ``mj_durable_pos`` has passed
 the latest position of ``0x7F``. A recovery round of ``bft_alloc`` announces
@@ -958,7 +963,7 @@ Ports
    * - mj_urgent
      - out
      - 1
-     - a forced unit is not yet durable
+     - a forced unit is not yet durable, or ``mj_pad`` is high
    * - jop_*, jst_*
      - 
      - 
@@ -1233,7 +1238,8 @@ forces that record's unit out. Every
 program keeps its units on a NAND model that survives a cut (a failed
 program reads UNCORRECTABLE, an unfinished one reads erased), and the next
 life's stream starts in a fresh superblock. Single-unit reads on jop return
-a root candidate page, a stream unit or an erased unit into DDR. The map
+a root candidate page, a stream unit or an erased unit into DDR, the last
+with status ERASED. The map
 cache model writes RAW_WRITE and UNMAP through to the map region and answers
 CLEAN_ALL, and during REPLAY a COPY takes the map region. Models of
 ``bft_cfg`` and ``bft_sbt`` take ``cld`` (with ``cld_done`` three cycles

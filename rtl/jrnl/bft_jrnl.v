@@ -1110,7 +1110,7 @@ module bft_jrnl (
   // partial map/journal group padded and issued
   // and a summary run, once placed, needs its group issued, while no pad may
   // fall inside the run
-  assign mj_urgent = units_urgent || ckpt_pad_request;
+  assign mj_urgent = units_urgent || ckpt_pad_request || sw_pad;
   assign mj_pad = ((units_pad || ckpt_pad_request) && !jal_sw_reg) || sw_pad;
 
   // -------------------------------------------------------------------------
