@@ -399,6 +399,12 @@ module bft_alloc (
   wire                        grp_assign;
   wire    [   `BFT_OSB_W-1:0] assign_osb;
   wire    [ `BFT_GROUP_W-1:0] grp_next;
+  wire                        strip_allow;
+  wire                        mj_strip;
+  wire    [    `BFT_SB_W-1:0] mj_strip_sb;
+  wire    [`BFT_BADMAP_W-1:0] mj_strip_planes;
+  wire                        mj_retired_busy;
+  wire                        mj_retired_pad;
 
   bft_alloc_ctx u_ctx (
       .clk            (clk),
@@ -464,6 +470,13 @@ module bft_alloc (
       .bad_die        (bad_die),
       .bad_plane      (bad_plane),
       .p2l_busy       (p2l_busy),
+      .retired_mask   (retired_mask),
+      .strip_allow    (strip_allow),
+      .mj_strip       (mj_strip),
+      .mj_strip_sb    (mj_strip_sb),
+      .mj_strip_planes(mj_strip_planes),
+      .mj_retired_busy(mj_retired_busy),
+      .mj_retired_pad (mj_retired_pad),
       .mj_open        (mj_open),
       .osb_closed     (osb_closed),
       .osb_ready      (osb_ready),
@@ -920,6 +933,12 @@ module bft_alloc (
       .osb_padable       (osb_ready & osb_data_ok),
       .area_busy         (area_busy),
       .mj_half           (mj_half),
+      .strip_allow       (strip_allow),
+      .mj_strip          (mj_strip),
+      .mj_strip_sb       (mj_strip_sb),
+      .mj_strip_planes   (mj_strip_planes),
+      .mj_retired_busy   (mj_retired_busy),
+      .mj_retired_pad    (mj_retired_pad),
       .trk_free_found    (trk_free_found),
       .trk_free          (trk_free),
       .close_valid       (close_valid),

@@ -72,6 +72,14 @@ module bft_alloc_ctx (
     input  wire [   `BFT_DIE_W-1:0] bad_die,
     input  wire [ `BFT_PLANE_W-1:0] bad_plane,
     input  wire [              7:0] p2l_busy,
+    // retired dies in the open map/journal superblock
+    input  wire [    `BFT_DIES-1:0] retired_mask,
+    input  wire                     strip_allow,
+    output wire                     mj_strip,
+    output wire [    `BFT_SB_W-1:0] mj_strip_sb,
+    output wire [`BFT_BADMAP_W-1:0] mj_strip_planes,
+    output wire                     mj_retired_busy,
+    output wire                     mj_retired_pad,
     // context flags
     output wire                     mj_open,
     output reg  [              7:0] osb_closed,
@@ -198,6 +206,36 @@ module bft_alloc_ctx (
   assign area_busy   = area_busy_reg;
   assign mj_half     = (osb_page_reg[`BFT_OSB_MJ] >= {1'b0, reg_geom_pages[11:1]});
 
+  // Retired dies in the open map/journal superblock. Their planes leave the good map like a
+  // failed block, so later groups skip them. A group already started on such a die is padded
+  // to its end, and a cursor that rests on one with nothing placed moves on to the next good die.
+  wire                     mj_state_open = (osb_state_reg[`BFT_OSB_MJ] == OS_OPEN);
+  reg  [`BFT_BADMAP_W-1:0] retired_planes;
+  integer                  retired_die;
+  always @(*) begin
+    for (retired_die = 0; retired_die < `BFT_DIES; retired_die = retired_die + 1) begin
+      retired_planes[retired_die*4+:4] = {4{retired_mask[retired_die]}};
+    end
+  end
+
+  wire [`BFT_BADMAP_W-1:0] bad_onehot = {{(`BFT_BADMAP_W - 1) {1'b0}}, 1'b1} << {bad_die, bad_plane};
+  wire mj_strip_want = mj_state_open &&
+      ((osb_good_reg[`BFT_OSB_MJ] & retired_planes) != {`BFT_BADMAP_W{1'b0}});
+  wire mj_commit = ctx_commit && (ctx_osb == `BFT_OSB_MJ);
+  wire mj_cursor_retired = mj_state_open && retired_mask[osb_die_reg[`BFT_OSB_MJ]];
+  wire mj_last_page = (osb_page_reg[`BFT_OSB_MJ] + 1'b1 == reg_geom_pages);
+  wire mj_no_next = osb_look_valid_reg[`BFT_OSB_MJ] && !osb_next_valid_reg[`BFT_OSB_MJ] &&
+      mj_last_page;
+  wire mj_skip = mj_cursor_retired && !mj_strip_want && !osb_started_reg[`BFT_OSB_MJ] &&
+      osb_look_valid_reg[`BFT_OSB_MJ] && !mj_no_next && !mj_commit;
+
+  assign mj_strip        = mj_strip_want && strip_allow && !mj_commit;
+  assign mj_strip_sb     = osb_sb_reg[`BFT_OSB_MJ];
+  assign mj_strip_planes = osb_good_reg[`BFT_OSB_MJ] & retired_planes;
+  assign mj_retired_busy = mj_strip_want || mj_cursor_retired;
+  assign mj_retired_pad  = mj_cursor_retired && !mj_strip_want &&
+      (osb_started_reg[`BFT_OSB_MJ] || mj_no_next);
+
   // per-context readiness
   reg     [       OSBS-1:0] osb_open;
   reg     [       OSBS-1:0] osb_completes;
@@ -222,6 +260,7 @@ module bft_alloc_ctx (
           (osb_phase_reg[osb] == PH_DATA);
       osb_ready[osb] = osb_open[osb] && osb_grp_valid_reg[osb] && !bad_hit[osb] &&
           (osb_look_valid_reg[osb] || !osb_completes[osb]);
+      if (osb == MJ_INDEX) osb_ready[osb] = osb_ready[osb] && !mj_strip_want && !mj_skip;
       osb_sum_en[osb] = (osb < MJ_INDEX);
       osb_data_ok[osb] = !osb_sum_en[osb] ||
           ((osb_phase_reg[osb] == PH_DATA) && (osb_left_reg[osb] != 24'd0));
@@ -305,9 +344,9 @@ module bft_alloc_ctx (
   wire go_pad = pad_ok && !go_retry && pad_any;
   wire go_sum = data_ok && !go_retry && !go_pad && sum_valid;
   assign go_copy = mj_ok && !go_retry && !go_pad && !go_sum && cp_valid && mj_copy_ok &&
-      osb_ready[`BFT_OSB_MJ];
+      osb_ready[`BFT_OSB_MJ] && !mj_cursor_retired;
   assign go_jal = mj_ok && !go_retry && !go_pad && !go_sum && !go_copy && jq_valid &&
-      mj_jal_ok && osb_ready[`BFT_OSB_MJ];
+      mj_jal_ok && osb_ready[`BFT_OSB_MJ] && !mj_cursor_retired;
   // Host and GC heads are taken on their own, so either may wait for its
   // superblock without holding up the other.
   assign go_gc = data_ok && !go_retry && !go_pad && !go_sum && !go_copy && !go_jal && gq_valid &&
@@ -426,6 +465,7 @@ module bft_alloc_ctx (
       sum_restore[look_index] = osb_sum_en[look_index] &&
           (osb_phase_reg[look_index] == PH_WAIT) && !p2l_busy[look_index];
       look_restart[look_index] = bad_hit[look_index] || sum_restore[look_index] ||
+          ((look_index == MJ_INDEX) && (mj_strip || mj_skip)) ||
           (go && cur_completes && (sel_osb == look_index[2:0])) ||
           (ctx_commit && (ctx_osb == look_index[2:0]));
     end
@@ -545,6 +585,30 @@ module bft_alloc_ctx (
             osb_look_valid_reg[osb]                 <= 1'b0;
             osb_look_pend_reg[osb]                  <= 1'b1;
           end
+        end
+      end
+
+      // retired planes of the map/journal superblock, after any failed block of the same cycle
+      if (mj_strip) begin
+        osb_good_reg[`BFT_OSB_MJ] <= osb_good_reg[`BFT_OSB_MJ] & ~retired_planes &
+            ~(bad_hit[`BFT_OSB_MJ] ? bad_onehot : {`BFT_BADMAP_W{1'b0}});
+        osb_look_valid_reg[`BFT_OSB_MJ] <= 1'b0;
+        osb_look_pend_reg[`BFT_OSB_MJ]  <= 1'b1;
+      end
+
+      // step the idle map/journal cursor off a retired die
+      if (mj_skip) begin
+        osb_look_valid_reg[`BFT_OSB_MJ] <= 1'b0;
+        osb_look_pend_reg[`BFT_OSB_MJ]  <= 1'b1;
+        if (osb_next_valid_reg[`BFT_OSB_MJ]) begin
+          osb_die_reg[`BFT_OSB_MJ]   <= osb_next_die_reg[`BFT_OSB_MJ];
+          osb_pmask_reg[`BFT_OSB_MJ] <= osb_next_pmask_reg[`BFT_OSB_MJ];
+          osb_plane_reg[`BFT_OSB_MJ] <= low_plane(osb_next_pmask_reg[`BFT_OSB_MJ]);
+        end else begin
+          osb_page_reg[`BFT_OSB_MJ]  <= osb_page_reg[`BFT_OSB_MJ] + 1'b1;
+          osb_die_reg[`BFT_OSB_MJ]   <= osb_first_die_reg[`BFT_OSB_MJ];
+          osb_pmask_reg[`BFT_OSB_MJ] <= osb_first_pmask_reg[`BFT_OSB_MJ];
+          osb_plane_reg[`BFT_OSB_MJ] <= low_plane(osb_first_pmask_reg[`BFT_OSB_MJ]);
         end
       end
 

@@ -28,6 +28,13 @@ module bft_alloc_start (
     input  wire [              7:0] osb_padable,
     input  wire [             15:0] area_busy,
     input  wire                     mj_half,
+    // retired planes taken out of the open map/journal superblock
+    output wire                     strip_allow,
+    input  wire                     mj_strip,
+    input  wire [    `BFT_SB_W-1:0] mj_strip_sb,
+    input  wire [`BFT_BADMAP_W-1:0] mj_strip_planes,
+    input  wire                     mj_retired_busy,
+    input  wire                     mj_retired_pad,
     // trackers
     input  wire                     trk_free_found,
     input  wire [              3:0] trk_free,
@@ -214,29 +221,81 @@ module bft_alloc_start (
       .mark_index        (open_mark_index)
   );
 
-  // Bad marks: a failed block first, then the retired planes of a new superblock. An opener
-  // mark already offered keeps the port until it is taken, so the payload holds under a stall.
-  reg  open_mark_hold_reg;
-  wire open_mark_sel = open_mark_valid && (!walk_mark_valid || open_mark_hold_reg);
+  // Retired planes that left the open map/journal superblock are marked like the opener's, one
+  // die at a time. A new strip waits until the marks of the last one are out.
+  reg  [`BFT_BADMAP_W-1:0] strip_marks_reg;
+  reg  [    `BFT_SB_W-1:0] strip_sb_reg;
+  reg  [   `BFT_DIE_W-1:0] strip_die_reg;
+  reg                      strip_busy_reg;
+  wire [  `BFT_PLANES-1:0] strip_planes = strip_marks_reg[strip_die_reg*4+:4];
+  wire [ `BFT_PLANE_W-1:0] strip_plane = strip_planes[0] ? 2'd0 : strip_planes[1] ? 2'd1 :
+      strip_planes[2] ? 2'd2 : 2'd3;
+  wire                     strip_die_end = ({1'b0, strip_die_reg} + 7'd1) >= reg_geom_dies;
+  wire                     strip_mark_valid = strip_busy_reg && (strip_planes != 4'd0);
+  wire                     strip_mark_ready;
+
+  assign strip_allow = !strip_busy_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) open_mark_hold_reg <= 1'b0;
-    else open_mark_hold_reg <= open_mark_sel && !badmark_ready;
+    if (!rst_n) begin
+      strip_busy_reg <= 1'b0;
+    end else if (mj_strip) begin
+      strip_busy_reg <= 1'b1;
+    end else if (strip_busy_reg && (strip_planes == 4'd0) && strip_die_end) begin
+      strip_busy_reg <= 1'b0;
+    end
   end
 
-  assign walk_mark_ready = badmark_ready && !open_mark_sel;
-  assign open_mark_ready = badmark_ready && open_mark_sel;
-  assign badmark_valid   = walk_mark_valid || open_mark_valid;
-  assign badmark_sb      = open_mark_sel ? open_mark_sb : walk_mark_sb;
-  assign badmark_index   = open_mark_sel ? open_mark_index : walk_mark_index;
-  assign retire_mark     = open_mark_valid && open_mark_ready;
+  always @(posedge clk) begin
+    if (mj_strip) begin
+      strip_marks_reg <= mj_strip_planes;
+      strip_sb_reg    <= mj_strip_sb;
+      strip_die_reg   <= {`BFT_DIE_W{1'b0}};
+    end else if (strip_busy_reg) begin
+      if (strip_mark_valid && strip_mark_ready)
+        strip_marks_reg[{strip_die_reg, strip_plane}] <= 1'b0;
+      else if ((strip_planes == 4'd0) && !strip_die_end) strip_die_reg <= strip_die_reg + 1'b1;
+    end
+  end
+
+  // Bad marks: a failed block first, then the retired planes of a new superblock, then those of
+  // the open map/journal superblock. A mark already offered keeps the port until it is taken, so
+  // the payload holds under a stall.
+  reg  open_mark_hold_reg;
+  reg  strip_mark_hold_reg;
+  wire open_mark_sel = open_mark_valid && !strip_mark_hold_reg &&
+      (!walk_mark_valid || open_mark_hold_reg);
+  wire strip_mark_sel = strip_mark_valid && !open_mark_hold_reg &&
+      (strip_mark_hold_reg || (!walk_mark_valid && !open_mark_valid));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      open_mark_hold_reg  <= 1'b0;
+      strip_mark_hold_reg <= 1'b0;
+    end else begin
+      open_mark_hold_reg  <= open_mark_sel && !badmark_ready;
+      strip_mark_hold_reg <= strip_mark_sel && !badmark_ready;
+    end
+  end
+
+  assign walk_mark_ready  = badmark_ready && !open_mark_sel && !strip_mark_sel;
+  assign open_mark_ready  = badmark_ready && open_mark_sel;
+  assign strip_mark_ready = badmark_ready && strip_mark_sel;
+  assign badmark_valid    = walk_mark_valid || open_mark_valid || strip_mark_valid;
+  assign badmark_sb       = open_mark_sel ? open_mark_sb : strip_mark_sel ? strip_sb_reg :
+      walk_mark_sb;
+  assign badmark_index    = open_mark_sel ? open_mark_index : strip_mark_sel ?
+      {strip_die_reg, strip_plane} : walk_mark_index;
+  assign retire_mark      = (open_mark_valid && open_mark_ready) ||
+      (strip_mark_valid && strip_mark_ready);
 
   // A data superblock open when the retired mask changes may hold units on the new die. It is
   // padded to its close, so the drain can take it as CLOSED even when no traffic comes.
   reg     [`BFT_DIES-1:0] retired_seen_reg;
   reg     [     OSBS-1:0] finish_reg;
   wire                    retired_change = retired_mask != retired_seen_reg;
-  wire    [     OSBS-1:0] finish_pad = finish_reg & osb_padable;
+  wire    [     OSBS-1:0] finish_pad = (finish_reg | {1'b0, mj_retired_pad, {MJ_INDEX{1'b0}}}) &
+      osb_padable;
 
   assign finish_any = (finish_pad != {OSBS{1'b0}});
 
@@ -281,7 +340,9 @@ module bft_alloc_start (
     end
   end
 
+  // The drain's checkpoint round must not start while map/journal units can still land on a
+  // retired die.
   assign open_clear = (finish_reg == {OSBS{1'b0}}) && (finish_area_reg == {(2 * OSBS) {1'b0}}) &&
-      !retired_change;
+      !retired_change && !mj_retired_busy;
 
 endmodule

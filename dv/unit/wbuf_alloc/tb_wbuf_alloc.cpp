@@ -250,6 +250,14 @@ struct Env {
   std::deque<std::pair<int, int>> open_marks;  // marks of retired planes, in opener order
   std::set<int> finish_sbs;                 // data superblocks open at the last mask change
   int retire_marks = 0;
+  // superblocks not closed at a mask change, with the dies the change added; a map/journal one
+  // takes them out of its layout and marks their planes
+  std::map<int, uint64_t> sb_strip;
+  std::set<int> sb_mj;                      // superblocks that took map/journal groups
+  std::set<std::pair<int, int>> strip_marks;
+  std::map<int, int> strip_groups;          // later groups of such a superblock on those dies
+  long strip_jal = -1;                      // jal units sent at the change
+  int strip_late = 0;                       // groups after the change on a die it added
 };
 
 static Env* e;
@@ -765,6 +773,9 @@ static void sample() {
   }
   if (m.mask != m.mask_seen) {
     CHECK(!dut->open_clear, "open_clear high in the cycle of a mask change");
+    for (auto& kv : m.sb_mask)
+      if (!m.closed.count(kv.first)) m.sb_strip[kv.first] |= m.mask & ~m.mask_seen;
+    m.strip_jal = m.jal_sent;
     for (int sb : m.open_records)
       if (!m.closed.count(sb) && m.sb_area.count(sb) && m.sb_area[sb] / 2 < 6)
         m.finish_sbs.insert(sb);
@@ -959,7 +970,20 @@ static void sample() {
     CHECK(m.opened.count(sb) && !m.closed.count(sb), "close of %d", sb);
     CHECK(m.sb_pending[sb] == 0, "close of %d with %d groups in flight", sb, m.sb_pending[sb]);
     check_close(sb);
-    if (!m.sb_failed.count(sb)) {
+    if (!m.sb_failed.count(sb) && m.sb_mj.count(sb) && m.sb_strip.count(sb)) {
+      // the dies added while it was open hold at most the group in flight at the change
+      int want = 0, most = 0;
+      for (int d = 0; d < m.c.dies; d++) {
+        bool any = false;
+        for (int p = 0; p < m.c.planes; p++) any |= good_plane(sb, d, p);
+        want += any;
+        most += any && (m.sb_strip[sb] >> d & 1);
+      }
+      CHECK(m.sb_groups[sb] <= want * m.c.pages, "sb %d closed with %d groups, at most %d", sb,
+            m.sb_groups[sb], want * m.c.pages);
+      CHECK(m.strip_groups[sb] <= most, "sb %d took %d groups on retired dies after the change",
+            sb, m.strip_groups[sb]);
+    } else if (!m.sb_failed.count(sb)) {
       int want = 0;
       for (int d = 0; d < m.c.dies; d++) {
         bool any = false;
@@ -977,11 +1001,19 @@ static void sample() {
     std::pair<int, int> mark{int(dut->badmark_sb), int(dut->badmark_index)};
     bool walk = !m.badmarks.empty() && m.badmarks.front() == mark;
     bool open = !walk && !m.open_marks.empty() && m.open_marks.front() == mark;
-    CHECK(walk || open, "badmark %d/%d", mark.first, mark.second);
-    CHECK(bool(dut->retire_mark) == open, "retire_mark %d on badmark %d/%d",
+    // otherwise a retired plane taken out of the open map/journal superblock, marked once
+    bool strip = false;
+    if (!walk && !open) {
+      auto it = m.sb_strip.find(mark.first);
+      strip = it != m.sb_strip.end() && (it->second >> (mark.second / 4) & 1) &&
+              !m.bad[mark.first][mark.second] && m.strip_marks.insert(mark).second;
+    }
+    CHECK(walk || open || strip, "badmark %d/%d", mark.first, mark.second);
+    CHECK(bool(dut->retire_mark) == (open || strip), "retire_mark %d on badmark %d/%d",
           int(dut->retire_mark), mark.first, mark.second);
     if (walk) m.badmarks.pop_front();
-    if (open) m.open_marks.pop_front(), m.retire_marks++;
+    if (open) m.open_marks.pop_front();
+    if (open || strip) m.retire_marks++;
   } else {
     CHECK(!dut->retire_mark, "retire_mark without a mark");
   }
@@ -998,6 +1030,14 @@ static void sample() {
     m.sb_last_slot[g.block] = slot_pos;
     m.sb_groups[g.block]++;
     m.sb_pending[g.block]++;
+    if (g.cls == 2) m.sb_mj.insert(g.block);
+    {
+      auto st = m.sb_strip.find(g.block);
+      if (st != m.sb_strip.end() && (st->second >> g.die & 1)) {
+        m.strip_groups[g.block]++;
+        m.strip_late++;
+      }
+    }
     g.fail = chance(g.cls == 2 ? m.c.mjfail : m.c.pfail);
     if (m.sb_area.count(g.block)) g.area_out = m.area_out[m.sb_area[g.block]];
     for (int p = 0; p < 4; p++) m.prg_units += 4 * (g.pmask >> p & 1);
@@ -1057,6 +1097,12 @@ static void sample() {
   if (dut->jpos_valid) {
     CHECK(dut->jpos_pos == m.ann_next, "jpos %u want %u", dut->jpos_pos, m.ann_next);
     m.pos_info[dut->jpos_pos] = {int(dut->jpos_id), dut->jpos_pua};
+    // Without failures a position is the jal index. A unit sent well after a mask change
+    // never lands on a die the change retired.
+    if (m.strip_jal >= 0 && m.c.mjfail == 0 && m.c.mj_fail_at.empty() &&
+        long(dut->jpos_pos) >= m.strip_jal + 8)
+      CHECK(!(m.mask >> (dut->jpos_pua >> 26) & 1), "jpos %u on retired die %u", dut->jpos_pos,
+            unsigned(dut->jpos_pua >> 26));
     if (debug)
       printf("%llu jpos %u id %u pua %08x\n", (unsigned long long)cyc, dut->jpos_pos,
              unsigned(dut->jpos_id), dut->jpos_pua);
@@ -1801,6 +1847,42 @@ static bool test_retire(int mode) {
   return ok && !failed;
 }
 
+// A die that the open map/journal superblock uses is retired while journal units flow. Its
+// planes leave the layout, at most the group in flight there completes, later units land on
+// other dies, positions stay continuous and the planes are marked bad for that superblock.
+static bool test_retire_mj() {
+  Cfg c;
+  c.writes = 1500;
+  c.gmis = 300;
+  c.pool = 200;
+  c.ready = 0.8;
+  c.jal = 1600;
+  c.bad = 0.02;
+  c.bad_die = false;
+  c.pages = 16;
+  c.retire_more = 1u << 3;
+  c.retire_at = 700;
+  start(c, 3131);
+  Env& m = *e;
+  bool ok = drain_and_audit(900000);
+  CHECK(m.mask_changed, "mask change not seen");
+  int stripped = 0, late = 0;
+  for (auto& kv : m.sb_strip) {
+    if (!m.sb_mj.count(kv.first)) continue;
+    stripped++;
+    late += m.strip_groups[kv.first];
+    CHECK(m.strip_groups[kv.first] <= __builtin_popcountll(kv.second),
+          "map/journal sb %d took %d groups on retired dies after the change", kv.first,
+          m.strip_groups[kv.first]);
+  }
+  CHECK(stripped > 0, "no map/journal superblock open at the change");
+  CHECK(!m.strip_marks.empty(), "no retired plane of the open map/journal superblock marked");
+  CHECK(dut->open_clear, "open_clear low at the end");
+  printf("  retire_mj: %d map/journal superblocks at the change, %zu planes marked, %d groups "
+         "after the change on the die\n", stripped, m.strip_marks.size(), late);
+  return ok && !failed;
+}
+
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   Verilated::randReset(2);
@@ -1837,6 +1919,7 @@ int main(int argc, char** argv) {
       {"flush_lapses", test_flush_lapses},
       {"retire_midway", [] { return test_retire(0); }},
       {"retire_idle", [] { return test_retire(1); }},
+      {"retire_mj", test_retire_mj},
   };
   const char* only = argc > 1 && argv[argc - 1][0] != '+' ? argv[argc - 1] : nullptr;
   for (auto& t : tests) {
