@@ -405,6 +405,29 @@ every host or GC context that is not closed is padded to its close, and
 seen the close of every data superblock that was busy at the change. A mask
 that is not zero at reset counts as a change.
 
+The map/journal context is not padded, because it holds the journal and the
+checkpoint pages that the drain itself writes. Instead its open superblock
+drops the planes of every retired die from its good map, exactly as a failed
+block leaves it, and the lookahead starts again. Later groups skip the die,
+and the stream positions are unaffected because they count placed units, not
+physical slots. The cursor may already sit on a retired die. If a group there
+has started, it is padded to its end, and no ``jal`` unit or recovery copy is
+placed until the cursor has left the die. If nothing is placed there yet, the
+cursor steps to the next good die, or to the first good die of the next page.
+On the last page with no good die left, the group is padded instead, so that
+the superblock still closes with a real group.
+
+Each such removal also marks the dropped planes bad for that superblock on
+``badmark``, lowest die and plane first and with ``retire_mark``, after any
+opener mark. A parked successor or an open that read its bad map before the
+change is caught the same way once it becomes the open context. Placement on
+the context waits while a removal is pending, and the next removal waits until
+the marks of the previous one are out. ``open_clear`` stays low while the open
+map/journal superblock still holds a retired plane or its cursor is on a
+retired die, so the full checkpoint round of the drain starts only after every
+later map/journal unit is placed off the die. The pads programmed there before
+that point hold no data.
+
 Map/journal positions
 ---------------------
 

@@ -240,8 +240,9 @@ it, or erases it normally if its count reached zero. A superblock that is
 also picked by ordinary GC while the drain runs is simply relocated twice
 over; the relocation CAS makes the second copy dead.
 
-After the last superblock the map/journal part runs (``jdr``): ``bft_jrnl``
-finishes a checkpoint round that rewrites every map page off the die and
+After the last superblock, and once ``open_clear`` is high, the map/journal
+part runs (``jdr``): ``bft_jrnl`` finishes a checkpoint round that rewrites
+every map page off the die and
 reports when both valid roots lie on other dies. Then ``drain_done`` pulses,
 DRAIN_STATUS shows done, the DRAIN_DONE interrupt is raised and ``bft_cfg``
 posts the completion.

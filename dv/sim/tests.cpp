@@ -987,6 +987,7 @@ const std::vector<TestDef>& all_tests() {
     for (auto& t : summary2_tests()) all.push_back(t);
     for (auto& t : gcnet_tests()) all.push_back(t);
     for (auto& t : badmap_tests()) all.push_back(t);
+    for (auto& t : mjret_tests()) all.push_back(t);
   }
   return all;
 }

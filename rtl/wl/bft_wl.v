@@ -316,7 +316,8 @@ module bft_wl (
           end
         end
         D_MAPJ: begin
-          if (!req_busy_reg) begin
+          // The round must not start while map/journal units can still land on the die.
+          if (!req_busy_reg && (open_clear || jdr_valid_reg)) begin
             jdr_valid_reg <= 1'b1;
             if (jdr_valid_reg && jdr_done) begin
               jdr_valid_reg   <= 1'b0;
