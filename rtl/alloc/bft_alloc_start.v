@@ -263,28 +263,29 @@ module bft_alloc_start (
   // the payload holds under a stall.
   reg  open_mark_hold_reg;
   reg  strip_mark_hold_reg;
-  wire open_mark_sel = open_mark_valid && !strip_mark_hold_reg &&
+  wire opener_mark_sel = open_mark_valid && !strip_mark_hold_reg &&
       (!walk_mark_valid || open_mark_hold_reg);
   wire strip_mark_sel = strip_mark_valid && !open_mark_hold_reg &&
       (strip_mark_hold_reg || (!walk_mark_valid && !open_mark_valid));
+  wire open_mark_sel = opener_mark_sel || strip_mark_sel;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       open_mark_hold_reg  <= 1'b0;
       strip_mark_hold_reg <= 1'b0;
     end else begin
-      open_mark_hold_reg  <= open_mark_sel && !badmark_ready;
+      open_mark_hold_reg  <= opener_mark_sel && !badmark_ready;
       strip_mark_hold_reg <= strip_mark_sel && !badmark_ready;
     end
   end
 
-  assign walk_mark_ready  = badmark_ready && !open_mark_sel && !strip_mark_sel;
-  assign open_mark_ready  = badmark_ready && open_mark_sel;
+  assign walk_mark_ready = badmark_ready && !open_mark_sel;
+  assign open_mark_ready  = badmark_ready && opener_mark_sel;
   assign strip_mark_ready = badmark_ready && strip_mark_sel;
   assign badmark_valid    = walk_mark_valid || open_mark_valid || strip_mark_valid;
-  assign badmark_sb       = open_mark_sel ? open_mark_sb : strip_mark_sel ? strip_sb_reg :
+  assign badmark_sb       = opener_mark_sel ? open_mark_sb : strip_mark_sel ? strip_sb_reg :
       walk_mark_sb;
-  assign badmark_index    = open_mark_sel ? open_mark_index : strip_mark_sel ?
+  assign badmark_index    = opener_mark_sel ? open_mark_index : strip_mark_sel ?
       {strip_die_reg, strip_plane} : walk_mark_index;
   assign retire_mark      = (open_mark_valid && open_mark_ready) ||
       (strip_mark_valid && strip_mark_ready);
