@@ -91,6 +91,12 @@ void t_mj_retire_open(Env& e) {
          "after the post\n",
          die, open_block, mj_on_die_after);
 
+  // The commit follows the post within a fraction of a page of the stream, so at most the group that
+  // was placed before it may program the die
+  expect(mj_on_die_after <= 1, strf("%u map/journal groups of superblock %d programmed retired die %u after the "
+                                    "DIE_RETIRE post",
+                                    mj_on_die_after, open_block, die));
+
   e.faults.unreadable_dies |= 1ull << die;
   uint64_t faults0 = g_check.count();
   cut_recover(e, "retired die unreadable");
