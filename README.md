@@ -217,15 +217,11 @@ rule of `bft_cmd_in`, bounded at depth 10; ownership of the write-buffer free
 list and of the free superblock pool by k-induction; and the victim answer
 bound, bounded at depth 24 (`doc/formal.rst`).
 
-Test status: every unit testbench passes but for the journal's `ckpt_reset`
-test (see Known issues). The CI list holds 91 top-level tests
-(`dv/tests/cases/top.list` and `top_fast.list`), and
-`dv/tests/cases/top_known.list` is empty. The summary tests
-(`dr24_summary_fail`, `dr24_retire_summaries`, `dr25_open_cut_summary`,
-`dr25_double_cut`, `dr25_cut_in_replay`, `summary_fail_cut`,
-`summary_reclaim`, `summary_set_record`), `p2l_open_cut` and
-`badmap_replay` pass on this tree, and the whole list has not been run on it.
-The 3 tests of `make test-long` are outside CI for their length. One `.ci/run` of this tree on the 8-core machine took 2,108 s (35 minutes) and 179 CPU-minutes, every stage passing: test 1,222 s, coverage 6 s, formal 354 s and mutants 526 s (`doc/verification.rst`, Continuous integration).
+Test status: every unit testbench passes, and `dv/tests/known_failures.txt`
+and `dv/tests/cases/top_known.list` are empty. The CI list holds 93
+top-level tests (`dv/tests/cases/top.list` and `top_fast.list`), and the 3
+tests of `make test-long` are outside CI for their length. The CI figures of
+this tree are in `doc/verification.rst`, Continuous integration.
 
 ## Known issues
 
