@@ -248,10 +248,13 @@ split of the map-cache way compare.
      - critical
      - The summary address is kept in the superblock table, the close record
        and the table snapshot, REPLAY restores it, and GC reads the summary
-       from it. A failed or retired summary is to be written again on the
-       map/journal stream with a journaled address. That rewrite is not
-       built yet, so a superblock whose summary failed is collected by the
-       map scan
+       from it. A summary whose program fails is written again on the
+       map/journal stream before its superblock closes, so the close record
+       carries the new address. A die drain copies every summary with a
+       unit on the die, and a map/journal superblock is released only after
+       the summaries it holds are copied, each copy set by a SUMMARY_SET
+       record. A victim that a summary leaves with live units is scanned
+       rather than held
      - wbuf_alloc/summary_fail (SB_CLOSE carries the summary address, or
        UNMAPPED after a failure), jrnl/ckpt_round and
        jrnl/replay_rebuild_cut (SBT unit 2 written, then the addresses
@@ -266,22 +269,29 @@ split of the map-cache way compare.
        summary written again is reclaimed and erased, then GC of the data
        superblock with no map scan), top/summary_set_record (every
        SUMMARY_SET record on NAND against the formats and the reference
-       model); top/summary_uncorrectable (the map scan after an unreadable summary)
+       model); top/summary_uncorrectable (the map scan after an unreadable
+       summary), top/gc_summary_missing (a summary that misses live units,
+       then the map scan), top/mj_retire_open (no map/journal unit on a die
+       after its retirement), wbuf_alloc/summary_rewrite, sbt/summary_set
    * - DR-25
      - After a cut, GC reads the summary positions of a superblock that was
        open at the cut, finds them erased, and either hangs or falls back to
        a 7.5 GB map scan per victim.
      - critical
-     - REPLAY writes the rebuilt P2L of each superblock open at the cut on
-       the map/journal stream as its summary and sets its address. Not built
-       yet: such a superblock is collected by the map scan
+     - REPLAY's count rebuild also rebuilds the P2L of each superblock open
+       at the cut (up to 16) in a P2L area, and before its closing round
+       REPLAY writes each on the map/journal stream as that superblock's
+       summary, sets its address with a SUMMARY_SET record and copies every
+       summary that a map/journal superblock holds
      - top/dr25_open_cut_summary (host and GC superblocks open at a cut,
        then GC of every superblock with no map scan), top/dr25_double_cut
        (the same with a second cut right after REPLAY), top/dr25_cut_in_replay
        (the same with cuts inside REPLAY), top/summary_fail_cut (a summary
        written again on a map/journal superblock across a cut),
        top/summary_set_record (the SUMMARY_SET records of the rebuild
-       checked against the formats and the reference model)
+       checked against the formats and the reference model),
+       top/p2l_open_cut (each rebuilt P2L area against the NAND and
+       reference models), jrnl/replay_rebuild_cut and replay_rebuild_fail
    * - DR-26
      - With the way compare and the hit select in separate stages, a fill's
        last row lands, the line becomes valid and MSHR ``m`` is released in

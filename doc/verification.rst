@@ -1302,9 +1302,9 @@ the ``unit-jrnl`` rows they would take about 26 CPU-minutes with it, but no
 full run with ccache was made in it.
 
 The run below is ``./.ci/run`` of the final tree on a clean clone with an
-empty ``HOME`` on the 8-core machine, with little else running (load about
-9). It ran 82 top-level tests, 68 of them on the coverage harness and 14 on
-the harness without counters.
+empty ``HOME`` on the 8-core machine, with nothing else running. It ran 93
+top-level tests, 69 of them on the coverage harness and 24 on the harness
+without counters.
 
 .. list-table::
    :header-rows: 1
@@ -1313,27 +1313,30 @@ the harness without counters.
      - wall seconds
      - CPU seconds
    * - test
-     - 1,222
-     - 8,130
+     - 1,685
+     - 12,132
    * - coverage
-     - 6
-     - 6
+     - 8
+     - 8
    * - formal
-     - 354
-     - 721
+     - 358
+     - 741
    * - mutants
-     - 526
-     - 1,898
+     - 624
+     - 2,159
    * - total
-     - 2,108
-     - 10,755
+     - 2,675
+     - 15,040
 
-The two harness builds took 10.8 CPU-minutes, the eleven unit targets 16.8
-and the 82 top-level tests 106.3. Coverage is 95.2% (lines 100%, branches
-94.4%), with 168 of the 175 cover points hit and the other 7 excluded. No
-run of this tree on two cores was made. At the 92% use of both cores that
-the two-core run above reached, its 179 CPU-minutes would take about
-97 minutes there, an estimate rather than a measurement.
+Every stage passed: 285 tests and 0 failures, coverage 94.5% (lines 100%,
+branches 93.6%) with 169 of the 176 cover points hit and the other 7
+excluded, the five proofs, and 27 mutants killed in 31.6 CPU-minutes with
+rows 11 and 16 proved equivalent. The tests that the earlier run also had took
+30% longer here, because every REPLAY now rebuilds and writes summaries and
+every round writes the bad-map units. No run of this tree on two cores was
+made. At the 92% use of both cores that the two-core run above reached, its
+251 CPU-minutes would take about 136 minutes there, over the 120-minute
+limit. That is an estimate rather than a measurement.
 
 
 .. list-table::

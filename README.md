@@ -203,7 +203,7 @@ run again.
 | block WA, greedy, same run | 1.5820, 1.113 x model (missed) | at most 1.10 x model | `make measure-wa-greedy` |
 | block WA, cost-benefit, same run | 1.6054, 1.129 x model (missed) | at most 1.10 x model | `make measure-wa-cb` |
 | p99.9 latency rise during a commit, longest commit, mixed 70/30 | no rise, longest commit 29,378 cycles (earlier RTL) | at most 4,096 and 50,000 cycles | `make measure-reconfig` |
-| line and branch coverage of the CI list on the coverage harness | 95.2% (lines 100%, branches 94.4%), 168 of 175 cover points hit, 7 excluded with reasons | 90%, every point hit or excluded | `make coverage` |
+| line and branch coverage of the CI list on the coverage harness | 94.5% (lines 100%, branches 93.6%), 169 of 176 cover points hit, 7 excluded with reasons | 90%, every point hit or excluded | `make coverage` |
 | layout of `bft_ddr_arb` (4,857 cells, 413 um2) | every net routed, no DRC violation, setup/hold slack +22.9/+24.9 ps at WC and +194.1/+44.1 ps at BC | all met | `make pnr` |
 | layout of `bft_csr` | not finished, stopped in global routing; after clock tree synthesis 27,996 cells, 3,819 um2, setup +176.1 ps and hold +0.006 ps at WC (placement estimate), BC not reached | all met | `make pnr PNR_DESIGNS=bft_csr:40` |
 | gate-level write_read, routed `bft_ddr_arb` netlist in the top level | pass, 191,944 cycles, audit clean | pass | `make gate` |
@@ -233,7 +233,7 @@ this tree are in `doc/verification.rst`, Continuous integration.
 | a summary copy with an unreadable unit | a summary that a drain or a reclaim copies from NAND and that has an unreadable unit is left where it was. Once its map/journal superblock is released, or its die is gone, GC finds the summary wrong and relocates that superblock by a map scan |
 | USER_OVER is decided on a change only | USER_OVER is decided by the first limit pass after USER_CAPACITY, MJ_RECLAIM, the GC_TUNE levels or the geometry change, so a write of the same value decides nothing, and a USER_CAPACITY written before REPLAY restores the pool counts is judged against the higher limit of that moment |
 | layout | `make pnr` lays out `bft_ddr_arb` alone, which passes, and `make gate` and `make reset-x` pass on its routed netlist. The layout of `bft_csr` was stopped in global routing after 101 minutes (after clock tree synthesis: 27,996 cells, 3,819 um2, setup +176.1 ps and hold +0.006 ps at the slow corner on placement estimates). The other units and a reduced-size `bft_top` have not been laid out: about 30,000 cells route in an hour here |
-| CI on two cores | one `taskset -c 6,7 ./.ci/run` of the tree before the second harness, the ccache mutant runs and the summary and spare tests took 6,506 s (108 minutes, 200 CPU-minutes) with the other six cores loaded, inside the 120-minute limit but not by much. The final tree has not been run on two cores; its CPU time on eight cores gives the estimate in `doc/verification.rst`, Continuous integration |
+| CI on two cores | one `.ci/run` of this tree on the 8-core machine took 2,675 s and 251 CPU-minutes, every stage passing. At the use of two cores that an earlier two-core run reached (108 minutes for 200 CPU-minutes), this tree would take about 136 minutes on two cores, over the 120-minute limit. It has not been run on two cores. The top-level list is most of it, and its recovery tests grew by about 30% with the summary and bad-map work of REPLAY |
 | soak not complete | `make soak` ran its three seeds side by side on the RTL before the summary addresses and the pool counts, with every recovery check and audit on, until it was stopped for machine time: seed 3 reached power cut 21, seed 4 cut 29 and seed 5 cut 19 of their 50, with every recovery check held, every audit clean and no flushed write lost. The soak has not run to its end, and not on the final RTL |
 | default-geometry test | `default_geometry` runs a namespace of one extent, because a namespace of the whole user capacity fills 2^31 map entries before it commits (about 250 million cycles), and it reaches die 9, block 5, page 0 rather than the top of the table |
 | REPLAY time in the tests | after a cut REPLAY fills every map page of every extent in use at one DDR beat a cycle, about 130,000 cycles per namespace in use, which is most of the cycles of the recovery tests; they run on the harness without coverage counters (`dv/tests/cases/top_fast.list`) |
