@@ -302,7 +302,8 @@ void check_cap(Env& e, unsigned bad, bool user_over, const std::string& when) {
                irq & level_irqs, want_irq));
   uint32_t want_io = BFT_IO_ENABLE_IO | (user_over ? 0 : BFT_IO_ENABLE_HOST);
   require(io == want_io, strf("%s: %s; expected IO_ENABLE 0x%x", when.c_str(), seen.c_str(), want_io));
-  require(want_irq == 0 || e.irq_level, strf("%s: irq is low with level sources 0x%x unmasked", when.c_str(), want_irq));
+  require(want_irq == 0 || e.irq_level,
+          strf("%s: irq is low with level sources 0x%x unmasked", when.c_str(), want_irq));
 }
 
 // A firmware write of USER_CAPACITY one above the limit of `bad` grown bad blocks holds every host
