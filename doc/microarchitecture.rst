@@ -92,11 +92,6 @@ exceptions are below, each with the reason it stays.
        seen in the next cycle
    * - ``vic_req_policy`` (``bft_gc``)
      - one gate on the committed GC_TUNE policy register
-   * - ``*_map_ready`` (``bft_mapc``)
-     - the grant of the six-way client arbiter, ANDed with the room flag of
-       the client slice. One request enters the slice a cycle, so a ready
-       follows the other clients' valids. A registered ready would need a
-       slice per client ahead of the arbiter
    * - ``take_ready`` (``bft_sbt``)
      - two gates from ``take_class``, which ``bft_alloc`` decodes from its
        stream register, through the floor compares of the pool. The opener
@@ -109,7 +104,7 @@ exceptions are below, each with the reason it stays.
        REPLAY, so in the whole design the add starts at a flop
 
 A unit run times such a signal from an input port at 40% of the cycle to an
-output port at 60%, and the last three miss that 20% window alone
+output port at 60%, and the last two miss that 20% window alone
 (``make synth SYNTH_TOP=<unit>``, see Synthesis, Results). In the whole
 design they start at flops of the neighbouring units.
 

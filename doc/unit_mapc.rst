@@ -51,7 +51,7 @@ event slots (the landed fill and the release of its MSHR).
      - work
      - deepest logic
    * - arbitration
-     - picks one source (internal, or the head of the client slice),
+     - picks one source (internal, or the oldest client request),
        registers the operation
      - 5-way priority mux
    * - tag read
@@ -84,19 +84,18 @@ reaches select and arbitration. A pass that finds the row read stage free goes
 straight in, so the entry adds no latency. The row read stage takes the
 waiting pass first, and the select stage holds while the entry is full.
 
-The six clients are arbitrated round robin into a two-entry client slice
-(``bft_skid``), and a client's ready is its grant while the slice has room,
-so no ready waits for the stall chain of the pipeline. A request is accepted when it enters
-the slice. The slice is one queue, so requests reach the pipeline in
-acceptance order across all clients, and every ordering rule that is stated
-from acceptance still holds. A request that finds the slice empty and the
-pipeline able to take it goes straight on to the tag read, so the slice adds
-no latency.
+Each client port has a one-entry input register, and its ready is asserted
+while that register is empty, so every ``*_map_ready`` is a register output.
+Held requests enter the pipeline oldest first, and requests accepted in the
+same cycle go in client order (host, wbuf, trim, jrnl, gc, csr), so every
+ordering rule that is stated from acceptance still holds. A request that
+arrives while nothing is held and the pipeline can take it goes straight on to
+the tag read, so the registers add no latency.
 
 The arbitration order into the pipeline is: write-response results, walker
-result, MSHR events, replays, walker steps, then the head of the client slice.
+result, MSHR events, replays, walker steps, then the oldest client request.
 Internal sources are bounded by the misses that clients cause, so no client
-waits forever. The head of the slice enters only while at least as many MSHRs
+waits forever. A client request enters only while at least as many MSHRs
 and list entries are free as client requests could still need them ahead of
 the select stage (in tag read, compare and select), so the select stage never
 finds the MSHRs full, and only while no CLEAN_ALL or INVAL_ALL walk holds the
@@ -501,7 +500,8 @@ test when requests or results wait and nothing is accepted or answered for
 
 Bound checkers (``bft_mapc_check``, ``bft_mapc_mshr_check``,
 ``bft_mapc_line_check``, ``bft_mapc_pass_check``, ``bft_ddr_arb_check``) cover the client, result and
-DDR handshakes, one grant a cycle, no ready in reset, the sticky fatal status,
+DDR handshakes, no ready on a port whose register is full, one oldest
+held request, no ready in reset, the sticky fatal status,
 one MSHR per segment, list replay order, MSHR free only when drained, the pool
 and MSHR counts, one access per bank a cycle with the line engine only on
 rows that no pass or buffer entry holds, the pass entry held until the row

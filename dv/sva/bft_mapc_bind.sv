@@ -6,6 +6,8 @@ bind bft_mapc bft_mapc_check u_mapc_check (
     .client_ready({
       csr_map_ready, gc_map_ready, jrnl_map_ready, trim_map_ready, wbuf_map_ready, host_map_ready
     }),
+    .held_valid(held_valid_reg),
+    .held_head(held_head),
     .host_payload(client_opb[0]),
     .wbuf_payload(client_opb[1]),
     .trim_payload(client_opb[2]),

@@ -4,6 +4,8 @@ module bft_mapc_check (
     input wire         rst_n,
     input wire [  5:0] client_valid,
     input wire [  5:0] client_ready,
+    input wire [  5:0] held_valid,
+    input wire [  5:0] held_head,
     input wire [125:0] host_payload,
     input wire [125:0] wbuf_payload,
     input wire [125:0] trim_payload,
@@ -125,9 +127,13 @@ module bft_mapc_check (
   a_no_accept_in_reset :
   assert property (@(posedge clk) !rst_n |-> client_ready == 6'd0);
 
-  // one operation a cycle
-  a_one_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(client_valid & client_ready));
+  // a port whose register holds a request takes no other
+  a_held_not_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) (held_valid & client_ready) == 6'd0);
+
+  // held requests have one strict age order, so exactly one is the oldest
+  a_one_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) |held_valid |-> $onehot(held_head));
 
   // fatal status is sticky until reset
   a_fatal_sticky :

@@ -387,16 +387,14 @@ module bft_mapc (
       walk_op_valid;
   wire internal_req = done_valid || walk_res_valid || ev_valid || rep_valid || walk_op_valid;
 
-  // Client requests are accepted into a two-entry slice, in arbitration
-  // order, and enter the pipeline from there. The readies then come from
-  // flops, not from the stall chain of the pipeline, and acceptance order
-  // across clients is kept because the slice is one queue. A request that
-  // finds the slice empty and the pipeline open goes straight on, so the
-  // slice adds no latency.
-  wire slice_ready;
-  wire slice_valid;
-  wire [OW-1:0] slice_opb;
-  wire client_open = rst_n && run_reg && slice_ready;
+  // Every client port has a one-entry holding register, and its ready is the
+  // empty flag of that register, so a ready never follows a valid or the
+  // pipeline stall. Held requests enter the pipeline oldest first, and
+  // requests accepted in the same cycle go in client order (host first), so
+  // the pipeline sees requests in acceptance order. A request that arrives
+  // while nothing is held and the pipeline can take it goes straight on, so
+  // the registers add no latency.
+  wire client_open = rst_n && run_reg;
 
   // every client operation ahead of the select stage may still need an MSHR and a list entry
   wire [2:0] client_need = 3'd1 + {2'b0, s1_valid_reg && s1_src_reg == `BFT_MAPC_SRC_CLIENT}
@@ -405,52 +403,67 @@ module bft_mapc (
       free_count >= {{(MW - 2) {1'b0}}, client_need} &&
       pool_count >= {{(`BFT_MAPC_POOL_W - 2) {1'b0}}, client_need};
 
-  wire [5:0] client_grant;
-  wire client_any;
+  reg [5:0] held_valid_reg;
+  reg [OW-1:0] held_opb_reg[0:5];
+  // bit j of row k: client j's held request is older than client k's
+  reg [5:0] held_older_reg[0:5];
 
-  bft_rr_arb #(
-      .N(6)
-  ) u_client_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (client_valid),
-      .accept     (client_open),
-      .grant      (client_grant),
-      .grant_valid(client_any)
-  );
+  wire [5:0] client_ready = {6{client_open}} & ~held_valid_reg;
+  wire [5:0] client_new = client_valid & client_ready;
+  wire held_any = |held_valid_reg;
 
-  wire client_accept = client_open && client_any;
-  wire client_bypass = client_enter && !slice_valid && client_accept;
-  wire take_client = (client_enter && slice_valid) || client_bypass;
-  assign host_map_ready = client_open && client_grant[0];
-  assign wbuf_map_ready = client_open && client_grant[1];
-  assign trim_map_ready = client_open && client_grant[2];
-  assign jrnl_map_ready = client_open && client_grant[3];
-  assign gc_map_ready   = client_open && client_grant[4];
-  assign csr_map_ready  = client_open && client_grant[5];
+  assign host_map_ready = client_ready[0];
+  assign wbuf_map_ready = client_ready[1];
+  assign trim_map_ready = client_ready[2];
+  assign jrnl_map_ready = client_ready[3];
+  assign gc_map_ready   = client_ready[4];
+  assign csr_map_ready  = client_ready[5];
 
-  reg [OW-1:0] client_pick;
+  // head: the oldest held request, else the lowest new one
+  reg [5:0] held_head;
   always @(*) begin
-    client_pick = client_opb[0];
-    for (i = 5; i >= 0; i = i - 1) begin
-      if (client_grant[i]) client_pick = client_opb[i];
+    for (i = 0; i < 6; i = i + 1) begin
+      held_head[i] = held_valid_reg[i] && !(|(held_older_reg[i] & held_valid_reg));
+    end
+  end
+  wire [5:0] new_head = client_new & ~(client_new - 6'd1);
+  wire [5:0] head_sel = held_any ? held_head : new_head;
+  wire take_client = client_enter && (held_any || |client_new);
+
+  reg [OW-1:0] client_head;
+  always @(*) begin
+    client_head = {OW{1'b0}};
+    for (i = 0; i < 6; i = i + 1) begin
+      if (head_sel[i]) client_head = client_head | (held_any ? held_opb_reg[i] : client_opb[i]);
     end
   end
 
-  bft_skid #(
-      .WIDTH(OW)
-  ) u_slice (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(client_accept && !client_bypass),
-      .s_ready(slice_ready),
-      .s_data (client_pick),
-      .m_valid(slice_valid),
-      .m_ready(client_enter),
-      .m_data (slice_opb)
-  );
+  // a new request is held unless it goes straight on
+  wire [5:0] held_leave = {6{take_client && held_any}} & held_head;
+  wire [5:0] held_capture = client_new & ~({6{take_client && !held_any}} & new_head);
 
-  wire [OW-1:0] client_head = slice_valid ? slice_opb : client_pick;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_valid_reg <= 6'd0;
+      for (i = 0; i < 6; i = i + 1) held_older_reg[i] <= 6'd0;
+    end else begin
+      held_valid_reg <= (held_valid_reg & ~held_leave) | held_capture;
+      for (i = 0; i < 6; i = i + 1) begin
+        if (client_new[i]) begin
+          held_older_reg[i] <= held_valid_reg | (client_new & ((6'd1 << i) - 6'd1));
+        end else begin
+          held_older_reg[i] <= held_older_reg[i] & ~client_new;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < 6; i = i + 1) begin
+      if (client_ready[i]) held_opb_reg[i] <= client_opb[i];
+    end
+  end
+
   wire [`BFT_MOP_W-1:0] client_op = client_head[`BFT_MAPC_OPB_OP];
   wire client_global = client_op == `BFT_MOP_CLEAN_ALL || client_op == `BFT_MOP_INVAL_ALL;
   wire s0_take = take_done || take_wres || take_ev || take_rep || take_walk || take_client;

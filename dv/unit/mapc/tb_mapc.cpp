@@ -176,12 +176,9 @@ struct Tb {
         // handshakes before the edge
         bool rdy[6] = {(bool)t->host_map_ready, (bool)t->wbuf_map_ready, (bool)t->trim_map_ready,
                        (bool)t->jrnl_map_ready, (bool)t->gc_map_ready,   (bool)t->csr_map_ready};
-        int taken = -1;
+        bool taken[6];
         for (int i = 0; i < 6; i++) {
-            if (cl[i].valid && rdy[i]) {
-                if (taken >= 0) set_error("two operations accepted in one cycle");
-                taken = i;
-            }
+            taken[i] = cl[i].valid && rdy[i];
             if (rst && rdy[i]) set_error("ready during reset");
         }
         bool all_ready = true;
@@ -210,11 +207,13 @@ struct Tb {
         t->eval();
         if (!rst) slave.step(cycle, arv, 0, ara, arl, rr, awv, 0, awa, awl, wv, wdata, strb, wl, br);
 
-        if (taken >= 0 && !rst) {
+        // requests accepted in one cycle take effect in client order
+        for (int i = 0; i < 6 && !rst; i++) {
+            if (!taken[i]) continue;
             last_activity = cycle;
             accepted++;
-            MapOp o = cl[taken].op;
-            cl[taken].valid = false;
+            MapOp o = cl[i].op;
+            cl[i].valid = false;
             std::vector<Expect> ex = model.apply(o);
             uint64_t key = ((uint64_t)o.client << 24) | o.ctx;
             for (auto& e : ex) {
