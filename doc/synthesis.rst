@@ -54,7 +54,9 @@ without buffering, the second on the RTL before the MSHR copy of
 ``bft_mapc``, the registered pad reasons of ``bft_alloc_pad`` and the
 registered read address of ``bft_cfg_unmap`` (see Fixes). The last two
 columns are one run of ``make synth SYNTH_TOP=<unit> STA_REPAIR=1`` on the RTL
-with those fixes, before and after ``repair_design``.
+with those fixes, before and after ``repair_design``. For ``bft_mapc`` the
+"before buffering" column is a plain ``make synth SYNTH_TOP=bft_mapc`` run
+with the client input registers (see Fixes).
 
 .. list-table::
    :header-rows: 1
@@ -68,12 +70,14 @@ with those fixes, before and after ``repair_design``.
    * - bft_mapc
      - -930
      - -151.5 (190,626 cells, 121,957 um2, 867 failing endpoints)
-     - -66.8 (191,602 cells, 122,056 um2, 4 failing endpoints)
-     - -138.2 (219,207 cells, 4 failing endpoints)
-     - the client readies (``jrnl_map_ready``, ``wbuf_map_ready``,
-       ``host_map_ready``, ``gc_map_ready``), input-to-output paths from the
-       client valids through the six-way arbiter. Every register path meets
-       timing, the MSHR block at +213.8 ps and the way stages at +322.8 ps
+     - +136.6 (193,212 cells, 122,328 um2, no failing endpoint), with the
+       client input registers
+     - not run with the client input registers
+     - ``park_count_reg`` of the line engine to the bank enables of the data
+       array macros. The client readies have +689.0 ps and the client
+       arbitration into the tag read stage +408.1 ps. With the earlier
+       client slice the unit was at -66.8 ps (-138.2 ps after buffering) on
+       four client readies
    * - bft_alloc
      - -633.8
      - -794.2 (1,207 failing endpoints)
@@ -122,7 +126,8 @@ with those fixes, before and after ``repair_design``.
      - before the fixes, the geometry page count into the scan beat-buffer
        count
 
-In all three runs the worst slack got worse after buffering. The repair
+In all three runs with buffering (``bft_mapc`` with the client slice,
+``bft_alloc`` and ``bft_cfg``) the worst slack got worse after buffering. The repair
 builds buffer trees for fanout and slew but does not repair timing, and
 without placement it has no wire lengths, so its buffers add delay on these
 paths. ``bft_cmd_in`` was not synthesized again after its change.
@@ -455,6 +460,18 @@ ps and every register path of the unit now meets timing. The hit latency is
 not changed by this, because a client hit never reads the copy (``make
 measure-latency`` gives 23 cycles on this tree).
 
+**Client input registers in bft_mapc.** With the client slice, a ready was
+the grant of the six-way round-robin arbiter ANDed with the room flag of the
+slice, so it followed the other clients' valids. That path ran from an input
+port to an output port, which has 20% of the cycle, and four readies missed
+it (-66.8 ps). Each client port now has a one-entry input register, and its
+ready is that register's empty flag, so the readies are register outputs
+(+689.0 ps). Held requests enter the pipeline oldest first through a small
+age matrix, and requests accepted in the same cycle go in client order, so
+acceptance order across clients is kept. A request that arrives while
+nothing is held bypasses the registers, so ``make measure-latency`` still
+gives 23 cycles.
+
 **Pad reasons in bft_alloc_pad.** The pad choice steers the cursor registers
 of every stream, and its reasons came straight from the inputs
 (``reg_group_timeout`` not zero, ``pace_stop`` with ``host_idle``,
@@ -481,21 +498,11 @@ Failing paths
 -------------
 
 The figures below are from the unit runs named in the tables above and are
-known issues. ``bft_sched``, ``bft_trim`` and ``bft_csr`` alone have no
-failing path left, and neither has ``bft_cfg`` before buffering. After
+known issues. ``bft_sched``, ``bft_trim``, ``bft_csr`` and ``bft_mapc`` alone
+have no failing path left, and neither has ``bft_cfg`` before buffering. After
 buffering, ``bft_cfg`` misses by up to 18.6 ps on the ``xlat_ns`` input into
 the translation addresses of its bank 1 extent RAMs, a path from an input
 port that starts at a flop of ``bft_cmd_in`` in the whole design.
-
-In ``bft_mapc`` only the four client readies fail (-66.8 ps before
-buffering). A ready is the grant of the six-way round-robin arbiter ANDed
-with the room flag of the client slice, and the grant follows the other
-clients' valids, so the path runs from an input port to an output port and
-has 20% of the cycle. The grant also selects the 126-bit request into the
-slice, and the buffer tree of that select takes about half of the delay. In
-the whole design the valids come from the clients' registers, so the
-microarchitecture document lists the readies as an exception to registered
-outputs.
 
 In ``bft_alloc`` the worst paths start at the geometry inputs
 (``reg_geom_pages``) and end in the stream context registers of

@@ -524,18 +524,18 @@ the hit rate leaves 0.85 to 0.95. Measured by ``make unit-mapc``:
    * - host LOOKUP, UPDATE, CAS
      - 0.73
      - 0.88
-     - 23.0
-     - 0.96
+     - 23.1
+     - 0.97
    * - reads only
-     - 0.73
+     - 0.72
      - 0.88
-     - 22.8
+     - 23.0
      - 0.71
    * - all writes (UPDATE and CAS)
-     - 0.68
+     - 0.69
      - 0.88
-     - 22.5
-     - 1.20
+     - 22.2
+     - 1.19
 
 A one-unit read command needs one request and a one-unit write two (the
 UPDATE and the flip CAS), so one command every 4 cycles needs 0.25 to 0.5
@@ -573,5 +573,5 @@ connections and lone ``begin``, ``end`` and ``else``) stay well under the
      - 751
      - 351
    * - ``bft_mapc.v``
-     - 1,040
-     - 134
+     - 1,053
+     - 149
