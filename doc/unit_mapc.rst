@@ -441,7 +441,8 @@ Verification
 random initial state into ``unit/mapc`` of the build folder. It fails when a
 test fails or when the read-mix or all-write throughput figure is missing
 from the log. The map model applies each
-request in acceptance order and predicts every result, and a DDR model returns
+request in acceptance order (requests of one cycle in client order) and
+predicts every result, and a DDR model returns
 reads after 220 cycles and applies writes when it sends the response, so a read
 issued before a write response returns stale data and fails. A watchdog fails a
 test when requests or results wait and nothing is accepted or answered for
