@@ -479,6 +479,10 @@ test when requests or results wait and nothing is accepted or answered for
    * - clean_evict_order
      - CLEAN of a dirty line, a new update, then its eviction, with a slow
        write channel: the line reads back the newer value
+   * - client_order
+     - five clients on one entry, one or two arriving a cycle in a random
+       order while the results are stalled, so they wait at their ports and
+       each result shows the order they entered in
    * - cex_wb_read_order, cex_row_forward, cex_bank_write_read,
        cex_fill_join, cex_replay_tail, cex_evict_inflight
      - the Murphi counterexamples, as listed in the model-checking document

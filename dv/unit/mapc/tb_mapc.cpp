@@ -5,6 +5,7 @@
 #include <memory>
 #include <random>
 #include <string>
+#include <utility>
 
 #include "Vbft_mapc.h"
 #include "Vbft_mapc___024root.h"
@@ -861,6 +862,47 @@ int main(int argc, char** argv) {
         tb->slave.p_wready = 1.0;
         tb->global(mop::CLEAN_ALL);
         report("clean_evict_order", *tb);
+    }
+
+    // Requests that wait at the client ports while the results are stalled, arriving one or
+    // two a cycle in a random client order, all on one entry: each result shows the order taken
+    if (want("client_order")) {
+        std::unique_ptr<Tb> tb(fresh(argc, argv, seed + 19));
+        for (uint32_t round = 0; round < 48 && tb->fail.empty(); round++) {
+            uint32_t seg = 2000 + round, e = round & 63;
+            uint32_t g = (seg << 6) | e;
+            tb->put(0, mop::UPDATE, g, 0x0D000000 + round);
+            tb->drain();
+
+            // hits on other entries of the segment until a csr request waits three cycles
+            tb->stall_until = tb->cycle + 100000;
+            uint32_t n = 1;
+            for (int waited = 0; waited < 3 && tb->fail.empty();) {
+                if (!tb->cl[5].valid) {
+                    tb->present(5, mop::LOOKUP, (seg << 6) | ((e + n++) & 63));
+                    waited = 0;
+                } else {
+                    waited++;
+                }
+                tb->tick();
+            }
+
+            int order[5] = {0, 1, 2, 3, 4};
+            for (int i = 4; i > 0; i--) std::swap(order[i], order[tb->rnd(i + 1)]);
+            for (int k = 0; k < 5;) {
+                int batch = 1 + (int)tb->rnd(2);
+                for (int j = 0; j < batch && k < 5; j++, k++) {
+                    int c = order[k];
+                    uint32_t op = c == 4 ? mop::GC_LOOKUP : (c + round) % 3 == 0 ? mop::LOOKUP : mop::UPDATE;
+                    tb->present(c, op, g, 0x0E000000 + round * 16 + c);
+                }
+                tb->tick();
+            }
+            tb->stall_until = tb->cycle + tb->rnd(4);
+            tb->drain();
+        }
+        tb->global(mop::CLEAN_ALL);
+        report("client_order", *tb);
     }
 
     // GC lookups and relocation CAS racing host and wbuf writes on a few sets, so that the
