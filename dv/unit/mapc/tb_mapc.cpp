@@ -5,6 +5,7 @@
 #include <memory>
 #include <random>
 #include <string>
+#include <utility>
 
 #include "Vbft_mapc.h"
 #include "Vbft_mapc___024root.h"
@@ -176,12 +177,9 @@ struct Tb {
         // handshakes before the edge
         bool rdy[6] = {(bool)t->host_map_ready, (bool)t->wbuf_map_ready, (bool)t->trim_map_ready,
                        (bool)t->jrnl_map_ready, (bool)t->gc_map_ready,   (bool)t->csr_map_ready};
-        int taken = -1;
+        bool taken[6];
         for (int i = 0; i < 6; i++) {
-            if (cl[i].valid && rdy[i]) {
-                if (taken >= 0) set_error("two operations accepted in one cycle");
-                taken = i;
-            }
+            taken[i] = cl[i].valid && rdy[i];
             if (rst && rdy[i]) set_error("ready during reset");
         }
         bool all_ready = true;
@@ -210,11 +208,13 @@ struct Tb {
         t->eval();
         if (!rst) slave.step(cycle, arv, 0, ara, arl, rr, awv, 0, awa, awl, wv, wdata, strb, wl, br);
 
-        if (taken >= 0 && !rst) {
+        // requests accepted in one cycle take effect in client order
+        for (int i = 0; i < 6 && !rst; i++) {
+            if (!taken[i]) continue;
             last_activity = cycle;
             accepted++;
-            MapOp o = cl[taken].op;
-            cl[taken].valid = false;
+            MapOp o = cl[i].op;
+            cl[i].valid = false;
             std::vector<Expect> ex = model.apply(o);
             uint64_t key = ((uint64_t)o.client << 24) | o.ctx;
             for (auto& e : ex) {
@@ -862,6 +862,47 @@ int main(int argc, char** argv) {
         tb->slave.p_wready = 1.0;
         tb->global(mop::CLEAN_ALL);
         report("clean_evict_order", *tb);
+    }
+
+    // Requests that wait at the client ports while the results are stalled, arriving one or
+    // two a cycle in a random client order, all on one entry: each result shows the order taken
+    if (want("client_order")) {
+        std::unique_ptr<Tb> tb(fresh(argc, argv, seed + 19));
+        for (uint32_t round = 0; round < 48 && tb->fail.empty(); round++) {
+            uint32_t seg = 2000 + round, e = round & 63;
+            uint32_t g = (seg << 6) | e;
+            tb->put(0, mop::UPDATE, g, 0x0D000000 + round);
+            tb->drain();
+
+            // hits on other entries of the segment until a csr request waits three cycles
+            tb->stall_until = tb->cycle + 100000;
+            uint32_t n = 1;
+            for (int waited = 0; waited < 3 && tb->fail.empty();) {
+                if (!tb->cl[5].valid) {
+                    tb->present(5, mop::LOOKUP, (seg << 6) | ((e + n++) & 63));
+                    waited = 0;
+                } else {
+                    waited++;
+                }
+                tb->tick();
+            }
+
+            int order[5] = {0, 1, 2, 3, 4};
+            for (int i = 4; i > 0; i--) std::swap(order[i], order[tb->rnd(i + 1)]);
+            for (int k = 0; k < 5;) {
+                int batch = 1 + (int)tb->rnd(2);
+                for (int j = 0; j < batch && k < 5; j++, k++) {
+                    int c = order[k];
+                    uint32_t op = c == 4 ? mop::GC_LOOKUP : (c + round) % 3 == 0 ? mop::LOOKUP : mop::UPDATE;
+                    tb->present(c, op, g, 0x0E000000 + round * 16 + c);
+                }
+                tb->tick();
+            }
+            tb->stall_until = tb->cycle + tb->rnd(4);
+            tb->drain();
+        }
+        tb->global(mop::CLEAN_ALL);
+        report("client_order", *tb);
     }
 
     // GC lookups and relocation CAS racing host and wbuf writes on a few sets, so that the
