@@ -51,10 +51,12 @@ Unit runs on the RTL of this tree
 The units changed for timing were each synthesized alone. The "earlier" and
 "before the fixes" columns are worst slacks of ``make synth SYNTH_TOP=<unit>``
 without buffering, the second on the RTL before the MSHR copy of
-``bft_mapc``, the registered pad reasons of ``bft_alloc_pad`` and the
-registered read address of ``bft_cfg_unmap`` (see Fixes). The last two
-columns are one run of ``make synth SYNTH_TOP=<unit> STA_REPAIR=1`` on the RTL
-with those fixes, before and after ``repair_design``.
+``bft_mapc``, the registered pad reasons of ``bft_alloc_pad``, the
+registered read address of ``bft_cfg_unmap`` and the registered CKPT_BASE
+sums of the REPLAY walk (see Fixes). The last two columns are one run of
+``make synth SYNTH_TOP=<unit> STA_REPAIR=1`` on the RTL with those fixes,
+before and after ``repair_design``, except for ``bft_jrnl``, which was run
+without ``STA_REPAIR``.
 
 .. list-table::
    :header-rows: 1
@@ -94,10 +96,12 @@ with those fixes, before and after ``repair_design``.
        sequencer has +553.3 ps
    * - bft_jrnl
      - -432.3
-     - -320.2 (50 failing endpoints)
+     - -258.6 (225,191 cells, 42,535 um2, 52 failing endpoints)
+     - +62.1 (226,356 cells, 42,671 um2, no failing endpoint), without
+       ``STA_REPAIR``
      - not run
-     - not run
-     - before the fixes, input-to-output paths from CKPT_BASE through the
+     - ``srec_valid`` input into the mark count of ``bft_jrnl_ckpt_dirty``.
+       Before the fixes, input-to-output paths from CKPT_BASE through the
        REPLAY walk's address adders, which have 20% of the cycle
    * - bft_sbt
      - -158.9
@@ -465,6 +469,20 @@ group and the flush clear of a completed group are decided a cycle later from
 registered ``go``, ``go_osb`` and ``started``. A pad can therefore start one
 cycle later than before, which only delays a partial group. The pad block
 went to +85.5 ps.
+
+**CKPT_BASE sums in the REPLAY walk.** The NAND staging handle and the DDR
+read address of ``bft_jrnl_rpl_walk`` were CKPT_BASE plus the issue or head
+slot, an add from an input port to an output port (-258.6 ps at
+``m_ddr_ar_addr``, -255.7 ps at ``jop_ref``). Both pages are now registers
+that load CKPT_BASE at the start of the walk and take the base plus the next
+slot when the slot moves, so they change in the same cycle as before. The
+directory page of ``bft_jrnl_rpl_load`` is registered from the registered
+base and the extent, and the index pages come from the base sums that were
+already registered. CKPT_BASE changes only while REPLAY is idle. The root
+check word of ``bft_jrnl_ckpt_root`` took the round and the first record
+through 32-bit decrements in front of its CRC (-3.8 ps). Both are now
+registered in ``bft_jrnl_ckpt`` when a round starts. The unit then met the
+clock at +62.1 ps.
 
 **Unmap read address in bft_cfg_unmap.** The unmap sequencer added the
 extent base of its namespace, read live through the 64-way select of the

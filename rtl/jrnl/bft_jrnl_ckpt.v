@@ -170,6 +170,9 @@ module bft_jrnl_ckpt (
 
   reg [ 3:0] state_reg;
   reg [31:0] round_reg;
+  // round and first record of the root, registered to keep their decrements off the root CRC
+  reg [31:0] root_round_reg;
+  reg [31:0] root_record_reg;
   reg        requested_reg;
   reg        fmt_round_reg;
   reg        rebuilt_reg;
@@ -450,8 +453,8 @@ module bft_jrnl_ckpt (
       .go            (captured_reg && !rule7_gap[31]),
       .journal_pua   (start_pua_reg),
       .journal_seq   (start_seq_reg),
-      .start_record  (ckpt_start_count - 32'd1),
-      .round         (round_reg - 32'd1),
+      .start_record  (root_record_reg),
+      .round         (root_round_reg),
       .extents       ({20'd0, extents_reg}),
       .index_pua0    (index_pua0),
       .index_pua1    (index_pua1),
@@ -628,6 +631,8 @@ module bft_jrnl_ckpt (
     if (!rst_n) begin
       state_reg         <= ST_IDLE;
       round_reg         <= 32'd0;
+      root_round_reg    <= 32'hFFFF_FFFF;
+      root_record_reg   <= 32'hFFFF_FFFF;
       requested_reg     <= 1'b0;
       fmt_round_reg     <= 1'b0;
       rebuilt_reg       <= 1'b0;
@@ -764,6 +769,8 @@ module bft_jrnl_ckpt (
           ckpt_start_valid <= requested_reg;
           ckpt_start_count <= append_count;
           round_reg        <= round_reg + 32'd1;
+          root_round_reg   <= round_reg;
+          root_record_reg  <= append_count - 32'd1;
           mark_fence_reg   <= mark_count;
           extents_reg      <= covered_extents;
           captured_reg     <= 1'b0;

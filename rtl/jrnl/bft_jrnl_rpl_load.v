@@ -105,27 +105,29 @@ module bft_jrnl_rpl_load (
   assign ar_valid   = (state_reg == ST_IWORD) || (state_reg == ST_DBEAT);
   assign ar_len     = `BFT_DDR_LEN_W'd0;
 
-  // index word k sits in index unit k[11:10], beat k[9:3]; directory word j
-  // of extent k in page 128 + k, beat j[9:3]
-  wire [27:0] dir_page = reg_ckpt_base + DIR_OFF + {16'd0, extent_reg};
-
-  // The read address takes the CKPT_BASE sums from registers, so no add of that port
-  // sits on the DDR address.
-  reg  [27:0] index_base_reg;
-  reg  [27:0] index_next_reg;
-  reg  [27:0] dir_base_reg;
+  // The addresses take the CKPT_BASE sums from registers, so no add of that port
+  // sits on the DDR address. The directory page follows extent_reg a cycle late,
+  // which is early enough because ST_EXTENT always lies between a change of
+  // extent_reg and the first use of the page.
+  reg [27:0] index_base_reg;
+  reg [27:0] index_next_reg;
+  reg [27:0] dir_base_reg;
+  reg [27:0] dir_page_reg;
 
   always @(posedge clk) begin
     index_base_reg <= reg_ckpt_base + INDEX_OFF;
     index_next_reg <= reg_ckpt_base + INDEX_OFF + 28'd1;
     dir_base_reg   <= reg_ckpt_base + DIR_OFF;
+    dir_page_reg   <= dir_base_reg + {16'd0, extent_reg};
   end
 
   wire [27:0] iword_page = extent_reg[10] ? index_next_reg : index_base_reg;
-  wire [27:0] dir_read_page = dir_base_reg + {16'd0, extent_reg};
+  wire [27:0] index_page = index_reg ? index_next_reg : index_base_reg;
 
+  // index word k sits in index unit k[11:10], beat k[9:3]; directory word j
+  // of extent k in page 128 + k, beat j[9:3]
   assign ar_addr = (state_reg == ST_IWORD) ? {iword_page, extent_reg[9:3], 5'd0} :
-                                             {dir_read_page, word_reg[9:3], 5'd0};
+                                             {dir_page_reg, word_reg[9:3], 5'd0};
 
   reg [31:0] beat_word;
   integer i;
@@ -203,7 +205,7 @@ module bft_jrnl_rpl_load (
         ST_INDEX: begin
           if (!op_valid) begin
             if ((index_reg ? index_pua1 : index_pua0) == UNMAPPED) begin
-              fill_page    <= reg_ckpt_base + INDEX_OFF + {27'd0, index_reg};
+              fill_page    <= index_page;
               fill_count   <= 12'd1;
               fill_req_reg <= 1'b1;
               after_reg    <= AFTER_INDEX;
@@ -212,7 +214,7 @@ module bft_jrnl_rpl_load (
               op_valid  <= 1'b1;
               op_dir    <= 1'b0;
               op_pua    <= index_reg ? index_pua1 : index_pua0;
-              op_ref    <= {4'd0, reg_ckpt_base + INDEX_OFF + {27'd0, index_reg}};
+              op_ref    <= {4'd0, index_page};
               state_reg <= ST_INDEX_WAIT;
             end
           end
@@ -249,7 +251,7 @@ module bft_jrnl_rpl_load (
         ST_DIR_READ: begin
           if (beat_word == UNMAPPED) begin
             // no directory unit: the directory page and the whole extent
-            fill_page    <= dir_page;
+            fill_page    <= dir_page_reg;
             fill_count   <= 12'd1;
             fill_req_reg <= 1'b1;
             after_reg    <= AFTER_DIR;
@@ -258,7 +260,7 @@ module bft_jrnl_rpl_load (
             op_valid  <= 1'b1;
             op_dir    <= 1'b1;
             op_pua    <= beat_word;
-            op_ref    <= {4'd0, dir_page};
+            op_ref    <= {4'd0, dir_page_reg};
             state_reg <= ST_DIR_WAIT;
           end
         end

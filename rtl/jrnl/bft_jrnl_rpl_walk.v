@@ -100,6 +100,9 @@ module bft_jrnl_rpl_walk (
   reg  [10:0] stripe_reg;
   reg  [10:0] erased_run_reg;
   reg         stop_reg;
+  reg  [27:0] base_reg;
+  reg  [27:0] issue_page_reg;
+  reg  [27:0] head_page_reg;
 
   wire        last_unit = (unit_reg == 2'd3);
   wire        last_plane = ({1'b0, plane_reg} + 3'd1 >= reg_geom_planes);
@@ -112,7 +115,7 @@ module bft_jrnl_rpl_walk (
   assign op_valid = op_offer_reg ||
                     (issuing_reg && !at_end_reg && !stop_reg && (held_reg <= {1'b0, SLOTS_MAX}));
   assign op_pua = {die_reg, plane_reg, sb_reg, page_reg, unit_reg};
-  assign op_ref = {4'd0, reg_ckpt_base + {22'd0, issue_reg}};
+  assign op_ref = {4'd0, issue_page_reg};
   assign op_tag = issue_reg;
 
   wire op_fire = op_valid && op_ready;
@@ -121,6 +124,10 @@ module bft_jrnl_rpl_walk (
   // crossing into the next superblock waits until every position of this one
   // was judged, because its NEXT_MAP_SB record may still be ahead
   wire sb_cross = at_end_reg && (held_reg == 7'd0) && (head_state_reg == HS_WAIT) && next_sb_valid_reg;
+
+  // The staging pages of the issue and head slots are kept as CKPT_BASE sums in registers, so
+  // no add of that port sits on op_ref or ar_addr. CKPT_BASE changes only while REPLAY is idle.
+  always @(posedge clk) base_reg <= reg_ckpt_base;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -150,15 +157,16 @@ module bft_jrnl_rpl_walk (
       end
 
       if (start) begin
-        sb_reg        <= start_pua[23:14];
-        page_reg      <= start_pua[13:2];
-        die_reg       <= start_pua[31:26];
-        plane_reg     <= start_pua[25:24];
-        unit_reg      <= start_pua[1:0];
-        issue_reg     <= 6'd0;
-        issuing_reg   <= 1'b1;
-        at_end_reg    <= 1'b0;
-        chain_end_reg <= 1'b0;
+        sb_reg         <= start_pua[23:14];
+        page_reg       <= start_pua[13:2];
+        die_reg        <= start_pua[31:26];
+        plane_reg      <= start_pua[25:24];
+        unit_reg       <= start_pua[1:0];
+        issue_reg      <= 6'd0;
+        issue_page_reg <= base_reg;
+        issuing_reg    <= 1'b1;
+        at_end_reg     <= 1'b0;
+        chain_end_reg  <= 1'b0;
         case (reg_geom_planes)
           3'd1: stripe_reg <= {2'd0, reg_geom_dies, 2'd0};
           3'd2: stripe_reg <= {1'd0, reg_geom_dies, 3'd0};
@@ -169,6 +177,7 @@ module bft_jrnl_rpl_walk (
         issuing_reg <= 1'b0;
       end else if (op_fire) begin
         issue_reg <= issue_reg + 6'd1;
+        issue_page_reg <= base_reg + {22'd0, issue_reg + 6'd1};
         if (sb_end) begin
           at_end_reg <= 1'b1;
         end else begin
@@ -335,7 +344,7 @@ module bft_jrnl_rpl_walk (
                             (inflight_reg == 4'd0) && (fifo_count <= 5'd8) && !ar_pending_reg;
 
   assign ar_valid = ar_pending_reg;
-  assign ar_addr  = {reg_ckpt_base + {22'd0, head_reg}, ar_beat_reg[6:0], 5'd0};
+  assign ar_addr  = {head_page_reg, ar_beat_reg[6:0], 5'd0};
   assign ar_len   = {{(`BFT_DDR_LEN_W - 4) {1'b0}}, ar_len_reg};
 
   wire stop_now = (head_state_reg == HS_WAIT) && head_ready && head_erased &&
@@ -377,7 +386,10 @@ module bft_jrnl_rpl_walk (
       end
       if (ar_pending_reg && ar_ready) ar_pending_reg <= 1'b0;
       if (r_valid && (head_state_reg == HS_RECORDS)) inflight_reg <= inflight_reg - 4'd1;
-      if (head_pop) head_reg <= head_reg + 6'd1;
+      if (head_pop) begin
+        head_reg      <= head_reg + 6'd1;
+        head_page_reg <= base_reg + {22'd0, head_reg + 6'd1};
+      end
       if (sb_cross) next_sb_valid_reg <= 1'b0;
 
       case (head_state_reg)
@@ -385,6 +397,7 @@ module bft_jrnl_rpl_walk (
           if (start) begin
             head_state_reg    <= HS_WAIT;
             head_reg          <= 6'd0;
+            head_page_reg     <= base_reg;
             expect_seq_reg    <= start_seq;
             erased_run_reg    <= 11'd0;
             stop_reg          <= 1'b0;
