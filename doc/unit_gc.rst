@@ -19,8 +19,8 @@ The unit is split into five modules:
      - two victim contexts, victim requests, resource arbitration, erase gate,
        events
    * - ``bft_gc_walk``
-     - walks the summary units of a victim in placement order and issues their
-       reads into the victim's staging half
+     - walks the summary units of a victim in placement order with the shared
+       ``bft_sb_walk`` and issues their reads into the victim's staging half
    * - ``bft_gc_scan``
      - streams the staging half (or the map region) over the DDR client port,
        filters the words and issues GC_LOOKUPs

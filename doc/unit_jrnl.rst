@@ -72,9 +72,8 @@ The unit is split into these modules:
        that ``bft_alloc`` asks for
    * - bft_jrnl_sumw
      - the summary writer: reads, runs on jal, acceptance, address sets and
-       SUMMARY_SET records
-   * - bft_jrnl_sumw_walk
-     - placement walk of one summary
+       SUMMARY_SET records. The positions of a summary come from the shared
+       placement walk ``bft_sb_walk``, which ``bft_gc_walk`` uses too
    * - bft_jrnl
      - the modules above, the fill request mux, the jal, jop, map and DDR
        read muxes and the events

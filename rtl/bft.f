@@ -9,6 +9,7 @@ rtl/common/bft_skid.v
 rtl/common/bft_rr_arb.v
 rtl/common/bft_wrr_arb.v
 rtl/common/bft_ffs.v
+rtl/common/bft_sb_walk.v
 rtl/common/bft_ram_1p.v
 rtl/common/bft_ram_1r1w.v
 rtl/jrnl/bft_jrnl_collect.v
@@ -31,7 +32,6 @@ rtl/jrnl/bft_jrnl_ckpt_root.v
 rtl/jrnl/bft_jrnl_ckpt.v
 rtl/jrnl/bft_jrnl_fill.v
 rtl/jrnl/bft_jrnl_ddr_wr.v
-rtl/jrnl/bft_jrnl_sumw_walk.v
 rtl/jrnl/bft_jrnl_sumw.v
 rtl/jrnl/bft_jrnl_sumw_seq.v
 rtl/jrnl/bft_jrnl.v

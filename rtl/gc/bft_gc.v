@@ -410,7 +410,6 @@ module bft_gc (
       .reg_geom_pages (reg_geom_pages),
       .start_valid    (walk_start),
       .start_victim   (walk_start_victim),
-      .start_sb       (walk_pua[`BFT_PUA_BLOCK]),
       .start_pua      (walk_pua),
       .start_bad      (gbad_map),
       .start_stage    (reg_p2l_base + STAGE_OFFSET + (walk_start_victim ? STAGE_HALF : 28'd0)),

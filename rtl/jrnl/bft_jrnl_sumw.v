@@ -122,7 +122,7 @@ module bft_jrnl_sumw (
   wire                     walk_ready;
   wire [   `BFT_PUA_W-1:0] walk_pua;
 
-  bft_jrnl_sumw_walk u_walk (
+  bft_sb_walk u_walk (
       .clk            (clk),
       .rst_n          (rst_n),
       .reg_geom_dies  (reg_geom_dies),

@@ -9,7 +9,7 @@ JRNL_SRCS  := rtl/common/bft_fifo.v rtl/common/bft_ram_1p.v rtl/common/bft_ram_1
               rtl/jrnl/bft_jrnl_ckpt_pages.v \
               rtl/jrnl/bft_jrnl_ckpt_ring.v rtl/jrnl/bft_jrnl_ckpt_snap.v \
               rtl/jrnl/bft_jrnl_ckpt_root.v rtl/jrnl/bft_jrnl_ckpt.v rtl/jrnl/bft_jrnl_ddr_wr.v \
-              rtl/jrnl/bft_jrnl_sumw_walk.v rtl/jrnl/bft_jrnl_sumw.v rtl/jrnl/bft_jrnl_sumw_seq.v \
+              rtl/common/bft_sb_walk.v rtl/jrnl/bft_jrnl_sumw.v rtl/jrnl/bft_jrnl_sumw_seq.v \
               rtl/jrnl/bft_jrnl.v
 JRNL_SVA   := dv/sva/bft_hs_check.sv dv/sva/bft_fifo_check.sv dv/sva/bft_jrnl_check.sv \
               dv/sva/bft_common_bind.sv dv/sva/bft_jrnl_bind.sv \

@@ -1,14 +1,14 @@
-// Placement walk of one summary: the position of each summary unit in turn
+// Placement walk of a superblock: the position of each unit in turn
 //
-// Summary unit k lies k positions after unit 0 in the placement order of the
-// superblock that holds it: page by page, every good die in die order, every
-// good plane, units 0 to 3. We keep the next good die one cycle ahead of the
-// cursor, as the GC summary walk does. A die always holds at least four
-// positions, so the lookahead is ready before the cursor needs it, and the walk
-// is ready two cycles after its start.
+// The cursor steps through the placement order of the superblock named by the
+// block field of the start PUA: page by page, every good die in die order,
+// every good plane, units 0 to 3. We keep the next good die one cycle ahead of
+// the cursor. A die always holds at least four positions, so the lookahead is
+// ready before the cursor needs it, and the walk is ready two cycles after its
+// start. The summary writer and the GC summary reads both walk with it.
 `include "bft_defs.vh"
 
-module bft_jrnl_sumw_walk (
+module bft_sb_walk (
     input  wire                     clk,
     input  wire                     rst_n,
     input  wire [              6:0] reg_geom_dies,
