@@ -55,8 +55,8 @@ without buffering, the second on the RTL before the MSHR copy of
 registered read address of ``bft_cfg_unmap`` and the registered CKPT_BASE
 sums of the REPLAY walk (see Fixes). The last two columns are one run of
 ``make synth SYNTH_TOP=<unit> STA_REPAIR=1`` on the RTL with those fixes,
-before and after ``repair_design``, except for ``bft_jrnl``, which was run
-without ``STA_REPAIR``.
+before and after ``repair_design``, except for ``bft_jrnl`` and ``bft_gc``,
+which were run without ``STA_REPAIR``.
 
 .. list-table::
    :header-rows: 1
@@ -121,10 +121,11 @@ without ``STA_REPAIR``.
    * - bft_gc
      - -346.2
      - +113.5 (53,945 cells, 17,638 um2, 38 macros)
+     - +109.7 (54,382 cells, 17,714 um2, 38 macros, no failing endpoint)
+       with the shared placement walk, without ``STA_REPAIR``
      - not run
-     - not run
-     - before the fixes, the geometry page count into the scan beat-buffer
-       count
+     - the geometry page count into the scan beat-buffer count, as before
+       the fixes
 
 In all three runs the worst slack got worse after buffering. The repair
 builds buffer trees for fanout and slew but does not repair timing, and
