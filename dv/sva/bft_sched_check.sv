@@ -387,31 +387,33 @@ module bft_sched_check (
       erase_two_in[ers_die] = 1'b1;
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int d = 0; d < DIES; d++) begin
-        reads_queued[d] <= 5'd0;
-        for (int f = 0; f < FENCES; f++) fence[d][f] <= 5'd0;
-        erases[d] <= 4'd0;
-      end
-    end else begin
-      for (int d = 0; d < DIES; d++) begin
-        automatic logic [4:0] next_fence[FENCES];
-        automatic logic [3:0] left = erases[d] - 4'(erase_out[d]);
-        automatic logic [4:0] ahead = reads_queued[d] + 5'(read_in[d]) - 5'(read_out[d]);
-        reads_queued[d] <= ahead;
-        for (int f = 0; f < FENCES; f++) next_fence[f] = less_one(fence[d][f], read_out[d]);
-        if (erase_out[d]) begin
-          for (int f = 0; f < FENCES - 1; f++) next_fence[f] = next_fence[f+1];
-          next_fence[FENCES-1] = 5'd0;
+  // One block per die, so that every array index is a constant
+  generate
+    genvar gq;
+    for (gq = 0; gq < DIES; gq = gq + 1) begin : g_queue
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          reads_queued[gq] <= 5'd0;
+          for (int f = 0; f < FENCES; f++) fence[gq][f] <= 5'd0;
+          erases[gq] <= 4'd0;
+        end else begin
+          automatic logic [4:0] next_fence[FENCES];
+          automatic logic [3:0] left = erases[gq] - 4'(erase_out[gq]);
+          automatic logic [4:0] ahead = reads_queued[gq] + 5'(read_in[gq]) - 5'(read_out[gq]);
+          reads_queued[gq] <= ahead;
+          for (int f = 0; f < FENCES; f++) next_fence[f] = less_one(fence[gq][f], read_out[gq]);
+          if (erase_out[gq]) begin
+            for (int f = 0; f < FENCES - 1; f++) next_fence[f] = next_fence[f+1];
+            next_fence[FENCES-1] = 5'd0;
+          end
+          if (erase_in[gq] && left < 4'(FENCES)) next_fence[left] = ahead;
+          if (erase_two_in[gq] && left + 4'd1 < 4'(FENCES)) next_fence[left+1] = ahead;
+          for (int f = 0; f < FENCES; f++) fence[gq][f] <= next_fence[f];
+          erases[gq] <= left + 4'(erase_in[gq]) + 4'(erase_two_in[gq]);
         end
-        if (erase_in[d] && left < 4'(FENCES)) next_fence[left] = ahead;
-        if (erase_two_in[d] && left + 4'd1 < 4'(FENCES)) next_fence[left+1] = ahead;
-        for (int f = 0; f < FENCES; f++) fence[d][f] <= next_fence[f];
-        erases[d] <= left + 4'(erase_in[d]) + 4'(erase_two_in[d]);
       end
     end
-  end
+  endgenerate
 
   generate
     genvar gd;
