@@ -174,62 +174,93 @@ def main():
         thread.start()
         threads.append(thread)
 
-    # The harness builds are on the critical path, so they start first and take four slots each
-    def harness_list(rows, sim_dir, coverage, log_name):
+    # Both harnesses build first, side by side, each on its share of the slots, because every
+    # top-level test waits for one of them. Their tests then share one queue: the fast list first,
+    # as it holds the longest tests, then the coverage list, each in its own longest-first order.
+    # A test whose harness is not built yet is passed over for one whose harness is.
+    pending = {}          # sim_dir -> remaining rows, in dispatch order
+    built = {}            # sim_dir -> True once built, False if the build failed
+    queue_cond = threading.Condition()
+
+    def build_harness(sim_dir, coverage, log_name, share):
         sim_bin = os.path.join(sim_dir, "bressay_sim")
-        got = run.slots.take(4)
+        got = run.slots.take(share)
         log = os.path.join(run.log_dir, log_name)
+        ok = False
         try:
             with open(log, "w") as out:
                 code, cpu = run_timed(["make", "--no-print-directory", "sim", "SIM_DIR=" + sim_dir,
                                        "SIM_JOBS=%d" % got, "SIM_COV=%d" % int(coverage)], out)
+            with run.lock:
+                run.build_cpu = (run.build_cpu or 0.0) + cpu
+            ok = code == 0 and os.path.exists(sim_bin)
+            if not ok:
+                with run.lock:
+                    run.problems.append(("sim", f"harness in {sim_dir} did not build, see {log}"))
+            else:
+                run.note(f"done harness build in {sim_dir}")
+                os.makedirs(os.path.join(sim_dir, "logs"), exist_ok=True)
+                if coverage:
+                    dat_dir = os.path.join(sim_dir, "dat")
+                    os.makedirs(dat_dir, exist_ok=True)
+                    for old in os.listdir(dat_dir):
+                        os.remove(os.path.join(dat_dir, old))
+        except Exception as error:
+            with run.lock:
+                run.problems.append(("sim", f"harness build in {sim_dir} stopped: {error}"))
         finally:
             run.slots.give(got)
-        with run.lock:
-            run.build_cpu = (run.build_cpu or 0.0) + cpu
-        if code != 0 or not os.path.exists(sim_bin):
-            with run.lock:
-                run.problems.append(("sim", f"harness in {sim_dir} did not build, see {log}"))
-            return
-        run.note(f"done harness build in {sim_dir}")
-        os.makedirs(os.path.join(sim_dir, "logs"), exist_ok=True)
-        if coverage:
-            dat_dir = os.path.join(sim_dir, "dat")
-            os.makedirs(dat_dir, exist_ok=True)
-            for old in os.listdir(dat_dir):
-                os.remove(os.path.join(dat_dir, old))
-        # tests start in list order, which puts the longest first
+            with queue_cond:
+                built[sim_dir] = ok
+                queue_cond.notify_all()
+
+    def dispatch(order, coverage_of):
         workers = []
-        for words in rows:
+        while True:
+            # a slot is taken only once a test can start, so no slot idles through a build
+            with queue_cond:
+                while True:
+                    ready = [d for d in order if built.get(d) and pending[d]]
+                    waiting = [d for d in order if d not in built and pending[d]]
+                    if ready or not waiting:
+                        break
+                    queue_cond.wait()
+            if not ready:
+                break
             run.slots.take(1)
-            thread = threading.Thread(target=run.top_test, args=(words, sim_dir, coverage))
+            with queue_cond:
+                ready = [d for d in order if built.get(d) and pending[d]]
+                sim_dir = ready[0]
+                words = pending[sim_dir].pop(0)
+            thread = threading.Thread(target=run.top_test, args=(words, sim_dir, coverage_of[sim_dir]))
             thread.start()
             workers.append(thread)
         for thread in workers:
             thread.join()
+        # the tests of a harness that did not build are failures, never skips
+        for sim_dir in order:
+            if not built.get(sim_dir):
+                for words in pending[sim_dir]:
+                    with run.lock:
+                        run.results.append((f"top/{words[0]}", "FAIL", f"harness in {sim_dir} did not build"))
+                        run.times.append((words[0], 0.0))
 
-    def harness_list_checked(rows, sim_dir, coverage, log_name):
-        try:
-            harness_list(rows, sim_dir, coverage, log_name)
-        except Exception as error:
-            with run.lock:
-                run.problems.append(("sim", f"top-level list on {sim_dir} stopped: {error}"))
-
-    top_threads = []
     if args.top:
         # The fast list runs on a second harness without coverage counters when the first counts,
         # and with the rest otherwise
         rows, fast_rows = read_rows(args.top_list), read_rows(args.fast_list)
         if not args.coverage:
             rows, fast_rows = fast_rows + rows, []
-        top_threads.append(threading.Thread(target=harness_list_checked,
-                                            args=(rows, args.sim_dir, args.coverage, "sim.log")))
+        harnesses = [(args.sim_dir, args.coverage, rows, "sim.log")]
         if fast_rows:
-            top_threads.append(threading.Thread(target=harness_list_checked,
-                                                args=(fast_rows, args.fast_sim_dir, False, "sim_fast.log")))
-        for thread in top_threads:
-            thread.start()
-            threads.append(thread)
+            harnesses.insert(0, (args.fast_sim_dir, False, fast_rows, "sim_fast.log"))
+        share = max(1, args.jobs // len(harnesses))
+        coverage_of = {}
+        for sim_dir, coverage, list_rows, log_name in harnesses:
+            pending[sim_dir] = list(list_rows)
+            coverage_of[sim_dir] = coverage
+            start(build_harness, sim_dir, coverage, log_name, share)
+        start(dispatch, [h[0] for h in harnesses], coverage_of)
 
     # A unit target compiles on two threads but runs on one, so it takes one slot. With two, a core
     # stood idle through every unit run, which on a two-core machine is half of it.
