@@ -445,32 +445,44 @@ it as follows.
   computed with its own levels. The argument checks (BAD_ARG) come first.
 * DIE_RETIRE completes NO_CAPACITY when USER_CAPACITY is above the limit
   computed with the die retired, after the checks of its own table.
-* CAP_STATUS.USER_OVER is set when USER_CAPACITY is above CAP_LIMIT. It is
-  decided by the first complete pass on the committed state that starts after
-  reset or after a change of USER_CAPACITY, MJ_RECLAIM, a geometry register
-  or the committed high and reserve levels of GC_TUNE. A change that arrives
-  while that pass runs is decided again by the next pass. Between changes the
-  bit keeps its value, so a lower CAP_LIMIT from grown bad blocks, retired
-  superblocks or a REPLAY that restores them leaves it as it is (see `Spare
-  and write-protect`_). Only a new register value counts as a change, so
-  writing USER_CAPACITY with the value it holds decides nothing.
+* CAP_STATUS.USER_OVER is set when a firmware change leaves USER_CAPACITY
+  above CAP_LIMIT. A firmware change is reset, a new value of USER_CAPACITY,
+  MJ_RECLAIM or a geometry register, or a GC_TUNE from the config queue that
+  commits new high or reserve levels. Only a new value counts, so writing
+  USER_CAPACITY with the value it holds decides nothing. The first complete
+  pass on the committed state that starts after the change, with no further
+  change before it ends, sets USER_OVER when USER_CAPACITY is above the
+  CAP_LIMIT it computes and clears it otherwise. Every later pass clears it
+  as soon as CAP_LIMIT is at least USER_CAPACITY, and no other pass sets it.
+* A CAP_LIMIT that falls for any other reason never sets USER_OVER. That
+  covers grown bad blocks, retired superblocks and retired dies found in
+  service, and everything that REPLAY restores: the GC_TUNE levels of the
+  config snapshot and of replayed records, the retired-die mask, the bad
+  maps and the retired superblocks. Such a fall shows only in SPARE_LOW and
+  WRITE_PROTECT (see `Spare and write-protect`_).
 * While USER_OVER is set, the CAP_USER interrupt is raised and
   ``s_cmd_ready`` stays low, so no host command is accepted. Commands
   already accepted go on, and config operations, GC and checkpoints go on.
   REPLAY completes as usual and the IO_ENABLE register reads 1, but
   HOST_ENABLE (bit 1) reads 0. Writing a legal USER_CAPACITY, or a GC_TUNE
-  or MJ_RECLAIM that makes the value legal, opens ``s_cmd`` again.
+  or MJ_RECLAIM that makes the value legal, opens ``s_cmd`` again, and so
+  does any other rise of CAP_LIMIT to USER_CAPACITY or above.
 
 Each operation's capacity check starts a fresh computation after the
 operation leaves the queue, so it sees the inputs of that moment. Besides
-these, the limit is recomputed continuously from the committed state. A pass
-takes at most 256 cycles, so CAP_LIMIT, CAP_FLOOR and the CAP_STATUS bits
-follow a register write or a commit within 512 cycles. A grown bad block, a
-retired superblock or a retired die first needs a recount of the bad maps.
-The recount reads one superblock in every cycle that the table's bad-map port
-is idle and settles within 2 x (GEOM_BLOCKS + 8) such cycles, so the bits
-follow within about 800 cycles on the small geometry and 2,600 cycles on the
-default one when the port is otherwise idle.
+these, the limit is recomputed continuously from the committed state, so it
+is decided again whenever any of its inputs changes. A pass takes at most 256
+cycles, so CAP_LIMIT, CAP_FLOOR and the CAP_STATUS bits follow a register
+write or a commit within 512 cycles. While REPLAY runs, the passes keep the
+bad-block count, the retired superblocks and the retired-die mask of the
+moment REPLAY was accepted, and take the restored ones when it completes. The
+settings that REPLAY restores are therefore judged before the losses that it
+restores, in whatever order the snapshot and the journal bring them. A grown
+bad block, a retired superblock or a retired die first needs a recount of the
+bad maps. The recount reads one superblock in every cycle that the table's
+bad-map port is idle and settles within 2 x (GEOM_BLOCKS + 8) such cycles, so
+the bits follow within about 800 cycles on the small geometry and 2,600 cycles
+on the default one when the port is otherwise idle.
 
 For example, the small geometry (8 dies, 4 planes, 128 blocks, 16 pages, no
 bad blocks, MJ_RECLAIM 1) has K = 32, N = 2,048, D = 2,032, g = 128 and
@@ -554,8 +566,9 @@ Grown bad blocks and retired superblocks lower U and G while the drive runs,
 so the namespaces already created can end up above the rule. The active sizes
 (ACTIVE_UNITS, the sum of the sizes of the active namespaces as committed,
 lowered by a shrink or a delete at its commit) are compared with two levels.
-USER_OVER does not follow this fall of CAP_LIMIT, so the host keeps access
-to a drive configured at the limit and only these two levels respond:
+USER_OVER does not follow this fall of CAP_LIMIT (see `Capacity rule`_), so
+the host keeps access to a drive configured at the limit and only these two
+levels respond:
 
 .. list-table::
    :header-rows: 1
@@ -586,6 +599,17 @@ For example, the small geometry at the reset GC_TUNE has CAP_FLOOR =
 SPARE_LOW with the first grown bad block, which takes 64 data units, and
 write-protected once 9,984 more units are lost, for example after 157 grown
 bad blocks or five retired superblocks.
+
+A power cut keeps these outcomes. Take a small-geometry drive at GC_TUNE low
+6, high 8, reserve 4 with USER_CAPACITY and one namespace at that limit,
+205,632 units, and 200 grown bad blocks when the power is cut. After reset the
+firmware writes USER_CAPACITY 205,632 before REPLAY, which is above the
+198,016 of the reset levels, so USER_OVER is set. REPLAY loads the levels, the
+limit is 205,632 again and USER_OVER clears. When REPLAY completes, the bad
+blocks lower CAP_LIMIT to 192,832 and CAP_FLOOR to 203,200, both below the
+namespace, so SPARE_LOW and WRITE_PROTECT are set and ``s_cmd`` opens. READs
+are served and WRITEs and TRIMs complete WRITE_PROTECT. A USER_CAPACITY written
+after that at 192,832 or below leaves I/O on, and one above it sets USER_OVER.
 
 
 DIE_RETIRE takes a die out of service while I/O runs. Its checks are made in

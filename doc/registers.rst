@@ -525,7 +525,8 @@ Status
    * - 0x238
      - CAP_STATUS
      - 3:0
-     - USER_OVER (0, USER_CAPACITY above CAP_LIMIT), SPARE_LOW (1,
+     - USER_OVER (0, a firmware change left USER_CAPACITY above CAP_LIMIT,
+       as the interface specification's "Capacity rule" gives), SPARE_LOW (1,
        ACTIVE_UNITS above CAP_LIMIT), WRITE_PROTECT (2, ACTIVE_UNITS above
        CAP_FLOOR) and VALID (3, a whole pass has run since reset; the other
        bits and the three registers above read 0 until then)

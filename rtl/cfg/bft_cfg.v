@@ -207,6 +207,7 @@ module bft_cfg (
   wire rel_go;
   wire take_release;
   wire rpl_start;
+  wire rpl_active;
   wire io_set;
   wire unmap_event;
   wire cld_apply;
@@ -405,6 +406,7 @@ module bft_cfg (
       .rel_go            (rel_go),
       .take_release      (take_release),
       .rpl_start         (rpl_start),
+      .rpl_active        (rpl_active),
       .io_set            (io_set),
       .unmap_event       (unmap_event),
       .cld_apply         (cld_apply),
@@ -475,6 +477,8 @@ module bft_cfg (
       .pool_bad_blocks  (pool_bad_blocks),
       .pool_retired     (pool_retired),
       .active_units     (total_size),
+      .tune_write       (commit && is_gc && !replay),
+      .replay_active    (rpl_active),
       .check_valid      (ctl_state == `BFT_CFG_ST_CAP),
       .check_high       (is_gc ? arg0[15:8] : gc_high),
       .check_reserve    (is_gc ? arg0[23:16] : gc_reserve),

@@ -3,9 +3,10 @@
 // retired dies, the pool counts of the superblock table, MJ_RECLAIM and the
 // GC high level, with shift-and-add products and no divide. Passes run back
 // to back on the committed state, and a check request of an operation gets a
-// pass of its own with the levels or the die mask it would commit. USER_OVER
-// is decided only by the first committed pass after a change of the settings
-// that the rule reads, so a limit that falls with the pool never stops I/O.
+// pass of its own with the levels or the die mask it would commit. Only a
+// firmware change (a register of the rule, or the levels of a GC_TUNE from the
+// queue) can set USER_OVER, and any later pass clears it once the limit covers
+// USER_CAPACITY, so a limit that falls with the pool or at REPLAY never stops I/O.
 `include "bft_defs.vh"
 
 module bft_cfg_cap (
@@ -24,6 +25,8 @@ module bft_cfg_cap (
     input wire [            17:0] pool_bad_blocks,
     input wire [            10:0] pool_retired,
     input wire [            31:0] active_units,
+    input wire                    tune_write,
+    input wire                    replay_active,
 
     // check of an operation: levels of a GC_TUNE or one more retired die
     input  wire                  check_valid,
@@ -66,8 +69,10 @@ module bft_cfg_cap (
   reg over_pending_reg;
   reg over_pass_reg;
 
-  // settings that USER_OVER is evaluated against
-  reg [83:0] settings_reg;
+  // firmware settings of the rule, as last seen
+  reg [67:0] registers_reg;
+  reg [15:0] levels_reg;
+  reg tune_write_reg;
 
   // inputs of the pass
   reg [6:0] dies_reg;
@@ -107,13 +112,32 @@ module bft_cfg_cap (
   reg spare_low_reg;
   reg write_protect_reg;
 
+  // Losses seen by the passes. While REPLAY runs they stay as they were at its
+  // start, so the settings that it restores are judged before the bad blocks,
+  // retired superblocks and retired dies that it restores, whatever their order.
+  reg [17:0] held_bad_reg;
+  reg [10:0] held_retired_reg;
+  reg [`BFT_DIES-1:0] held_mask_reg;
+
+  always @(posedge clk) begin
+    if (!replay_active) begin
+      held_bad_reg     <= pool_bad_blocks;
+      held_retired_reg <= pool_retired;
+      held_mask_reg    <= retired_mask;
+    end
+  end
+
+  wire [17:0] pass_bad = replay_active ? held_bad_reg : pool_bad_blocks;
+  wire [10:0] pass_retired = replay_active ? held_retired_reg : pool_retired;
+  wire [`BFT_DIES-1:0] pass_mask = replay_active ? held_mask_reg : retired_mask;
+
   // the high level that pacing applies: max(high, reserve + 3, 5)
   wire [7:0] pass_high = check_pending_reg ? check_high : gc_high;
   wire [7:0] pass_reserve = check_pending_reg ? check_reserve : gc_reserve;
   wire [8:0] reserve_high = {1'b0, pass_reserve} + 9'd3;
   wire [8:0] high_floor = (reserve_high > HIGH_MIN) ? reserve_high : HIGH_MIN;
   wire [8:0] high_eff = ({1'b0, pass_high} > high_floor) ? {1'b0, pass_high} : high_floor;
-  wire [`BFT_DIES-1:0] check_mask = retired_mask |
+  wire [`BFT_DIES-1:0] check_mask = pass_mask |
       (check_retire ? ({{(`BFT_DIES - 1) {1'b0}}, 1'b1} << check_die) : {`BFT_DIES{1'b0}});
 
   // retired dies below GEOM_DIES, eight at a time
@@ -138,20 +162,29 @@ module bft_cfg_cap (
   wire [W-1:0] floor_raw = floor_acc_reg - bad_total;
   wire no_data_sbs = data_sbs_reg[11] || (data_sbs_reg == 12'sd0);
 
-  // settings change
-  wire [83:0] settings = {
+  // Firmware changes. The levels count only in the cycle after a GC_TUNE
+  // from the queue commits, so REPLAY's restore of them never sets USER_OVER.
+  wire [67:0] registers = {
     reg_user_capacity,
     reg_mj_reclaim,
-    gc_high,
-    gc_reserve,
     reg_geom_dies,
     reg_geom_planes,
     reg_geom_blocks,
     reg_geom_pages
   };
-  wire settings_changed = (settings != settings_reg);
+  wire [15:0] levels = {gc_high, gc_reserve};
+  wire settings_changed = (registers != registers_reg) ||
+      (tune_write_reg && (levels != levels_reg));
 
-  always @(posedge clk) settings_reg <= settings;
+  always @(posedge clk) begin
+    registers_reg <= registers;
+    levels_reg    <= levels;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) tune_write_reg <= 1'b0;
+    else tune_write_reg <= tune_write;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -178,9 +211,9 @@ module bft_cfg_cap (
           blocks_reg       <= reg_geom_blocks;
           pages_reg        <= reg_geom_pages;
           held_reg         <= HELD_FIXED + {6'd0, reg_mj_reclaim} + {1'b0, high_eff};
-          mask_reg         <= check_pending_reg ? check_mask : retired_mask;
-          bad_reg          <= pool_bad_blocks;
-          retired_sbs_reg  <= pool_retired;
+          mask_reg         <= check_pending_reg ? check_mask : pass_mask;
+          bad_reg          <= pass_bad;
+          retired_sbs_reg  <= pass_retired;
           check_pass_reg   <= check_pending_reg;
           retired_dies_reg <= 7'd0;
           step_reg         <= 4'd0;
@@ -278,8 +311,12 @@ module bft_cfg_cap (
       spare_low_reg     <= 1'b0;
       write_protect_reg <= 1'b0;
     end else begin
-      if ((state_reg == S_CLAMP) && over_pass_reg)
-        user_over_reg <= ({1'b0, reg_user_capacity} > cap_limit_reg);
+      // A pass that saw a firmware change decides nothing, and the next pass
+      // decides with the new settings.
+      if ((state_reg == S_CLAMP) && !check_pass_reg && !over_pending_reg && !settings_changed) begin
+        if (over_pass_reg) user_over_reg <= ({1'b0, reg_user_capacity} > cap_limit_reg);
+        else if ({1'b0, reg_user_capacity} <= cap_limit_reg) user_over_reg <= 1'b0;
+      end
       spare_low_reg     <= cap_valid_reg && (active_units > cap_limit_reg);
       write_protect_reg <= cap_valid_reg && (active_units > cap_floor_reg);
     end

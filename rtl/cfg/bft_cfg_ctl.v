@@ -131,6 +131,7 @@ module bft_cfg_ctl (
     output wire rel_go,
     output wire take_release,
     output wire rpl_start,
+    output wire rpl_active,
     output wire io_set,
     output wire unmap_event,
 
@@ -254,12 +255,28 @@ module bft_cfg_ctl (
   wire [EXT_W:0] cld_ns_end = {1'b0, cld_data_reg[42:32]} + cld_data_reg[55:44];
 
   // between operations: a release first, then replay work, then the queue
-  wire at_rest = (state_reg == `BFT_CFG_ST_IDLE) ||
-      ((state_reg == `BFT_CFG_ST_RPL_WAIT) && !rpl_seen_reg && !rpl_done_valid);
-  assign take_release = (state_reg == `BFT_CFG_ST_IDLE) && release_valid && !fatal_now;
-  wire take_crep = at_rest && !take_release && crep_valid;
-  wire take_cld = at_rest && !take_release && !crep_valid && cld_valid && !clean_sweeping &&
-      !sync_pending;
+  wire rest_now = (state_reg == `BFT_CFG_ST_IDLE) ||
+      ((state_reg == `BFT_CFG_ST_RPL_WAIT) && !rpl_seen_reg);
+  wire at_rest = rest_now && !rpl_done_valid;
+  wire release_hold = (state_reg == `BFT_CFG_ST_IDLE) && release_valid;
+  assign take_release = release_hold && !fatal_now;
+
+  // Loads and replayed records take turns: a load request gives the turn to
+  // loads and a record request gives it back. cld_ready then comes from
+  // registered state alone, so no request input reaches it, and crep_ready
+  // stays low for the loads' turn so that the two are never taken together.
+  reg load_turn_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) load_turn_reg <= 1'b0;
+    else if (cld_valid) load_turn_reg <= 1'b1;
+    else if (crep_valid) load_turn_reg <= 1'b0;
+  end
+
+  assign cld_ready = rst_n && load_turn_reg && rest_now && !release_hold && !clean_sweeping &&
+      !sync_pending && !cld_done_reg;
+  wire take_cld = cld_valid && cld_ready;
+  wire take_crep = at_rest && !take_release && !load_turn_reg && crep_valid;
   // a resize or delete of a namespace whose shrink is still unmapping waits
   // at the head of the queue for the release, so it applies after it
   wire [`BFT_NS_W-1:0] head_ns = queue_data[`BFT_CFGD_NS];
@@ -270,8 +287,7 @@ module bft_cfg_ctl (
   // Ready does not wait for valid: the walk reads it as the end of the last record's apply.
   // It leaves out the fatal term of take_release, which only matters outside a replay, so
   // that mapc_fatal has no path through the unit to the journal.
-  assign crep_ready = rst_n && at_rest && !((state_reg == `BFT_CFG_ST_IDLE) && release_valid);
-  assign cld_ready = take_cld;
+  assign crep_ready = rst_n && at_rest && !release_hold && !load_turn_reg;
   wire [`BFT_CFG_ST_W-1:0] rest_state = rpl_active_reg ? `BFT_CFG_ST_RPL_WAIT : `BFT_CFG_ST_IDLE;
   wire rpl_end = rpl_seen_reg || rpl_done_valid;
   wire [3:0] rpl_end_status = rpl_seen_reg ? rpl_status_reg : rpl_done_status;
@@ -803,7 +819,7 @@ module bft_cfg_ctl (
 
       // the end of a replay is a pulse, kept until the current work is done
       if (rpl_active_reg && rpl_done_valid &&
-          !((state_reg == `BFT_CFG_ST_RPL_WAIT) && rpl_end)) begin
+          !((state_reg == `BFT_CFG_ST_RPL_WAIT) && rpl_end && !take_cld)) begin
         rpl_seen_reg   <= 1'b1;
         rpl_status_reg <= rpl_done_status;
       end
@@ -837,6 +853,7 @@ module bft_cfg_ctl (
   assign size_total = sum_reg[31:0];
   assign cfgrec_valid = cfgrec_valid_reg;
   assign rpl_req_valid = rpl_req_reg;
+  assign rpl_active = rpl_active_reg;
   assign ckpt_req_valid = ckpt_req_reg;
   assign cld_done = cld_done_reg;
   assign unmap_event = unmap_event_reg;

@@ -1,8 +1,8 @@
 // Namespace and extent tables of the config unit, in two banks, and the
 // translation pipeline that reads them. A request reads the namespace entry of
-// its bank from flops and the extents of its first and last LBA from two
-// copies of the extent RAM, and its answer leaves two cycles later from
-// registers. The control side writes extent entries, builds one namespace
+// its bank from flops and registers the extent indexes of its first and last
+// LBA, which read two copies of the extent RAM in the next cycle. Its answer
+// leaves two cycles after the request, the extents straight from the RAMs. The control side writes extent entries, builds one namespace
 // entry in one or both banks, and copies the active bank's namespace table
 // over the inactive one after a flip. Extent entries are always written to
 // both banks, so the banks differ only in their namespace tables. A third copy
@@ -22,8 +22,8 @@ module bft_cfg_tables (
     input  wire [`BFT_LBA_W-1:0] xlat_lba_last,
     output reg                   xlat_rsp_valid,
     output reg  [           3:0] xlat_rsp_status,
-    output reg  [`BFT_GMI_W-1:0] xlat_rsp_gmi_first,
-    output reg  [`BFT_GMI_W-1:0] xlat_rsp_gmi_last,
+    output wire [`BFT_GMI_W-1:0] xlat_rsp_gmi_first,
+    output wire [`BFT_GMI_W-1:0] xlat_rsp_gmi_last,
 
     // namespace query of the control side, combinational
     input  wire                     query_bank,
@@ -203,18 +203,35 @@ module bft_cfg_tables (
     ns_size_reg[snap_sel]
   };
 
-  // Stage 0: namespace entry and extent addresses. Each bank's RAMs get an
-  // address from that bank's own base, so the bank select waits for the RAM
-  // outputs and each address bit drives the macros of one bank only.
+  // Stage 0: namespace entry and extent indexes. Each bank gets its indexes
+  // from its own base, so the bank select waits for the RAM outputs. The
+  // indexes go into registers, so the late request inputs, the namespace
+  // select and the add never share a cycle with the macro address pins.
   wire [`BFT_NS_W:0] sel = {xlat_bank, xlat_ns};
   wire [EXT_W-1:0] base_b0 = ns_base_reg[{1'b0, xlat_ns}];
   wire [EXT_W-1:0] base_b1 = ns_base_reg[{1'b1, xlat_ns}];
   wire [EXT_W-1:0] lba_first_hi = xlat_lba_first[SHIFT+EXT_W-1:SHIFT];
   wire [EXT_W-1:0] lba_last_hi = xlat_lba_last[SHIFT+EXT_W-1:SHIFT];
-  wire [EXT_W-1:0] index_first_b0 = base_b0 + lba_first_hi;
-  wire [EXT_W-1:0] index_last_b0 = base_b0 + lba_last_hi;
-  wire [EXT_W-1:0] index_first_b1 = base_b1 + lba_first_hi;
-  wire [EXT_W-1:0] index_last_b1 = base_b1 + lba_last_hi;
+
+  // stage 1 registers: the request and its namespace entry
+  reg                  s1_valid_reg;
+  reg                  s1_bank_reg;
+  reg                  s1_active_reg;
+  reg [`BFT_LBA_W-1:0] s1_size_reg;
+  reg [`BFT_LBA_W-1:0] s1_first_reg;
+  reg [`BFT_LBA_W-1:0] s1_last_reg;
+
+  reg [EXT_W-1:0] index_first_b0_reg;
+  reg [EXT_W-1:0] index_last_b0_reg;
+  reg [EXT_W-1:0] index_first_b1_reg;
+  reg [EXT_W-1:0] index_last_b1_reg;
+
+  always @(posedge clk) begin
+    index_first_b0_reg <= base_b0 + lba_first_hi;
+    index_last_b0_reg  <= base_b0 + lba_last_hi;
+    index_first_b1_reg <= base_b1 + lba_first_hi;
+    index_last_b1_reg  <= base_b1 + lba_last_hi;
+  end
 
   // extent RAMs: one copy per bank for each end of the range
   wire [EXT_W-1:0] ext_first_b0;
@@ -259,8 +276,8 @@ module bft_cfg_tables (
       .DEPTH(`BFT_EXTENTS)
   ) u_ext_first_b0 (
       .clk    (clk),
-      .rd_en  (xlat_valid),
-      .rd_addr(index_first_b0),
+      .rd_en  (s1_valid_reg),
+      .rd_addr(index_first_b0_reg),
       .rd_data(ext_first_b0),
       .wr_en  (wr_b0),
       .wr_addr(wr_index_b0_reg),
@@ -272,8 +289,8 @@ module bft_cfg_tables (
       .DEPTH(`BFT_EXTENTS)
   ) u_ext_last_b0 (
       .clk    (clk),
-      .rd_en  (xlat_valid),
-      .rd_addr(index_last_b0),
+      .rd_en  (s1_valid_reg),
+      .rd_addr(index_last_b0_reg),
       .rd_data(ext_last_b0),
       .wr_en  (wr_b0),
       .wr_addr(wr_index_b0_reg),
@@ -285,8 +302,8 @@ module bft_cfg_tables (
       .DEPTH(`BFT_EXTENTS)
   ) u_ext_first_b1 (
       .clk    (clk),
-      .rd_en  (xlat_valid),
-      .rd_addr(index_first_b1),
+      .rd_en  (s1_valid_reg),
+      .rd_addr(index_first_b1_reg),
       .rd_data(ext_first_b1),
       .wr_en  (wr_b1),
       .wr_addr(wr_index_b1_reg),
@@ -298,8 +315,8 @@ module bft_cfg_tables (
       .DEPTH(`BFT_EXTENTS)
   ) u_ext_last_b1 (
       .clk    (clk),
-      .rd_en  (xlat_valid),
-      .rd_addr(index_last_b1),
+      .rd_en  (s1_valid_reg),
+      .rd_addr(index_last_b1_reg),
       .rd_data(ext_last_b1),
       .wr_en  (wr_b1),
       .wr_addr(wr_index_b1_reg),
@@ -343,14 +360,6 @@ module bft_cfg_tables (
 
   assign snap_rd_extent = snap_bank_reg ? snap_b1 : snap_b0;
 
-  // stage 1 registers
-  reg                  s1_valid_reg;
-  reg                  s1_bank_reg;
-  reg                  s1_active_reg;
-  reg [`BFT_LBA_W-1:0] s1_size_reg;
-  reg [`BFT_LBA_W-1:0] s1_first_reg;
-  reg [`BFT_LBA_W-1:0] s1_last_reg;
-
   always @(posedge clk) begin
     if (!rst_n) begin
       s1_valid_reg <= 1'b0;
@@ -367,9 +376,7 @@ module bft_cfg_tables (
     s1_last_reg   <= xlat_lba_last;
   end
 
-  // stage 1: bounds and GMIs
-  wire [EXT_W-1:0] ext_first = s1_bank_reg ? ext_first_b1 : ext_first_b0;
-  wire [EXT_W-1:0] ext_last = s1_bank_reg ? ext_last_b1 : ext_last_b0;
+  // stage 1: bounds
   wire past_end = (s1_last_reg >= s1_size_reg);
   wire reversed = (s1_last_reg < s1_first_reg);
   reg [3:0] status_next;
@@ -380,18 +387,31 @@ module bft_cfg_tables (
     else status_next = `BFT_ST_OK;
   end
 
+  reg s2_bank_reg;
+  reg [SHIFT-1:0] s2_first_reg;
+  reg [SHIFT-1:0] s2_last_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      xlat_rsp_valid     <= 1'b0;
-      xlat_rsp_status    <= `BFT_ST_OK;
-      xlat_rsp_gmi_first <= {`BFT_GMI_W{1'b0}};
-      xlat_rsp_gmi_last  <= {`BFT_GMI_W{1'b0}};
+      xlat_rsp_valid  <= 1'b0;
+      xlat_rsp_status <= `BFT_ST_OK;
     end else begin
-      xlat_rsp_valid     <= s1_valid_reg;
-      xlat_rsp_status    <= status_next;
-      xlat_rsp_gmi_first <= {ext_first, s1_first_reg[SHIFT-1:0]};
-      xlat_rsp_gmi_last  <= {ext_last, s1_last_reg[SHIFT-1:0]};
+      xlat_rsp_valid  <= s1_valid_reg;
+      xlat_rsp_status <= status_next;
     end
   end
+
+  always @(posedge clk) begin
+    s2_bank_reg  <= s1_bank_reg;
+    s2_first_reg <= s1_first_reg[SHIFT-1:0];
+    s2_last_reg  <= s1_last_reg[SHIFT-1:0];
+  end
+
+  // stage 2: the extents leave from the RAM outputs through the bank select
+  wire [EXT_W-1:0] ext_first = s2_bank_reg ? ext_first_b1 : ext_first_b0;
+  wire [EXT_W-1:0] ext_last = s2_bank_reg ? ext_last_b1 : ext_last_b0;
+
+  assign xlat_rsp_gmi_first = {ext_first, s2_first_reg};
+  assign xlat_rsp_gmi_last = {ext_last, s2_last_reg};
 
 endmodule

@@ -196,6 +196,21 @@ class Model {
   int64_t pool_bad = 0, pool_retired = 0;
   uint64_t rule_mask = 0;
 
+  // while REPLAY runs the rule keeps the losses of its start: bad blocks, retired superblocks and
+  // retired dies
+  bool replaying = false;
+  int64_t held_bad = 0, held_retired = 0;
+  uint64_t held_mask = 0;
+  void replay_begin() {
+    replaying = true;
+    held_bad = pool_bad;
+    held_retired = pool_retired;
+    held_mask = rule_mask;
+  }
+  int64_t bad_now() const { return replaying ? held_bad : pool_bad; }
+  int64_t retired_now() const { return replaying ? held_retired : pool_retired; }
+  uint64_t mask_now() const { return replaying ? held_mask : rule_mask; }
+
   // the capacity limit of the interface specification, for GC levels hi and rs and
   // the retired dies in mask
   int64_t rule(unsigned hi, unsigned rs, uint64_t mask) const {
@@ -203,8 +218,8 @@ class Model {
     for (int d = 0; d < geom_dies; d++) retired += (mask >> d) & 1;
     int64_t k = int64_t(geom_dies - retired) * geom_planes;
     int64_t n = k * geom_pages * 4, dunits = n - geom_pages, g = n / 16;
-    int64_t pool = geom_blocks - 1 - pool_retired;
-    int64_t u = (pool * k - pool_bad) * geom_pages * 4 - pool * geom_pages;
+    int64_t pool = geom_blocks - 1 - retired_now();
+    int64_t u = (pool * k - bad_now()) * geom_pages * 4 - pool * geom_pages;
     int64_t h = std::max<int64_t>(hi, std::max<int64_t>(int64_t(rs) + 3, 5));
     int64_t held = 10 + mj_reclaim + h, data = pool - held;
     int64_t lim = u - held * dunits - data * g;
@@ -213,38 +228,41 @@ class Model {
   int64_t rule_floor() const {
     const Gc &c = committed->gc;
     int retired = 0;
-    for (int d = 0; d < geom_dies; d++) retired += (rule_mask >> d) & 1;
+    for (int d = 0; d < geom_dies; d++) retired += (mask_now() >> d) & 1;
     int64_t k = int64_t(geom_dies - retired) * geom_planes;
     int64_t n = k * geom_pages * 4, dunits = n - geom_pages, g = n / 16;
-    int64_t pool = geom_blocks - 1 - pool_retired;
-    int64_t u = (pool * k - pool_bad) * geom_pages * 4 - pool * geom_pages;
+    int64_t pool = geom_blocks - 1 - retired_now();
+    int64_t u = (pool * k - bad_now()) * geom_pages * 4 - pool * geom_pages;
     int64_t h = std::max<int64_t>(c.high, std::max<int64_t>(int64_t(c.reserve) + 3, 5));
     int64_t held = 10 + mj_reclaim + h, data = pool - held;
     int64_t lim = u - held * dunits - data * (g / 4);
     return (data <= 0 || lim < 0) ? 0 : lim;
   }
-  int64_t rule_now() const { return rule(committed->gc.high, committed->gc.reserve, rule_mask); }
+  int64_t rule_now() const { return rule(committed->gc.high, committed->gc.reserve, mask_now()); }
 
-  // USER_OVER is decided after a change of the settings that the rule reads, and kept until the
-  // next one
+  // USER_OVER is set only by the limit that follows a firmware change (a register of the rule, or
+  // new levels from a GC_TUNE of the queue) and cleared by any later limit that covers
+  // USER_CAPACITY. Pool counts, retired dies and whatever REPLAY restores only clear it. The model
+  // decides in the cycle of the change; the tests leave the inputs still until the unit's next pass.
   bool user_over = false;
   bool over_pending = true;
-  std::array<int64_t, 8> over_settings{};
+  bool tune_written = false;
+  std::array<int64_t, 6> over_settings{};
 
   void watch_settings() {
-    std::array<int64_t, 8> now = {int64_t(capacity & 0x7FFFFFFFu), geom_dies, geom_planes,
-                                  geom_blocks, geom_pages, mj_reclaim, committed->gc.high,
-                                  committed->gc.reserve};
-    if (now != over_settings) {
+    std::array<int64_t, 6> now = {int64_t(capacity & 0x7FFFFFFFu), geom_dies, geom_planes,
+                                  geom_blocks, geom_pages, mj_reclaim};
+    if (now != over_settings || tune_written) {
       over_settings = now;
       over_pending = true;
+      tune_written = false;
     }
-  }
-  bool over_now() {
-    if (over_pending) user_over = uint64_t(capacity) > uint64_t(rule_now());
+    bool above = int64_t(capacity & 0x7FFFFFFFu) > rule_now();
+    if (over_pending) user_over = above;
+    else if (!above) user_over = false;
     over_pending = false;
-    return user_over;
   }
+  bool over_now() const { return user_over; }
 
   // DIE_RETIRE: what the check in bft_wl answers, the drain and the completion slot
   int dies = 8;
@@ -269,6 +287,8 @@ class Model {
     retire_wait = false;
     user_over = false;
     over_pending = true;
+    tune_written = false;
+    replaying = false;
   }
 
   int take_free() {
@@ -379,6 +399,7 @@ class Model {
         else if (lo >= hi || rs >= lo || d.arg1 > 1) status = CS_BAD_ARG;
         else if (!replay && int64_t(capacity) > rule(hi, rs, rule_mask)) status = CS_NO_CAPACITY;
         if (status != CS_OK) return false;
+        if (!replay && (hi != committed->gc.high || rs != committed->gc.reserve)) tune_written = true;
         next->gc = {lo, hi, rs, uint8_t(d.arg1)};
         arg = (d.arg0 & 0xFFFFFFu) | ((d.arg1 & 1u) << 24);
         break;
@@ -1315,10 +1336,12 @@ class Tb {
       clear_marks();
       if (rpl_state != 0) fail("second replay request");
       rpl_state = 2;
+      model.replay_begin();
       rpl_due = cycle + range(3, 40);
     }
     if (rpl_state == 2 && dut->rpl_done_valid) {
       rpl_state = 0;
+      model.replaying = false;
       if (replay_status == CS_OK) io_enable_next = true;
     }
 
@@ -2122,7 +2145,7 @@ void check_capacity(Tb &tb, const char *when) {
              (long long)lim, (long long)flo, (unsigned long long)act, st);
     tb.fail(buf);
   }
-  bool host = tb.model.io_enable && !(st & 1u);
+  bool host = tb.model.io_enable && !tb.model.replaying && !(st & 1u);
   if (tb.dut->cfg_host_enable != host) tb.fail(std::string(when) + ": host enable differs");
   if (tb.dut->cfg_write_protect != ((st >> 2) & 1u)) tb.fail(std::string(when) + ": write-protect differs");
 }
@@ -2209,6 +2232,162 @@ void test_capacity_hold(uint64_t seed) {
   if (tb.ok() && (tb.dut->cap_status & 1u)) tb.fail("legal value: USER_OVER set");
   report("capacity_hold", tb, "limit " + std::to_string(limit) + ", then " +
                                   std::to_string(tb.model.rule_now()));
+}
+
+// the capacity status bits, after check_capacity has compared them with the model
+bool cap_bits(Tb &tb, bool over, bool spare, bool protect, const char *when) {
+  unsigned st = tb.dut->cap_status;
+  bool ok = bool(st & 1u) == over && bool(st & 2u) == spare && bool(st & 4u) == protect;
+  if (tb.ok() && !ok) {
+    char buf[200];
+    snprintf(buf, sizeof buf, "%s: status %x, the scenario needs USER_OVER %d SPARE_LOW %d WRITE_PROTECT %d",
+             when, st, int(over), int(spare), int(protect));
+    tb.fail(buf);
+  }
+  return ok;
+}
+
+// who decides USER_OVER: firmware writes set it, pool counts and REPLAY only clear it, and
+// spare-low and write-protect follow every limit
+void test_capacity_decide(uint64_t seed) {
+  Tb tb(seed);
+  tb.set_geometry(8, 4, 128, 16);
+  start(tb);
+  uint32_t limit = uint32_t(tb.model.rule_now());
+  tb.set_capacity(limit);
+  tb.op(OP_NS_CREATE, 0, limit);
+  tb.run_until_idle(200000);
+  check_capacity(tb, "at the limit");
+  cap_bits(tb, false, false, false, "at the limit");
+
+  // a pool fall gives spare-low, and the rise after it ends it
+  tb.model.pool_bad = 40;
+  tb.drive_geometry();
+  check_capacity(tb, "pool fall");
+  cap_bits(tb, false, true, false, "pool fall");
+  uint32_t fallen = uint32_t(tb.model.rule_now());
+  tb.model.pool_bad = 0;
+  tb.drive_geometry();
+  check_capacity(tb, "pool rise");
+  cap_bits(tb, false, false, false, "pool rise");
+
+  // a firmware write above the limit of its time holds I/O off until the limit covers it
+  tb.model.pool_bad = 40;
+  tb.drive_geometry();
+  check_capacity(tb, "pool fall again");
+  tb.set_capacity(fallen + 1000);
+  check_capacity(tb, "write above the fallen limit");
+  cap_bits(tb, true, true, false, "write above the fallen limit");
+  tb.model.pool_bad = 0;
+  tb.drive_geometry();
+  check_capacity(tb, "limit covers the write");
+  cap_bits(tb, false, false, false, "limit covers the write");
+  tb.model.pool_bad = 40;
+  tb.drive_geometry();
+  check_capacity(tb, "pool fall below the write");
+  cap_bits(tb, false, true, false, "pool fall below the write");
+
+  // write-protect below the floor: a partial rise keeps it, a full one ends it
+  tb.model.pool_bad = 200;
+  tb.drive_geometry();
+  check_capacity(tb, "below the floor");
+  cap_bits(tb, false, true, true, "below the floor");
+  tb.model.pool_bad = 170;
+  tb.drive_geometry();
+  check_capacity(tb, "partial rise");
+  cap_bits(tb, false, true, true, "partial rise");
+  tb.model.pool_bad = 150;
+  tb.drive_geometry();
+  check_capacity(tb, "rise above the floor");
+  cap_bits(tb, false, true, false, "rise above the floor");
+
+  // MJ_RECLAIM is a firmware setting: one more held superblock is a write above the limit
+  tb.model.mj_reclaim = 2;
+  tb.drive_geometry();
+  check_capacity(tb, "MJ_RECLAIM raised");
+  cap_bits(tb, true, true, true, "MJ_RECLAIM raised");
+  tb.model.mj_reclaim = 1;
+  tb.model.pool_bad = 0;
+  tb.drive_geometry();
+  check_capacity(tb, "MJ_RECLAIM back");
+  cap_bits(tb, false, false, false, "MJ_RECLAIM back");
+
+  // a GC_TUNE from the queue that lowers the limit under the active units passes its check
+  // only while USER_CAPACITY fits, so it gives spare-low and never USER_OVER
+  tb.set_capacity(0x78000000u);
+  check_capacity(tb, "capacity past every limit");
+  cap_bits(tb, true, false, false, "capacity past every limit");
+  tb.gc_tune(8, 13, 3, 0);
+  tb.run_until_idle(200000);
+  check_capacity(tb, "GC_TUNE refused");
+  tb.set_capacity(limit - 2000);
+  tb.gc_tune(8, 13, 3, 0);
+  tb.run_until_idle(200000);
+  check_capacity(tb, "GC_TUNE under the active units");
+  cap_bits(tb, false, true, false, "GC_TUNE under the active units");
+  report("capacity_decide", tb, "limit " + std::to_string(limit) + ", fallen " + std::to_string(fallen));
+}
+
+// USER_CAPACITY at the limit of a tighter GC_TUNE, grown bad blocks and a power cut: the
+// firmware write before REPLAY is judged against the reset levels, REPLAY restores the levels
+// and the bad blocks, and I/O comes back with spare-low and write-protect, never USER_OVER
+void test_capacity_replay(uint64_t seed) {
+  Tb tb(seed);
+  tb.set_geometry(8, 4, 128, 16);
+  tb.reset(3);
+  tb.p_xlat = 0.0;
+  uint32_t capacity = uint32_t(tb.model.rule(8, 4, 0));
+  tb.set_capacity(capacity);
+  check_capacity(tb, "before REPLAY");
+  cap_bits(tb, true, false, false, "before REPLAY");
+
+  // the snapshot: namespace 0 of the whole capacity on extent 5, GC_TUNE low 6, high 8, reserve 4
+  tb.rpl_hold = true;
+  tb.op(OP_REPLAY, 0, 0);
+  tb.run(20);
+  Config snap;
+  snap.ns[0].active = true;
+  snap.ns[0].size = capacity;
+  snap.ns[0].base = 0;
+  snap.ns[0].extents = {5};
+  snap.table[0] = 5;
+  snap.used = 1;
+  snap.gc = {6, 8, 4, 0};
+  uint8_t ep = 40;
+  for (int n = 0; n < kNamespaces; n++) tb.load(uint32_t(n), Tb::ns_entry(snap, n), ep);
+  tb.load(32, (1024ull << 32) | 5u, ep);
+  tb.load(kSnapGc, 6u | (8u << 8) | (4u << 16), ep);
+  tb.run_until_loaded(10000);
+  tb.expect_snapshot(snap, ep);
+  check_capacity(tb, "levels restored");
+  cap_bits(tb, false, false, false, "levels restored");
+
+  // the bad maps come back and a replayed GC_TUNE raises the high level: the losses wait for the
+  // end of REPLAY, the levels do not, and neither sets USER_OVER
+  tb.model.pool_bad = 200;
+  tb.drive_geometry();
+  check_capacity(tb, "bad maps restored");
+  cap_bits(tb, false, false, false, "bad maps restored");
+  Desc tune{OP_GC_TUNE, 0x41, 0, 6u | (9u << 8) | (4u << 16), 0, 0};
+  tb.replay_record(tb.expect_replay(tune, ep + 1));
+  tb.run_until_loaded(20000);
+  check_capacity(tb, "replayed GC_TUNE");
+  cap_bits(tb, false, true, false, "replayed GC_TUNE");
+  tb.rpl_hold = false;
+  tb.run_until_idle(20000);
+  check_capacity(tb, "after REPLAY");
+  if (cap_bits(tb, false, true, true, "after REPLAY") && !tb.dut->cfg_host_enable)
+    tb.fail("after REPLAY: host I/O not enabled");
+
+  // the firmware can still lower USER_CAPACITY to the new limit, or write one above it
+  tb.set_capacity(uint32_t(tb.model.rule_now()));
+  check_capacity(tb, "written at the new limit");
+  cap_bits(tb, false, true, true, "written at the new limit");
+  tb.set_capacity(capacity);
+  check_capacity(tb, "written above the new limit");
+  cap_bits(tb, true, true, true, "written above the new limit");
+  report("capacity_replay", tb, "USER_CAPACITY " + std::to_string(capacity) + ", limit after REPLAY " +
+                                    std::to_string(tb.model.rule_now()));
 }
 
 // DIE_RETIRE: the check statuses, a commit that leaves the queue while its drain runs, the
@@ -2484,6 +2663,8 @@ int main(int argc, char **argv) {
   test_die_retire(seed + 22);
   test_capacity_rule(seed + 23);
   test_capacity_hold(seed + 24);
+  test_capacity_decide(seed + 25);
+  test_capacity_replay(seed + 26);
 
   int failed = 0;
   for (const Result &r : results) failed += r.pass ? 0 : 1;
