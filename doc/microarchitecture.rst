@@ -86,6 +86,11 @@ exceptions are below, each with the reason it stays.
        registers the value before merging it into its row
    * - ``whrd_handle`` (``bft_wbuf``)
      - a read port: macro output through the bank mux, as for any RAM
+   * - ``xlat_rsp_gmi_first``, ``xlat_rsp_gmi_last`` (``bft_cfg``)
+     - the extent bits are the outputs of the translation RAMs through their
+       row mux and the bank mux, about 410 ps after the edge in the unit run.
+       The RAMs read from registered indexes, and a result register would
+       add a cycle to the hit-to-dispatch path
    * - ``pace_allow`` (``bft_gc``)
      - a few gates of the pacing registers and the registered ``host_fit`` of
        ``bft_alloc``, because a credit spent by a ``wslot`` transfer must be

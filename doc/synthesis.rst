@@ -54,7 +54,12 @@ without buffering, the second on the RTL before the MSHR copy of
 ``bft_mapc``, the registered pad reasons of ``bft_alloc_pad`` and the
 registered read address of ``bft_cfg_unmap`` (see Fixes). The last two
 columns are one run of ``make synth SYNTH_TOP=<unit> STA_REPAIR=1`` on the RTL
-with those fixes, before and after ``repair_design``.
+with those fixes, before and after ``repair_design``. ``bft_cfg`` was fixed
+again later, for its registered translation indexes and load ready. Its
+"earlier" column is the run described above, its "before the fixes" column
+is ``make synth SYNTH_TOP=bft_cfg`` on the RTL before that second fix, and
+its last two columns are ``make synth SYNTH_TOP=bft_cfg`` on the fixed RTL
+and the ``STA_REPAIR=1`` timing step run on that netlist.
 
 .. list-table::
    :header-rows: 1
@@ -84,14 +89,15 @@ with those fixes, before and after ``repair_design``.
        first placement stage (``p1_sum_short_reg``, -98.0 ps).
        ``bft_alloc_pad`` meets timing at +85.5 ps
    * - bft_cfg
-     - +68
-     - -187.4 (128 failing endpoints)
-     - +27.6 (123,011 cells, 45,276 um2, no failing endpoint)
-     - -18.6 (141,487 cells, 28 failing endpoints)
-     - ``mapc_fatal`` input to the ``cld_ready`` output. After buffering,
-       the ``xlat_ns`` input into the translation addresses of the bank 1
-       extent RAMs (``u_ext_first_b1``, ``u_ext_last_b1``). The unmap
-       sequencer has +553.3 ps
+     - +27.6 (123,011 cells, 45,276 um2), -18.6 after buffering
+     - +21.6 (123,950 cells, 45,402 um2, no failing endpoint)
+     - +108.7 (125,679 cells, 45,427 um2, no failing endpoint)
+     - +173.4 (144,279 cells, no failing endpoint)
+     - the operation state into the read address of the control-side
+       extent copy (``u_ext_snap_b0``). After buffering, the ``xlat_ns``
+       input into the namespace entry registers of the translation
+       (``s1_active_reg``, ``s1_size_reg``). The translation indexes have
+       +223.8 ps, ``cld_ready`` +498.3 ps
    * - bft_jrnl
      - -432.3
      - -320.2 (50 failing endpoints)
@@ -477,15 +483,28 @@ was computed in a cycle in which neither the namespace table nor the bank
 changed (a commit flip, an entry build, a bank copy or a format). Each piece
 takes one cycle more. The unit went to +27.6 ps with no failing endpoint.
 
+**Translation indexes and load ready in bft_cfg.** Two paths were left from
+the unmap fix. The ``xlat_ns`` input selected the extent base of its
+namespace and added the extent number of each end, and the sums drove the
+read addresses of the four translation RAMs, 16 macros each (-18.6 ps after
+buffering). The sums now go into registers in the cycle of the request and
+the RAMs are read in the next cycle, with the extents going out from the RAM
+outputs through the bank select instead of a result register. The answer
+still comes two cycles after the request, so the hit-to-dispatch latency is
+unchanged. The ``cld_ready`` output followed ``mapc_fatal``, ``cld_valid``,
+``crep_valid`` and ``rpl_done_valid`` through the rest and release terms of
+the operation state machine (+27.6 ps with 20% of the cycle). It now comes
+from registered state only, and loads and replayed records take turns
+through a register, which costs one cycle on the first load of a run and on
+the first record after loads. The unit went to +108.7 ps before buffering and
++173.4 ps after.
+
 Failing paths
 -------------
 
 The figures below are from the unit runs named in the tables above and are
-known issues. ``bft_sched``, ``bft_trim`` and ``bft_csr`` alone have no
-failing path left, and neither has ``bft_cfg`` before buffering. After
-buffering, ``bft_cfg`` misses by up to 18.6 ps on the ``xlat_ns`` input into
-the translation addresses of its bank 1 extent RAMs, a path from an input
-port that starts at a flop of ``bft_cmd_in`` in the whole design.
+known issues. ``bft_sched``, ``bft_trim``, ``bft_csr`` and ``bft_cfg`` alone
+have no failing path left, ``bft_cfg`` also none after buffering.
 
 In ``bft_mapc`` only the four client readies fail (-66.8 ps before
 buffering). A ready is the grant of the six-way round-robin arbiter ANDed

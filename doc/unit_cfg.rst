@@ -68,7 +68,11 @@ them takes a read port from a translation, which has no backpressure. That
 makes six RAMs of 2,048 x 11 bits, and the three copies of a bank are always
 written together. An extent write reaches the RAMs one cycle after the control
 side issues it, from one register per bank, because the write data of a bank
-fans out to 48 macros. Nothing reads an entry in the cycle after it is
+fans out to 48 macros. A translation registers its four read indexes (base of
+the namespace in each bank plus the extent number of each end) in the cycle of
+the request and reads the RAMs in the next, so the request inputs, the
+namespace select and the add never reach the macro address pins in the same
+cycle. Nothing reads an entry in the cycle after it is
 written: translations only read lists that a commit has published, and the
 walks never read back an entry they have just written.
 
@@ -149,7 +153,9 @@ Translation
      - OK, NS_INACTIVE or LBA_RANGE
    * - ``xlat_rsp_gmi_first``, ``xlat_rsp_gmi_last``
      - out
-     - ``extent[lba >> 20] * 2^20 + lba[19:0]`` of each end, valid with OK
+     - ``extent[lba >> 20] * 2^20 + lba[19:0]`` of each end, valid with OK.
+       The extent bits come from the RAM outputs through the bank select,
+       about 300 ps after the clock edge, and the low bits from registers
 
 The status is NS_INACTIVE when the namespace is not active in the requested
 bank, else LBA_RANGE when ``lba_last >= size`` or ``lba_last < lba_first``,
@@ -272,13 +278,27 @@ both products, and a negative result or a P at or below 0 gives 0.
 
 Passes run back to back on the committed GC tuning and the current inputs,
 and their results drive ``cap_limit``, ``cap_floor`` and, a cycle later, the
-three status bits: USER_OVER (``reg_user_capacity`` above the limit),
-SPARE_LOW and WRITE_PROTECT (the active size total above the limit or the
-floor). USER_OVER is written only at the end of the first committed pass
-that starts after reset or after a change of ``reg_user_capacity``,
-``reg_mj_reclaim``, the geometry registers or the committed high and reserve
-levels. We keep a copy of those inputs from the previous cycle to see the
-change, and a change during that pass leaves the next pass to decide again.
+three status bits: USER_OVER, SPARE_LOW and WRITE_PROTECT (the active size
+total above the limit or the floor). USER_OVER follows the rule of the
+interface specification. A firmware change is reset, a new value of
+``reg_user_capacity``, ``reg_mj_reclaim`` or a geometry register, which we
+see against a copy of those inputs from the previous cycle, or new high or
+reserve levels in the cycle after a GC_TUNE from the queue commits
+(``tune_write``, which a replayed record never raises). The first committed
+pass that starts after a firmware change writes USER_OVER as
+``reg_user_capacity`` above the limit. Every other committed pass only clears
+it, when the limit is at least ``reg_user_capacity``. A pass during which a
+firmware change arrives writes nothing, and the next one decides.
+
+While REPLAY runs (from the request's handshake to its completion), the passes
+take the bad-block count, the retired superblock count and the retired-die
+mask from registers that stopped following the inputs when REPLAY started.
+REPLAY restores the GC tuning from the config snapshot before the bad maps,
+but the table's recount publishes the bad blocks at its own pace, and the
+retired-die mask is loaded a few cycles after the tuning. With the losses held
+back, the restored tuning is always judged before them, so a USER_OVER that
+only the reset levels caused is cleared before any restored loss can lower
+the limit.
 ``cfg_host_enable`` is ``cfg_io_enable`` while a pass has completed
 and USER_OVER is clear, and ``bft_cmd_in`` takes host commands on it, while
 every other unit keeps using ``cfg_io_enable``. ``cfg_write_protect`` makes
@@ -297,9 +317,9 @@ committed.
 
 The pool counts come in from ``bft_sbt`` on ``pool_bad_blocks`` (bad blocks
 of the pool superblocks on dies in service) and ``pool_retired`` (superblocks
-in state RETIRED). A pass takes whatever values they hold when it starts, so
-a grown bad block reaches CAP_LIMIT once the table has recounted its bad maps
-and the next pass has run.
+in state RETIRED). Outside REPLAY a pass takes whatever values they hold when
+it starts, so a grown bad block reaches CAP_LIMIT once the table has recounted
+its bad maps and the next pass has run.
 
 .. list-table:: capacity ports
    :header-rows: 1
@@ -525,8 +545,17 @@ namespace entry when ``bft_jrnl`` accepts the request.
      - in
      - the 64-bit record
 
-``cld_ready`` is low while the clean marks are being swept (2,048 cycles from
-the REPLAY request) and for two cycles after a replayed flip. A namespace entry
+``cld_ready`` and ``crep_ready`` come from registered state only. Loads and
+replayed records take turns: a ``cld_valid`` gives the turn to loads from the
+next cycle, and a ``crep_valid`` without one gives it back. ``cld_ready`` is
+high in the loads' turn while the unit is at rest (idle, or waiting for a
+``rpl_done`` that has not yet been seen), no release is waiting and no
+``cld_done`` is being sent. ``crep_ready`` is high in the records' turn while
+the unit is at rest and no release is waiting, so the two are never taken in
+one cycle. The first load of a run and the first record after loads
+therefore wait one cycle. A ``rpl_done`` that arrives in the cycle a load or
+a record is taken is kept like one that arrives while it is applied. ``cld_ready`` is also low while the clean marks are being swept (2,048
+cycles from the REPLAY request) and for two cycles after a replayed flip. A namespace entry
 load writes the entry into both banks, adds an active size to the total and
 raises the used count to the end of its list. An unmapping end load writes the
 end of namespace *n* into both banks and flags the namespace if the end is not
@@ -542,7 +571,7 @@ I/O check excepted), the same lowest-free-first extents, the same fills on
 record's epoch, without a record or a completion. A shrink or a delete flags
 its range unmapping, and a release record (operation 9) frees the extents at
 once, since the record was durable. A STREAM_MAP record pulses ``smap_wr`` as
-its commit did. ``crep_ready`` is high only while the unit is idle, so the
+its commit did. ``crep_ready`` is high only while the unit is at rest, so the
 next record waits until the previous one is fully applied.
 
 After REPLAY completes and enables I/O, the sequencer finds every namespace
@@ -805,6 +834,23 @@ and committed GC tuning that always satisfies its checks.
        bad blocks and retired superblocks driven on the pool inputs; the
        limit, floor, active total, status bits, host enable and
        write-protect are checked against the model after each step
+   * - capacity_decide
+     - on the small geometry at the limit: a pool fall gives SPARE_LOW and a
+       rise ends it, a USER_CAPACITY written above the fallen limit sets
+       USER_OVER and a pool rise clears it, a later fall leaves it clear,
+       write-protect below the floor stays through a partial rise and ends
+       with a full one, MJ_RECLAIM raised sets USER_OVER, and a GC_TUNE that
+       lowers the limit under the active units gives SPARE_LOW alone
+   * - capacity_replay
+     - USER_CAPACITY at the limit of GC_TUNE 6, 8, 4 written before REPLAY
+       (USER_OVER against the reset levels), a snapshot with a namespace of
+       that size and those levels (USER_OVER clears), 200 bad blocks and a
+       replayed GC_TUNE during REPLAY (held back, then SPARE_LOW and
+       WRITE_PROTECT with host I/O on after REPLAY), then USER_CAPACITY
+       written at and above the new limit
+   * - capacity_figures
+     - the limits of the default and the small geometry at the reset and the
+       tightest GC_TUNE levels, checked against the model and printed
    * - die_retire
      - DIE_RETIRE before REPLAY and with every check status of a responder
        in the role of ``bft_wl``, a retire whose drain is held while a second
@@ -820,14 +866,16 @@ specification and refuses creates, grows, GC_TUNE and DIE_RETIRE by it, so
 every test checks the NO_CAPACITY decisions of the unit. The other tests run
 the default geometry, where the limit only binds for high GC levels.
 
-At seed 11 all twenty-three tests pass.
-create_capacity_default makes 1,969 fills, clean_marks makes 26 fills of
+At seed 11 (``make unit-cfg``) all twenty-seven tests pass.
+create_capacity_default makes 1,911 fills, clean_marks makes 26 fills of
 16,655 pages, snapshot_port answers 10,152 requests beside 52,466 checked
 translations with the longest wait 2,042 cycles (the sweep),
-resize_random makes 48 commits, 89 unmap pieces, 29 releases and 518
-old-bank translations, compaction packs the table twice beside 51,078
-checked translations, and capacity_rule sees 6 OK and 6 NO_CAPACITY
-completions.
+resize_random makes 65 commits, 140 unmap pieces, 33 releases and 638
+old-bank translations, compaction packs the table twice beside 52,624
+checked translations, capacity_rule sees 6 OK and 6 NO_CAPACITY
+completions, and capacity_figures reads limits of 2,209,536,000 and
+2,225,002,752 units on the default geometry and 198,016 and 211,344 on the
+small one.
 
 File sizes
 ----------

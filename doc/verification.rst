@@ -680,8 +680,8 @@ the reset GC_TUNE holds a user capacity of 0x300000.
        level interrupts and HOST_ENABLE must match the rule for that many bad
        blocks (limit 1,428 less 16 a block, floor 1,500 less 16 a block).
        Every failure takes the limit below USER_CAPACITY, and USER_OVER
-       stays clear, because it is decided only when USER_CAPACITY changes,
-       so host commands go on with SPARE_LOW set. The fifth takes the
+       stays clear, because a grown bad block never sets it, so host
+       commands go on with SPARE_LOW set. The fifth takes the
        floor to 1,420, below the namespace, and no WRITE accepted before it
        may complete WRITE_PROTECT. Then WRITEs and TRIMs, including one past
        the range and one of an inactive namespace, must complete

@@ -257,14 +257,13 @@ module bft_cfg_ctl (
   // between operations: a release first, then replay work, then the queue
   wire rest_now = (state_reg == `BFT_CFG_ST_IDLE) ||
       ((state_reg == `BFT_CFG_ST_RPL_WAIT) && !rpl_seen_reg);
-  wire at_rest = rest_now && !rpl_done_valid;
   wire release_hold = (state_reg == `BFT_CFG_ST_IDLE) && release_valid;
   assign take_release = release_hold && !fatal_now;
 
   // Loads and replayed records take turns: a load request gives the turn to
-  // loads and a record request gives it back. cld_ready then comes from
-  // registered state alone, so no request input reaches it, and crep_ready
-  // stays low for the loads' turn so that the two are never taken together.
+  // loads and a record request gives it back. Both readies then come from
+  // registered state alone, so no input of the unit reaches them, and they
+  // are never high together. A rpl_done that meets a load or a record is kept.
   reg load_turn_reg;
 
   always @(posedge clk) begin
@@ -276,7 +275,7 @@ module bft_cfg_ctl (
   assign cld_ready = rst_n && load_turn_reg && rest_now && !release_hold && !clean_sweeping &&
       !sync_pending && !cld_done_reg;
   wire take_cld = cld_valid && cld_ready;
-  wire take_crep = at_rest && !take_release && !load_turn_reg && crep_valid;
+  wire take_crep = rest_now && !take_release && !load_turn_reg && crep_valid;
   // a resize or delete of a namespace whose shrink is still unmapping waits
   // at the head of the queue for the release, so it applies after it
   wire [`BFT_NS_W-1:0] head_ns = queue_data[`BFT_CFGD_NS];
@@ -287,7 +286,7 @@ module bft_cfg_ctl (
   // Ready does not wait for valid: the walk reads it as the end of the last record's apply.
   // It leaves out the fatal term of take_release, which only matters outside a replay, so
   // that mapc_fatal has no path through the unit to the journal.
-  assign crep_ready = rst_n && at_rest && !release_hold && !load_turn_reg;
+  assign crep_ready = rst_n && rest_now && !release_hold && !load_turn_reg;
   wire [`BFT_CFG_ST_W-1:0] rest_state = rpl_active_reg ? `BFT_CFG_ST_RPL_WAIT : `BFT_CFG_ST_IDLE;
   wire rpl_end = rpl_seen_reg || rpl_done_valid;
   wire [3:0] rpl_end_status = rpl_seen_reg ? rpl_status_reg : rpl_done_status;
@@ -819,7 +818,7 @@ module bft_cfg_ctl (
 
       // the end of a replay is a pulse, kept until the current work is done
       if (rpl_active_reg && rpl_done_valid &&
-          !((state_reg == `BFT_CFG_ST_RPL_WAIT) && rpl_end && !take_cld)) begin
+          !((state_reg == `BFT_CFG_ST_RPL_WAIT) && rpl_end && !take_crep && !take_cld)) begin
         rpl_seen_reg   <= 1'b1;
         rpl_status_reg <= rpl_done_status;
       end

@@ -2247,6 +2247,32 @@ bool cap_bits(Tb &tb, bool over, bool spare, bool protect, const char *when) {
   return ok;
 }
 
+// the limits of the default and the small geometry at the reset and the tightest levels, as the
+// unit computes them and the model checks them
+void test_capacity_figures(uint64_t seed) {
+  Tb tb(seed);
+  start(tb);
+  uint32_t got[4];
+  check_capacity(tb, "default geometry, reset levels");
+  got[0] = tb.dut->cap_limit;
+  tb.gc_tune(4, 5, 2, 0);
+  tb.run_until_idle(200000);
+  check_capacity(tb, "default geometry, tightest levels");
+  got[1] = tb.dut->cap_limit;
+  tb.set_geometry(8, 4, 128, 16);
+  check_capacity(tb, "small geometry, tightest levels");
+  got[3] = tb.dut->cap_limit;
+  tb.set_capacity(198016);
+  tb.gc_tune(8, 12, 3, 0);
+  tb.run_until_idle(200000);
+  check_capacity(tb, "small geometry, reset levels");
+  got[2] = tb.dut->cap_limit;
+  char extra[200];
+  snprintf(extra, sizeof extra, "default %u and %u, small %u and %u (reset and tightest levels)", got[0],
+           got[1], got[2], got[3]);
+  report("capacity_figures", tb, extra);
+}
+
 // who decides USER_OVER: firmware writes set it, pool counts and REPLAY only clear it, and
 // spare-low and write-protect follow every limit
 void test_capacity_decide(uint64_t seed) {
@@ -2665,6 +2691,7 @@ int main(int argc, char **argv) {
   test_capacity_hold(seed + 24);
   test_capacity_decide(seed + 25);
   test_capacity_replay(seed + 26);
+  test_capacity_figures(seed + 27);
 
   int failed = 0;
   for (const Result &r : results) failed += r.pass ? 0 : 1;
