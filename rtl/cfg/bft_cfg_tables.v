@@ -1,8 +1,9 @@
 // Namespace and extent tables of the config unit, in two banks, and the
 // translation pipeline that reads them. A request reads the namespace entry of
 // its bank from flops and registers the extent indexes of its first and last
-// LBA, which read two copies of the extent RAM in the next cycle. Its answer
-// leaves two cycles after the request, the extents straight from the RAMs. The control side writes extent entries, builds one namespace
+// LBA, which read two copies of the extent RAM in the next cycle, so its answer
+// leaves two cycles after the request with the extents straight from the RAM
+// outputs. The control side writes extent entries, builds one namespace
 // entry in one or both banks, and copies the active bank's namespace table
 // over the inactive one after a flip. Extent entries are always written to
 // both banks, so the banks differ only in their namespace tables. A third copy
@@ -207,24 +208,24 @@ module bft_cfg_tables (
   // from its own base, so the bank select waits for the RAM outputs. The
   // indexes go into registers, so the late request inputs, the namespace
   // select and the add never share a cycle with the macro address pins.
-  wire [`BFT_NS_W:0] sel = {xlat_bank, xlat_ns};
-  wire [EXT_W-1:0] base_b0 = ns_base_reg[{1'b0, xlat_ns}];
-  wire [EXT_W-1:0] base_b1 = ns_base_reg[{1'b1, xlat_ns}];
-  wire [EXT_W-1:0] lba_first_hi = xlat_lba_first[SHIFT+EXT_W-1:SHIFT];
-  wire [EXT_W-1:0] lba_last_hi = xlat_lba_last[SHIFT+EXT_W-1:SHIFT];
+  wire [   `BFT_NS_W:0] sel = {xlat_bank, xlat_ns};
+  wire [     EXT_W-1:0] base_b0 = ns_base_reg[{1'b0, xlat_ns}];
+  wire [     EXT_W-1:0] base_b1 = ns_base_reg[{1'b1, xlat_ns}];
+  wire [     EXT_W-1:0] lba_first_hi = xlat_lba_first[SHIFT+EXT_W-1:SHIFT];
+  wire [     EXT_W-1:0] lba_last_hi = xlat_lba_last[SHIFT+EXT_W-1:SHIFT];
 
   // stage 1 registers: the request and its namespace entry
-  reg                  s1_valid_reg;
-  reg                  s1_bank_reg;
-  reg                  s1_active_reg;
-  reg [`BFT_LBA_W-1:0] s1_size_reg;
-  reg [`BFT_LBA_W-1:0] s1_first_reg;
-  reg [`BFT_LBA_W-1:0] s1_last_reg;
+  reg                   s1_valid_reg;
+  reg                   s1_bank_reg;
+  reg                   s1_active_reg;
+  reg  [`BFT_LBA_W-1:0] s1_size_reg;
+  reg  [`BFT_LBA_W-1:0] s1_first_reg;
+  reg  [`BFT_LBA_W-1:0] s1_last_reg;
 
-  reg [EXT_W-1:0] index_first_b0_reg;
-  reg [EXT_W-1:0] index_last_b0_reg;
-  reg [EXT_W-1:0] index_first_b1_reg;
-  reg [EXT_W-1:0] index_last_b1_reg;
+  reg  [     EXT_W-1:0] index_first_b0_reg;
+  reg  [     EXT_W-1:0] index_last_b0_reg;
+  reg  [     EXT_W-1:0] index_first_b1_reg;
+  reg  [     EXT_W-1:0] index_last_b1_reg;
 
   always @(posedge clk) begin
     index_first_b0_reg <= base_b0 + lba_first_hi;
@@ -412,6 +413,6 @@ module bft_cfg_tables (
   wire [EXT_W-1:0] ext_last = s2_bank_reg ? ext_last_b1 : ext_last_b0;
 
   assign xlat_rsp_gmi_first = {ext_first, s2_first_reg};
-  assign xlat_rsp_gmi_last = {ext_last, s2_last_reg};
+  assign xlat_rsp_gmi_last  = {ext_last, s2_last_reg};
 
 endmodule
