@@ -91,13 +91,14 @@ and the ``STA_REPAIR=1`` timing step run on that netlist.
    * - bft_cfg
      - +27.6 (123,011 cells, 45,276 um2), -18.6 after buffering
      - +21.6 (123,950 cells, 45,402 um2, no failing endpoint)
-     - +108.7 (125,679 cells, 45,427 um2, no failing endpoint)
-     - +173.4 (144,279 cells, no failing endpoint)
-     - the operation state into the read address of the control-side
-       extent copy (``u_ext_snap_b0``). After buffering, the ``xlat_ns``
-       input into the namespace entry registers of the translation
-       (``s1_active_reg``, ``s1_size_reg``). The translation indexes have
-       +223.8 ps, ``cld_ready`` +498.3 ps
+     - +17.1 (125,949 cells, 45,462 um2, no failing endpoint)
+     - +135.5 (144,609 cells, no failing endpoint)
+     - the operation state through the walk's read index into the
+       control-side extent copy (``u_ext_snap_b0``), whose last gate drives
+       32 macro pins without a buffer. After buffering, the
+       ``jrnl_durable_count`` input into the walk registers. The translation
+       indexes have +259.6 ps, ``cld_ready`` +493.1 ps and ``crep_ready``
+       +623.6 ps
    * - bft_jrnl
      - -432.3
      - -320.2 (50 failing endpoints)
@@ -496,8 +497,12 @@ unchanged. The ``cld_ready`` output followed ``mapc_fatal``, ``cld_valid``,
 the operation state machine (+27.6 ps with 20% of the cycle). It now comes
 from registered state only, and loads and replayed records take turns
 through a register, which costs one cycle on the first load of a run and on
-the first record after loads. The unit went to +108.7 ps before buffering and
-+173.4 ps after.
+the first record after loads. ``crep_ready`` no longer follows
+``rpl_done_valid`` either. The unit went to +17.1 ps before buffering and
++135.5 ps after. The worst path before buffering is now the walk's read
+index into the control-side copies, which lost about 90 ps to the synthesis
+result moving: the same fix without the ``crep_ready`` change gave +108.7 ps
+there, and the buffering recovers it.
 
 Failing paths
 -------------
