@@ -8,7 +8,9 @@ fault below was shown with a failing case, and the plan was fixed. The last
 column names the test or run that covers the fault, or says that none exists
 yet. Rows DR-16 to DR-21 come from a second review of the plan, and DR-22
 to DR-26 from a review of the capacity rule, the summary address and the
-split of the map-cache way compare.
+split of the map-cache way compare. DR-27 to DR-30 come from a review of the
+erase gate, wear leveling under load and the moment the capacity limit is
+decided.
 
 .. list-table::
    :header-rows: 1
@@ -309,3 +311,61 @@ split of the map-cache way compare.
        and its release meet an UPDATE in arbitration, tag read, compare and
        select, checked against the map model; a copy of the RTL without the
        release forward fails it)
+   * - DR-27
+     - An emptied victim waits for the journal's ordinary progress. A
+       16-unit journal group becomes durable about every 8,000 records, four
+       small-geometry superblocks of writes, so two to four victims sit
+       outside the pool and WA rises. With the host idle and waiting victims
+       counted as victims in flight, GC takes no new victim, the host earns
+       no credit, neither force condition comes, and the block hangs.
+     - critical
+     - The wait is bounded by a register-set time and a register-set number
+       of waiting victims, besides the GC floor, and one force serves every
+       waiting victim and the read fence. The WA run uses the reset values.
+       Not built yet: the erase gate still forces a journal close for each
+       victim, so no victim waits and the hang cannot occur, at the cost in
+       WA that the known issues give
+     - none yet; the gate that exists is covered by top/gc_idle_quiet and
+       top/gc_checkpoint
+   * - DR-28
+     - USER_CAPACITY at the limit, a grown bad block, a power cut: REPLAY
+       restores the bad maps, the limit is decided again below
+       USER_CAPACITY, and I/O is never enabled, reads included.
+     - critical
+     - USER_OVER is set only by the first limit pass after a firmware change
+       (USER_CAPACITY, MJ_RECLAIM, the geometry or a GC_TUNE commit) and
+       cleared by any pass that finds the limit covering USER_CAPACITY
+       again. A limit that falls through grown bad blocks or retired
+       superblocks, in service or at REPLAY, gives spare-low and
+       write-protect. During REPLAY the passes keep the losses of its start
+       and apply the restored ones when it completes
+     - top/dr28_cap_replay (capacity at the limit, grown bad blocks, power
+       cycle: READs served, WRITEs write-protected, spare-low raised, and a
+       firmware write above the limit holding I/O off), cfg/capacity_decide,
+       cfg/capacity_replay
+   * - DR-29
+     - A wear-leveling turn relocates a 98%-valid victim while pacing is on.
+       Credits come in proportion to the victim's free fraction, so the host
+       runs at about 2% of its rate for the whole move (about 200,000
+       cycles small, 37 million default), and a commit during it breaks the
+       p99.9 budget.
+     - major
+     - The named victim moves on one GC context at a register-set rate of
+       named units per space unit, while the other context collects for
+       space, and not while the host is stopped at the reserve. Not built
+       yet: GC holds a named victim back while it collects for space, so no
+       move throttles the host, and no move happens under sustained writes
+     - none yet; top/wl_static_skew and top/cov_wl_move cover moves with the
+       host at rest
+   * - DR-30
+     - A check of one free superblock above the floor passes, but the cold
+       stream's new superblock has a grown bad block or a retired die and
+       holds fewer units than the victim's valid count. It fills with units
+       still left, the next superblock is below the floor, the victim never
+       empties, and the block hangs with every stream open.
+     - critical
+     - The start check counts good units of free superblocks above the floor
+       plus the cold stream's open room against the victim's valid count,
+       and the capacity rule holds that room. Not built yet, together with
+       DR-29: a named victim starts only while GC is idle
+     - none yet
