@@ -323,8 +323,8 @@ decided.
        of waiting victims, besides the GC floor, and one force serves every
        waiting victim and the read fence. The WA run uses the reset values.
        Not built yet: the erase gate still forces a journal close for each
-       victim, so no victim waits and the hang cannot occur, at the cost in
-       WA that the known issues give
+       emptied victim, so a victim waits only for that close and the hang
+       cannot occur, at the cost in WA that the known issues give
      - none yet; the gate that exists is covered by top/gc_idle_quiet and
        top/gc_checkpoint
    * - DR-28
