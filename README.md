@@ -153,14 +153,15 @@ make lint elab test
 Yosys elaborate the whole design and fail on any latch, combinational loop,
 undriven or multiply driven net, and `make test` runs every unit testbench and
 the top-level list on one pool of CPU slots and prints a closing
-`N passed, M failed` line. The top-level harness counts line, branch and
-cover-point coverage, so `make coverage` afterwards only merges and reports
-what the tests left. The recovery tests and the known failures of the CI
-list (`dv/tests/cases/top_fast.list`) run on a second harness without the
-counters, because their coverage is not needed. `.ci/run` installs what is
-missing and runs four timed stages: the test command, `make coverage`,
-`make formal` (five SymbiYosys proofs, side by side) and
-`make mutants mutants-eqv`.
+`N passed, M failed` line. The top-level tests of `dv/tests/cases/top.list`
+run on a harness that counts line, branch and cover-point coverage, so
+`make coverage` afterwards only merges and reports what they left. That list
+is a small set of tests, picked from per-test coverage files, that hits every
+cover point. Every other test of the CI list (`dv/tests/cases/top_fast.list`)
+runs on a second harness without the counters, which takes about half the
+CPU time. `.ci/run` installs what is missing and runs four timed stages: the
+test command, `make coverage`, `make formal` (five SymbiYosys proofs, side by
+side) and `make mutants mutants-eqv`.
 
 Outside CI: `make model` (Murphi models, needs the `rumur` package),
 `make measure` (the union of the `measure-*` targets, each of which fails on a
