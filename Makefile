@@ -57,10 +57,14 @@ include dv/model/model.mk
 include dv/mutants/mutants.mk
 include dv/formal/formal.mk
 
-# Synthesis on ASAP7: SYNTH_TOP=bft_top or any unit top
+# Synthesis on ASAP7: SYNTH_TOP=bft_top (bottom-up from the unit netlists) or any unit top.
+# SYNTH_JOBS runs side by side; SYNTH_FLOW=flat takes bft_top through the flow in one run.
 SYNTH_TOP    ?= bft_top
+SYNTH_JOBS   ?= 2
+SYNTH_FLOW   ?= bottomup
 synth:
-	DESIGN_NAME=$(SYNTH_TOP) BUILD=$(BUILD) bash syn/run_synth.sh
+	DESIGN_NAME=$(SYNTH_TOP) BUILD=$(BUILD) SYNTH_JOBS=$(SYNTH_JOBS) SYNTH_FLOW=$(SYNTH_FLOW) \
+	  bash syn/run_synth.sh
 
 pnr:
 	BUILD=$(BUILD) bash syn/run_pnr.sh

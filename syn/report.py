@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Summarize a synthesis run from the Yosys statistics and the OpenSTA log."""
 import argparse
+import json
 import re
 import sys
 from collections import OrderedDict
@@ -30,7 +31,7 @@ def parse_stat(path, design):
             continue
         m = COUNT.match(line)
         if not m:
-            if line.startswith(("Chip area", "of which used for sequential")):
+            if line.startswith(("Chip area", "of which used for sequential", "Area for cell type")):
                 continue
             fail(f"{path}: cannot parse '{line}'")
         count = 0 if m.group(1) == "-" else int(m.group(1))
@@ -148,13 +149,179 @@ def parse_sta(path, prefix=""):
     return wns, tns, failing, groups, start.group(1) if start else "-", worst_by_unit
 
 
+def unit_of(pin, instances):
+    # the first level of the stitched netlist is the unit instance
+    if "/" not in pin:
+        return "port"
+    head = pin.split("/")[0]
+    return instances.get(head, "glue")
+
+
+def parse_paths(lines, path):
+    """Full path reports: start, end, slack and the pins each passes."""
+    paths, cur = [], None
+    for line in lines:
+        s = line.strip()
+        m = re.match(r"^Startpoint: (\S+)", s)
+        if m:
+            cur = {"start": m.group(1), "end": None, "slack": None, "pins": []}
+            paths.append(cur)
+            continue
+        if cur is None:
+            continue
+        m = re.match(r"^Endpoint: (\S+)", s)
+        if m:
+            cur["end"] = m.group(1)
+            continue
+        m = re.match(r"^(-?[\d.]+)\s+slack \((VIOLATED|MET)\)$", s)
+        if m:
+            cur["slack"] = float(m.group(1))
+            continue
+        m = re.match(r"^.*\s[v^]\s(\S+) \((\S+)\)$", s)
+        if m and cur["slack"] is None:
+            cur["pins"].append(m.group(1))
+    for p in paths:
+        if p["end"] is None or p["slack"] is None or not p["pins"]:
+            fail(f"{path}: incomplete path report from {p['start']}")
+    return paths
+
+
+def parse_summary_paths(lines, path):
+    """One line per failing endpoint: start, end and slack of its worst path."""
+    rows = []
+    for line in lines:
+        s = line.strip()
+        if not s or s.startswith(("Startpoint", "---")) or s == "No paths found.":
+            continue
+        m = re.match(r"^(\S+)(?: \([^)]*\))?\s+(\S+)(?: \([^)]*\))?\s+(-?[\d.]+)$", s)
+        if not m:
+            fail(f"{path}: cannot parse failing path line '{s}'")
+        rows.append((m.group(1), m.group(2), float(m.group(3))))
+    return rows
+
+
+def fmt_time(seconds):
+    return f"{seconds / 60:.1f} min"
+
+
+def schedule(durations, slots):
+    # longest first onto the earliest free slot, as syn/bottomup.py starts them
+    free = [0.0] * slots
+    for d in sorted(durations, reverse=True):
+        free[free.index(min(free))] += d
+    return max(free)
+
+
+def report_manifest(manifest, summary, crossings):
+    man = json.load(open(manifest))
+    top = man["top"]
+    instances = {u["instance"]: u["module"] for u in man["units"]}
+    out = []
+    unit_lines = []
+    cells = macros = 0
+    area = 0.0
+    for u in man["units"]:
+        ucells, uarea, umacros, _ = parse_stat(u["stat"], u["module"])
+        wns, tns, failing, _, _, _ = parse_sta(u["sta"])
+        cells += ucells
+        area += uarea
+        macros += sum(umacros.values())
+        run = u["synth"]
+        how = "netlist reused" if run.get("cached") else "synthesized"
+        unit_lines.append(
+            f"  unit {u['module']} ({u['instance']}): cells {ucells}, macros {sum(umacros.values())}, "
+            f"area {uarea:.1f} um2, worst slack {wns:.1f} ps, tns {tns:.1f} ps, "
+            f"failing endpoints {failing}; synthesis {fmt_time(run['wall_s'])}, "
+            f"peak {run['peak_mb']} MB ({how}), timing {u['timing']['wall_s']:.0f} s")
+    gcells, garea, gmacros, _ = parse_stat(man["glue"]["stat"], top)
+    # the glue count includes one cell per unit instance
+    gcells -= len(instances)
+    cells += gcells
+    area += garea
+
+    sec = sections(man["sta"])
+    # every unit must be bound to its netlist in a whole-design run
+    boxes = re.findall(r"module (\S+) not found", open(man["sta"]).read())
+    if boxes and not man["partial"]:
+        fail(f"{man['sta']}: no netlist for {' '.join(boxes)}")
+    for name in ("violations", "failing_paths"):
+        if name not in sec:
+            fail(f"{man['sta']}: section {name} missing")
+    wns, tns, _, groups, _, worst_by_unit = parse_sta(man["sta"])
+    count = [l for l in sec["violations"] if l.startswith("failing endpoints ")]
+    m = re.match(r"^failing endpoints (\d+)$", count[0]) if count else None
+    if not m:
+        fail(f"{man['sta']}: cannot parse the violation count")
+    failing = int(m.group(1))
+    rows = [r for r in parse_summary_paths(sec["failing_paths"], man["sta"]) if r[2] < 0]
+    if len(rows) != failing:
+        fail(f"{man['sta']}: {failing} failing endpoints but {len(rows)} failing paths listed")
+    worst = parse_paths(sec["setup_paths"], man["sta"])
+    if wns < 0 and not worst:
+        fail(f"{man['sta']}: no worst path")
+
+    kind = "partial stitch" if man["partial"] else "bottom-up"
+    out.append(f"synth {top} ({kind}, {len(man['units'])} units): cells {cells}, macros {macros}, "
+               f"area {area:.1f} um2, wns {wns:.1f} ps, tns {tns:.1f} ps, failing endpoints {failing}")
+    out.append(f"  run: {fmt_time(man['wall_s'])} wall on {man['jobs']} parallel runs, "
+               f"glue synthesis {fmt_time(man['glue']['synth']['wall_s'])}, "
+               f"whole-design timing {fmt_time(man['timing']['wall_s'])}, "
+               f"peak {man['timing']['peak_mb']} MB")
+    # a cold run, from the recorded unit times, on two and eight slots
+    runs = [u["synth"]["wall_s"] + u["timing"]["wall_s"] for u in man["units"]]
+    runs.append(man["glue"]["synth"]["wall_s"])
+    tail = man["timing"]["wall_s"]
+    out.append("  cold run estimate from the unit times: " + ", ".join(
+        f"{fmt_time(schedule(runs, n) + tail)} on {n} slots" for n in (2, 4, 8)))
+    out.append(f"  glue {top}: cells {gcells}, area {garea:.1f} um2")
+    out += unit_lines
+    for inst, module in instances.items():
+        slack = worst_by_unit.get(inst)
+        shown = f"{slack:.1f} ps" if slack is not None else "beyond the endpoint list"
+        out.append(f"  in the design, {module}: worst slack of paths ending in {inst} {shown}")
+    for i, p in enumerate(worst, 1):
+        start, end = unit_of(p["start"], instances), unit_of(p["end"], instances)
+        through = []
+        for pin in p["pins"]:
+            unit = unit_of(pin, instances)
+            if unit not in ("glue", "port") and (not through or through[-1] != unit):
+                through.append(unit)
+        out.append(f"  path {i}: {p['slack']:.1f} ps from {start} {p['start']} to {end} {p['end']}"
+                   f" through {' > '.join(through) or 'glue only'}")
+    cross = [(s, e, sl) for s, e, sl in rows if unit_of(s, instances) != unit_of(e, instances)]
+    pairs = OrderedDict()
+    for s, e, sl in sorted(cross, key=lambda r: r[2]):
+        key = (unit_of(s, instances), unit_of(e, instances))
+        if key not in pairs:
+            pairs[key] = [sl, 0, s, e]
+        pairs[key][1] += 1
+    out.append(f"  cross-unit failing paths: {len(cross)} endpoints in {len(pairs)} unit pairs")
+    for (su, eu), (sl, n, s, e) in pairs.items():
+        out.append(f"  cross {sl:8.1f} ps {n:6d} endpoints  {su} -> {eu}: worst {s} -> {e}")
+    for name, (slack, n) in sorted(groups.items(), key=lambda kv: kv[1][0])[:25]:
+        out.append(f"  fails {slack:8.1f} ps  {n:5d} endpoints  {name}")
+    text = "\n".join(out)
+    print(text)
+    open(summary, "w").write(text + "\n")
+    with open(crossings, "w") as f:
+        for s, e, sl in sorted(cross, key=lambda r: r[2]):
+            f.write(f"{sl:.1f} {unit_of(s, instances)} {s} {unit_of(e, instances)} {e}\n")
+
+
 def main():
     ap = argparse.ArgumentParser()
-    ap.add_argument("--design", required=True)
-    ap.add_argument("--stat", required=True)
-    ap.add_argument("--sta", required=True)
+    ap.add_argument("--design")
+    ap.add_argument("--stat")
+    ap.add_argument("--sta")
     ap.add_argument("--summary", required=True)
+    ap.add_argument("--manifest", help="the bottom-up run of syn/bottomup.py")
+    ap.add_argument("--crossings", help="with --manifest: every failing cross-unit path")
     a = ap.parse_args()
+    if a.manifest:
+        report_manifest(a.manifest, a.summary, a.crossings or a.summary + ".cross")
+        return
+    if not (a.design and a.stat and a.sta):
+        fail("--design, --stat and --sta are needed without --manifest")
     cells, area, macros, units = parse_stat(a.stat, a.design)
     wns, tns, failing, groups, start, worst_by_unit = parse_sta(a.sta)
     out = [f"synth {a.design}: cells {cells}, macros {sum(macros.values())}, "

@@ -20,6 +20,11 @@ export TMPDIR=/tmp
 export TERM="${TERM:-xterm}"
 [ "$TERM" = dumb ] && export TERM=xterm
 
+# bft_top is built bottom-up: unit netlists, the top level's glue, one timing run
+if [ "$design" = bft_top ] && [ "${SYNTH_FLOW:-bottomup}" = bottomup ]; then
+  exec python3 syn/bottomup.py --top "$design" --build "$build" --jobs "$jobs"
+fi
+
 work="$PWD/$build/syn/$design"
 rm -rf "$work"
 mkdir -p "$work"
