@@ -2,25 +2,113 @@ Synthesis
 =========
 
 The design is synthesized for ASAP7 with the OpenROAD flow scripts and timed
-with OpenSTA at 575 MHz (1,739 ps) at the slow corner. ``make synth`` runs the
-flow's Yosys synthesis on ``bft_top`` and ``make synth SYNTH_TOP=<unit top>``
-on any unit alone at full size. Layout (``make pnr``) is a separate step,
-described under Layout below.
+with OpenSTA at 575 MHz (1,739 ps) at the slow corner. ``make synth`` builds
+``bft_top`` bottom-up from its units and times the whole design in one run.
+``make synth SYNTH_TOP=<unit top>`` synthesizes and times any unit alone at
+full size. Layout (``make pnr``) is a separate step, described under Layout
+below.
 
 How it runs
 -----------
 
-``syn/run_synth.sh`` calls the flow's ``synth`` target with ``syn/config.mk``
-(slang front end, ``SYNTH_ARGS = -noabc``, hierarchical synthesis), then
-OpenSTA with ``syn/sta.tcl`` on the netlist, then ``syn/report.py``, which
-prints one line of cells, macros, area and slack and the failing endpoint
-groups. The run fails when a tool is missing, when Yosys or OpenSTA fails, when
-a report section is missing and when a report line does not parse. Everything
-goes to ``$(BUILD)/syn/<design>``. The include directories are taken from
-the ``+incdir+`` lines of ``rtl/bft.f``, so a unit that includes another
-unit's header builds the same way in synthesis as in simulation.
+A whole-design run of the flow flattens about 1.1 million cells into one Yosys
+process, which spent hours in technology mapping on our build machine. We
+therefore synthesize each unit on its own and join the netlists for timing.
+``syn/bottomup.py`` takes the unit instances of ``rtl/top/bft_top.v`` and the
+parameter values that each instance gets, and runs the flow's Yosys synthesis
+on every unit top with ``syn/config.mk`` (slang front end,
+``SYNTH_ARGS = -noabc``, the fakeram wrappers of ``syn/asap7``). Each unit is
+flattened into one module of its own name (``SYNTH_HIERARCHICAL=0``). The
+top level's own logic is synthesized with every unit as a black box
+(``SYNTH_BLACKBOXES``), which gives a netlist of ``bft_top`` with its unit
+instances and a few gates. The glue and the unit netlists are then written
+into one netlist (``bft_top_stitched.v``), and OpenSTA links it with the
+standard-cell and fakeram Liberty models and times every path of the design,
+including those that leave one unit and end in another. Each unit netlist is
+also timed alone with the port delays of ``syn/constraint.sdc``.
 
-With ``STA_REPAIR=1`` the timing step runs in OpenROAD instead. After the
+The units run side by side, longest first, each Yosys process on one core.
+The make variables are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - variable
+     - default
+     - meaning
+   * - ``SYNTH_TOP``
+     - ``bft_top``
+     - the design; a unit top runs alone through ``syn/run_synth.sh``
+   * - ``SYNTH_JOBS``
+     - 2
+     - syntheses and timing runs at once, one core each
+   * - ``SYNTH_FLOW``
+     - ``bottomup``
+     - ``flat`` takes ``bft_top`` through the flow in one run, as before
+
+A synthesis does not start while less than 3 GB of memory is free on the
+machine. The largest unit needs about UNITPEAK GB, and the whole-design timing
+run about STAPEAK GB.
+
+Every unit netlist is kept in ``$(BUILD)/syn/cache/<unit>/<key>``. The key is
+a hash of the unit's own files, the files of every module below it and the
+headers they include, ``syn/config.mk``, the parameter values and the Yosys
+version. A run whose key is already there reuses the netlist, so after a
+change in one unit only that unit is synthesized again, and the glue (keyed
+on ``bft_top.v`` and its headers) likewise. The timing runs are redone when
+``syn/sta.tcl`` or ``syn/constraint.sdc`` change. Everything else goes to
+``$(BUILD)/syn/bft_top``.
+
+``syn/report.py`` reads the run's records and prints the summary, which is
+also written to ``summary.txt``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - line
+     - contents
+   * - ``synth bft_top``
+     - cells, macros and area of the whole design, worst slack, total
+       negative slack and failing endpoints
+   * - ``run``
+     - wall time of the run, of the glue synthesis and of the whole-design
+       timing, with its peak memory
+   * - ``cold run estimate``
+     - the wall time of a run without cached netlists on 2, 4 and 8 slots,
+       scheduled from the recorded unit times
+   * - ``unit``
+     - per unit: cells, macros, area, worst slack, total negative slack and
+       failing endpoints of the unit alone, its synthesis wall time and peak
+       memory, and whether the netlist was reused
+   * - ``in the design``
+     - per unit: the worst slack of the paths that end in it
+   * - ``path 1`` to ``path 10``
+     - the ten worst endpoints, each with the unit and pin its path starts
+       and ends at and the units it passes through
+   * - ``cross``
+     - failing paths whose start and end lie in different units, grouped by
+       the pair of units, with the worst start and end pins of each group
+   * - ``fails``
+     - the failing endpoint groups, as in a unit run
+
+Every failing path that crosses units, one line per failing endpoint with its
+worst path, goes to ``cross_unit.txt``. The run fails when a tool is missing,
+when Yosys or OpenSTA fails, when a unit's instance is missing from the glue
+or a unit module is missing from the netlist (OpenSTA would link it as an
+empty black box), when a report section is missing, when a report line does
+not parse and when the count of failing endpoints differs from the list of
+their paths.
+
+A unit alone (``SYNTH_TOP=<unit>``) and ``SYNTH_FLOW=flat`` run through
+``syn/run_synth.sh``, which calls the flow's ``synth`` target with
+hierarchical synthesis, then OpenSTA with ``syn/sta.tcl``, then
+``syn/report.py``, which prints one line of cells, macros, area and slack and
+the failing endpoint groups, and fails in the same cases. Everything goes to
+``$(BUILD)/syn/<design>``. The include directories are taken from the
+``+incdir+`` lines of ``rtl/bft.f``, so a unit that includes another unit's
+header builds the same way in synthesis as in simulation.
+
+In a unit run, ``STA_REPAIR=1`` runs the timing step in OpenROAD instead. After the
 first report it runs the flow's design repair on the unplaced netlist
 (``repair_design -pre_placement``), which buffers high-fanout nets by drive
 alone because there are no wire lengths yet, and times the netlist again. The

@@ -16,6 +16,9 @@ REPO = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
 SYN = os.path.join(REPO, "syn")
 RAM_WRAPPERS = {"bft_ram_1p.v", "bft_ram_1r1w.v"}
 log_lock = threading.Lock()
+# A flattened unit leaves one Yosys run with the whole unit in technology
+# mapping, which takes far longer than mapping its modules one by one.
+HIERARCHICAL = 1
 
 
 def fail(msg):
@@ -153,7 +156,7 @@ class Flow:
             time.sleep(2)
 
     def synthesize(self, name, files, params=None, blackboxes=None):
-        key = digest(files + self.config, f"{name}|{params}|{blackboxes}|{self.yosys}")
+        key = digest(files + self.config, f"{name}|{params}|{blackboxes}|{HIERARCHICAL}|{self.yosys}")
         cache = os.path.join(self.build, "syn/cache", name, key)
         netlist = os.path.join(cache, "netlist.v")
         if os.path.exists(os.path.join(cache, "run.json")):
@@ -169,7 +172,7 @@ class Flow:
         cmd = ["/usr/bin/time", "-f", "%e %M", "-o", os.path.join(work, "time.txt"),
                "make", "-C", self.flow_home, f"DESIGN_CONFIG={SYN}/config.mk",
                f"DESIGN_NAME={name}", f"WORK_HOME={work}", "FLOW_VARIANT=synth", "NUM_CORES=1",
-               "SYNTH_HIERARCHICAL=0", f"{results}/1_2_yosys.v"]
+               f"SYNTH_HIERARCHICAL={HIERARCHICAL}", f"{results}/1_2_yosys.v"]
         if params:
             cmd.append("VERILOG_TOP_PARAMS=" + " ".join(f"{k} {v}" for k, v in params.items()))
         if blackboxes:
@@ -236,17 +239,20 @@ class Flow:
 
 
 def stitch(glue, units, path, instances):
-    # the glue netlist holds bft_top only and each unit netlist its own module
+    # The glue netlist holds bft_top only and each unit netlist its own top.
+    # Slang names a submodule after its instance path, which begins with the
+    # unit, so no module can come from two netlists.
     defined = {}
     with open(path, "w") as out:
         for name, netlist in [("bft_top", glue)] + [(u["module"], u["netlist"]) for u in units]:
             text = open(netlist).read()
             modules = re.findall(r"^module\s+\\?(\S+?)\s*\(", text, re.M)
-            if modules != [name]:
-                fail(f"{netlist}: expected module {name} alone, found {' '.join(modules) or 'none'}")
-            if name in defined:
-                fail(f"module {name} defined twice in the stitched netlist")
-            defined[name] = netlist
+            if modules.count(name) != 1 or (name == "bft_top" and len(modules) != 1):
+                fail(f"{netlist}: expected module {name}, found {' '.join(modules) or 'none'}")
+            for module in modules:
+                if module in defined:
+                    fail(f"module {module} comes from {defined[module]} and {netlist}")
+                defined[module] = netlist
             if name == "bft_top":
                 text = drop_parameters(text, instances)
             out.write(text)
@@ -287,10 +293,18 @@ def main():
     if a.units:
         keep = a.units.split(",")
         units = [u for u in units if u["module"] in keep]
-    # largest first, by source size, so the long runs start early
-    size = {u["module"]: sum(len(sources.text.get(p, "")) for p in sources.closure(u["module"]))
-            for u in units}
-    order = sorted(units, key=lambda u: -size[u["module"]])
+    # longest first, so the long runs start early: by the last recorded
+    # synthesis times when every unit has one, else by source size
+    def recorded(module):
+        times = [json.load(open(os.path.join(root, "run.json")))["wall_s"]
+                 for root, _, names in os.walk(os.path.join(flow.build, "syn/cache", module))
+                 if "run.json" in names]
+        return max(times) if times else None
+    weight = {u["module"]: recorded(u["module"]) for u in units}
+    if None in weight.values():
+        weight = {u["module"]: sum(len(sources.text.get(p, "")) for p in sources.closure(u["module"]))
+                  for u in units}
+    order = sorted(units, key=lambda u: -weight[u["module"]])
     say(f"{len(units)} units, {a.jobs} at a time: " + " ".join(u["module"] for u in order))
 
     work = os.path.join(flow.build, "syn", a.top)
