@@ -108,12 +108,13 @@ the failing endpoint groups, and fails in the same cases. Everything goes to
 ``+incdir+`` lines of ``rtl/bft.f``, so a unit that includes another unit's
 header builds the same way in synthesis as in simulation.
 
-In a unit run, ``STA_REPAIR=1`` runs the timing step in OpenROAD instead. After the
-first report it runs the flow's design repair on the unplaced netlist
-(``repair_design -pre_placement``), which buffers high-fanout nets by drive
-alone because there are no wire lengths yet, and times the netlist again. The
-summary then has a second line, headed ``after repair_design``, with its own
-failing groups. Both figures are given below, before and after buffering.
+In a unit run, ``STA_REPAIR=1`` runs the timing step in OpenROAD instead.
+After the first report it runs the flow's design repair on the unplaced
+netlist (``repair_design -pre_placement``), which buffers high-fanout nets by
+drive alone because there are no wire lengths yet, and times the netlist
+again. The summary then has a second line, headed ``after repair_design``,
+with its own failing groups. Both figures are given below, before and after
+buffering. The bottom-up run does not repair.
 
 ``syn/constraint.sdc`` is the constraint file of the stock flow. It places
 every input 40% of the cycle after the clock edge and requires every output

@@ -156,7 +156,9 @@ class Flow:
             time.sleep(2)
 
     def synthesize(self, name, files, params=None, blackboxes=None):
-        key = digest(files + self.config, f"{name}|{params}|{blackboxes}|{HIERARCHICAL}|{self.yosys}")
+        # the glue is flat, as keep_hierarchy has no size for a black box
+        hier = 0 if blackboxes else HIERARCHICAL
+        key = digest(files + self.config, f"{name}|{params}|{blackboxes}|{hier}|{self.yosys}")
         cache = os.path.join(self.build, "syn/cache", name, key)
         netlist = os.path.join(cache, "netlist.v")
         if os.path.exists(os.path.join(cache, "run.json")):
@@ -172,7 +174,7 @@ class Flow:
         cmd = ["/usr/bin/time", "-f", "%e %M", "-o", os.path.join(work, "time.txt"),
                "make", "-C", self.flow_home, f"DESIGN_CONFIG={SYN}/config.mk",
                f"DESIGN_NAME={name}", f"WORK_HOME={work}", "FLOW_VARIANT=synth", "NUM_CORES=1",
-               f"SYNTH_HIERARCHICAL={HIERARCHICAL}", f"{results}/1_2_yosys.v"]
+               f"SYNTH_HIERARCHICAL={hier}", f"{results}/1_2_yosys.v"]
         if params:
             cmd.append("VERILOG_TOP_PARAMS=" + " ".join(f"{k} {v}" for k, v in params.items()))
         if blackboxes:
@@ -317,8 +319,13 @@ def main():
     with ThreadPoolExecutor(max_workers=a.jobs) as pool:
         glue_job = pool.submit(flow.synthesize, a.top, top_files, blackboxes=all_units)
         jobs = [pool.submit(flow.unit, sources, u) for u in order]
-        glue_cache, glue_run = glue_job.result()
-        done = [j.result() for j in jobs]
+        try:
+            glue_cache, glue_run = glue_job.result()
+            done = [j.result() for j in jobs]
+        except SystemExit:
+            # let the running syntheses finish into the cache, start no more
+            pool.shutdown(cancel_futures=True)
+            raise
     done.sort(key=lambda e: [u["module"] for u in units].index(e["module"]))
 
     # a partial stitch leaves the other units unbound, and OpenSTA links them as black boxes
