@@ -134,6 +134,134 @@ the two-port register files 128x64 and 64x64). Smaller arrays stay in flops.
 Results
 -------
 
+Whole design, bottom-up
+~~~~~~~~~~~~~~~~~~~~~~~
+
+One ``make synth SYNTH_JOBS=4`` on the RTL of this tree, without cached
+netlists, gives the figures below. The units are each timed alone with the
+port delays of the constraint file. The synthesis times are wall times on four
+slots of a shared machine whose load average stayed between 16 and 22 on eight
+cores, so each process had about a third of a core, and the CPU time is given
+in parentheses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - macros
+     - area (um2)
+     - worst slack alone (ps)
+     - failing endpoints alone
+     - synthesis, wall (CPU) (min)
+     - peak memory (MB)
+   * - bft_cmd_in
+     - 109,572
+     - 96
+     - 40,778
+     - +23.7
+     - 0
+     - 17.2 (5.2)
+     - 515
+   * - bft_cfg
+     - 123,950
+     - 112
+     - 45,402
+     - +21.6
+     - 0
+     - 24.3 (8.2)
+     - 604
+   * - bft_mapc
+     - 191,602
+     - 51
+     - 122,056
+     - -66.8
+     - 4
+     - 27.2 (8.3)
+     - 565
+   * - bft_wbuf
+     - 48,785
+     - 320
+     - 94,167
+     - +83.2
+     - 0
+     - 3.6 (1.4)
+     - 199
+   * - bft_alloc
+     - 144,699
+     - 110
+     - 49,581
+     - -1,333.8
+     - 1,568
+     - 24.3 (6.8)
+     - 455
+   * - bft_sbt
+     - 138,855
+     - 28
+     - 54,434
+     - -124.1
+     - 38
+     - 57.5 (21.6)
+     - 1,193
+   * - bft_sched
+     - 176,291
+     - 16
+     - 26,754
+     - +137.7
+     - 0
+     - 20.3 (9.0)
+     - 813
+   * - bft_jrnl
+     - 225,191
+     - 19
+     - 42,535
+     - -258.6
+     - 52
+     - 29.1 (9.0)
+     - 885
+   * - bft_trim
+     - 25,959
+     - 0
+     - 3,700
+     - +474.4
+     - 0
+     - 3.0 (1.0)
+     - 195
+   * - bft_gc
+     - 54,420
+     - 38
+     - 17,724
+     - +109.7
+     - 0
+     - 6.8 (2.0)
+     - 211
+   * - bft_wl
+     - 3,741
+     - 0
+     - 493
+     - +475.5
+     - 0
+     - 1.5 (0.3)
+     - 171
+   * - bft_csr
+     - 25,517
+     - 0
+     - 3,579
+     - +320.7
+     - 0
+     - 3.9 (1.5)
+     - 234
+   * - bft_ddr_arb
+     - 2,769
+     - 0
+     - 301
+     - +81.5
+     - 0
+     - 1.0 (0.1)
+     - 171
+
+WHOLEDESIGN
+
 Unit runs on the RTL of this tree
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

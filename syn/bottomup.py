@@ -171,7 +171,7 @@ class Flow:
         shutil.rmtree(work, ignore_errors=True)
         os.makedirs(work)
         results = os.path.join(work, "results/asap7/bressay/synth")
-        cmd = ["/usr/bin/time", "-f", "%e %M", "-o", os.path.join(work, "time.txt"),
+        cmd = ["/usr/bin/time", "-f", "%e %M %U %S", "-o", os.path.join(work, "time.txt"),
                "make", "-C", self.flow_home, f"DESIGN_CONFIG={SYN}/config.mk",
                f"DESIGN_NAME={name}", f"WORK_HOME={work}", "FLOW_VARIANT=synth", "NUM_CORES=1",
                f"SYNTH_HIERARCHICAL={hier}", f"{results}/1_2_yosys.v"]
@@ -188,8 +188,9 @@ class Flow:
         for path in (f"{results}/1_2_yosys.v", stat):
             if not os.path.exists(path):
                 fail(f"{name}: {path} missing after synthesis")
-        wall, peak = open(os.path.join(work, "time.txt")).read().split()[-2:]
-        run = {"wall_s": float(wall), "peak_mb": int(peak) // 1024, "key": key}
+        wall, peak, user, system = open(os.path.join(work, "time.txt")).read().split()[-4:]
+        run = {"wall_s": float(wall), "peak_mb": int(peak) // 1024,
+               "cpu_s": float(user) + float(system), "key": key}
         tmp = cache + ".tmp"
         shutil.rmtree(tmp, ignore_errors=True)
         os.makedirs(tmp)
@@ -205,14 +206,15 @@ class Flow:
     def time_netlist(self, name, netlist, log, whole=False):
         env = dict(os.environ, DESIGN_NAME=name, NETLIST=netlist, REPO_DIR=REPO, STA_REPAIR="0",
                    STA_WHOLE="1" if whole else "0")
-        cmd = ["/usr/bin/time", "-f", "%e %M", "-o", log + ".time",
+        cmd = ["/usr/bin/time", "-f", "%e %M %U %S", "-o", log + ".time",
                "sta", "-exit", "-no_init", "-no_splash", os.path.join(SYN, "sta.tcl")]
         with open(log, "w") as out:
             rc = subprocess.run(cmd, stdout=out, stderr=subprocess.STDOUT, env=env).returncode
         if rc:
             fail(f"{name}: timing failed, see {log}")
-        wall, peak = open(log + ".time").read().split()[-2:]
-        return {"wall_s": float(wall), "peak_mb": int(peak) // 1024}
+        wall, peak, user, system = open(log + ".time").read().split()[-4:]
+        return {"wall_s": float(wall), "peak_mb": int(peak) // 1024,
+                "cpu_s": float(user) + float(system)}
 
     def unit(self, sources, unit):
         name = unit["module"]

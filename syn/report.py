@@ -231,7 +231,8 @@ def report_manifest(manifest, summary, crossings):
         unit_lines.append(
             f"  unit {u['module']} ({u['instance']}): cells {ucells}, macros {sum(umacros.values())}, "
             f"area {uarea:.1f} um2, worst slack {wns:.1f} ps, tns {tns:.1f} ps, "
-            f"failing endpoints {failing}; synthesis {fmt_time(run['wall_s'])}, "
+            f"failing endpoints {failing}; synthesis {fmt_time(run['wall_s'])} "
+            f"({fmt_time(run.get('cpu_s', run['wall_s']))} CPU), "
             f"peak {run['peak_mb']} MB ({how}), timing {u['timing']['wall_s']:.0f} s")
     gcells, garea, gmacros, _ = parse_stat(man["glue"]["stat"], top)
     # the glue count includes one cell per unit instance
@@ -267,12 +268,15 @@ def report_manifest(manifest, summary, crossings):
                f"glue synthesis {fmt_time(man['glue']['synth']['wall_s'])}, "
                f"whole-design timing {fmt_time(man['timing']['wall_s'])}, "
                f"peak {man['timing']['peak_mb']} MB")
-    # a cold run, from the recorded unit times, on two and eight slots
-    runs = [u["synth"]["wall_s"] + u["timing"]["wall_s"] for u in man["units"]]
-    runs.append(man["glue"]["synth"]["wall_s"])
-    tail = man["timing"]["wall_s"]
-    out.append("  cold run estimate from the unit times: " + ", ".join(
-        f"{fmt_time(schedule(runs, n) + tail)} on {n} slots" for n in (2, 4, 8)))
+    # A run without cached netlists on 2, 4 and 8 free cores, scheduled from
+    # the CPU times of the runs. Wall times depend on the machine's load.
+    def cpu(run):
+        return run.get("cpu_s", run["wall_s"])
+    runs = [cpu(u["synth"]) + cpu(u["timing"]) for u in man["units"]]
+    runs.append(cpu(man["glue"]["synth"]))
+    tail = cpu(man["timing"])
+    out.append("  cold run estimate from CPU times: " + ", ".join(
+        f"{fmt_time(schedule(runs, n) + tail)} on {n} cores" for n in (2, 4, 8)))
     out.append(f"  glue {top}: cells {gcells}, area {garea:.1f} um2")
     out += unit_lines
     for inst, module in instances.items():
