@@ -157,6 +157,16 @@ def unit_of(pin, instances):
     return instances.get(head, "glue")
 
 
+def units_along(path, instances):
+    # the units a path passes through, in order, without the glue and ports
+    along = []
+    for pin in [path["start"]] + path["pins"] + [path["end"]]:
+        unit = unit_of(pin, instances)
+        if unit not in ("glue", "port") and (not along or along[-1] != unit):
+            along.append(unit)
+    return along
+
+
 def parse_paths(lines, path):
     """Full path reports: start, end, slack and the pins each passes."""
     paths, cur = [], None
@@ -184,20 +194,6 @@ def parse_paths(lines, path):
         if p["end"] is None or p["slack"] is None or not p["pins"]:
             fail(f"{path}: incomplete path report from {p['start']}")
     return paths
-
-
-def parse_summary_paths(lines, path):
-    """One line per failing endpoint: start, end and slack of its worst path."""
-    rows = []
-    for line in lines:
-        s = line.strip()
-        if not s or s.startswith(("Startpoint", "---")) or s == "No paths found.":
-            continue
-        m = re.match(r"^(\S+)(?: \([^)]*\))?\s+(\S+)(?: \([^)]*\))?\s+(-?[\d.]+)$", s)
-        if not m:
-            fail(f"{path}: cannot parse failing path line '{s}'")
-        rows.append((m.group(1), m.group(2), float(m.group(3))))
-    return rows
 
 
 def fmt_time(seconds):
@@ -254,7 +250,7 @@ def report_manifest(manifest, summary, crossings):
     if not m:
         fail(f"{man['sta']}: cannot parse the violation count")
     failing = int(m.group(1))
-    rows = [r for r in parse_summary_paths(sec["failing_paths"], man["sta"]) if r[2] < 0]
+    rows = [p for p in parse_paths(sec["failing_paths"], man["sta"]) if p["slack"] < 0]
     if len(rows) != failing:
         fail(f"{man['sta']}: {failing} failing endpoints but {len(rows)} failing paths listed")
     worst = parse_paths(sec["setup_paths"], man["sta"])
@@ -285,31 +281,29 @@ def report_manifest(manifest, summary, crossings):
         out.append(f"  in the design, {module}: worst slack of paths ending in {inst} {shown}")
     for i, p in enumerate(worst, 1):
         start, end = unit_of(p["start"], instances), unit_of(p["end"], instances)
-        through = []
-        for pin in p["pins"]:
-            unit = unit_of(pin, instances)
-            if unit not in ("glue", "port") and (not through or through[-1] != unit):
-                through.append(unit)
         out.append(f"  path {i}: {p['slack']:.1f} ps from {start} {p['start']} to {end} {p['end']}"
-                   f" through {' > '.join(through) or 'glue only'}")
-    cross = [(s, e, sl) for s, e, sl in rows if unit_of(s, instances) != unit_of(e, instances)]
-    pairs = OrderedDict()
-    for s, e, sl in sorted(cross, key=lambda r: r[2]):
-        key = (unit_of(s, instances), unit_of(e, instances))
-        if key not in pairs:
-            pairs[key] = [sl, 0, s, e]
-        pairs[key][1] += 1
-    out.append(f"  cross-unit failing paths: {len(cross)} endpoints in {len(pairs)} unit pairs")
-    for (su, eu), (sl, n, s, e) in pairs.items():
-        out.append(f"  cross {sl:8.1f} ps {n:6d} endpoints  {su} -> {eu}: worst {s} -> {e}")
+                   f" through {' > '.join(units_along(p, instances)) or 'glue only'}")
+    # a path crosses units when its pins lie in two or more of them
+    cross = [p for p in rows if len(set(units_along(p, instances))) > 1]
+    chains = OrderedDict()
+    for p in sorted(cross, key=lambda p: p["slack"]):
+        key = " > ".join(units_along(p, instances))
+        if key not in chains:
+            chains[key] = [p["slack"], 0, p["start"], p["end"]]
+        chains[key][1] += 1
+    out.append(f"  cross-unit failing paths: {len(cross)} endpoints on {len(chains)} unit chains")
+    for key, (sl, n, s, e) in chains.items():
+        out.append(f"  cross {sl:8.1f} ps {n:6d} endpoints  {key}: worst {s} -> {e}")
     for name, (slack, n) in sorted(groups.items(), key=lambda kv: kv[1][0])[:25]:
         out.append(f"  fails {slack:8.1f} ps  {n:5d} endpoints  {name}")
     text = "\n".join(out)
     print(text)
     open(summary, "w").write(text + "\n")
     with open(crossings, "w") as f:
-        for s, e, sl in sorted(cross, key=lambda r: r[2]):
-            f.write(f"{sl:.1f} {unit_of(s, instances)} {s} {unit_of(e, instances)} {e}\n")
+        for p in sorted(cross, key=lambda p: p["slack"]):
+            f.write(f"{p['slack']:.1f} {unit_of(p['start'], instances)} {p['start']} "
+                    f"{unit_of(p['end'], instances)} {p['end']} "
+                    f"{'>'.join(units_along(p, instances))}\n")
 
 
 def main():

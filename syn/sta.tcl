@@ -49,13 +49,13 @@ proc report_setup {prefix} {
 report_setup ""
 
 # STA_WHOLE=1: the stitched design, where every failing endpoint is counted
-# and its worst path is listed with its start point for the unit crossings
+# and its worst path is listed in full for the units it passes through
 if {[info exists ::env(STA_WHOLE)] && $::env(STA_WHOLE) == 1} {
   puts "section violations"
   puts "failing endpoints [sta::endpoint_violation_count max]"
   puts "section failing_paths"
   report_checks -path_delay max -group_path_count 1000000 -endpoint_path_count 1 \
-    -slack_max 0 -format summary -digits 1
+    -slack_max 0 -digits 1
 }
 
 if {$repair} {
