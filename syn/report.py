@@ -278,7 +278,9 @@ def report_manifest(manifest, summary, crossings):
     for inst, module in instances.items():
         slack = worst_by_unit.get(inst)
         shown = f"{slack:.1f} ps" if slack is not None else "beyond the endpoint list"
-        out.append(f"  in the design, {module}: worst slack of paths ending in {inst} {shown}")
+        ending = sum(1 for p in rows if unit_of(p["end"], instances) == module)
+        out.append(f"  in the design, {module}: worst slack of paths ending in {inst} {shown}, "
+                   f"failing endpoints {ending}")
     for i, p in enumerate(worst, 1):
         start, end = unit_of(p["start"], instances), unit_of(p["end"], instances)
         out.append(f"  path {i}: {p['slack']:.1f} ps from {start} {p['start']} to {end} {p['end']}"
