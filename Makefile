@@ -58,7 +58,7 @@ include dv/mutants/mutants.mk
 include dv/formal/formal.mk
 
 # Synthesis on ASAP7: SYNTH_TOP=bft_top (bottom-up from the unit netlists) or any unit top.
-# SYNTH_JOBS runs side by side; SYNTH_FLOW=flat takes bft_top through the flow in one run.
+# SYNTH_JOBS runs side by side; SYNTH_FLOW=whole takes bft_top through the flow in one run.
 SYNTH_TOP    ?= bft_top
 SYNTH_JOBS   ?= 2
 SYNTH_FLOW   ?= bottomup

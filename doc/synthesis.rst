@@ -11,15 +11,19 @@ below.
 How it runs
 -----------
 
-A whole-design run of the flow flattens about 1.1 million cells into one Yosys
+A whole-design run of the flow puts over a million cells into one Yosys
 process, which spent hours in technology mapping on our build machine. We
 therefore synthesize each unit on its own and join the netlists for timing.
 ``syn/bottomup.py`` takes the unit instances of ``rtl/top/bft_top.v`` and the
 parameter values that each instance gets, and runs the flow's Yosys synthesis
 on every unit top with ``syn/config.mk`` (slang front end,
-``SYNTH_ARGS = -noabc``, the fakeram wrappers of ``syn/asap7``). Each unit is
-flattened into one module of its own name (``SYNTH_HIERARCHICAL=0``). The
-top level's own logic is synthesized with every unit as a black box
+``SYNTH_ARGS = -noabc``, the fakeram wrappers of ``syn/asap7``) and the
+flow's hierarchical synthesis. Slang names every submodule after its instance
+path, which begins with the unit's name, so the unit netlists join without a
+clash of module names. We keep the hierarchy inside a unit because a
+flattened unit is mapped in one ABC run: flattened runs of the four largest
+units were stopped after 20 minutes in technology mapping, on RTL that maps
+in 20 to 29 minutes in all with its modules kept. The top level's own logic is synthesized with every unit as a black box
 (``SYNTH_BLACKBOXES``), which gives a netlist of ``bft_top`` with its unit
 instances and a few gates. The glue and the unit netlists are then written
 into one netlist (``bft_top_stitched.v``), and OpenSTA links it with the
@@ -44,11 +48,11 @@ The make variables are:
      - syntheses and timing runs at once, one core each
    * - ``SYNTH_FLOW``
      - ``bottomup``
-     - ``flat`` takes ``bft_top`` through the flow in one run, as before
+     - ``whole`` takes ``bft_top`` through the flow in one run, as before
 
 A synthesis does not start while less than 3 GB of memory is free on the
-machine. The largest unit needs about UNITPEAK GB, and the whole-design timing
-run about STAPEAK GB.
+machine. The largest unit (``bft_sbt``) needed 1.2 GB, and the whole-design timing
+run 3.7 GB.
 
 Every unit netlist is kept in ``$(BUILD)/syn/cache/<unit>/<key>``. The key is
 a hash of the unit's own files, the files of every module below it and the
@@ -99,7 +103,7 @@ empty black box), when a report section is missing, when a report line does
 not parse and when the count of failing endpoints differs from the list of
 their paths.
 
-A unit alone (``SYNTH_TOP=<unit>``) and ``SYNTH_FLOW=flat`` run through
+A unit alone (``SYNTH_TOP=<unit>``) and ``SYNTH_FLOW=whole`` run through
 ``syn/run_synth.sh``, which calls the flow's ``synth`` target with
 hierarchical synthesis, then OpenSTA with ``syn/sta.tcl``, then
 ``syn/report.py``, which prints one line of cells, macros, area and slack and
@@ -137,12 +141,15 @@ Results
 Whole design, bottom-up
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-One ``make synth SYNTH_JOBS=4`` on the RTL of this tree, without cached
-netlists, gives the figures below. The units are each timed alone with the
-port delays of the constraint file. The synthesis times are wall times on four
-slots of a shared machine whose load average stayed between 16 and 22 on eight
-cores, so each process had about a third of a core, and the CPU time is given
-in parentheses.
+The units of this tree were synthesized by ``make synth SYNTH_JOBS=4``
+without cached netlists, and a second ``make synth SYNTH_JOBS=4`` reused them
+for the glue and the whole-design timing, because the first run stopped on
+the glue (a black box has no size for the flow's hierarchical mode, so the
+glue is now flat). Each unit is timed alone with the port delays of the
+constraint file. The synthesis times are wall times on four slots of a shared
+machine whose load average stayed between 16 and 22 on eight cores, so each
+process had between a third and half of a core. The CPU time is given in
+parentheses.
 
 .. list-table::
    :header-rows: 1
@@ -260,10 +267,139 @@ in parentheses.
      - 1.0 (0.1)
      - 171
 
-WHOLEDESIGN
+The units took 60 minutes of wall time on the four slots, with ``bft_sbt``
+last (57.5 minutes, most of it in technology mapping of ``bft_sbt_pool``).
+The glue took 0.2 minutes and the whole-design timing 1.7 minutes. From the
+recorded CPU times, a run without cached netlists on an idle machine takes
+about 40 minutes on two cores and 24 minutes on four or eight cores, where
+``bft_sbt`` alone (21.6 minutes) sets the time. The report prints this
+estimate with every run. After a change in one unit, only that unit is
+synthesized again, so a run takes that unit's time and about 3 minutes more.
 
-Unit runs on the RTL of this tree
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+The whole design (``make synth``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - cells
+     - macros
+     - area (um2)
+     - worst slack (ps)
+     - total negative slack (ps)
+     - failing endpoints
+   * - 1,271,353
+     - 790
+     - 501,504
+     - -1,333.8
+     - -622,782.1
+     - 4,478
+
+The glue is two gates. Per unit in the whole design, where a path is timed
+from the flop that launches it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - worst slack of paths ending in it (ps)
+     - failing endpoints
+   * - bft_jrnl
+     - -318.0
+     - 1,979
+   * - bft_alloc
+     - -1,333.8
+     - 1,410
+   * - bft_cmd_in
+     - -211.8
+     - 1,057
+   * - bft_gc
+     - -124.2
+     - 30
+   * - bft_sbt
+     - -203.5
+     - 2
+   * - bft_cfg
+     - +78.5
+     - 0
+   * - bft_wbuf
+     - +117.6
+     - 0
+   * - bft_sched
+     - +137.7
+     - 0
+   * - bft_mapc
+     - +194.3
+     - 0
+   * - bft_trim
+     - +302.1
+     - 0
+   * - bft_csr
+     - +504.4
+     - 0
+   * - bft_wl, bft_ddr_arb
+     - above the 50,000 worst endpoints
+     - 0
+
+The ten worst endpoints are all in ``bft_alloc`` and start at one flop of
+the park FIFO in ``bft_alloc_walk`` (``u_alloc/u_walk/u_park_fifo``). Three
+end in ``release_group`` of the walk (-1,333.8 ps at worst) and seven in the address
+pins of the unit RAM macros of ``bft_alloc_place`` (-961.1 ps). On both, one
+AO21 gate at the output of the FIFO's module drives 65 loads without a
+buffer and alone takes 2,065 ps. Yosys buffers within a module but not a net
+that leaves it, so this net waits for the layout flow's repair. The same
+paths give the worst slack of ``bft_alloc`` alone.
+
+Failing paths that pass through two or more units, grouped by the units in
+the order the path passes them (the full list is ``cross_unit.txt``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - units
+     - failing endpoints
+     - worst slack (ps)
+     - worst path
+   * - bft_jrnl, bft_mapc, bft_jrnl
+     - 1,977
+     - -318.0
+     - ``u_jrnl/u_restore/u_rpl_walk/u_beats`` (a flop of the REPLAY walk's
+       beat FIFO) to ``u_jrnl/u_ckpt/u_dirty/mark_count``
+   * - bft_jrnl, bft_mapc, bft_cmd_in
+     - 1,057
+     - -211.8
+     - the same flop to ``u_cmd_in/u_write_queue/dep_wait_reg``. 1,024 of
+       the endpoints are ``u_cmd_in/u_tracker/issuing_reg`` (-122.8 ps)
+   * - bft_alloc, bft_sbt
+     - 2
+     - -203.5
+     - ``u_alloc/u_start/u_open/mark_die_reg`` to
+       ``u_sbt/u_bad/out_live_reg``
+   * - bft_sched, bft_alloc
+     - 96
+     - -138.7
+     - ``u_sched/g_chan[5].u_chan/beat_reg`` to the read address of the
+       group-table RAM of ``bft_alloc_place`` (``u_gt_ram``)
+   * - bft_jrnl, bft_mapc, bft_gc
+     - 30
+     - -124.2
+     - the REPLAY beat FIFO flop to ``u_gc/u_scan/u_beats/count``
+
+The three chains through ``bft_mapc`` are one path. The REPLAY walk's map
+request valid goes into the six-way client arbiter of ``bft_mapc``, whose
+grant gives the readies of the other clients in the same cycle
+(``host_map_ready`` into the issue and tracker logic of ``bft_cmd_in``,
+``gc_map_ready`` into the scan of ``bft_gc``) and ``jrnl_map_ready`` back into
+the checkpoint's dirty counters. This is the ready exception that ``bft_mapc``
+alone shows as an input-to-output path (-66.8 ps). The ``bft_sched`` to
+``bft_alloc`` path is the group-table read address, which leaves the channel
+arbiter of ``bft_sched`` on one AO221 gate that drives the 32 macro pins of the
+table without a buffer (1,067 ps). The remaining 1,316 failing endpoints lie
+within one unit (1,314 in ``bft_alloc`` and two CRC bits of the checkpoint
+root in ``bft_jrnl``, -3.8 ps).
+
+
+Unit runs of the timing fixes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The units changed for timing were each synthesized alone. The "earlier" and
 "before the fixes" columns are worst slacks of ``make synth SYNTH_TOP=<unit>``
@@ -401,9 +537,9 @@ Each unit top alone, at full size:
      - +39
      - ``make synth SYNTH_TOP=bft_ddr_arb``
 
-No whole-design run has finished on the RTL of the unit runs above, neither
-before nor after the MSHR, pad and unmap fixes. The whole design (``make
-synth``) on the RTL before those unit runs had 1,136,289 cells and 786 macros
+Before the bottom-up flow no whole-design run had finished on the RTL of the
+unit runs above. The whole design (``make synth``, then one flow run) on the
+RTL before those unit runs had 1,136,289 cells and 786 macros
 (716 fakeregfile_128x64, 16 fakeregfile_64x64, 44 fakeram7_256x256, 4
 fakeram7_64x256, 4 fakeram7_256x34 and 2 fakeram7_2048x39) in 482,558 um2,
 with a worst slack of -1,672 ps and 11,699 failing endpoints. The run took 51
