@@ -389,8 +389,11 @@ request valid goes into the six-way client arbiter of ``bft_mapc``, whose
 grant gives the readies of the other clients in the same cycle
 (``host_map_ready`` into the issue and tracker logic of ``bft_cmd_in``,
 ``gc_map_ready`` into the scan of ``bft_gc``) and ``jrnl_map_ready`` back into
-the checkpoint's dirty counters. This is the ready exception that ``bft_mapc``
-alone shows as an input-to-output path (-66.8 ps). The ``bft_sched`` to
+the REPLAY walk, whose mark request reaches the checkpoint's dirty counters
+in the same cycle. This is the ready exception that ``bft_mapc`` alone shows
+as an input-to-output path (-66.8 ps). In ``bft_alloc`` to ``bft_sbt``, the
+bad-block mark of the open logic (``badmark_sb``) goes straight to the RAM
+address of ``bft_sbt_bad``. The ``bft_sched`` to
 ``bft_alloc`` path is the group-table read address, which leaves the channel
 arbiter of ``bft_sched`` on one AO221 gate that drives the 32 macro pins of the
 table without a buffer (1,067 ps). The remaining 1,316 failing endpoints lie
