@@ -103,6 +103,12 @@ empty black box), when a report section is missing, when a report line does
 not parse and when the count of failing endpoints differs from the list of
 their paths.
 
+To try the linking on a few units, ``python3 syn/bottomup.py --units
+bft_ddr_arb,bft_trim,bft_wl,bft_csr`` stitches only the named units into the
+glue and writes to ``$(BUILD)/syn/bft_top_partial``. OpenSTA links the
+other units as empty black boxes there, so its figures are not those of the
+design.
+
 A unit alone (``SYNTH_TOP=<unit>``) and ``SYNTH_FLOW=whole`` run through
 ``syn/run_synth.sh``, which calls the flow's ``synth`` target with
 hierarchical synthesis, then OpenSTA with ``syn/sta.tcl``, then

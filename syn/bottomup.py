@@ -311,7 +311,7 @@ def main():
     order = sorted(units, key=lambda u: -weight[u["module"]])
     say(f"{len(units)} units, {a.jobs} at a time: " + " ".join(u["module"] for u in order))
 
-    work = os.path.join(flow.build, "syn", a.top)
+    work = os.path.join(flow.build, "syn", a.top + ("_partial" if a.units else ""))
     os.makedirs(work, exist_ok=True)
     # glue: the top level with every unit as a black box
     top_files = [sources.module_file[a.top]]
@@ -331,7 +331,7 @@ def main():
     done.sort(key=lambda e: [u["module"] for u in units].index(e["module"]))
 
     # a partial stitch leaves the other units unbound, and OpenSTA links them as black boxes
-    netlist = os.path.join(work, "bft_top_partial.v" if a.units else "bft_top_stitched.v")
+    netlist = os.path.join(work, "bft_top_stitched.v")
     stitch(os.path.join(glue_cache, "netlist.v"), done, netlist, top_units(sources, a.top))
     say("whole design: timing started")
     sta_log = os.path.join(work, "sta.log")

@@ -231,8 +231,9 @@ def report_manifest(manifest, summary, crossings):
             f"({fmt_time(run.get('cpu_s', run['wall_s']))} CPU), "
             f"peak {run['peak_mb']} MB ({how}), timing {u['timing']['wall_s']:.0f} s")
     gcells, garea, gmacros, _ = parse_stat(man["glue"]["stat"], top)
-    # the glue count includes one cell per unit instance
-    gcells -= len(instances)
+    # the glue count includes one black box per unit instance
+    boxes = re.findall(r"^\s*(\d+)\s+-\s+bft_\w+$", open(man["glue"]["stat"]).read(), re.M)
+    gcells -= sum(int(n) for n in boxes)
     cells += gcells
     area += garea
 
