@@ -296,6 +296,9 @@ def main():
     units = top_units(sources, a.top)
     if a.units:
         keep = a.units.split(",")
+        unknown = set(keep) - {u["module"] for u in units}
+        if unknown:
+            fail(f"not a unit of {a.top}: {' '.join(sorted(unknown))}")
         units = [u for u in units if u["module"] in keep]
     # longest first, so the long runs start early: by the last recorded
     # synthesis times when every unit has one, else by source size
