@@ -261,7 +261,10 @@ void t_mj_reclaim_rounds(Env& e) {
   e.host.qd = 32;
   MjWatch mj;
   mj.attach(e);
-  rounds_under_traffic(e, rng, mj, 12, 4, 9000000);
+  // A few rounds close several superblocks; more go on only until some stand above the limit
+  rounds_under_traffic(e, rng, mj, 4, 4, 9000000);
+  for (int extra = 0; extra < 8 && mapj_list(e).size() <= limit; extra++)
+    rounds_under_traffic(e, rng, mj, 1, 0, 9000000);
   std::vector<unsigned> busy = mapj_list(e);
   g_check.note(strf("MAPJ superblocks with the host running: %s (reclaim limit %u)", list_str(busy).c_str(), limit));
   stop_host(e);
