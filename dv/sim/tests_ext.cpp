@@ -749,17 +749,18 @@ void t_dr12_resize_cut(Env& e) {
 // A checkpoint round of many map pages that begin with UNMAPPED entries, then journaled writes and a
 // cut. Such pages read all ones in their first 32 bytes, so the walk must not take them for erased.
 void t_replay_unmapped_run(Env& e) {
+  const uint32_t kGroupUnits = 16 * 1024;
+  const unsigned kGroups = 24;
   wide_geometry(e);
   e.opt.user_capacity = 0x300000;
+  // One namespace that just holds the groups, since NS_CREATE and REPLAY fill each of its map pages
+  e.opt.ns_units = kGroups * kGroupUnits;
   boot(e);
   e.fw.write(BFT_REG_CKPT_LENGTH, BFT_REG_CKPT_LENGTH_MASK);
   Rng rng(e.opt.seed);
-  e.fw.ns_create(2, 0x100000);
 
   // one unit deep in the last page of each of 24 groups dirties 384 pages that all begin UNMAPPED
-  const uint32_t kGroupUnits = 16 * 1024;
-  const unsigned kGroups = 24;
-  for (unsigned g = 0; g < kGroups; g++) e.host.write(2, g * kGroupUnits + 15 * 1024 + 500, 1);
+  for (unsigned g = 0; g < kGroups; g++) e.host.write(1, g * kGroupUnits + 15 * 1024 + 500, 1);
   e.wait_done(e.host.flush(), 800000);
   uint16_t s = e.fw.cfg_send(kCfgCheckpoint);
   require(Firmware::cfgc_status(e.fw.cfg_wait(s)) == kCfgsOk, "CHECKPOINT not OK");
@@ -767,13 +768,13 @@ void t_replay_unmapped_run(Env& e) {
   uint64_t erased_before = e.nand.stats.erased_reads;
 
   // journaled writes after the round's map pages
-  write_flush(e, 2, 0, 200, 3, rng, 0x8000);
+  write_flush(e, 1, 0, 200, 3, rng, 0x8000);
   cut_recover(e, "after a round of UNMAPPED pages");
   uint64_t erased_reads = e.nand.stats.erased_reads - erased_before;
   printf("MEASURE replay_unmapped_run: %u groups, %llu ERASED reads in REPLAY, %llu cycles of REPLAY\n", kGroups,
          (unsigned long long)erased_reads, (unsigned long long)e.replay_cycles_last);
   require(erased_reads > 0, "REPLAY read no position with status ERASED");
-  for (unsigned g = 0; g < kGroups; g++) e.host.read(2, g * kGroupUnits + 15 * 1024 + 500, 1);
+  for (unsigned g = 0; g < kGroups; g++) e.host.read(1, g * kGroupUnits + 15 * 1024 + 500, 1);
   e.drain();
   e.audit("end");
 }
