@@ -232,6 +232,7 @@ class SpreadWatch {
 
   void attach() {
     e_.on_nand_op = [this](const NandOp& op, uint64_t now) {
+      if (op.kind == kNkErase || gc_read(e_, op) || gc_program(e_, op)) last_gc_ = now;
       if (op.kind != kNkErase || op.pua.block == 0 || op.pua.block >= e_.geom.blocks) return;
       unsigned sb = op.pua.block;
       // The first die of a superblock erase starts the event, while its content is still there
@@ -280,6 +281,9 @@ class SpreadWatch {
     return least_gap_ == ~uint64_t(0) || uint64_t(std::max(lowest_, 1u)) * (rate_ + pass_) <= least_gap_;
   }
 
+  // Last GC read or program, or erase, seen at the NAND ports
+  uint64_t last_gc() const { return last_gc_; }
+
   std::string progress() const {
     Wear w = nand_wear(e_);
     return strf("erase counts %u to %u, bound %u, least erase gap %llu, %u at the lowest count", w.min, w.max,
@@ -314,7 +318,7 @@ class SpreadWatch {
   std::vector<unsigned> erase_events_;
   std::vector<uint64_t> last_erase_;
   std::vector<std::vector<unsigned>> die_erases_;
-  uint64_t least_gap_ = ~uint64_t(0), passes_ = 0;
+  uint64_t least_gap_ = ~uint64_t(0), passes_ = 0, last_gc_ = 0;
   unsigned lowest_ = 0, worst_ = 0;
   bool failed_ = false;
 };
@@ -334,11 +338,16 @@ void wl_registers(Env& e, unsigned threshold, unsigned rate) {
 
 // After a burst of hot writes the host rests until GC has brought the pool above the high
 // watermark and then for WL_RATE more cycles, so that a wear-leveling victim is not held back by
-// GC for space and the rate timer can run down. The bound assumes both.
-void rest_after_burst(Env& e, unsigned rate, const SpreadWatch& watch) {
+// GC for space and the rate timer can run down. The bound assumes both. With gc_quiet the wait for
+// the pool also ends once GC has gone 4,096 cycles without a NAND operation, because a pool left
+// between the watermarks after a burst does not start GC and would only run out the 32,768 cycles.
+void rest_after_burst(Env& e, unsigned rate, const SpreadWatch& watch, bool gc_quiet = false) {
   e.drain(2000000);
   uint64_t t0 = e.cycle;
-  while (e.cycle - t0 < 32768 && (e.fw.read(BFT_REG_FREE_SBS) & BFT_REG_FREE_SBS_MASK) <= kTightHigh) e.run(256);
+  while (e.cycle - t0 < 32768 && (e.fw.read(BFT_REG_FREE_SBS) & BFT_REG_FREE_SBS_MASK) <= kTightHigh) {
+    if (gc_quiet && e.cycle - watch.last_gc() >= 4096) break;
+    e.run(256);
+  }
   e.run(rate);
   g_check.note(strf("rest of %llu cycles after %llu host units: ", (unsigned long long)(e.cycle - t0),
                     (unsigned long long)e.host.stats.units_written) +
@@ -388,7 +397,7 @@ void t_wl_static_skew(Env& e) {
                      e.hang_report() + sbt_dump(e));
     if (units >= next_look) {
       next_look += kBurst;
-      rest_after_burst(e, kRate, watch);
+      rest_after_burst(e, kRate, watch, true);
       last_move = e.cycle;
       hot_enough = nand_wear(e).max >= watch.bound() + 2;
     }
