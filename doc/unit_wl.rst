@@ -327,7 +327,10 @@ and then rewrites the other half in bursts, with T = 4 and WL_RATE at 1,024
 cycles. wl_hot_fills (seed 64) rewrites a quarter of the same namespace in
 whole fills with T = 2, and audits every 16 fills. After each burst or fill
 the host rests until the pool is above the high watermark, because
-``bft_gc`` holds a named victim back while GC runs for space. Both check the
+``bft_gc`` holds a named victim back while GC runs for space. In
+wl_static_skew the rest also ends once GC has gone 4,096 cycles without a
+NAND operation, since the pool can stay between the watermarks with GC
+idle. Both check the
 bound above at every sweep pass and pass (widest spreads 5 and 3, bounds 6
 and 4, see Verification, Wear leveling). wl_grown_bad was not
 run again.

@@ -262,8 +262,9 @@ NAND array at a quarter of its default times (``--fast-nand``: tR 500, tPROG
 recovery and DIE_RETIRE tests, whose cost is NAND time, at a twentieth
 (``--quick-nand``: tR 100, tPROG 400, tBERS 1,000, a 4-cycle transfer, still
 slower than the block's own pipeline). The tests whose subject is timing
-(write_read, program_fail, group_timeout, suspend, commit_busy and the
-measurements) keep the defaults.
+(write_read, group_timeout, suspend, commit_busy and the measurements) keep
+the defaults. program_fail runs at ``--fast-nand``, because its subject is a
+program failure while other dies are busy, which the shorter times keep.
 
 The GC and DIE_RETIRE tests run the small pool: 20 blocks per plane and 4
 pages per block, so 19 pool superblocks of 508 data units. Each is set up at
@@ -1122,12 +1123,12 @@ A run fails when the spread passes the bound, and at the end when n x
      - bound (E, n)
      - WL_MOVES
    * - wl_static_skew, 61
-     - 860,182
-     - 9,728
-     - 4 to 8
+     - 788,305
+     - 10,240
+     - 3 to 8
      - 5
-     - 6 (9,210, 2)
-     - 1
+     - 6 (9,854, 1)
+     - 3
    * - wl_hot_fills, 64
      - 970,307
      - 12,816 in 72 fills
