@@ -46,11 +46,28 @@ The unit is split by function, one module per file:
      - map/journal positions
    * - ``bft_alloc_room``
      - the host deficit for pacing
+   * - ``bft_alloc_geom``
+     - the registered geometry and the values derived from it
 
 The pick, the cursor of the picked context and the cursor update sit in one
 module, because the pick settles late in the cycle and drives every context
 field. ``bft_alloc_place`` only registers the picked unit and writes the
-tables in the next cycle.
+tables in the next cycle. For the same reason, what the placement needs from
+a context's page and summary count (last page, superblock full, short
+summary, data positions left with and without the unit) is computed for all
+eight contexts from their registers, and the pick only selects it.
+
+Geometry
+--------
+
+``bft_alloc_geom`` registers ``reg_geom_dies``, ``reg_geom_planes`` and
+``reg_geom_pages``, and a cycle later the values that the other modules use:
+the page count, the last page, half the page count, the last die and the masks
+of the dies and planes inside the geometry. These are the only loads of the
+geometry inputs in the allocator, so no path starts at a geometry port. Both
+stages load in every cycle, reset included, and follow a register write after
+two cycles. Firmware writes the geometry before it sends REPLAY, many cycles
+ahead of the first open, so the two cycles are never seen at the ports.
 
 Open superblocks
 ----------------

@@ -59,6 +59,7 @@ rtl/alloc/bft_alloc_mj.v
 rtl/alloc/bft_alloc_in.v
 rtl/alloc/bft_alloc_issue.v
 rtl/alloc/bft_alloc_trk.v
+rtl/alloc/bft_alloc_geom.v
 rtl/alloc/bft_alloc_look.v
 rtl/alloc/bft_alloc_pad.v
 rtl/alloc/bft_alloc_room.v

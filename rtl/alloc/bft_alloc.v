@@ -160,6 +160,29 @@ module bft_alloc (
   wire                     active = rst_n;
 
   // -------------------------------------------------------------------------
+  // Geometry
+  // -------------------------------------------------------------------------
+  wire [  `BFT_PAGE_W-1:0] geom_pages;
+  wire [  `BFT_PAGE_W-1:0] geom_pages_last;
+  wire [  `BFT_PAGE_W-1:0] geom_pages_half;
+  wire [   `BFT_DIE_W-1:0] geom_die_last;
+  wire [    `BFT_DIES-1:0] geom_die_mask;
+  wire [  `BFT_PLANES-1:0] geom_plane_mask;
+
+  bft_alloc_geom u_geom (
+      .clk            (clk),
+      .reg_geom_dies  (reg_geom_dies),
+      .reg_geom_planes(reg_geom_planes),
+      .reg_geom_pages (reg_geom_pages),
+      .geom_pages     (geom_pages),
+      .geom_pages_last(geom_pages_last),
+      .geom_pages_half(geom_pages_half),
+      .geom_die_last  (geom_die_last),
+      .geom_die_mask  (geom_die_mask),
+      .geom_plane_mask(geom_plane_mask)
+  );
+
+  // -------------------------------------------------------------------------
   // Input queues
   // -------------------------------------------------------------------------
   wire                     wq_valid;
@@ -410,7 +433,9 @@ module bft_alloc (
       .clk            (clk),
       .rst_n          (rst_n),
       .active         (active),
-      .reg_geom_pages (reg_geom_pages),
+      .geom_pages     (geom_pages),
+      .geom_pages_last(geom_pages_last),
+      .geom_pages_half(geom_pages_half),
       .reg_p2l_base   (reg_p2l_base),
       .reg_pad_handle (reg_pad_handle),
       .data_room      (data_room),
@@ -915,9 +940,10 @@ module bft_alloc (
       .clk               (clk),
       .rst_n             (rst_n),
       .active            (active),
-      .reg_geom_dies     (reg_geom_dies),
-      .reg_geom_planes   (reg_geom_planes),
-      .reg_geom_pages    (reg_geom_pages),
+      .geom_pages        (geom_pages),
+      .geom_die_last     (geom_die_last),
+      .geom_die_mask     (geom_die_mask),
+      .geom_plane_mask   (geom_plane_mask),
       .retired_mask      (retired_mask),
       .rt_valid          (rt_valid),
       .rt_osb            (rt_osb),

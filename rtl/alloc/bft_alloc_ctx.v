@@ -9,7 +9,9 @@ module bft_alloc_ctx (
     input  wire                     clk,
     input  wire                     rst_n,
     input  wire                     active,
-    input  wire [             11:0] reg_geom_pages,
+    input  wire [  `BFT_PAGE_W-1:0] geom_pages,
+    input  wire [  `BFT_PAGE_W-1:0] geom_pages_last,
+    input  wire [  `BFT_PAGE_W-1:0] geom_pages_half,
     input  wire [             27:0] reg_p2l_base,
     input  wire [`BFT_HANDLE_W-1:0] reg_pad_handle,
     input  wire                     data_room,
@@ -204,7 +206,7 @@ module bft_alloc_ctx (
   assign osb_started = osb_started_reg;
   assign osb_copy    = osb_copy_reg;
   assign area_busy   = area_busy_reg;
-  assign mj_half     = (osb_page_reg[`BFT_OSB_MJ] >= {1'b0, reg_geom_pages[11:1]});
+  assign mj_half     = (osb_page_reg[`BFT_OSB_MJ] >= geom_pages_half);
 
   // Retired dies in the open map/journal superblock. Their planes leave the good map like a
   // failed block, so later groups skip them. A group already started on such a die is padded
@@ -223,7 +225,7 @@ module bft_alloc_ctx (
       ((osb_good_reg[`BFT_OSB_MJ] & retired_planes) != {`BFT_BADMAP_W{1'b0}});
   wire mj_commit = ctx_commit && (ctx_osb == `BFT_OSB_MJ);
   wire mj_cursor_retired = mj_state_open && retired_mask[osb_die_reg[`BFT_OSB_MJ]];
-  wire mj_last_page = (osb_page_reg[`BFT_OSB_MJ] + 1'b1 == reg_geom_pages);
+  wire mj_last_page = (osb_page_reg[`BFT_OSB_MJ] == geom_pages_last);
   wire mj_no_next = osb_look_valid_reg[`BFT_OSB_MJ] && !osb_next_valid_reg[`BFT_OSB_MJ] &&
       mj_last_page;
   wire mj_skip = mj_cursor_retired && !mj_strip_want && !osb_started_reg[`BFT_OSB_MJ] &&
@@ -242,6 +244,10 @@ module bft_alloc_ctx (
   reg     [       OSBS-1:0] osb_sum_en;
   reg     [       OSBS-1:0] osb_sum_go;
   reg     [       OSBS-1:0] bad_hit;
+  reg     [       OSBS-1:0] osb_last_page;
+  reg     [       OSBS-1:0] osb_full;
+  reg     [       OSBS-1:0] osb_sum_short;
+  reg     [       OSBS-1:0] osb_sum_first;
   reg     [`BFT_PLANES-1:0] above_mask;
 
   integer                   osb;
@@ -254,6 +260,10 @@ module bft_alloc_ctx (
       osb_open[osb] = (osb_state_reg[osb] == OS_OPEN);
       osb_closed[osb] = (osb_state_reg[osb] == OS_CLOSED);
       osb_completes[osb] = (osb_unit_reg[osb] == 2'd3) && !(|(osb_pmask_reg[osb] & above_mask));
+      osb_last_page[osb] = (osb_page_reg[osb] == geom_pages_last);
+      osb_full[osb] = osb_completes[osb] && !osb_next_valid_reg[osb] && osb_last_page[osb];
+      osb_sum_short[osb] = osb_full[osb] && (osb_sumk_reg[osb] < geom_pages_last);
+      osb_sum_first[osb] = (osb_sumk_reg[osb] == {`BFT_PAGE_W{1'b0}});
       // A context places nothing in the cycle a failed block leaves its map,
       // so the positions taken out are counted against a cursor at rest.
       bad_hit[osb] = bad_valid && osb_open[osb] && (osb_sb_reg[osb] == bad_sb) &&
@@ -291,7 +301,7 @@ module bft_alloc_ctx (
   assign sum_valid = |osb_sum_go;
   assign sum_mark  = (osb_phase_reg[sum_osb] == PH_MARK);
   assign sum_place = (osb_phase_reg[sum_osb] == PH_PLACE);
-  assign sum_more  = (osb_sumk_reg[sum_osb] < reg_geom_pages);
+  assign sum_more  = (osb_sumk_reg[sum_osb] < geom_pages);
   assign sum_ref   = osb_sumref_reg[sum_osb];
 
   // cursor of the chosen context
@@ -299,7 +309,6 @@ module bft_alloc_ctx (
   wire    [            4:0] cur_mjcnt;
   wire    [           31:0] cur_posfirst;
   wire                      cur_urgent;
-  wire    [`BFT_PAGE_W-1:0] cur_sumk;
   wire                      cur_last_page;
   reg     [`BFT_PLANE_W-1:0] cur_next_plane;
 
@@ -316,9 +325,8 @@ module bft_alloc_ctx (
   assign cur_posfirst  = osb_posfirst_reg[sel_osb];
   assign cur_urgent    = osb_urgent_reg[sel_osb];
   assign cur_copy      = osb_copy_reg[sel_osb];
-  assign cur_sumk      = osb_sumk_reg[sel_osb];
   assign cur_completes = osb_completes[sel_osb];
-  assign cur_last_page = (cur_page + 1'b1 == reg_geom_pages);
+  assign cur_last_page = osb_last_page[sel_osb];
 
   integer next_plane;
   always @(*) begin
@@ -412,7 +420,7 @@ module bft_alloc_ctx (
   assign new_mjcnt    = cur_mjcnt + {4'd0, sel_mj};
   assign new_posfirst = (sel_mj && (cur_mjcnt == 5'd0)) ? mj_next_pos : cur_posfirst;
   assign new_urgent   = cur_urgent || sel_urgent || ((sel_osb == `BFT_OSB_MJ) && mj_urgent);
-  assign sb_full = cur_completes && !cur_next_valid && cur_last_page;
+  assign sb_full = osb_full[sel_osb];
 
   // oldest source among the recovery copies of the group
   reg         mj_copies_reg;
@@ -441,8 +449,10 @@ module bft_alloc_ctx (
     else sel_class = `BFT_PCLS_HOST;
   end
 
-  assign sel_sum_first = sel_place && (cur_sumk == {`BFT_PAGE_W{1'b0}});
-  assign sel_sum_short = sel_place && sb_full && (cur_sumk + 1'b1 < reg_geom_pages);
+  // A summary unit is placed only from the summary pick, so its flags are taken from sum_osb,
+  // which settles ahead of the full pick.
+  assign sel_sum_first = sel_place && osb_sum_first[sum_osb];
+  assign sel_sum_short = sel_place && osb_sum_short[sum_osb];
 
   // -------------------------------------------------------------------------
   // Lookahead
@@ -504,20 +514,29 @@ module bft_alloc_ctx (
   // -------------------------------------------------------------------------
   // A block that fails mid-superblock takes its later pages out of the
   // positions still ahead, so the summary still lands on the last ones.
-  reg [23:0] left_next [0:OSBS-1];
-  reg [13:0] removed;
-  reg [24:0] left_diff;
+  // The count with and without a placed unit is ready before the pick
+  // settles, and the pick only selects one of them.
+  reg [    23:0] left_next      [0:OSBS-1];
+  reg [OSBS-1:0] left_next_zero;
+  reg [    13:0] removed;
+  reg [    24:0] left_kept;
+  reg [    24:0] left_taken;
+  reg            left_go;
 
   always @(*) begin
     for (osb = 0; osb < OSBS; osb = osb + 1) begin
       removed = 14'd0;
       if (bad_hit[osb] && osb_good_reg[osb][{bad_die, bad_plane}]) begin
-        removed = {reg_geom_pages - 12'd1 - osb_page_reg[osb], 2'b00} +
+        removed = {geom_pages_last - osb_page_reg[osb], 2'b00} +
             ((bad_die > osb_die_reg[osb]) ? 14'd4 : 14'd0);
       end
-      left_diff = {1'b0, osb_left_reg[osb]} - {11'd0, removed} -
-          {24'd0, go_data && (sel_osb == osb[2:0])};
-      left_next[osb] = left_diff[24] ? 24'd0 : left_diff[23:0];
+      left_kept = {1'b0, osb_left_reg[osb]} - {11'd0, removed};
+      left_taken = {1'b0, osb_left_reg[osb]} - {11'd0, removed} - 25'd1;
+      if (left_kept[24]) left_kept = 25'd0;
+      if (left_taken[24]) left_taken = 25'd0;
+      left_go = go_data && (sel_osb == osb[2:0]);
+      left_next[osb] = left_go ? left_taken[23:0] : left_kept[23:0];
+      left_next_zero[osb] = left_go ? (left_taken[23:0] == 24'd0) : (left_kept[23:0] == 24'd0);
     end
   end
 
@@ -616,7 +635,7 @@ module bft_alloc_ctx (
       for (osb = 0; osb < OSBS; osb = osb + 1) begin
         if (osb_sum_en[osb]) begin
           osb_left_reg[osb] <= left_next[osb];
-          if (osb_open[osb] && (osb_phase_reg[osb] == PH_DATA) && (left_next[osb] == 24'd0))
+          if (osb_open[osb] && (osb_phase_reg[osb] == PH_DATA) && left_next_zero[osb])
             osb_phase_reg[osb] <= PH_MARK;
           if (sum_restore[osb]) begin
             osb_phase_reg[osb] <= PH_PLACE;

@@ -8,9 +8,10 @@ module bft_alloc_open (
     input  wire                     clk,
     input  wire                     rst_n,
     input  wire                     active,
-    input  wire [              6:0] reg_geom_dies,
-    input  wire [              2:0] reg_geom_planes,
-    input  wire [             11:0] reg_geom_pages,
+    input  wire [  `BFT_PAGE_W-1:0] geom_pages,
+    input  wire [   `BFT_DIE_W-1:0] geom_die_last,
+    input  wire [    `BFT_DIES-1:0] geom_die_mask,
+    input  wire [  `BFT_PLANES-1:0] geom_plane_mask,
     input  wire [    `BFT_DIES-1:0] retired_mask,
     input  wire [              7:0] open_request,
     input  wire                     tracker_free,
@@ -102,10 +103,10 @@ module bft_alloc_open (
   always @(*) begin
     for (die = 0; die < `BFT_DIES; die = die + 1) begin
       for (plane = 0; plane < `BFT_PLANES; plane = plane + 1) begin
-        marks_next[die*4+plane] = !badrd_map[die*4+plane] && (die < reg_geom_dies) &&
-            (plane < reg_geom_planes) && retired_mask[die];
-        good_next[die*4+plane] = !badrd_map[die*4+plane] && (die < reg_geom_dies) &&
-            (plane < reg_geom_planes) && !retired_mask[die];
+        marks_next[die*4+plane] = !badrd_map[die*4+plane] && geom_die_mask[die] &&
+            geom_plane_mask[plane] && retired_mask[die];
+        good_next[die*4+plane] = !badrd_map[die*4+plane] && geom_die_mask[die] &&
+            geom_plane_mask[plane] && !retired_mask[die];
       end
     end
   end
@@ -115,7 +116,7 @@ module bft_alloc_open (
   wire [`BFT_PLANE_W-1:0] mark_plane = mark_planes[0] ? 2'd0 : mark_planes[1] ? 2'd1 :
       mark_planes[2] ? 2'd2 : 2'd3;
   wire mark_fire = (state_reg == ST_MARK) && (mark_planes != 4'd0) && mark_ready;
-  wire mark_die_end = ({1'b0, mark_die_reg} + 7'd1) >= reg_geom_dies;
+  wire mark_die_end = (mark_die_reg >= geom_die_last);
 
   // Good planes are counted 16 map bits a cycle and the unit total is built
   // by shift and add over the page count, which costs about 30 cycles an open
@@ -131,8 +132,8 @@ module bft_alloc_open (
   end
 
   wire [23:0] units_sum = units_reg + (multiplier_reg[0] ? multiplicand_reg : 24'd0);
-  wire [23:0] data_units = (units_reg > {12'd0, reg_geom_pages}) ?
-      units_reg - {12'd0, reg_geom_pages} : 24'd0;
+  wire [23:0] data_units = (units_reg > {12'd0, geom_pages}) ?
+      units_reg - {12'd0, geom_pages} : 24'd0;
 
   reg [`BFT_DIE_W-1:0] first_next;
   reg found_next;
@@ -222,7 +223,7 @@ module bft_alloc_open (
       planes_reg <= planes_reg + {4'd0, chunk_planes};
       if (chunk_reg == 4'd15) begin
         multiplicand_reg <= {13'd0, planes_reg + {4'd0, chunk_planes}, 2'b00};
-        multiplier_reg   <= reg_geom_pages;
+        multiplier_reg   <= geom_pages;
         units_reg        <= 24'd0;
       end
     end

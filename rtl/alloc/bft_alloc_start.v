@@ -8,9 +8,10 @@ module bft_alloc_start (
     input  wire                     clk,
     input  wire                     rst_n,
     input  wire                     active,
-    input  wire [              6:0] reg_geom_dies,
-    input  wire [              2:0] reg_geom_planes,
-    input  wire [             11:0] reg_geom_pages,
+    input  wire [  `BFT_PAGE_W-1:0] geom_pages,
+    input  wire [   `BFT_DIE_W-1:0] geom_die_last,
+    input  wire [    `BFT_DIES-1:0] geom_die_mask,
+    input  wire [  `BFT_PLANES-1:0] geom_plane_mask,
     input  wire [    `BFT_DIES-1:0] retired_mask,
     // requests
     input  wire                     rt_valid,
@@ -185,9 +186,10 @@ module bft_alloc_start (
       .clk               (clk),
       .rst_n             (rst_n),
       .active            (active),
-      .reg_geom_dies     (reg_geom_dies),
-      .reg_geom_planes   (reg_geom_planes),
-      .reg_geom_pages    (reg_geom_pages),
+      .geom_pages        (geom_pages),
+      .geom_die_last     (geom_die_last),
+      .geom_die_mask     (geom_die_mask),
+      .geom_plane_mask   (geom_plane_mask),
       .retired_mask      (retired_mask),
       .open_request      (open_request & area_free),
       .tracker_free      (trk_free_found),
@@ -230,7 +232,7 @@ module bft_alloc_start (
   wire [  `BFT_PLANES-1:0] strip_planes = strip_marks_reg[strip_die_reg*4+:4];
   wire [ `BFT_PLANE_W-1:0] strip_plane = strip_planes[0] ? 2'd0 : strip_planes[1] ? 2'd1 :
       strip_planes[2] ? 2'd2 : 2'd3;
-  wire                     strip_die_end = ({1'b0, strip_die_reg} + 7'd1) >= reg_geom_dies;
+  wire                     strip_die_end = (strip_die_reg >= geom_die_last);
   wire                     strip_mark_valid = strip_busy_reg && (strip_planes != 4'd0);
   wire                     strip_mark_ready;
 
