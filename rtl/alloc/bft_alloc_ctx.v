@@ -169,14 +169,17 @@ module bft_alloc_ctx (
   reg [   `BFT_DIE_W-1:0] osb_first_die_reg  [0:OSBS-1];
   reg [  `BFT_PLANES-1:0] osb_first_pmask_reg[0:OSBS-1];
   reg [ `BFT_GROUP_W-1:0] osb_grp_reg        [0:OSBS-1];
-  reg [              4:0] osb_mjcnt_reg      [0:OSBS-1];
-  reg [             31:0] osb_posfirst_reg   [0:OSBS-1];
   reg [         OSBS-1:0] osb_next_valid_reg;
   reg [         OSBS-1:0] osb_look_valid_reg;
   reg [         OSBS-1:0] osb_look_pend_reg;
   reg [         OSBS-1:0] osb_grp_valid_reg;
   reg [         OSBS-1:0] osb_started_reg;
-  reg [         OSBS-1:0] osb_urgent_reg;
+
+  // Only the map/journal context counts positions and marks its groups urgent, so the group
+  // being built there has one set of these fields, off the pick's multiplexers.
+  reg [              4:0] mj_grp_cnt_reg;
+  reg [             31:0] mj_grp_posfirst_reg;
+  reg                     mj_grp_urgent_reg;
 
   // summary state of the data contexts
   reg [              1:0] osb_phase_reg      [0:OSBS-1];
@@ -211,12 +214,22 @@ module bft_alloc_ctx (
   // Retired dies in the open map/journal superblock. Their planes leave the good map like a
   // failed block, so later groups skip them. A group already started on such a die is padded
   // to its end, and a cursor that rests on one with nothing placed moves on to the next good die.
+  // The mask is taken a cycle late, because it arrives late from the config unit and would
+  // otherwise steer the pick. A unit placed on a die in the cycle of its retirement is then
+  // handled as one placed just before it.
+  reg  [    `BFT_DIES-1:0] retired_mask_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) retired_mask_reg <= {`BFT_DIES{1'b0}};
+    else retired_mask_reg <= retired_mask;
+  end
+
   wire                     mj_state_open = (osb_state_reg[`BFT_OSB_MJ] == OS_OPEN);
   reg  [`BFT_BADMAP_W-1:0] retired_planes;
   integer                  retired_die;
   always @(*) begin
     for (retired_die = 0; retired_die < `BFT_DIES; retired_die = retired_die + 1) begin
-      retired_planes[retired_die*4+:4] = {4{retired_mask[retired_die]}};
+      retired_planes[retired_die*4+:4] = {4{retired_mask_reg[retired_die]}};
     end
   end
 
@@ -224,7 +237,7 @@ module bft_alloc_ctx (
   wire mj_strip_want = mj_state_open &&
       ((osb_good_reg[`BFT_OSB_MJ] & retired_planes) != {`BFT_BADMAP_W{1'b0}});
   wire mj_commit = ctx_commit && (ctx_osb == `BFT_OSB_MJ);
-  wire mj_cursor_retired = mj_state_open && retired_mask[osb_die_reg[`BFT_OSB_MJ]];
+  wire mj_cursor_retired = mj_state_open && retired_mask_reg[osb_die_reg[`BFT_OSB_MJ]];
   wire mj_last_page = (osb_page_reg[`BFT_OSB_MJ] == geom_pages_last);
   wire mj_no_next = osb_look_valid_reg[`BFT_OSB_MJ] && !osb_next_valid_reg[`BFT_OSB_MJ] &&
       mj_last_page;
@@ -309,6 +322,7 @@ module bft_alloc_ctx (
   wire    [            4:0] cur_mjcnt;
   wire    [           31:0] cur_posfirst;
   wire                      cur_urgent;
+  wire                      sel_is_mj = (sel_osb == `BFT_OSB_MJ);
   wire                      cur_last_page;
   reg     [`BFT_PLANE_W-1:0] cur_next_plane;
 
@@ -321,9 +335,9 @@ module bft_alloc_ctx (
   assign cur_sb        = osb_sb_reg[sel_osb];
   assign cur_grp       = osb_grp_reg[sel_osb];
   assign cur_trk       = osb_trk_reg[sel_osb];
-  assign cur_mjcnt     = osb_mjcnt_reg[sel_osb];
-  assign cur_posfirst  = osb_posfirst_reg[sel_osb];
-  assign cur_urgent    = osb_urgent_reg[sel_osb];
+  assign cur_mjcnt     = sel_is_mj ? mj_grp_cnt_reg : 5'd0;
+  assign cur_posfirst  = mj_grp_posfirst_reg;
+  assign cur_urgent    = sel_is_mj && mj_grp_urgent_reg;
   assign cur_copy      = osb_copy_reg[sel_osb];
   assign cur_completes = osb_completes[sel_osb];
   assign cur_last_page = osb_last_page[sel_osb];
@@ -419,7 +433,7 @@ module bft_alloc_ctx (
   assign go_mj        = go && sel_mj;
   assign new_mjcnt    = cur_mjcnt + {4'd0, sel_mj};
   assign new_posfirst = (sel_mj && (cur_mjcnt == 5'd0)) ? mj_next_pos : cur_posfirst;
-  assign new_urgent   = cur_urgent || sel_urgent || ((sel_osb == `BFT_OSB_MJ) && mj_urgent);
+  assign new_urgent   = cur_urgent || sel_urgent || (sel_is_mj && mj_urgent);
   assign sb_full = osb_full[sel_osb];
 
   // oldest source among the recovery copies of the group
@@ -555,7 +569,6 @@ module bft_alloc_ctx (
     if (!rst_n) begin
       for (osb = 0; osb < OSBS; osb = osb + 1) begin
         osb_state_reg[osb] <= OS_CLOSED;
-        osb_mjcnt_reg[osb] <= 5'd0;
         osb_phase_reg[osb] <= PH_DATA;
         osb_left_reg[osb]  <= 24'd0;
       end
@@ -564,7 +577,8 @@ module bft_alloc_ctx (
       osb_look_pend_reg  <= {OSBS{1'b0}};
       osb_grp_valid_reg  <= {OSBS{1'b0}};
       osb_started_reg    <= {OSBS{1'b0}};
-      osb_urgent_reg     <= {OSBS{1'b0}};
+      mj_grp_cnt_reg     <= 5'd0;
+      mj_grp_urgent_reg  <= 1'b0;
       osb_copy_reg       <= {OSBS{1'b1}};
       osb_saved_reg      <= {OSBS{1'b0}};
       area_busy_reg      <= 16'd0;
@@ -685,15 +699,19 @@ module bft_alloc_ctx (
 
         if (!sel_mark) begin
           if (!cur_completes) begin
-            osb_started_reg[sel_osb]  <= 1'b1;
-            osb_urgent_reg[sel_osb]   <= new_urgent;
-            osb_mjcnt_reg[sel_osb]    <= new_mjcnt;
-            osb_posfirst_reg[sel_osb] <= new_posfirst;
+            osb_started_reg[sel_osb] <= 1'b1;
+            if (sel_is_mj) begin
+              mj_grp_urgent_reg   <= new_urgent;
+              mj_grp_cnt_reg      <= new_mjcnt;
+              mj_grp_posfirst_reg <= new_posfirst;
+            end
           end else begin
             osb_started_reg[sel_osb]   <= 1'b0;
-            osb_urgent_reg[sel_osb]    <= 1'b0;
-            osb_mjcnt_reg[sel_osb]     <= 5'd0;
             osb_grp_valid_reg[sel_osb] <= 1'b0;
+            if (sel_is_mj) begin
+              mj_grp_urgent_reg <= 1'b0;
+              mj_grp_cnt_reg    <= 5'd0;
+            end
           end
         end
 
@@ -723,8 +741,10 @@ module bft_alloc_ctx (
         osb_look_valid_reg[ctx_osb] <= 1'b0;
         osb_look_pend_reg[ctx_osb]  <= 1'b1;
         osb_started_reg[ctx_osb]    <= 1'b0;
-        osb_urgent_reg[ctx_osb]     <= 1'b0;
-        osb_mjcnt_reg[ctx_osb]      <= 5'd0;
+        if (ctx_osb == `BFT_OSB_MJ) begin
+          mj_grp_urgent_reg <= 1'b0;
+          mj_grp_cnt_reg    <= 5'd0;
+        end
         osb_copy_reg[ctx_osb]       <= !osb_copy_reg[ctx_osb];
         osb_phase_reg[ctx_osb]      <= PH_DATA;
         osb_left_reg[ctx_osb]       <= ctx_data_units;

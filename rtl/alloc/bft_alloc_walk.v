@@ -157,7 +157,9 @@ module bft_alloc_walk #(
   wire                       pick_park = park_valid && retry_group_room;
   reg     [             1:0] mode_reg;
   wire                       from_park = (mode_reg == MODE_RETRY);
-  wire    [`BFT_GROUP_W-1:0] cur_group = from_park ? park_group : pq_group;
+  // The group is taken into a flop at the pick. Both queue heads hold until the walk ends, and
+  // the unit RAM address then comes from flops, off the parked queue's read mux.
+  reg     [`BFT_GROUP_W-1:0] group_reg;
   wire                       cur_fail = from_park || pq_fail;
   wire                       cur_mark = pq_fail && !from_park;
 
@@ -255,6 +257,7 @@ module bft_alloc_walk #(
   end
 
   always @(posedge clk) begin
+    if (state_reg == ST_IDLE) group_reg <= hdr_rd_addr;
     if (state_reg == ST_HDR) begin
       hdr_reg   <= hdr_rd_data;
       index_reg <= {first_plane, 2'd0};
@@ -267,7 +270,7 @@ module bft_alloc_walk #(
   assign hdr_rd_en    = (state_reg == ST_IDLE) && (pick_park || pq_valid);
   assign hdr_rd_addr  = pick_park ? park_group : pq_group;
   assign unit_rd_en   = read_now;
-  assign unit_rd_addr = {cur_group, index_reg};
+  assign unit_rd_addr = {group_reg, index_reg};
 
   // unit results
   wire [1:0] u_kind = unit_rd_data[U_KIND+:2];
@@ -335,7 +338,7 @@ module bft_alloc_walk #(
       unit_rd_data[U_REF+:`BFT_HANDLE_W]
     };
     done_pos <= u_slot[8:0];
-    release_group <= cur_group;
+    release_group <= group_reg;
     release_tracker <= hdr_reg[H_TRK+:4];
     bad_sb <= hdr_reg[H_BLOCK+:`BFT_SB_W];
     bad_die <= hdr_reg[H_DIE+:`BFT_DIE_W];
