@@ -445,6 +445,12 @@ retired die, so the full checkpoint round of the drain starts only after every
 later map/journal unit is placed off the die. The pads programmed there before
 that point hold no data.
 
+The map/journal context takes the mask through a register, because the mask
+would otherwise start the placement decision late in the cycle. A unit placed
+in the cycle of a change is handled as one placed just before it, and
+``open_clear`` is already low in that cycle, since it compares the mask at the
+port.
+
 Map/journal positions
 ---------------------
 
@@ -740,8 +746,8 @@ connections and lone ``begin``, ``end`` and ``else``) stay well under the
      - lines
      - statements
    * - ``bft_alloc_ctx.v``
-     - 666
-     - 281
+     - 769
+     - 319
    * - ``bft_alloc.v``
-     - 1,043
-     - 38
+     - 1,088
+     - 21

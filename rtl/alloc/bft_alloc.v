@@ -872,10 +872,18 @@ module bft_alloc (
 
   // running count of flips queued by the walker, in the order bft_wbuf counts them
   reg [15:0] flips_queued_reg;
+  reg [15:0] flips_counted_reg;
 
   always @(posedge clk) begin
     if (!rst_n) flips_queued_reg <= 16'd0;
     else if (walk_flip_queued) flips_queued_reg <= flips_queued_reg + 16'd1;
+  end
+
+  // The table's count arrives late and feeds 16 compares, so the trackers see it a cycle
+  // later. A close can only wait longer for it.
+  always @(posedge clk) begin
+    if (!rst_n) flips_counted_reg <= 16'd0;
+    else flips_counted_reg <= wcnt_flips;
   end
 
   // a program failure queues a data superblock for priority GC
@@ -904,7 +912,7 @@ module bft_alloc (
       .release_valid    (release_trk_valid),
       .release_tracker  (release_tracker),
       .flips_queued     (flips_queued_reg),
-      .flips_counted    (wcnt_flips),
+      .flips_counted    (flips_counted_reg),
       .sum_first_valid  (p1_table && p1_sum_first),
       .sum_first_tracker(p1_trk),
       .sum_first_pua    (p1_pua),

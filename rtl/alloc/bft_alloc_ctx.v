@@ -241,8 +241,9 @@ module bft_alloc_ctx (
   wire mj_last_page = (osb_page_reg[`BFT_OSB_MJ] == geom_pages_last);
   wire mj_no_next = osb_look_valid_reg[`BFT_OSB_MJ] && !osb_next_valid_reg[`BFT_OSB_MJ] &&
       mj_last_page;
-  wire mj_skip = mj_cursor_retired && !mj_strip_want && !osb_started_reg[`BFT_OSB_MJ] &&
-      osb_look_valid_reg[`BFT_OSB_MJ] && !mj_no_next && !mj_commit;
+  wire mj_skip_want = mj_cursor_retired && !mj_strip_want && !osb_started_reg[`BFT_OSB_MJ] &&
+      osb_look_valid_reg[`BFT_OSB_MJ] && !mj_no_next;
+  wire mj_skip = mj_skip_want && !mj_commit;
 
   assign mj_strip        = mj_strip_want && strip_allow && !mj_commit;
   assign mj_strip_sb     = osb_sb_reg[`BFT_OSB_MJ];
@@ -283,7 +284,9 @@ module bft_alloc_ctx (
           (osb_phase_reg[osb] == PH_DATA);
       osb_ready[osb] = osb_open[osb] && osb_grp_valid_reg[osb] && !bad_hit[osb] &&
           (osb_look_valid_reg[osb] || !osb_completes[osb]);
-      if (osb == MJ_INDEX) osb_ready[osb] = osb_ready[osb] && !mj_strip_want && !mj_skip;
+      // A commit only reaches a context that is not open, so the commit term of mj_skip,
+      // which comes late from the opener, is left out here.
+      if (osb == MJ_INDEX) osb_ready[osb] = osb_ready[osb] && !mj_strip_want && !mj_skip_want;
       osb_sum_en[osb] = (osb < MJ_INDEX);
       osb_data_ok[osb] = !osb_sum_en[osb] ||
           ((osb_phase_reg[osb] == PH_DATA) && (osb_left_reg[osb] != 24'd0));
@@ -716,18 +719,19 @@ module bft_alloc_ctx (
         end
 
         // the first marked position is where summary unit 0 goes
-        if (sel_mark && !osb_saved_reg[sel_osb]) begin
-          osb_saved_reg[sel_osb]      <= 1'b1;
-          osb_save_page_reg[sel_osb]  <= cur_page;
-          osb_save_die_reg[sel_osb]   <= cur_die;
-          osb_save_pmask_reg[sel_osb] <= cur_pmask;
-          osb_save_plane_reg[sel_osb] <= cur_plane;
-          osb_save_unit_reg[sel_osb]  <= cur_unit;
+        // A summary pass is picked from sum_osb, which settles ahead of sel_osb.
+        if (sel_mark && !osb_saved_reg[sum_osb]) begin
+          osb_saved_reg[sum_osb]      <= 1'b1;
+          osb_save_page_reg[sum_osb]  <= osb_page_reg[sum_osb];
+          osb_save_die_reg[sum_osb]   <= osb_die_reg[sum_osb];
+          osb_save_pmask_reg[sum_osb] <= osb_pmask_reg[sum_osb];
+          osb_save_plane_reg[sum_osb] <= osb_plane_reg[sum_osb];
+          osb_save_unit_reg[sum_osb]  <= osb_unit_reg[sum_osb];
         end
 
         if (sel_place) begin
-          osb_sumk_reg[sel_osb]   <= osb_sumk_reg[sel_osb] + 1'b1;
-          osb_sumref_reg[sel_osb] <= osb_sumref_reg[sel_osb] + 1'b1;
+          osb_sumk_reg[sum_osb]   <= osb_sumk_reg[sum_osb] + 1'b1;
+          osb_sumref_reg[sum_osb] <= osb_sumref_reg[sum_osb] + 1'b1;
         end
       end
 

@@ -45,32 +45,43 @@ module bft_alloc_room (
   reg [COUNT_W-1:0] pend_reg[0:HOSTS-1];
   reg [COUNT_W-1:0] total_reg;
 
+  // The placement and the retry pop settle late in the cycle, so every count they can lead
+  // to is ready before them and they only select one.
   wire total_up = adm_valid || retry_push;
-  wire total_down = place_valid || retry_pop;
-  wire [COUNT_W-1:0] total_next = total_reg + {{(COUNT_W - 1) {1'b0}}, adm_valid} +
-      {{(COUNT_W - 1) {1'b0}}, retry_push} - {{(COUNT_W - 1) {1'b0}}, place_valid} -
-      {{(COUNT_W - 1) {1'b0}}, retry_pop};
+  wire [COUNT_W-1:0] total_kept = total_reg + {{(COUNT_W - 1) {1'b0}}, adm_valid} +
+      {{(COUNT_W - 1) {1'b0}}, retry_push};
+  wire [COUNT_W-1:0] total_less1 = total_kept - {{(COUNT_W - 2) {1'b0}}, 2'd1};
+  wire [COUNT_W-1:0] total_less2 = total_kept - {{(COUNT_W - 2) {1'b0}}, 2'd2};
+  wire [COUNT_W-1:0] total_next = place_valid ? (retry_pop ? total_less2 : total_less1) :
+      (retry_pop ? total_less1 : total_kept);
+  wire total_idle = (total_reg == {COUNT_W{1'b0}}) && !total_up;
 
   reg [COUNT_W-1:0] pend_next[0:HOSTS-1];
-  reg [1:0] up_count;
-  reg [1:0] down_count;
+  reg [        1:0] up_count;
   reg [COUNT_W-1:0] pend_sum;
+  reg [COUNT_W-1:0] pend_less1;
+  reg [COUNT_W-1:0] pend_less2;
+  reg [COUNT_W-1:0] pend_base;
+  reg [COUNT_W-1:0] pend_placed;
+  reg               pop_here;
 
   // A STREAM_MAP commit can move a stream while its units wait, so a context may be counted
   // for a unit that lands elsewhere. Counts are cleared whenever nothing is pending at all.
   integer k;
   always @(*) begin
     for (k = 0; k < HOSTS; k = k + 1) begin
-      up_count   = {1'b0, adm_valid && (adm_osb == k[1:0])} +
+      up_count = {1'b0, adm_valid && (adm_osb == k[1:0])} +
           {1'b0, retry_push && (retry_push_osb == k[1:0])};
-      down_count = {1'b0, place_valid && (place_osb == k[1:0])} +
-          {1'b0, retry_pop && (retry_pop_osb == k[1:0])};
       pend_sum = pend_reg[k] + {{(COUNT_W - 2) {1'b0}}, up_count};
-      if ((total_reg == {COUNT_W{1'b0}}) && !total_up && !total_down)
-        pend_next[k] = {COUNT_W{1'b0}};
-      else if (pend_sum >= {{(COUNT_W - 2) {1'b0}}, down_count})
-        pend_next[k] = pend_sum - {{(COUNT_W - 2) {1'b0}}, down_count};
-      else pend_next[k] = {COUNT_W{1'b0}};
+      pend_less1 = (pend_sum != {COUNT_W{1'b0}}) ? pend_sum - 1'b1 : {COUNT_W{1'b0}};
+      pend_less2 = (pend_sum > {{(COUNT_W - 2) {1'b0}}, 2'd1}) ?
+          pend_sum - {{(COUNT_W - 2) {1'b0}}, 2'd2} : {COUNT_W{1'b0}};
+      pop_here = retry_pop && (retry_pop_osb == k[1:0]);
+      pend_base = pop_here ? pend_less1 : pend_sum;
+      pend_placed = pop_here ? pend_less2 : pend_less1;
+      if (place_valid) pend_next[k] = (place_osb == k[1:0]) ? pend_placed : pend_base;
+      else if (total_idle && !retry_pop) pend_next[k] = {COUNT_W{1'b0}};
+      else pend_next[k] = pend_base;
     end
   end
 
