@@ -127,6 +127,36 @@ builds buffer trees for fanout and slew but does not repair timing, and
 without placement it has no wire lengths, so its buffers add delay on these
 paths. ``bft_cmd_in`` was not synthesized again after its change.
 
+The ``bft_alloc`` figures above predate the summary rewrite, the parked
+groups of the walker and the retired dies of the map/journal superblock. On
+the RTL with those changes, ``make synth SYNTH_TOP=bft_alloc`` without
+buffering gave the first row below, and the geometry registers and the
+placement changes (see Fixes) gave the second.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bft_alloc RTL
+     - cells
+     - failing endpoints
+     - worst slack (ps)
+     - worst path
+   * - before the geometry registers
+     - 144,699
+     - 1,568
+     - -1,333.8
+     - the walker's group select into the read address of the unit RAM,
+       whose last gate drives 65 macro pins without a buffer (2,065 ps for
+       that gate). The placement paths from ``reg_geom_pages`` into
+       ``bft_alloc_ctx`` and the first placement stage follow at -866.5 ps
+   * - with the geometry registers and the placement changes
+     - 144,371
+     - 27
+     - -69.9
+     - ``retired_mask`` input to the ``open_clear`` output (20% of the
+       cycle). The worst register path, from the map/journal cursor through
+       the unit pick into ``p1_die_reg``, has -54.6 ps
+
 Runs before this tree
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -466,6 +496,29 @@ registered ``go``, ``go_osb`` and ``started``. A pad can therefore start one
 cycle later than before, which only delays a partial group. The pad block
 went to +85.5 ps.
 
+**Geometry and unit pick in bft_alloc.** The geometry inputs started
+arithmetic chains into the unit pick and the context registers (the last
+page compares, the positions a failed block removes, the die and plane
+limits of the opener). ``bft_alloc_geom`` now registers the inputs and a cycle
+later every value derived from them, and nothing else in the allocator reads
+a geometry input.
+
+The unit pick and the registers behind it were shortened as well. What the
+pick needs from a context (last page, superblock full, short and first
+summary unit, the positions left with and without a unit) is computed for all
+eight contexts ahead of it and only selected. The map/journal context takes
+the retired mask through a register, and its readiness leaves out the
+opener's commit, which only ever reaches a context that is not open. The
+map/journal group fields (position count, first position, urgency) are kept
+once instead of per context, which takes 38 bits off the pick's
+multiplexers, and summary bookkeeping is steered by the summary pick, which
+settles earlier. The host counts of ``bft_alloc_room`` select results that
+are ready before the pick, and the trackers compare against ``wcnt_flips``
+taken into a register, so a close can come one cycle later. The walker's
+group is taken into a flop when a walk starts, so the unit RAM read address
+comes from flops. The unit went from -1,333.8 ps with 1,568 failing endpoints
+to -69.9 ps with 27.
+
 **Unmap read address in bft_cfg_unmap.** The unmap sequencer added the
 extent base of its namespace, read live through the 64-way select of the
 namespace table, to its cursor and drove the sum straight onto the read
@@ -497,14 +550,22 @@ the whole design the valids come from the clients' registers, so the
 microarchitecture document lists the readies as an exception to registered
 outputs.
 
-In ``bft_alloc`` the worst paths start at the geometry inputs
-(``reg_geom_pages``) and end in the stream context registers of
-``bft_alloc_ctx`` and the first placement stage. The geometry registers of
-``bft_csr`` are static while I/O runs, so taking them into flops at the unit
-boundary would remove these paths. Register paths fail as well, the worst
-from ``ptr_reg`` of ``bft_alloc_mj`` through ``bft_alloc_ctx`` into
-``p1_sum_short_reg`` of the placement stage (-98.0 ps), and they are not
-fixed yet.
+In ``bft_alloc`` the worst path runs from the ``retired_mask`` input through
+the 64-bit compare with the mask last seen to the ``open_clear`` output
+(-69.9 ps). The output must be low in the cycle of a change, so the compare
+stays. In the whole design the mask comes from a flop of ``bft_cfg``, and a
+flag from ``bft_cfg`` that the mask changes in the next cycle would take the
+compare off the path. The register paths that still fail (up to -54.6 ps,
+26 endpoints in ``p1_die_reg``, ``p1_sb_reg``, ``p1_trk_reg``,
+``p1_grp_reg``, ``p1_pmask_reg``, ``p1_area_copy_reg`` and the lookahead
+valid flags) run from the map/journal cursor through the retired-die lookup,
+the pick, and the buffer chain of ``sel_osb``, which selects about 50 bits
+of cursor state from eight contexts. They met the clock in one run of the
+same pick logic before the last change and failed in the next, so they sit
+at the noise of synthesis. Registering only the select and reading the
+cursor fields that do not move with a placement (superblock, tracker, group,
+area copy) in the first placement stage would take about half of those loads
+off the select.
 
 In the whole design the worst path of ``bft_cmd_in`` (-486 ps) started at
 ``host_map_ready``. The rest of that path (the finish broadcast of

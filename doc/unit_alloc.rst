@@ -725,8 +725,13 @@ testbench counts as killed. Run it with ``make unit-wbuf_alloc``. It builds with
        traffic has drained: programs stay off the retired dies, their planes
        are marked bad and the superblocks open at the change are padded to
        their close
+   * - retire_mj
+     - a die of the open map/journal superblock retired while journal units
+       flow: at most the group in flight there completes, later units land on
+       other dies, positions stay continuous and the planes are marked bad
+       for that superblock
 
-All 27 pass with random initial state on Verilator seed 7 (``make
+All 28 pass with random initial state on Verilator seed 7 (``make
 unit-wbuf_alloc``). A walker that waits for room in the retry queue in
 mid-group hangs in retry_full and fails on the watchdog.
 
@@ -746,8 +751,8 @@ connections and lone ``begin``, ``end`` and ``else``) stay well under the
      - lines
      - statements
    * - ``bft_alloc_ctx.v``
-     - 769
+     - 773
      - 319
    * - ``bft_alloc.v``
-     - 1,088
-     - 21
+     - 1,096
+     - 24
