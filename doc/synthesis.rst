@@ -150,12 +150,12 @@ placement changes (see Fixes) gave the second.
        that gate). The placement paths from ``reg_geom_pages`` into
        ``bft_alloc_ctx`` and the first placement stage follow at -866.5 ps
    * - with the geometry registers and the placement changes
-     - 144,371
-     - 27
+     - 143,546
+     - 1
      - -69.9
      - ``retired_mask`` input to the ``open_clear`` output (20% of the
-       cycle). The worst register path, from the map/journal cursor through
-       the unit pick into ``p1_die_reg``, has -54.6 ps
+       cycle). Every register path meets the clock, the worst at +40.6 ps
+       into the write data of the unit RAM
 
 Runs before this tree
 ~~~~~~~~~~~~~~~~~~~~~
@@ -512,12 +512,15 @@ opener's commit, which only ever reaches a context that is not open. The
 map/journal group fields (position count, first position, urgency) are kept
 once instead of per context, which takes 38 bits off the pick's
 multiplexers, and summary bookkeeping is steered by the summary pick, which
-settles earlier. The host counts of ``bft_alloc_room`` select results that
+settles earlier. The cursor of the picked context is an AND-OR over a
+one-hot pick instead of eight-way multiplexers steered by ``sel_osb``, whose
+select bits drove several hundred loads through chains of buffers. The host
+counts of ``bft_alloc_room`` select results that
 are ready before the pick, and the trackers compare against ``wcnt_flips``
 taken into a register, so a close can come one cycle later. The walker's
 group is taken into a flop when a walk starts, so the unit RAM read address
 comes from flops. The unit went from -1,333.8 ps with 1,568 failing endpoints
-to -69.9 ps with 27.
+to -69.9 ps with one, an input-to-output path (see Failing paths).
 
 **Unmap read address in bft_cfg_unmap.** The unmap sequencer added the
 extent base of its namespace, read live through the 64-way select of the
@@ -550,22 +553,12 @@ the whole design the valids come from the clients' registers, so the
 microarchitecture document lists the readies as an exception to registered
 outputs.
 
-In ``bft_alloc`` the worst path runs from the ``retired_mask`` input through
-the 64-bit compare with the mask last seen to the ``open_clear`` output
-(-69.9 ps). The output must be low in the cycle of a change, so the compare
-stays. In the whole design the mask comes from a flop of ``bft_cfg``, and a
-flag from ``bft_cfg`` that the mask changes in the next cycle would take the
-compare off the path. The register paths that still fail (up to -54.6 ps,
-26 endpoints in ``p1_die_reg``, ``p1_sb_reg``, ``p1_trk_reg``,
-``p1_grp_reg``, ``p1_pmask_reg``, ``p1_area_copy_reg`` and the lookahead
-valid flags) run from the map/journal cursor through the retired-die lookup,
-the pick, and the buffer chain of ``sel_osb``, which selects about 50 bits
-of cursor state from eight contexts. They met the clock in one run of the
-same pick logic before the last change and failed in the next, so they sit
-at the noise of synthesis. Registering only the select and reading the
-cursor fields that do not move with a placement (superblock, tracker, group,
-area copy) in the first placement stage would take about half of those loads
-off the select.
+In ``bft_alloc`` the only failing path runs from the ``retired_mask`` input
+through the 64-bit compare with the mask last seen to the ``open_clear``
+output (-69.9 ps). The output must be low in the cycle of a change, so the
+compare stays. In the whole design the mask comes from a flop of
+``bft_cfg``, and a flag from ``bft_cfg`` that the mask changes in the next
+cycle would take the compare off the path.
 
 In the whole design the worst path of ``bft_cmd_in`` (-486 ps) started at
 ``host_map_ready``. The rest of that path (the finish broadcast of

@@ -751,8 +751,8 @@ connections and lone ``begin``, ``end`` and ``else``) stay well under the
      - lines
      - statements
    * - ``bft_alloc_ctx.v``
-     - 773
-     - 319
+     - 834
+     - 353
    * - ``bft_alloc.v``
      - 1,096
      - 24

@@ -329,21 +329,71 @@ module bft_alloc_ctx (
   wire                      cur_last_page;
   reg     [`BFT_PLANE_W-1:0] cur_next_plane;
 
-  assign cur_next_valid = osb_next_valid_reg[sel_osb];
-  assign cur_die       = osb_die_reg[sel_osb];
-  assign cur_plane     = osb_plane_reg[sel_osb];
-  assign cur_unit      = osb_unit_reg[sel_osb];
-  assign cur_page      = osb_page_reg[sel_osb];
-  assign cur_pmask     = osb_pmask_reg[sel_osb];
-  assign cur_sb        = osb_sb_reg[sel_osb];
-  assign cur_grp       = osb_grp_reg[sel_osb];
-  assign cur_trk       = osb_trk_reg[sel_osb];
+  // The cursor of the picked context is an AND-OR over a one-hot pick, so each pick bit drives
+  // one gate per field bit instead of a tree of multiplexers. With no pick every field is zero,
+  // and nothing reads them then.
+  reg     [       OSBS-1:0] sel_hot;
+  reg                       hot_next_valid;
+  reg     [ `BFT_DIE_W-1:0] hot_die;
+  reg     [`BFT_PLANE_W-1:0] hot_plane;
+  reg     [`BFT_UNIT_W-1:0] hot_unit;
+  reg     [`BFT_PAGE_W-1:0] hot_page;
+  reg     [`BFT_PLANES-1:0] hot_pmask;
+  reg     [  `BFT_SB_W-1:0] hot_sb;
+  reg     [`BFT_GROUP_W-1:0] hot_grp;
+  reg     [            3:0] hot_trk;
+  reg                       hot_copy;
+  reg                       hot_completes;
+  reg                       hot_last_page;
+  reg                       hot_full;
+
+  integer                   hot;
+  always @(*) begin
+    hot_next_valid = 1'b0;
+    hot_die        = {`BFT_DIE_W{1'b0}};
+    hot_plane      = {`BFT_PLANE_W{1'b0}};
+    hot_unit       = {`BFT_UNIT_W{1'b0}};
+    hot_page       = {`BFT_PAGE_W{1'b0}};
+    hot_pmask      = {`BFT_PLANES{1'b0}};
+    hot_sb         = {`BFT_SB_W{1'b0}};
+    hot_grp        = {`BFT_GROUP_W{1'b0}};
+    hot_trk        = 4'd0;
+    hot_copy       = 1'b0;
+    hot_completes  = 1'b0;
+    hot_last_page  = 1'b0;
+    hot_full       = 1'b0;
+    for (hot = 0; hot < OSBS; hot = hot + 1) begin
+      hot_next_valid = hot_next_valid | (sel_hot[hot] & osb_next_valid_reg[hot]);
+      hot_die        = hot_die | ({`BFT_DIE_W{sel_hot[hot]}} & osb_die_reg[hot]);
+      hot_plane      = hot_plane | ({`BFT_PLANE_W{sel_hot[hot]}} & osb_plane_reg[hot]);
+      hot_unit       = hot_unit | ({`BFT_UNIT_W{sel_hot[hot]}} & osb_unit_reg[hot]);
+      hot_page       = hot_page | ({`BFT_PAGE_W{sel_hot[hot]}} & osb_page_reg[hot]);
+      hot_pmask      = hot_pmask | ({`BFT_PLANES{sel_hot[hot]}} & osb_pmask_reg[hot]);
+      hot_sb         = hot_sb | ({`BFT_SB_W{sel_hot[hot]}} & osb_sb_reg[hot]);
+      hot_grp        = hot_grp | ({`BFT_GROUP_W{sel_hot[hot]}} & osb_grp_reg[hot]);
+      hot_trk        = hot_trk | ({4{sel_hot[hot]}} & osb_trk_reg[hot]);
+      hot_copy       = hot_copy | (sel_hot[hot] & osb_copy_reg[hot]);
+      hot_completes  = hot_completes | (sel_hot[hot] & osb_completes[hot]);
+      hot_last_page  = hot_last_page | (sel_hot[hot] & osb_last_page[hot]);
+      hot_full       = hot_full | (sel_hot[hot] & osb_full[hot]);
+    end
+  end
+
+  assign cur_next_valid = hot_next_valid;
+  assign cur_die       = hot_die;
+  assign cur_plane     = hot_plane;
+  assign cur_unit      = hot_unit;
+  assign cur_page      = hot_page;
+  assign cur_pmask     = hot_pmask;
+  assign cur_sb        = hot_sb;
+  assign cur_grp       = hot_grp;
+  assign cur_trk       = hot_trk;
   assign cur_mjcnt     = sel_is_mj ? mj_grp_cnt_reg : 5'd0;
   assign cur_posfirst  = mj_grp_posfirst_reg;
   assign cur_urgent    = sel_is_mj && mj_grp_urgent_reg;
-  assign cur_copy      = osb_copy_reg[sel_osb];
-  assign cur_completes = osb_completes[sel_osb];
-  assign cur_last_page = osb_last_page[sel_osb];
+  assign cur_copy      = hot_copy;
+  assign cur_completes = hot_completes;
+  assign cur_last_page = hot_last_page;
 
   integer next_plane;
   always @(*) begin
@@ -382,6 +432,17 @@ module bft_alloc_ctx (
   assign go_data = go_retry || go_pad || go_gc || go_wa;
 
   reg sel_urgent;
+
+  // The sources are exclusive, so the pick is a flat OR of their decoded contexts.
+  integer hot_osb;
+  always @(*) begin
+    for (hot_osb = 0; hot_osb < OSBS; hot_osb = hot_osb + 1) begin
+      sel_hot[hot_osb] = (go_retry && (rt_osb == hot_osb[2:0])) ||
+          (go_pad && (pad_osb == hot_osb[2:0])) || (go_sum && (sum_osb == hot_osb[2:0])) ||
+          ((go_copy || go_jal) && (hot_osb == MJ_INDEX)) ||
+          (go_gc && (gq_osb == hot_osb[2:0])) || (go_wa && (wq_osb == hot_osb[2:0]));
+    end
+  end
 
   assign sel_mark  = go_sum && sum_mark;
   assign sel_place = go_sum && sum_place;
@@ -437,7 +498,7 @@ module bft_alloc_ctx (
   assign new_mjcnt    = cur_mjcnt + {4'd0, sel_mj};
   assign new_posfirst = (sel_mj && (cur_mjcnt == 5'd0)) ? mj_next_pos : cur_posfirst;
   assign new_urgent   = cur_urgent || sel_urgent || (sel_is_mj && mj_urgent);
-  assign sb_full = osb_full[sel_osb];
+  assign sb_full = hot_full;
 
   // oldest source among the recovery copies of the group
   reg         mj_copies_reg;

@@ -227,7 +227,7 @@ this tree are in `doc/verification.rst`, Continuous integration.
 
 | item | reason |
 | --- | --- |
-| timing at 575 MHz | no whole-design run has finished on this RTL (see the synthesis row above). Each unit alone (`make synth SYNTH_TOP=<unit>`, `doc/synthesis.rst`), before the flow's buffering, which only made each figure worse: `bft_cfg` +27.6 ps, `bft_wbuf` +102 ps and `bft_gc` +114 ps meet the clock. `bft_mapc` is at -66.8 ps on its four client ready outputs (valid input through the six-way arbiter to ready), with every register path met. `bft_alloc` is at -69.9 ps (27 failing endpoints), on the `retired_mask` input to the `open_clear` output, and at -54.6 ps on its worst register path, through the unit pick into the first placement stage. `bft_jrnl` -320 ps (CKPT_BASE address adds of the REPLAY walk, input to output) and `bft_sbt` -200 ps (`take_ready` input to output) were not run again. These stand after two attempts |
+| timing at 575 MHz | no whole-design run has finished on this RTL (see the synthesis row above). Each unit alone (`make synth SYNTH_TOP=<unit>`, `doc/synthesis.rst`), before the flow's buffering, which only made each figure worse: `bft_cfg` +27.6 ps, `bft_wbuf` +102 ps and `bft_gc` +114 ps meet the clock. `bft_mapc` is at -66.8 ps on its four client ready outputs (valid input through the six-way arbiter to ready), with every register path met. `bft_alloc` is at -69.9 ps on one endpoint, the `retired_mask` input to the `open_clear` output, with every register path met. `bft_jrnl` -320 ps (CKPT_BASE address adds of the REPLAY walk, input to output) and `bft_sbt` -200 ps (`take_ready` input to output) were not run again. These stand after two attempts |
 | WA target missed | greedy 1.5820, 1.113 times the model, and cost-benefit 1.6054, 1.129 times (target 1.10), after two attempts. Of the 0.160 of WA between greedy and the model, 0.079 is extra relocation (more superblocks held out of the data pool: GC runs between higher levels than the model, map/journal superblocks and victims waiting for their erase), 0.039 map/journal padding (nearly every journal unit programmed in a group of its own), 0.021 checkpoint, 0.012 summary and 0.005 host padding (`doc/verification.rst`, Write amplification). The figure is over the second fill, while the drive is still filling; a third fill has not been run |
 | REPLAY rebuilds at most 16 summaries | the P2L rebuild uses the 16 P2L areas, so a REPLAY that finds more than 16 data superblocks open at the cut, or closed without a summary, leaves the rest without one and GC relocates each of them by a map scan (SUMMARY_SCANS). Seven streams are open at most, so only a cut that also lost many close records meets this, and no test reaches it |
 | a summary copy with an unreadable unit | a summary that a drain or a reclaim copies from NAND and that has an unreadable unit is left where it was. Once its map/journal superblock is released, or its die is gone, GC finds the summary wrong and relocates that superblock by a map scan |
