@@ -46,11 +46,28 @@ The unit is split by function, one module per file:
      - map/journal positions
    * - ``bft_alloc_room``
      - the host deficit for pacing
+   * - ``bft_alloc_geom``
+     - the registered geometry and the values derived from it
 
 The pick, the cursor of the picked context and the cursor update sit in one
 module, because the pick settles late in the cycle and drives every context
 field. ``bft_alloc_place`` only registers the picked unit and writes the
-tables in the next cycle.
+tables in the next cycle. For the same reason, what the placement needs from
+a context's page and summary count (last page, superblock full, short
+summary, data positions left with and without the unit) is computed for all
+eight contexts from their registers, and the pick only selects it.
+
+Geometry
+--------
+
+``bft_alloc_geom`` registers ``reg_geom_dies``, ``reg_geom_planes`` and
+``reg_geom_pages``, and a cycle later the values that the other modules use:
+the page count, the last page, half the page count, the last die and the masks
+of the dies and planes inside the geometry. These are the only loads of the
+geometry inputs in the allocator, so no path starts at a geometry port. Both
+stages load in every cycle, reset included, and follow a register write after
+two cycles. Firmware writes the geometry before it sends REPLAY, many cycles
+ahead of the first open, so the two cycles are never seen at the ports.
 
 Open superblocks
 ----------------
@@ -428,6 +445,12 @@ retired die, so the full checkpoint round of the drain starts only after every
 later map/journal unit is placed off the die. The pads programmed there before
 that point hold no data.
 
+The map/journal context takes the mask through a register, because the mask
+would otherwise start the placement decision late in the cycle. A unit placed
+in the cycle of a change is handled as one placed just before it, and
+``open_clear`` is already low in that cycle, since it compares the mask at the
+port.
+
 Map/journal positions
 ---------------------
 
@@ -702,8 +725,13 @@ testbench counts as killed. Run it with ``make unit-wbuf_alloc``. It builds with
        traffic has drained: programs stay off the retired dies, their planes
        are marked bad and the superblocks open at the change are padded to
        their close
+   * - retire_mj
+     - a die of the open map/journal superblock retired while journal units
+       flow: at most the group in flight there completes, later units land on
+       other dies, positions stay continuous and the planes are marked bad
+       for that superblock
 
-All 27 pass with random initial state on Verilator seed 7 (``make
+All 28 pass with random initial state on Verilator seed 7 (``make
 unit-wbuf_alloc``). A walker that waits for room in the retry queue in
 mid-group hangs in retry_full and fails on the watchdog.
 
@@ -723,8 +751,8 @@ connections and lone ``begin``, ``end`` and ``else``) stay well under the
      - lines
      - statements
    * - ``bft_alloc_ctx.v``
-     - 666
-     - 281
+     - 834
+     - 353
    * - ``bft_alloc.v``
-     - 1,043
-     - 38
+     - 1,096
+     - 24

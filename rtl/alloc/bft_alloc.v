@@ -160,6 +160,29 @@ module bft_alloc (
   wire                     active = rst_n;
 
   // -------------------------------------------------------------------------
+  // Geometry
+  // -------------------------------------------------------------------------
+  wire [  `BFT_PAGE_W-1:0] geom_pages;
+  wire [  `BFT_PAGE_W-1:0] geom_pages_last;
+  wire [  `BFT_PAGE_W-1:0] geom_pages_half;
+  wire [   `BFT_DIE_W-1:0] geom_die_last;
+  wire [    `BFT_DIES-1:0] geom_die_mask;
+  wire [  `BFT_PLANES-1:0] geom_plane_mask;
+
+  bft_alloc_geom u_geom (
+      .clk            (clk),
+      .reg_geom_dies  (reg_geom_dies),
+      .reg_geom_planes(reg_geom_planes),
+      .reg_geom_pages (reg_geom_pages),
+      .geom_pages     (geom_pages),
+      .geom_pages_last(geom_pages_last),
+      .geom_pages_half(geom_pages_half),
+      .geom_die_last  (geom_die_last),
+      .geom_die_mask  (geom_die_mask),
+      .geom_plane_mask(geom_plane_mask)
+  );
+
+  // -------------------------------------------------------------------------
   // Input queues
   // -------------------------------------------------------------------------
   wire                     wq_valid;
@@ -410,7 +433,9 @@ module bft_alloc (
       .clk            (clk),
       .rst_n          (rst_n),
       .active         (active),
-      .reg_geom_pages (reg_geom_pages),
+      .geom_pages     (geom_pages),
+      .geom_pages_last(geom_pages_last),
+      .geom_pages_half(geom_pages_half),
       .reg_p2l_base   (reg_p2l_base),
       .reg_pad_handle (reg_pad_handle),
       .data_room      (data_room),
@@ -847,10 +872,18 @@ module bft_alloc (
 
   // running count of flips queued by the walker, in the order bft_wbuf counts them
   reg [15:0] flips_queued_reg;
+  reg [15:0] flips_counted_reg;
 
   always @(posedge clk) begin
     if (!rst_n) flips_queued_reg <= 16'd0;
     else if (walk_flip_queued) flips_queued_reg <= flips_queued_reg + 16'd1;
+  end
+
+  // The table's count arrives late and feeds 16 compares, so the trackers see it a cycle
+  // later. A close can only wait longer for it.
+  always @(posedge clk) begin
+    if (!rst_n) flips_counted_reg <= 16'd0;
+    else flips_counted_reg <= wcnt_flips;
   end
 
   // a program failure queues a data superblock for priority GC
@@ -879,7 +912,7 @@ module bft_alloc (
       .release_valid    (release_trk_valid),
       .release_tracker  (release_tracker),
       .flips_queued     (flips_queued_reg),
-      .flips_counted    (wcnt_flips),
+      .flips_counted    (flips_counted_reg),
       .sum_first_valid  (p1_table && p1_sum_first),
       .sum_first_tracker(p1_trk),
       .sum_first_pua    (p1_pua),
@@ -915,9 +948,10 @@ module bft_alloc (
       .clk               (clk),
       .rst_n             (rst_n),
       .active            (active),
-      .reg_geom_dies     (reg_geom_dies),
-      .reg_geom_planes   (reg_geom_planes),
-      .reg_geom_pages    (reg_geom_pages),
+      .geom_pages        (geom_pages),
+      .geom_die_last     (geom_die_last),
+      .geom_die_mask     (geom_die_mask),
+      .geom_plane_mask   (geom_plane_mask),
       .retired_mask      (retired_mask),
       .rt_valid          (rt_valid),
       .rt_osb            (rt_osb),

@@ -9,7 +9,9 @@ module bft_alloc_ctx (
     input  wire                     clk,
     input  wire                     rst_n,
     input  wire                     active,
-    input  wire [             11:0] reg_geom_pages,
+    input  wire [  `BFT_PAGE_W-1:0] geom_pages,
+    input  wire [  `BFT_PAGE_W-1:0] geom_pages_last,
+    input  wire [  `BFT_PAGE_W-1:0] geom_pages_half,
     input  wire [             27:0] reg_p2l_base,
     input  wire [`BFT_HANDLE_W-1:0] reg_pad_handle,
     input  wire                     data_room,
@@ -167,14 +169,17 @@ module bft_alloc_ctx (
   reg [   `BFT_DIE_W-1:0] osb_first_die_reg  [0:OSBS-1];
   reg [  `BFT_PLANES-1:0] osb_first_pmask_reg[0:OSBS-1];
   reg [ `BFT_GROUP_W-1:0] osb_grp_reg        [0:OSBS-1];
-  reg [              4:0] osb_mjcnt_reg      [0:OSBS-1];
-  reg [             31:0] osb_posfirst_reg   [0:OSBS-1];
   reg [         OSBS-1:0] osb_next_valid_reg;
   reg [         OSBS-1:0] osb_look_valid_reg;
   reg [         OSBS-1:0] osb_look_pend_reg;
   reg [         OSBS-1:0] osb_grp_valid_reg;
   reg [         OSBS-1:0] osb_started_reg;
-  reg [         OSBS-1:0] osb_urgent_reg;
+
+  // Only the map/journal context counts positions and marks its groups urgent, so the group
+  // being built there has one set of these fields, off the pick's multiplexers.
+  reg [              4:0] mj_grp_cnt_reg;
+  reg [             31:0] mj_grp_posfirst_reg;
+  reg                     mj_grp_urgent_reg;
 
   // summary state of the data contexts
   reg [              1:0] osb_phase_reg      [0:OSBS-1];
@@ -204,17 +209,27 @@ module bft_alloc_ctx (
   assign osb_started = osb_started_reg;
   assign osb_copy    = osb_copy_reg;
   assign area_busy   = area_busy_reg;
-  assign mj_half     = (osb_page_reg[`BFT_OSB_MJ] >= {1'b0, reg_geom_pages[11:1]});
+  assign mj_half     = (osb_page_reg[`BFT_OSB_MJ] >= geom_pages_half);
 
   // Retired dies in the open map/journal superblock. Their planes leave the good map like a
   // failed block, so later groups skip them. A group already started on such a die is padded
   // to its end, and a cursor that rests on one with nothing placed moves on to the next good die.
+  // The mask is taken a cycle late, because it arrives late from the config unit and would
+  // otherwise steer the pick. A unit placed on a die in the cycle of its retirement is then
+  // handled as one placed just before it.
+  reg  [    `BFT_DIES-1:0] retired_mask_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) retired_mask_reg <= {`BFT_DIES{1'b0}};
+    else retired_mask_reg <= retired_mask;
+  end
+
   wire                     mj_state_open = (osb_state_reg[`BFT_OSB_MJ] == OS_OPEN);
   reg  [`BFT_BADMAP_W-1:0] retired_planes;
   integer                  retired_die;
   always @(*) begin
     for (retired_die = 0; retired_die < `BFT_DIES; retired_die = retired_die + 1) begin
-      retired_planes[retired_die*4+:4] = {4{retired_mask[retired_die]}};
+      retired_planes[retired_die*4+:4] = {4{retired_mask_reg[retired_die]}};
     end
   end
 
@@ -222,12 +237,13 @@ module bft_alloc_ctx (
   wire mj_strip_want = mj_state_open &&
       ((osb_good_reg[`BFT_OSB_MJ] & retired_planes) != {`BFT_BADMAP_W{1'b0}});
   wire mj_commit = ctx_commit && (ctx_osb == `BFT_OSB_MJ);
-  wire mj_cursor_retired = mj_state_open && retired_mask[osb_die_reg[`BFT_OSB_MJ]];
-  wire mj_last_page = (osb_page_reg[`BFT_OSB_MJ] + 1'b1 == reg_geom_pages);
+  wire mj_cursor_retired = mj_state_open && retired_mask_reg[osb_die_reg[`BFT_OSB_MJ]];
+  wire mj_last_page = (osb_page_reg[`BFT_OSB_MJ] == geom_pages_last);
   wire mj_no_next = osb_look_valid_reg[`BFT_OSB_MJ] && !osb_next_valid_reg[`BFT_OSB_MJ] &&
       mj_last_page;
-  wire mj_skip = mj_cursor_retired && !mj_strip_want && !osb_started_reg[`BFT_OSB_MJ] &&
-      osb_look_valid_reg[`BFT_OSB_MJ] && !mj_no_next && !mj_commit;
+  wire mj_skip_want = mj_cursor_retired && !mj_strip_want && !osb_started_reg[`BFT_OSB_MJ] &&
+      osb_look_valid_reg[`BFT_OSB_MJ] && !mj_no_next;
+  wire mj_skip = mj_skip_want && !mj_commit;
 
   assign mj_strip        = mj_strip_want && strip_allow && !mj_commit;
   assign mj_strip_sb     = osb_sb_reg[`BFT_OSB_MJ];
@@ -242,6 +258,10 @@ module bft_alloc_ctx (
   reg     [       OSBS-1:0] osb_sum_en;
   reg     [       OSBS-1:0] osb_sum_go;
   reg     [       OSBS-1:0] bad_hit;
+  reg     [       OSBS-1:0] osb_last_page;
+  reg     [       OSBS-1:0] osb_full;
+  reg     [       OSBS-1:0] osb_sum_short;
+  reg     [       OSBS-1:0] osb_sum_first;
   reg     [`BFT_PLANES-1:0] above_mask;
 
   integer                   osb;
@@ -254,13 +274,19 @@ module bft_alloc_ctx (
       osb_open[osb] = (osb_state_reg[osb] == OS_OPEN);
       osb_closed[osb] = (osb_state_reg[osb] == OS_CLOSED);
       osb_completes[osb] = (osb_unit_reg[osb] == 2'd3) && !(|(osb_pmask_reg[osb] & above_mask));
+      osb_last_page[osb] = (osb_page_reg[osb] == geom_pages_last);
+      osb_full[osb] = osb_completes[osb] && !osb_next_valid_reg[osb] && osb_last_page[osb];
+      osb_sum_short[osb] = osb_full[osb] && (osb_sumk_reg[osb] < geom_pages_last);
+      osb_sum_first[osb] = (osb_sumk_reg[osb] == {`BFT_PAGE_W{1'b0}});
       // A context places nothing in the cycle a failed block leaves its map,
       // so the positions taken out are counted against a cursor at rest.
       bad_hit[osb] = bad_valid && osb_open[osb] && (osb_sb_reg[osb] == bad_sb) &&
           (osb_phase_reg[osb] == PH_DATA);
       osb_ready[osb] = osb_open[osb] && osb_grp_valid_reg[osb] && !bad_hit[osb] &&
           (osb_look_valid_reg[osb] || !osb_completes[osb]);
-      if (osb == MJ_INDEX) osb_ready[osb] = osb_ready[osb] && !mj_strip_want && !mj_skip;
+      // A commit only reaches a context that is not open, so the commit term of mj_skip,
+      // which comes late from the opener, is left out here.
+      if (osb == MJ_INDEX) osb_ready[osb] = osb_ready[osb] && !mj_strip_want && !mj_skip_want;
       osb_sum_en[osb] = (osb < MJ_INDEX);
       osb_data_ok[osb] = !osb_sum_en[osb] ||
           ((osb_phase_reg[osb] == PH_DATA) && (osb_left_reg[osb] != 24'd0));
@@ -291,7 +317,7 @@ module bft_alloc_ctx (
   assign sum_valid = |osb_sum_go;
   assign sum_mark  = (osb_phase_reg[sum_osb] == PH_MARK);
   assign sum_place = (osb_phase_reg[sum_osb] == PH_PLACE);
-  assign sum_more  = (osb_sumk_reg[sum_osb] < reg_geom_pages);
+  assign sum_more  = (osb_sumk_reg[sum_osb] < geom_pages);
   assign sum_ref   = osb_sumref_reg[sum_osb];
 
   // cursor of the chosen context
@@ -299,26 +325,75 @@ module bft_alloc_ctx (
   wire    [            4:0] cur_mjcnt;
   wire    [           31:0] cur_posfirst;
   wire                      cur_urgent;
-  wire    [`BFT_PAGE_W-1:0] cur_sumk;
+  wire                      sel_is_mj = (sel_osb == `BFT_OSB_MJ);
   wire                      cur_last_page;
   reg     [`BFT_PLANE_W-1:0] cur_next_plane;
 
-  assign cur_next_valid = osb_next_valid_reg[sel_osb];
-  assign cur_die       = osb_die_reg[sel_osb];
-  assign cur_plane     = osb_plane_reg[sel_osb];
-  assign cur_unit      = osb_unit_reg[sel_osb];
-  assign cur_page      = osb_page_reg[sel_osb];
-  assign cur_pmask     = osb_pmask_reg[sel_osb];
-  assign cur_sb        = osb_sb_reg[sel_osb];
-  assign cur_grp       = osb_grp_reg[sel_osb];
-  assign cur_trk       = osb_trk_reg[sel_osb];
-  assign cur_mjcnt     = osb_mjcnt_reg[sel_osb];
-  assign cur_posfirst  = osb_posfirst_reg[sel_osb];
-  assign cur_urgent    = osb_urgent_reg[sel_osb];
-  assign cur_copy      = osb_copy_reg[sel_osb];
-  assign cur_sumk      = osb_sumk_reg[sel_osb];
-  assign cur_completes = osb_completes[sel_osb];
-  assign cur_last_page = (cur_page + 1'b1 == reg_geom_pages);
+  // The cursor of the picked context is an AND-OR over a one-hot pick, so each pick bit drives
+  // one gate per field bit instead of a tree of multiplexers. With no pick every field is zero,
+  // and nothing reads them then.
+  reg     [       OSBS-1:0] sel_hot;
+  reg                       hot_next_valid;
+  reg     [ `BFT_DIE_W-1:0] hot_die;
+  reg     [`BFT_PLANE_W-1:0] hot_plane;
+  reg     [`BFT_UNIT_W-1:0] hot_unit;
+  reg     [`BFT_PAGE_W-1:0] hot_page;
+  reg     [`BFT_PLANES-1:0] hot_pmask;
+  reg     [  `BFT_SB_W-1:0] hot_sb;
+  reg     [`BFT_GROUP_W-1:0] hot_grp;
+  reg     [            3:0] hot_trk;
+  reg                       hot_copy;
+  reg                       hot_completes;
+  reg                       hot_last_page;
+  reg                       hot_full;
+
+  integer                   hot;
+  always @(*) begin
+    hot_next_valid = 1'b0;
+    hot_die        = {`BFT_DIE_W{1'b0}};
+    hot_plane      = {`BFT_PLANE_W{1'b0}};
+    hot_unit       = {`BFT_UNIT_W{1'b0}};
+    hot_page       = {`BFT_PAGE_W{1'b0}};
+    hot_pmask      = {`BFT_PLANES{1'b0}};
+    hot_sb         = {`BFT_SB_W{1'b0}};
+    hot_grp        = {`BFT_GROUP_W{1'b0}};
+    hot_trk        = 4'd0;
+    hot_copy       = 1'b0;
+    hot_completes  = 1'b0;
+    hot_last_page  = 1'b0;
+    hot_full       = 1'b0;
+    for (hot = 0; hot < OSBS; hot = hot + 1) begin
+      hot_next_valid = hot_next_valid | (sel_hot[hot] & osb_next_valid_reg[hot]);
+      hot_die        = hot_die | ({`BFT_DIE_W{sel_hot[hot]}} & osb_die_reg[hot]);
+      hot_plane      = hot_plane | ({`BFT_PLANE_W{sel_hot[hot]}} & osb_plane_reg[hot]);
+      hot_unit       = hot_unit | ({`BFT_UNIT_W{sel_hot[hot]}} & osb_unit_reg[hot]);
+      hot_page       = hot_page | ({`BFT_PAGE_W{sel_hot[hot]}} & osb_page_reg[hot]);
+      hot_pmask      = hot_pmask | ({`BFT_PLANES{sel_hot[hot]}} & osb_pmask_reg[hot]);
+      hot_sb         = hot_sb | ({`BFT_SB_W{sel_hot[hot]}} & osb_sb_reg[hot]);
+      hot_grp        = hot_grp | ({`BFT_GROUP_W{sel_hot[hot]}} & osb_grp_reg[hot]);
+      hot_trk        = hot_trk | ({4{sel_hot[hot]}} & osb_trk_reg[hot]);
+      hot_copy       = hot_copy | (sel_hot[hot] & osb_copy_reg[hot]);
+      hot_completes  = hot_completes | (sel_hot[hot] & osb_completes[hot]);
+      hot_last_page  = hot_last_page | (sel_hot[hot] & osb_last_page[hot]);
+      hot_full       = hot_full | (sel_hot[hot] & osb_full[hot]);
+    end
+  end
+
+  assign cur_next_valid = hot_next_valid;
+  assign cur_die       = hot_die;
+  assign cur_plane     = hot_plane;
+  assign cur_unit      = hot_unit;
+  assign cur_page      = hot_page;
+  assign cur_pmask     = hot_pmask;
+  assign cur_sb        = hot_sb;
+  assign cur_grp       = hot_grp;
+  assign cur_trk       = hot_trk;
+  assign cur_mjcnt     = sel_is_mj ? mj_grp_cnt_reg : 5'd0;
+  assign cur_posfirst  = mj_grp_posfirst_reg;
+  assign cur_urgent    = sel_is_mj && mj_grp_urgent_reg;
+  assign cur_copy      = hot_copy;
+  assign cur_completes = hot_completes;
+  assign cur_last_page = hot_last_page;
 
   integer next_plane;
   always @(*) begin
@@ -357,6 +432,17 @@ module bft_alloc_ctx (
   assign go_data = go_retry || go_pad || go_gc || go_wa;
 
   reg sel_urgent;
+
+  // The sources are exclusive, so the pick is a flat OR of their decoded contexts.
+  integer hot_osb;
+  always @(*) begin
+    for (hot_osb = 0; hot_osb < OSBS; hot_osb = hot_osb + 1) begin
+      sel_hot[hot_osb] = (go_retry && (rt_osb == hot_osb[2:0])) ||
+          (go_pad && (pad_osb == hot_osb[2:0])) || (go_sum && (sum_osb == hot_osb[2:0])) ||
+          ((go_copy || go_jal) && (hot_osb == MJ_INDEX)) ||
+          (go_gc && (gq_osb == hot_osb[2:0])) || (go_wa && (wq_osb == hot_osb[2:0]));
+    end
+  end
 
   assign sel_mark  = go_sum && sum_mark;
   assign sel_place = go_sum && sum_place;
@@ -411,8 +497,8 @@ module bft_alloc_ctx (
   assign go_mj        = go && sel_mj;
   assign new_mjcnt    = cur_mjcnt + {4'd0, sel_mj};
   assign new_posfirst = (sel_mj && (cur_mjcnt == 5'd0)) ? mj_next_pos : cur_posfirst;
-  assign new_urgent   = cur_urgent || sel_urgent || ((sel_osb == `BFT_OSB_MJ) && mj_urgent);
-  assign sb_full = cur_completes && !cur_next_valid && cur_last_page;
+  assign new_urgent   = cur_urgent || sel_urgent || (sel_is_mj && mj_urgent);
+  assign sb_full = hot_full;
 
   // oldest source among the recovery copies of the group
   reg         mj_copies_reg;
@@ -441,8 +527,10 @@ module bft_alloc_ctx (
     else sel_class = `BFT_PCLS_HOST;
   end
 
-  assign sel_sum_first = sel_place && (cur_sumk == {`BFT_PAGE_W{1'b0}});
-  assign sel_sum_short = sel_place && sb_full && (cur_sumk + 1'b1 < reg_geom_pages);
+  // A summary unit is placed only from the summary pick, so its flags are taken from sum_osb,
+  // which settles ahead of the full pick.
+  assign sel_sum_first = sel_place && osb_sum_first[sum_osb];
+  assign sel_sum_short = sel_place && osb_sum_short[sum_osb];
 
   // -------------------------------------------------------------------------
   // Lookahead
@@ -504,20 +592,29 @@ module bft_alloc_ctx (
   // -------------------------------------------------------------------------
   // A block that fails mid-superblock takes its later pages out of the
   // positions still ahead, so the summary still lands on the last ones.
-  reg [23:0] left_next [0:OSBS-1];
-  reg [13:0] removed;
-  reg [24:0] left_diff;
+  // The count with and without a placed unit is ready before the pick
+  // settles, and the pick only selects one of them.
+  reg [    23:0] left_next      [0:OSBS-1];
+  reg [OSBS-1:0] left_next_zero;
+  reg [    13:0] removed;
+  reg [    24:0] left_kept;
+  reg [    24:0] left_taken;
+  reg            left_go;
 
   always @(*) begin
     for (osb = 0; osb < OSBS; osb = osb + 1) begin
       removed = 14'd0;
       if (bad_hit[osb] && osb_good_reg[osb][{bad_die, bad_plane}]) begin
-        removed = {reg_geom_pages - 12'd1 - osb_page_reg[osb], 2'b00} +
+        removed = {geom_pages_last - osb_page_reg[osb], 2'b00} +
             ((bad_die > osb_die_reg[osb]) ? 14'd4 : 14'd0);
       end
-      left_diff = {1'b0, osb_left_reg[osb]} - {11'd0, removed} -
-          {24'd0, go_data && (sel_osb == osb[2:0])};
-      left_next[osb] = left_diff[24] ? 24'd0 : left_diff[23:0];
+      left_kept = {1'b0, osb_left_reg[osb]} - {11'd0, removed};
+      left_taken = {1'b0, osb_left_reg[osb]} - {11'd0, removed} - 25'd1;
+      if (left_kept[24]) left_kept = 25'd0;
+      if (left_taken[24]) left_taken = 25'd0;
+      left_go = go_data && (sel_osb == osb[2:0]);
+      left_next[osb] = left_go ? left_taken[23:0] : left_kept[23:0];
+      left_next_zero[osb] = left_go ? (left_taken[23:0] == 24'd0) : (left_kept[23:0] == 24'd0);
     end
   end
 
@@ -536,7 +633,6 @@ module bft_alloc_ctx (
     if (!rst_n) begin
       for (osb = 0; osb < OSBS; osb = osb + 1) begin
         osb_state_reg[osb] <= OS_CLOSED;
-        osb_mjcnt_reg[osb] <= 5'd0;
         osb_phase_reg[osb] <= PH_DATA;
         osb_left_reg[osb]  <= 24'd0;
       end
@@ -545,7 +641,8 @@ module bft_alloc_ctx (
       osb_look_pend_reg  <= {OSBS{1'b0}};
       osb_grp_valid_reg  <= {OSBS{1'b0}};
       osb_started_reg    <= {OSBS{1'b0}};
-      osb_urgent_reg     <= {OSBS{1'b0}};
+      mj_grp_cnt_reg     <= 5'd0;
+      mj_grp_urgent_reg  <= 1'b0;
       osb_copy_reg       <= {OSBS{1'b1}};
       osb_saved_reg      <= {OSBS{1'b0}};
       area_busy_reg      <= 16'd0;
@@ -616,7 +713,7 @@ module bft_alloc_ctx (
       for (osb = 0; osb < OSBS; osb = osb + 1) begin
         if (osb_sum_en[osb]) begin
           osb_left_reg[osb] <= left_next[osb];
-          if (osb_open[osb] && (osb_phase_reg[osb] == PH_DATA) && (left_next[osb] == 24'd0))
+          if (osb_open[osb] && (osb_phase_reg[osb] == PH_DATA) && left_next_zero[osb])
             osb_phase_reg[osb] <= PH_MARK;
           if (sum_restore[osb]) begin
             osb_phase_reg[osb] <= PH_PLACE;
@@ -666,31 +763,36 @@ module bft_alloc_ctx (
 
         if (!sel_mark) begin
           if (!cur_completes) begin
-            osb_started_reg[sel_osb]  <= 1'b1;
-            osb_urgent_reg[sel_osb]   <= new_urgent;
-            osb_mjcnt_reg[sel_osb]    <= new_mjcnt;
-            osb_posfirst_reg[sel_osb] <= new_posfirst;
+            osb_started_reg[sel_osb] <= 1'b1;
+            if (sel_is_mj) begin
+              mj_grp_urgent_reg   <= new_urgent;
+              mj_grp_cnt_reg      <= new_mjcnt;
+              mj_grp_posfirst_reg <= new_posfirst;
+            end
           end else begin
             osb_started_reg[sel_osb]   <= 1'b0;
-            osb_urgent_reg[sel_osb]    <= 1'b0;
-            osb_mjcnt_reg[sel_osb]     <= 5'd0;
             osb_grp_valid_reg[sel_osb] <= 1'b0;
+            if (sel_is_mj) begin
+              mj_grp_urgent_reg <= 1'b0;
+              mj_grp_cnt_reg    <= 5'd0;
+            end
           end
         end
 
         // the first marked position is where summary unit 0 goes
-        if (sel_mark && !osb_saved_reg[sel_osb]) begin
-          osb_saved_reg[sel_osb]      <= 1'b1;
-          osb_save_page_reg[sel_osb]  <= cur_page;
-          osb_save_die_reg[sel_osb]   <= cur_die;
-          osb_save_pmask_reg[sel_osb] <= cur_pmask;
-          osb_save_plane_reg[sel_osb] <= cur_plane;
-          osb_save_unit_reg[sel_osb]  <= cur_unit;
+        // A summary pass is picked from sum_osb, which settles ahead of sel_osb.
+        if (sel_mark && !osb_saved_reg[sum_osb]) begin
+          osb_saved_reg[sum_osb]      <= 1'b1;
+          osb_save_page_reg[sum_osb]  <= osb_page_reg[sum_osb];
+          osb_save_die_reg[sum_osb]   <= osb_die_reg[sum_osb];
+          osb_save_pmask_reg[sum_osb] <= osb_pmask_reg[sum_osb];
+          osb_save_plane_reg[sum_osb] <= osb_plane_reg[sum_osb];
+          osb_save_unit_reg[sum_osb]  <= osb_unit_reg[sum_osb];
         end
 
         if (sel_place) begin
-          osb_sumk_reg[sel_osb]   <= osb_sumk_reg[sel_osb] + 1'b1;
-          osb_sumref_reg[sel_osb] <= osb_sumref_reg[sel_osb] + 1'b1;
+          osb_sumk_reg[sum_osb]   <= osb_sumk_reg[sum_osb] + 1'b1;
+          osb_sumref_reg[sum_osb] <= osb_sumref_reg[sum_osb] + 1'b1;
         end
       end
 
@@ -704,8 +806,10 @@ module bft_alloc_ctx (
         osb_look_valid_reg[ctx_osb] <= 1'b0;
         osb_look_pend_reg[ctx_osb]  <= 1'b1;
         osb_started_reg[ctx_osb]    <= 1'b0;
-        osb_urgent_reg[ctx_osb]     <= 1'b0;
-        osb_mjcnt_reg[ctx_osb]      <= 5'd0;
+        if (ctx_osb == `BFT_OSB_MJ) begin
+          mj_grp_urgent_reg <= 1'b0;
+          mj_grp_cnt_reg    <= 5'd0;
+        end
         osb_copy_reg[ctx_osb]       <= !osb_copy_reg[ctx_osb];
         osb_phase_reg[ctx_osb]      <= PH_DATA;
         osb_left_reg[ctx_osb]       <= ctx_data_units;
