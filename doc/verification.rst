@@ -259,7 +259,8 @@ the small geometry) unless it says otherwise, and ends with the audit. The
 durability check runs after every FLUSH of every test. Most tests run the
 NAND array at a quarter of its default times (``--fast-nand``: tR 500, tPROG
 2,000, tBERS 5,000, a 16-cycle transfer) to keep the suite short, and the GC,
-recovery and DIE_RETIRE tests, whose cost is NAND time, at a twentieth
+recovery and DIE_RETIRE tests, whose cost is NAND time, and the command,
+trim and configuration tests whose subject is not NAND timing, at a twentieth
 (``--quick-nand``: tR 100, tPROG 400, tBERS 1,000, a 4-cycle transfer, still
 slower than the block's own pipeline). The tests whose subject is timing
 (write_read, group_timeout, suspend, commit_busy and the measurements) keep
