@@ -6,7 +6,8 @@ They worked concrete cases through it (operations meeting on one state, full
 queues, errors and resets in mid-operation) and recomputed its budgets. Every
 fault below was shown with a failing case, and the plan was fixed. The last
 column names the test or run that covers the fault, or says that none exists
-yet. Rows DR-16 to DR-21 come from a second review of the plan, and DR-22
+yet. A top-level test named there runs in CI unless ``dv/tests/cases/top_long.list``
+holds it, in which case it runs in ``make test-long``. Rows DR-16 to DR-21 come from a second review of the plan, and DR-22
 to DR-26 from a review of the capacity rule, the summary address and the
 split of the map-cache way compare. DR-27 to DR-30 come from a review of the
 erase gate, wear leveling under load and the moment the capacity limit is

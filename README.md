@@ -219,10 +219,23 @@ list and of the free superblock pool by k-induction; and the victim answer
 bound, bounded at depth 24 (`doc/formal.rst`).
 
 Test status: every unit testbench passes, and `dv/tests/known_failures.txt`
-and `dv/tests/cases/top_known.list` are empty. The CI list holds 93
-top-level tests (`dv/tests/cases/top.list` and `top_fast.list`), and the 3
-tests of `make test-long` are outside CI for their length. The CI figures of
-this tree are in `doc/verification.rst`, Continuous integration.
+and `dv/tests/cases/top_known.list` are empty. The CI list holds 89
+top-level tests (`dv/tests/cases/top.list` and `top_fast.list`), and the 8
+tests of `make test-long` (`dv/tests/cases/top_long.list`) are outside CI
+for their length. The table gives, for each, what the CI list exercises of
+the same feature. The CI figures of this tree are in `doc/verification.rst`,
+Continuous integration.
+
+| test of `make test-long` | the same feature in CI |
+| --- | --- |
+| powercut_rand_2 | powercut_rand_1 runs the same test on another seed |
+| dr25_cut_in_replay | replay_cut cuts power inside REPLAY, and dr25_open_cut_summary and dr25_double_cut check the summaries that REPLAY writes for superblocks open at a cut. Only this test cuts power while those summaries are being written |
+| summary_set_record | summary_fail_cut, summary_reclaim and dr25_double_cut write SUMMARY_SET records and check that GC then scans no superblock. Only this test checks every record on NAND against the formats and the reference model |
+| p2l_open_cut | dr25_open_cut_summary runs the same P2L rebuild after a cut and checks that GC scans no superblock. Only this test compares each rebuilt P2L area with the NAND and reference models |
+| dr20_retire_root | dr20_retire_io retires a die under traffic and makes it unreadable across a power cycle. Only this test retires the die that holds root candidates |
+| mj_reclaim_cut | mj_reclaim_rounds runs the reclaim rounds without a cut. No CI test cuts power during a reclaim round |
+| dr19_retire_walk_cut | dr20_retire_cut cuts power during a drain. No CI test covers the journal position that a retirement moves |
+| wl_hot_fills | wl_static_skew checks the spread bound at every pass, with one hot range in bursts rather than whole fills |
 
 ## Known issues
 
