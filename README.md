@@ -234,7 +234,7 @@ Continuous integration.
 | p2l_open_cut | dr25_open_cut_summary runs the same P2L rebuild after a cut and checks that GC scans no superblock. Only this test compares each rebuilt P2L area with the NAND and reference models |
 | dr20_retire_root | dr20_retire_io retires a die under traffic and makes it unreadable across a power cycle. Only this test retires the die that holds root candidates |
 | mj_reclaim_cut | mj_reclaim_rounds runs the reclaim rounds without a cut. No CI test cuts power during a reclaim round |
-| dr19_retire_walk_cut | dr20_retire_cut cuts power during a drain. No CI test covers the journal position that a retirement moves |
+| dr19_retire_walk_cut | mj_retire_open retires a die of the open map/journal superblock, with FLUSHes, and cuts power after the drain, and dr20_retire_cut cuts power during a drain. Only this test cuts power before the drain ends with the next journal position on the retired die, so that REPLAY walks past it |
 | wl_hot_fills | wl_static_skew checks the spread bound at every pass, with one hot range in bursts rather than whole fills |
 
 ## Known issues
