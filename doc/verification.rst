@@ -1160,32 +1160,36 @@ stage failed.
 
 ``make test`` runs ``scripts/run_tests.py``, which shares one pool of CPU
 slots (``JOBS``, from ``nproc``) among the unit testbenches and the top-level
-list. The top-level harness is built first, on up to four slots, because it
-is on the critical path. Each unit target and each top-level test takes one
-slot, and the tests start in list order, so the list starts with its longest
-tests. A unit target compiles on two threads but runs its testbench on one,
-so a second slot would stand idle through the run. The harness is built once
-with line and cover-point counters (``SIM_COV=1``), every top-level test
-writes its coverage file to ``build/sim/dat``, and ``make coverage`` merges
-the files of the passing tests and reports them without running anything
-again. ``SIM_COV=0`` builds
-a harness without the counters for work that needs no coverage (the soak
-and ``make test-long`` build their own that way).
+lists. Each unit target and each top-level test takes one slot. A unit target
+compiles on two threads but runs its testbench on one, so a second slot would
+stand idle through the run.
 
-The tests of ``dv/tests/cases/top_fast.list`` run in CI on a second harness,
-built without counters in ``build/simfast`` beside the first, because their
-coverage is not needed. They are the recovery tests that spend most of their
-cycles in REPLAY, whose points the tests of ``top.list`` reach as well, and
-the known failures, whose coverage ``make coverage`` leaves out anyway. With
-the coverage files of the two-core run below, leaving those recovery
-tests out lowers the line and branch total from 95.7% to 95.1% and misses one
-cover point (``mapc.c_request_meets_writeback``), which only
-``dr13_open_cut`` hits, so that test stays on the coverage harness. Both
-harnesses build at the start, and the fast list, which holds the longest
-tests, starts as soon as its harness is built. At its end ``make test``
-prints the CPU time of the harness build, of each unit target and of the
-top-level list, and ``top_results.txt`` beside the harness keeps the CPU
-seconds of each top-level test.
+The top-level tests run on two builds of the harness. The tests of
+``dv/tests/cases/top.list`` run on one with line, branch and cover-point
+counters (``SIM_COV=1``, in ``build/sim``), and each writes its coverage file
+to ``build/sim/dat``, which ``make coverage`` merges and reports without
+running anything again. Every other test of the CI list
+(``dv/tests/cases/top_fast.list``) runs on a build without counters
+(``build/simfast``), because the counters roughly double the CPU time of a
+run: write_read took 75 CPU seconds on the first and 39 on the second, side
+by side. ``top.list`` was picked from the coverage files of a run of every
+CI test on the coverage harness. The picks were made greedily by new points
+per CPU second, first until every cover point that any test hit was hit,
+which took 26 tests, and then until the line and branch total passed 93%,
+which those 26 already did (93.8% by the pick's own count, against 94.4% for
+all 69 tests of the old list). ``make coverage`` gives the figure that
+counts. A new cover point goes with a test in ``top.list``.
+
+Both harnesses build first, side by side, each on its share of the slots,
+and no test slot is taken while a build runs. The tests then start from one
+queue, the fast list first, as it holds the longest tests, then the coverage
+list, each in its own longest-first order. A harness that does not build
+fails every test of its list. At its end ``make test`` prints the CPU time of
+the harness builds, of each unit target and of the top-level lists, and
+``top_results.txt`` in ``build/sim`` keeps the CPU seconds of each top-level
+test. ``SIM_COV=0`` builds a harness without the counters for other work
+that needs no coverage (the soak and ``make test-long`` build their own that
+way).
 
 ``make mutants`` runs each mutant on a copy of the tree against its catching
 target, reads the output as it comes and stops at the first failing check or
