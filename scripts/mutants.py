@@ -6,6 +6,8 @@ operator of a fixed list that applies to it; new rows are appended to the
 table, existing rows are never changed.
 run: apply each active mutant to a copy of the repository and run its test;
 the mutant is killed when the test reports a failure or its watchdog fires.
+A test is a make target, or a unit target and one of its tests as in
+unit-mapc:same_row, which runs make unit-mapc UNIT_TEST=same_row.
 check: report every active row whose old text is not its file line, with the
 lines that hold that text now; --fix moves such a row to the nearest of them.
 """
@@ -120,6 +122,11 @@ def draw(args):
     print(f"drew {added} mutants into {TABLE}")
 
 
+def make_command(test):
+    target, _, only = test.partition(":")
+    return ["make", "--no-print-directory", target] + ([f"UNIT_TEST={only}"] if only else [])
+
+
 def run_one(row, base, name, env):
     copy = os.path.join(base, name)
     shutil.rmtree(copy, ignore_errors=True)
@@ -135,7 +142,7 @@ def run_one(row, base, name, env):
     open(path, "w").write("\n".join(lines))
     # The test's output is read as it comes, and the run stops at its first failure, because one
     # failing check kills the mutant and the rest of the unit's tests would only cost time.
-    proc = subprocess.Popen(["make", "--no-print-directory", row["test"]], cwd=copy, env=env,
+    proc = subprocess.Popen(make_command(row["test"]), cwd=copy, env=env,
                             stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                             errors="replace", start_new_session=True)
     timer = threading.Timer(TIMEOUT_S, lambda: os.killpg(proc.pid, signal.SIGKILL))
@@ -153,6 +160,8 @@ def run_one(row, base, name, env):
     timer.cancel()
     shutil.rmtree(copy, ignore_errors=True)
     output = "".join(output)
+    with open(os.path.join(base, f"{row['id']}.log"), "w") as log:
+        log.write(output)
     if timed_out:
         return row, "FAIL wall-clock time-out, not a kill"
     # a bound assertion stops the simulation before any RESULT line
@@ -207,6 +216,14 @@ def check(args):
     return 1 if bad else 0
 
 
+def reap_orphans():
+    while True:
+        try:
+            os.waitpid(-1, 0)
+        except ChildProcessError:
+            break
+
+
 def run(args):
     rows = [row for row in load_table() if row["active"] == "yes"]
     if args.only:
@@ -249,7 +266,7 @@ def run(args):
         env.update(OBJCACHE="ccache", CCACHE_DIR=os.path.join(base, "ccache"))
     by_test = {}
     for row in rows:
-        by_test.setdefault(row["test"], []).append(row)
+        by_test.setdefault(row["test"].partition(":")[0], []).append(row)
     share = -(-len(rows) // args.jobs)
     chunks = []
     for test, members in by_test.items():
@@ -262,10 +279,19 @@ def run(args):
     verdicts = []
     lock = threading.Lock()
 
+    def cpu_seconds():
+        usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+        return usage.ru_utime + usage.ru_stime
+
+    # with one job the children's CPU time between two rows is that row's
     def run_chunk(chunk):
         name, members = chunk
         for row in members:
+            before = cpu_seconds()
             row, verdict = run_one(row, base, name, env)
+            if args.jobs == 1:
+                reap_orphans()
+                verdict += f", {cpu_seconds() - before:.0f} CPU seconds"
             with lock:
                 verdicts.append(verdict)
                 print(f"RESULT mutant/{row['id']}_{row['unit']} {verdict}", flush=True)
@@ -274,11 +300,7 @@ def run(args):
         list(pool.map(run_chunk, chunks))
     killed = sum(1 for verdict in verdicts if verdict.startswith("PASS"))
     survived = len(rows) - killed
-    while True:
-        try:
-            os.waitpid(-1, 0)
-        except ChildProcessError:
-            break
+    reap_orphans()
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     print(f"mutants: {killed} killed, {survived} survived, "
           f"{(usage.ru_utime + usage.ru_stime) / 60:.1f} CPU minutes")

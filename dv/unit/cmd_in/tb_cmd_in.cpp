@@ -1088,7 +1088,12 @@ static Cmd* random_cmd(Tb& tb, int i, bool errors) {
   return tb.make(OPC_FLUSH, 0, 0, 0);
 }
 
+static std::string only;
+static bool want(const char* name) { return only.empty() || only == name; }
+
 int main(int argc, char** argv) {
+  for (int i = 1; i < argc; i++)
+    if (std::strncmp(argv[i], "+test=", 6) == 0) only = argv[i] + 6;
   auto ctx = std::make_unique<VerilatedContext>();
   ctx->commandArgs(argc, argv);
   ctx->fatalOnError(false);
@@ -1097,7 +1102,7 @@ int main(int argc, char** argv) {
   tb.top->rst_n = 0;
 
   // first cycle after reset: the command waits for table initialisation
-  {
+  if (want("first_cycle_after_reset")) {
     Knobs k;
     tb.start(1, k);
     tb.send(tb.make(OPC_WRITE, 1, 100, 3));
@@ -1114,7 +1119,7 @@ int main(int argc, char** argv) {
   }
 
   // stage count from acceptance to the LOOKUP request
-  {
+  if (want("read_latency")) {
     Knobs k;
     tb.start(2, k);
     tb.run(1100);
@@ -1130,6 +1135,7 @@ int main(int argc, char** argv) {
   // same-granule sequential streams at QD 64
   const char* stream_names[3] = {"seq_granule_write_qd64", "seq_granule_read_qd64", "seq_granule_mixed_qd64"};
   for (int s = 0; s < 3; s++) {
+    if (!want(stream_names[s])) continue;
     Knobs k;
     k.mres_lat_min = k.mres_lat_max = 12;
     k.flip_lat_min = 100;
@@ -1155,7 +1161,7 @@ int main(int argc, char** argv) {
   }
 
   // read after write and write after read on one unit, with random map latency
-  {
+  if (want("read_after_write") || want("write_after_read")) {
     Knobs k;
     k.mres_lat_min = 2;
     k.mres_lat_max = 60;
@@ -1182,7 +1188,7 @@ int main(int argc, char** argv) {
   }
 
   // overlap with an active trim, including a trim across an extent edge
-  {
+  if (want("trim_overlap")) {
     Knobs k;
     k.trim_lat_min = 200;
     k.trim_lat_max = 600;
@@ -1204,7 +1210,7 @@ int main(int argc, char** argv) {
   }
 
   // flush generations: overlapping writes wait for the older FLUSH, which needs pads
-  {
+  if (want("flush_rules")) {
     Knobs k;
     k.group = 16;
     k.flip_lat_min = 300;
@@ -1230,7 +1236,7 @@ int main(int argc, char** argv) {
   }
 
   // duplicate tags: the command in flight is unaffected
-  {
+  if (want("duplicate_tags")) {
     Knobs k;
     k.p_wslot = 0.05;
     tb.start(50, k);
@@ -1254,7 +1260,7 @@ int main(int argc, char** argv) {
   }
 
   // one die full while the others run, then the pool fills completely
-  {
+  if (want("overflow_pool_full")) {
     Knobs k;
     k.full_dies = 1ull << 5;
     k.nand_lat_min = 50;
@@ -1279,7 +1285,7 @@ int main(int argc, char** argv) {
   }
 
   // read fence: idle answer, reads held behind a full die, overlapping requests
-  {
+  if (want("read_fence")) {
     Knobs k;
     k.nand_lat_min = 20;
     k.nand_lat_max = 60;
@@ -1322,7 +1328,7 @@ int main(int argc, char** argv) {
   }
 
   // every error completion, with the epoch taken at acceptance
-  {
+  if (want("error_completions")) {
     Knobs k;
     tb.start(70, k);
     tb.run(1100);
@@ -1374,7 +1380,7 @@ int main(int argc, char** argv) {
   }
 
   // backpressure on every interface with a random mix
-  {
+  if (want("backpressure")) {
     tb.start(80, stressed());
     tb.run(1100);
     tb.preseed(1, 0x2000, 0x300, 8, true);
@@ -1385,7 +1391,7 @@ int main(int argc, char** argv) {
   // WRITEs held by pacing, and READs behind them on the same LBAs, wait on s_cmd, so a flip
   // never finds an old-bank command in acceptance for more than a few cycles and the bank
   // copy is not held up
-  {
+  if (want("paced_write_flip")) {
     Knobs k;
     k.p_pace = 0.0;
     tb.start(85, k);
@@ -1409,7 +1415,7 @@ int main(int argc, char** argv) {
   }
 
   // reset in mid-traffic, then traffic again from the first cycle after reset
-  {
+  if (want("reset_mid_traffic")) {
     tb.start(90, stressed());
     tb.run(1100);
     for (int i = 0; i < 300; i++) tb.send(random_cmd(tb, i, true));
@@ -1427,6 +1433,9 @@ int main(int argc, char** argv) {
   // random traffic on fixed seeds
   const uint64_t seeds[4] = {101, 202, 303, 404};
   for (uint64_t sd : seeds) {
+    char name[64];
+    snprintf(name, sizeof name, "random_seed_%llu", (unsigned long long)sd);
+    if (!want(name)) continue;
     Knobs k = sd % 2 ? stressed() : Knobs();
     k.p_unc = 0.03;
     k.p_fence = 0.002;
@@ -1445,8 +1454,6 @@ int main(int argc, char** argv) {
     }
     tb.dup_wanted = false;
     tb.drain(100000);
-    char name[64];
-    snprintf(name, sizeof name, "random_seed_%llu", (unsigned long long)sd);
     report(tb, name);
   }
 

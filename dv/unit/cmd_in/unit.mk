@@ -10,7 +10,7 @@ CMD_IN_TB := $(CMD_IN_ROOT)/dv/unit/cmd_in/tb_cmd_in.cpp
 
 .PHONY: unit-cmd_in
 unit-cmd_in: $(CMD_IN_BUILD)/Vbft_cmd_in
-	cd $(CMD_IN_BUILD) && ./Vbft_cmd_in +verilator+rand+reset+2
+	cd $(CMD_IN_BUILD) && ./Vbft_cmd_in +verilator+rand+reset+2 $(if $(UNIT_TEST),+test=$(UNIT_TEST))
 
 $(CMD_IN_BUILD)/Vbft_cmd_in: $(CMD_IN_RTL) $(CMD_IN_SVA) $(CMD_IN_TB) $(CMD_IN_ROOT)/dv/unit/cmd_in/ref_cmd_in.h
 	mkdir -p $(CMD_IN_BUILD)

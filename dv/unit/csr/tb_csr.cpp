@@ -957,21 +957,24 @@ int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   Verilated::threadContextp()->errorLimit(1000000);
   uint64_t seed = 11;
+  std::string only;
   for (int i = 1; i < argc; i++) {
     std::string a = argv[i];
     if (a.rfind("--seed=", 0) == 0) seed = std::stoull(a.substr(7));
+    if (a.rfind("+test=", 0) == 0) only = a.substr(6);
   }
-  test_reset_values(seed + 1);
-  test_write_readback(seed + 2);
-  test_counters(seed + 3);
-  test_interrupts(seed + 4);
-  test_debug_sbt(seed + 5);
-  test_clean_all(seed + 6);
-  test_cfgc_fifo(seed + 7);
-  test_bad_load(seed + 8);
-  test_reset_mid_traffic(seed + 9);
-  test_wear_leveling(seed + 10);
-  test_capacity(seed + 11);
+  auto want = [&](const char *name) { return only.empty() || only == name; };
+  if (want("reset_values")) test_reset_values(seed + 1);
+  if (want("write_readback")) test_write_readback(seed + 2);
+  if (want("counters")) test_counters(seed + 3);
+  if (want("interrupts")) test_interrupts(seed + 4);
+  if (want("debug_sbt")) test_debug_sbt(seed + 5);
+  if (want("clean_all")) test_clean_all(seed + 6);
+  if (want("cfgc_fifo")) test_cfgc_fifo(seed + 7);
+  if (want("bad_load")) test_bad_load(seed + 8);
+  if (want("reset_mid_traffic")) test_reset_mid_traffic(seed + 9);
+  if (want("wear_leveling")) test_wear_leveling(seed + 10);
+  if (want("capacity")) test_capacity(seed + 11);
   int failed = 0;
   for (const Result &r : results) failed += r.pass ? 0 : 1;
   printf("csr: %zu tests, %d failed\n", results.size(), failed);

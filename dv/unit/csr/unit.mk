@@ -8,7 +8,8 @@ CSR_SVA   := dv/sva/bft_hs_check.sv dv/sva/bft_fifo_check.sv dv/sva/bft_cfg_chec
 
 .PHONY: unit-csr
 unit-csr: $(CSR_BUILD)/Vbft_csr
-	$(CSR_BUILD)/Vbft_csr +verilator+rand+reset+2 +verilator+seed+$(CSR_SEED) --seed=$(CSR_SEED)
+	$(CSR_BUILD)/Vbft_csr +verilator+rand+reset+2 +verilator+seed+$(CSR_SEED) --seed=$(CSR_SEED) \
+	  $(if $(UNIT_TEST),+test=$(UNIT_TEST))
 
 $(CSR_BUILD)/Vbft_csr: $(CSR_SRCS) $(CSR_SVA) dv/unit/csr/tb_csr.cpp sw/include/bft_regs.h \
                        rtl/include/bft_defs.vh

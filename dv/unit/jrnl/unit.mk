@@ -18,7 +18,7 @@ JRNL_SVA   := dv/sva/bft_hs_check.sv dv/sva/bft_fifo_check.sv dv/sva/bft_jrnl_ch
 
 .PHONY: unit-jrnl
 unit-jrnl: $(JRNL_BUILD)/Vbft_jrnl
-	$(JRNL_BUILD)/Vbft_jrnl +verilator+rand+reset+2 $(JRNL_ARGS)
+	$(JRNL_BUILD)/Vbft_jrnl +verilator+rand+reset+2 $(JRNL_ARGS) $(if $(UNIT_TEST),+test=$(UNIT_TEST))
 
 $(JRNL_BUILD)/Vbft_jrnl: $(JRNL_SRCS) $(JRNL_SVA) dv/unit/jrnl/tb_jrnl.cpp dv/unit/jrnl/tb_jrnl_ckpt.inc \
                          rtl/include/bft_defs.vh

@@ -17,7 +17,9 @@ MAPC_VFLAGS := --cc --exe --build -j 2 -O2 --assert --x-assign unique --x-initia
 	-I$(MAPC_ROOT)/rtl/include -I$(MAPC_ROOT)/rtl/mapc -MAKEFLAGS OPT_FAST=-O1 \
 	-CFLAGS "-std=c++17 -I$(MAPC_TBDIR)"
 
+# UNIT_TEST=ddr_arb builds and runs the arbiter test alone, any other name one test of bft_mapc
 .PHONY: unit-mapc
+ifeq ($(UNIT_TEST),)
 unit-mapc: $(MAPC_BUILD)/ddr_arb/Vbft_ddr_arb $(MAPC_BUILD)/mapc/Vbft_mapc
 	$(MAPC_BUILD)/ddr_arb/Vbft_ddr_arb +verilator+rand+reset+2
 	set -o pipefail; $(MAPC_BUILD)/mapc/Vbft_mapc +verilator+rand+reset+2 | tee $(MAPC_BUILD)/mapc.log
@@ -25,6 +27,13 @@ unit-mapc: $(MAPC_BUILD)/ddr_arb/Vbft_ddr_arb $(MAPC_BUILD)/mapc/Vbft_mapc
 	  grep -q "^MEASURE mapc/$$figure ops_per_cycle" $(MAPC_BUILD)/mapc.log || \
 	    { echo "unit-mapc: figure $$figure missing"; exit 1; }; \
 	done
+else ifeq ($(UNIT_TEST),ddr_arb)
+unit-mapc: $(MAPC_BUILD)/ddr_arb/Vbft_ddr_arb
+	$(MAPC_BUILD)/ddr_arb/Vbft_ddr_arb +verilator+rand+reset+2
+else
+unit-mapc: $(MAPC_BUILD)/mapc/Vbft_mapc
+	$(MAPC_BUILD)/mapc/Vbft_mapc +verilator+rand+reset+2 --test=$(UNIT_TEST)
+endif
 
 # internal MSHR occupancy is read for the throughput figure, hence --public-flat-rw
 $(MAPC_BUILD)/mapc/Vbft_mapc: $(MAPC_RTL) $(MAPC_SVA) $(MAPC_TBDIR)/tb_mapc.cpp \

@@ -10,7 +10,7 @@ SCHED_SVA   := dv/sva/bft_hs_check.sv dv/sva/bft_fifo_check.sv dv/sva/bft_common
 
 .PHONY: unit-sched
 unit-sched: $(SCHED_BUILD)/Vbft_sched
-	$(SCHED_BUILD)/Vbft_sched +verilator+rand+reset+2 +verilator+seed+$(SCHED_SEED)
+	$(SCHED_BUILD)/Vbft_sched +verilator+rand+reset+2 +verilator+seed+$(SCHED_SEED) $(UNIT_TEST)
 
 $(SCHED_BUILD)/Vbft_sched: $(SCHED_SRCS) $(SCHED_SVA) dv/unit/sched/tb_sched.cpp \
                            rtl/include/bft_defs.vh rtl/sched/bft_sched_defs.vh
