@@ -2456,34 +2456,39 @@ int main(int argc, char **argv) {
   // assertion failures are counted per test instead of stopping the run
   Verilated::threadContextp()->errorLimit(1000000);
   uint64_t seed = 11;
+  std::string only;
   for (int i = 1; i < argc; i++) {
     std::string a = argv[i];
     if (a.rfind("--seed=", 0) == 0) seed = std::stoull(a.substr(7));
+    if (a.rfind("+test=", 0) == 0) only = a.substr(6);
   }
-  test_first_cycle(seed + 1);
-  test_replay_gating(seed + 2);
-  test_create_random(seed + 3, 0x7800000u, "create_capacity_small", 120);
-  test_create_random(seed + 4, 0x78000000u, "create_capacity_default", 120);
-  test_extent_exhaust(seed + 5);
-  test_stream_map(seed + 6);
-  test_flip_backpressure(seed + 7);
-  test_checkpoint(seed + 8);
-  test_fatal(seed + 9);
-  test_reset_mid_traffic(seed + 10);
-  test_clean_marks(seed + 11);
-  test_snapshot_port(seed + 12);
-  test_resize_random(seed + 13);
-  test_grow_after_shrink(seed + 14);
-  test_delete(seed + 15);
-  test_errors(seed + 16);
-  test_gc_tune(seed + 17);
-  test_back_to_back(seed + 18);
-  test_queue_backpressure(seed + 19);
-  test_replay_ports(seed + 20);
-  test_compaction(seed + 21);
-  test_die_retire(seed + 22);
-  test_capacity_rule(seed + 23);
-  test_capacity_hold(seed + 24);
+  auto want = [&](const char *name) { return only.empty() || only == name; };
+  if (want("first_cycle_after_reset")) test_first_cycle(seed + 1);
+  if (want("replay_gating")) test_replay_gating(seed + 2);
+  if (want("create_capacity_small"))
+    test_create_random(seed + 3, 0x7800000u, "create_capacity_small", 120);
+  if (want("create_capacity_default"))
+    test_create_random(seed + 4, 0x78000000u, "create_capacity_default", 120);
+  if (want("extent_exhaust")) test_extent_exhaust(seed + 5);
+  if (want("stream_map")) test_stream_map(seed + 6);
+  if (want("flip_backpressure")) test_flip_backpressure(seed + 7);
+  if (want("checkpoint")) test_checkpoint(seed + 8);
+  if (want("fatal")) test_fatal(seed + 9);
+  if (want("reset_mid_traffic")) test_reset_mid_traffic(seed + 10);
+  if (want("clean_marks")) test_clean_marks(seed + 11);
+  if (want("snapshot_port")) test_snapshot_port(seed + 12);
+  if (want("resize_random")) test_resize_random(seed + 13);
+  if (want("grow_after_shrink")) test_grow_after_shrink(seed + 14);
+  if (want("delete")) test_delete(seed + 15);
+  if (want("errors")) test_errors(seed + 16);
+  if (want("gc_tune")) test_gc_tune(seed + 17);
+  if (want("back_to_back")) test_back_to_back(seed + 18);
+  if (want("queue_backpressure")) test_queue_backpressure(seed + 19);
+  if (want("replay_ports")) test_replay_ports(seed + 20);
+  if (want("compaction")) test_compaction(seed + 21);
+  if (want("die_retire")) test_die_retire(seed + 22);
+  if (want("capacity_rule")) test_capacity_rule(seed + 23);
+  if (want("capacity_hold")) test_capacity_hold(seed + 24);
 
   int failed = 0;
   for (const Result &r : results) failed += r.pass ? 0 : 1;

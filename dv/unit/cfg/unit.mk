@@ -13,7 +13,8 @@ CFG_SVA   := dv/sva/bft_hs_check.sv dv/sva/bft_fifo_check.sv dv/sva/bft_cfg_chec
 
 .PHONY: unit-cfg
 unit-cfg: $(CFG_BUILD)/Vbft_cfg
-	$(CFG_BUILD)/Vbft_cfg +verilator+rand+reset+2 +verilator+seed+$(CFG_SEED) --seed=$(CFG_SEED)
+	$(CFG_BUILD)/Vbft_cfg +verilator+rand+reset+2 +verilator+seed+$(CFG_SEED) --seed=$(CFG_SEED) \
+	  $(if $(UNIT_TEST),+test=$(UNIT_TEST))
 
 $(CFG_BUILD)/Vbft_cfg: $(CFG_SRCS) $(CFG_SVA) dv/unit/cfg/tb_cfg.cpp rtl/include/bft_defs.vh \
     rtl/include/bft_cfg_states.vh

@@ -14,7 +14,7 @@ SBT_SVA += dv/sva/bft_formal_id_owner_check.sv dv/sva/bft_formal_id_owner_bind.s
 
 .PHONY: unit-sbt
 unit-sbt: $(SBT_BUILD)/Vbft_sbt
-	$(SBT_BUILD)/Vbft_sbt +verilator+rand+reset+2 +verilator+seed+$(SBT_SEED)
+	$(SBT_BUILD)/Vbft_sbt +verilator+rand+reset+2 +verilator+seed+$(SBT_SEED) $(UNIT_TEST)
 
 $(SBT_BUILD)/Vbft_sbt: $(SBT_SRCS) $(SBT_SVA) dv/unit/sbt/tb_sbt.cpp rtl/include/bft_defs.vh \
                        rtl/sbt/bft_sbt_defs.vh rtl/sbt/bft_sbt_rank.vh

@@ -18,4 +18,4 @@ $(WBUF_ALLOC_BIN): $(WBUF_ALLOC_RTL) $(WBUF_ALLOC_SVA) rtl/include/bft_defs.vh $
 
 .PHONY: unit-wbuf_alloc
 unit-wbuf_alloc: $(WBUF_ALLOC_BIN)
-	$(WBUF_ALLOC_BIN) +verilator+rand+reset+2 +verilator+seed+7
+	$(WBUF_ALLOC_BIN) +verilator+rand+reset+2 +verilator+seed+7 $(UNIT_TEST)
