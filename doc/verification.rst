@@ -1186,8 +1186,15 @@ top-level list, and ``top_results.txt`` beside the harness keeps the CPU
 seconds of each top-level test.
 
 ``make mutants`` runs each mutant on a copy of the tree against its catching
-target, reads the output as it comes and stops at the first failing check or
-assertion, since one is enough for a kill. The mutants of one target run one
+test, reads the output as it comes and stops at the first failing check or
+assertion, since one is enough for a kill. The test column of
+``dv/mutants/mutants.tsv`` names a unit target and, after a colon, one test of
+its testbench (``unit-mapc:same_row``). The script then runs ``make unit-mapc
+UNIT_TEST=same_row``, and the unit target passes the name to its testbench,
+which runs that test alone. ``unit-mapc`` also builds only the testbench that
+holds the test (``UNIT_TEST=ddr_arb`` for the arbiter). The named test is the
+first one that failed when the row ran against the whole target, and a row
+without a test name runs the whole target as before. The mutants of one target run one
 after another in one copy named after the target, and their testbenches are
 compiled through ccache, which ``.ci/run`` installs. Between two mutants of
 the same target only the generated files that the mutated line changed are
@@ -1200,7 +1207,30 @@ ccache, on the loaded machine). A target with more rows than its share of
 the jobs is split over several copies. The simulator of a stopped run is
 adopted by the script (it is a child subreaper) and reaped at the end, so
 its CPU time is counted in the stage, and the closing tally gives the CPU
-minutes of all the mutant runs.
+minutes of all the mutant runs. With ``--jobs 1`` each result line also gives
+the CPU seconds of its row.
+
+Running the killing test alone matters most for the rows whose test came late
+in its target: row 18 ran 29 ``unit-jrnl`` tests before ``xfill`` failed, row 2
+ran 25 ``unit-wbuf_alloc`` tests and row 17 ran 26. The table compares the 27
+active rows against their whole targets and against their killing tests
+(``python3 scripts/mutants.py run --jobs 2`` under ``/usr/bin/time``, each
+with an empty compiler cache, on the shared machine while other work kept it
+loaded). Both runs killed every row. Most of what is left is the model
+compilation of each mutant, because the killing tests are short.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - CPU seconds
+     - wall seconds
+   * - whole target per row
+     - 853
+     - 433
+   * - killing test per row
+     - 709
+     - 288
 
 Harness speed
 ~~~~~~~~~~~~~
