@@ -18,5 +18,5 @@ $(CMD_IN_BUILD)/Vbft_cmd_in: $(CMD_IN_RTL) $(CMD_IN_SVA) $(CMD_IN_TB) $(CMD_IN_R
 	  --x-assign unique --x-initial unique \
 	  --top-module bft_cmd_in -Mdir $(CMD_IN_BUILD)/obj \
 	  -I$(CMD_IN_ROOT)/rtl/include -I$(CMD_IN_ROOT)/rtl/cmd_in -I$(CMD_IN_ROOT)/rtl/common \
-	  -CFLAGS "-O2 -I$(CMD_IN_ROOT)/dv/unit/cmd_in" \
+	  -CFLAGS "-O1 -I$(CMD_IN_ROOT)/dv/unit/cmd_in" \
 	  $(CMD_IN_RTL) $(CMD_IN_SVA) $(CMD_IN_TB) -o $(CMD_IN_BUILD)/Vbft_cmd_in

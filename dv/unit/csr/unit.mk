@@ -16,5 +16,5 @@ $(CSR_BUILD)/Vbft_csr: $(CSR_SRCS) $(CSR_SVA) dv/unit/csr/tb_csr.cpp sw/include/
 	@mkdir -p $(CSR_BUILD)
 	$(VERILATOR) --cc --exe --build -j 2 -O2 --assert --x-assign unique --x-initial unique \
 	  --public-flat-rw -Wno-fatal -Wno-lint -Wno-style +incdir+rtl/include --top-module bft_csr \
-	  --Mdir $(CSR_BUILD)/obj -o ../Vbft_csr -CFLAGS "-O2 -I$(abspath sw/include)" \
+	  --Mdir $(CSR_BUILD)/obj -o ../Vbft_csr -CFLAGS "-O0 -I$(abspath sw/include)" \
 	  $(CSR_SRCS) $(CSR_SVA) dv/unit/csr/tb_csr.cpp

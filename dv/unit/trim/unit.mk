@@ -14,5 +14,5 @@ $(TRIM_BUILD)/Vbft_trim: $(TRIM_SRCS) $(TRIM_SVA) dv/unit/trim/tb_trim.cpp rtl/i
 	@mkdir -p $(TRIM_BUILD)
 	$(VERILATOR) --cc --exe --build -j 2 -O2 --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style +incdir+rtl/include --top-module bft_trim \
-	  --Mdir $(TRIM_BUILD)/obj -o ../Vbft_trim -CFLAGS -O2 \
+	  --Mdir $(TRIM_BUILD)/obj -o ../Vbft_trim -CFLAGS -O1 \
 	  $(TRIM_SRCS) $(TRIM_SVA) dv/unit/trim/tb_trim.cpp

@@ -14,11 +14,11 @@ unit-wl: $(WL_BUILD)/Vbft_wl $(WL_BUILD)/Vbft_wl_retire
 $(WL_BUILD)/Vbft_wl: $(WL_SRCS) $(WL_SVA) dv/unit/wl/tb_wl.cpp rtl/include/bft_defs.vh \
                      rtl/sbt/bft_sbt_defs.vh
 	@mkdir -p $(WL_BUILD)
-	$(VERILATOR) $(WL_VFLAGS) --top-module bft_wl --Mdir $(WL_BUILD)/obj -o ../Vbft_wl -CFLAGS -O2 \
+	$(VERILATOR) $(WL_VFLAGS) --top-module bft_wl --Mdir $(WL_BUILD)/obj -o ../Vbft_wl -CFLAGS -O0 \
 	  $(WL_SRCS) $(WL_SVA) dv/unit/wl/tb_wl.cpp
 
 $(WL_BUILD)/Vbft_wl_retire: rtl/wl/bft_wl_retire.v $(WL_SVA) dv/unit/wl/tb_wl_retire.cpp \
                             rtl/include/bft_defs.vh
 	@mkdir -p $(WL_BUILD)
 	$(VERILATOR) $(WL_VFLAGS) --top-module bft_wl_retire --Mdir $(WL_BUILD)/obj_retire \
-	  -o ../Vbft_wl_retire -CFLAGS -O2 rtl/wl/bft_wl_retire.v $(WL_SVA) dv/unit/wl/tb_wl_retire.cpp
+	  -o ../Vbft_wl_retire -CFLAGS -O0 rtl/wl/bft_wl_retire.v $(WL_SVA) dv/unit/wl/tb_wl_retire.cpp
