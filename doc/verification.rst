@@ -1217,7 +1217,10 @@ active rows against their whole targets and against their killing tests
 (``python3 scripts/mutants.py run --jobs 2`` under ``/usr/bin/time``, each
 with an empty compiler cache, on the shared machine while other work kept it
 loaded). Both runs killed every row. Most of what is left is the model
-compilation of each mutant, because the killing tests are short.
+compilation of each mutant, because the killing tests are short. The longest
+killing tests are ``unit-jrnl:format`` (row 3), where REPLAY never completes
+and the test waits out its 4,000,000-cycle limit, and ``unit-mapc:random_mix``
+(rows 13, 28 and 32).
 
 .. list-table::
    :header-rows: 1
@@ -1229,8 +1232,8 @@ compilation of each mutant, because the killing tests are short.
      - 853
      - 433
    * - killing test per row
-     - 709
-     - 288
+     - 683
+     - 209
 
 Harness speed
 ~~~~~~~~~~~~~
