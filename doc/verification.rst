@@ -1194,8 +1194,9 @@ UNIT_TEST=same_row``, and the unit target passes the name to its testbench,
 which runs that test alone. ``unit-mapc`` also builds only the testbench that
 holds the test (``UNIT_TEST=ddr_arb`` for the arbiter). The named test is the
 first one that failed when the row ran against the whole target, and a row
-without a test name runs the whole target as before. The mutants of one target run one
-after another in one copy named after the target, and their testbenches are
+without a test name runs the whole target as before. The mutants of one
+target run one after another in one copy named after the target, and their
+testbenches are
 compiled through ccache, which ``.ci/run`` installs. Between two mutants of
 the same target only the generated files that the mutated line changed are
 compiled again (three of the seven large model files for row 10 of
@@ -1211,8 +1212,9 @@ minutes of all the mutant runs. With ``--jobs 1`` each result line also gives
 the CPU seconds of its row.
 
 Running the killing test alone matters most for the rows whose test came late
-in its target: row 18 ran 29 ``unit-jrnl`` tests before ``xfill`` failed, row 2
-ran 25 ``unit-wbuf_alloc`` tests and row 17 ran 26. The table compares the 27
+in its target: row 18 ran 28 ``unit-jrnl`` tests before ``xfill`` failed, row 2
+ran 24 ``unit-wbuf_alloc`` tests before ``flush_lapses`` and row 17 ran 26
+before ``ckpt_single_root``. The table compares the 27
 active rows against their whole targets and against their killing tests
 (``python3 scripts/mutants.py run --jobs 2`` under ``/usr/bin/time``, each
 with an empty compiler cache, on the shared machine while other work kept it
