@@ -1196,8 +1196,7 @@ holds the test (``UNIT_TEST=ddr_arb`` for the arbiter). The named test is the
 first one that failed when the row ran against the whole target, and a row
 without a test name runs the whole target as before. The mutants of one
 target run one after another in one copy named after the target, and their
-testbenches are
-compiled through ccache, which ``.ci/run`` installs. Between two mutants of
+testbenches are compiled through ccache, which ``.ci/run`` installs. Between two mutants of
 the same target only the generated files that the mutated line changed are
 compiled again (three of the seven large model files for row 10 of
 ``unit-mapc``), and the runtime library and the testbench come from the
