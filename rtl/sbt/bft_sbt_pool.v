@@ -246,17 +246,19 @@ module bft_sbt_pool (
     if (picked) sb_reg <= pick_sb;
   end
 
-  // The three floor comparisons run side by side and take_class only picks one, so the class
-  // from bft_alloc passes two gates on its way back as take_ready.
-  wire host_room = free_count_reg > floor_host;
-  wire gc_room = free_count_reg > floor_gc;
-  wire any_room = free_count_reg != {(`BFT_SB_W + 1) {1'b0}};
-  reg  class_room;
+  // Room flags are registered from the count being written and the floors of this cycle, so
+  // take_class only picks a flop on its way back as take_ready. The count side is exact, since
+  // a pick, a return and a load all change the count in the cycle its flags are written. A floor
+  // is seen one cycle late, which the host deficit's margin of admitted units covers.
+  reg host_room_reg;
+  reg gc_room_reg;
+  reg any_room_reg;
+  reg class_room;
   always @(*) begin
     case (take_class)
-      `BFT_TKC_HOST: class_room = host_room;
-      `BFT_TKC_GC:   class_room = gc_room;
-      default:       class_room = any_room;
+      `BFT_TKC_HOST: class_room = host_room_reg;
+      `BFT_TKC_GC:   class_room = gc_room_reg;
+      default:       class_room = any_room_reg;
     endcase
   end
 
@@ -312,6 +314,19 @@ module bft_sbt_pool (
   wire acc_wrap = (pool_size != 11'd0) && (mean_acc_reg >= {16'd0, pool_size});
   wire [`BFT_SB_W:0] free_up = {10'd0, ret_valid} + {10'd0, ld_valid && ld_free};
   wire [`BFT_SB_W:0] free_down = {10'd0, picked} + {10'd0, ld_valid && ld_was_free};
+  wire [`BFT_SB_W:0] free_count_next = fmt_apply ? pool_size : free_count_reg + free_up - free_down;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      host_room_reg <= 1'b0;
+      gc_room_reg   <= 1'b0;
+      any_room_reg  <= 1'b0;
+    end else begin
+      host_room_reg <= free_count_next > floor_host;
+      gc_room_reg   <= free_count_next > floor_gc;
+      any_room_reg  <= free_count_next != {(`BFT_SB_W + 1) {1'b0}};
+    end
+  end
 
   integer i;
   always @(posedge clk) begin
@@ -331,7 +346,7 @@ module bft_sbt_pool (
       below_reg      <= {SBS{1'b0}};
       next_reg       <= {SBS{1'b0}};
       above_reg      <= {SBS{1'b0}};
-      free_count_reg <= pool_size;
+      free_count_reg <= free_count_next;
       mean_reg       <= {`BFT_ECOUNT_W{1'b0}};
       mean_next_reg  <= {{`BFT_ECOUNT_W{1'b0}}, 1'b1};
       mean_acc_reg   <= 27'd0;
@@ -360,7 +375,7 @@ module bft_sbt_pool (
         next_reg[ld_sb]    <= ld_free && (ld_class == E_NEXT);
         above_reg[ld_sb]   <= ld_free && (ld_class == E_ABOVE);
       end
-      free_count_reg <= free_count_reg + free_up - free_down;
+      free_count_reg <= free_count_next;
       mean_acc_reg   <= mean_acc_reg + acc_add - (acc_wrap ? {16'd0, pool_size} : 27'd0);
       if (acc_wrap && mean_reg != {`BFT_ECOUNT_W{1'b1}}) begin
         mean_reg      <= mean_reg + 16'd1;
