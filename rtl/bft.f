@@ -92,7 +92,7 @@ rtl/sbt/bft_sbt_bad.v
 rtl/sbt/bft_sbt_erase.v
 rtl/sbt/bft_sbt_pool.v
 rtl/sbt/bft_sbt_vix.v
-rtl/sbt/bft_sbt_gce.v
+rtl/sbt/bft_sbt_badport.v
 rtl/sbt/bft_sbt.v
 rtl/gc/bft_gc_walk.v
 rtl/gc/bft_gc_scan.v

@@ -22,9 +22,8 @@ bind bft_sbt_pool bft_formal_pool_owner_check u_formal_owner_check (
     .rst_n          (rst_n),
     .geom_blocks    (geom_blocks),
     .fmt_apply      (fmt_apply),
-    .holding        ((state_reg == P_TAKE) || (state_reg == P_TRES) || (state_reg == P_ERASE) ||
-                     (state_reg == P_GOT)),
-    .sb             (sb_reg),
+    .holding        (state_reg == P_TAKE),
+    .sb             (got_sb),
     .pool           (below_reg | at_mean_reg | next_reg | above_reg),
     .classes_overlap(((below_reg | at_mean_reg) & (next_reg | above_reg)) != {SBS{1'b0}} ||
                      (below_reg & at_mean_reg) != {SBS{1'b0}} ||

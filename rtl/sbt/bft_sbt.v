@@ -598,96 +598,47 @@ module bft_sbt #(
   wire read_brd_valid;
   wire ird_ready;
 
-  // A gbad request is held until its done pulse and is blocked from a second answer until
-  // it drops, as on the snapshot port.
-  reg gbad_cap_reg;
-  reg gbad_done_reg;
-  reg gbad_block_reg;
-  reg [`BFT_BADMAP_W-1:0] gbad_map_reg;
-  wire                     gbad_brd_valid = gbad_valid && port_open && !gbad_block_reg &&
-                                            !gbad_cap_reg && !gbad_done_reg &&
-                                            !pool_brd_valid && !gce_brd_valid;
-  wire gbad_go = gbad_brd_valid && ird_ready;
-  reg jbad_cap_reg;
-  reg jbad_done_reg;
-  reg jbad_block_reg;
-  reg [`BFT_BADMAP_W-1:0] jbad_map_reg;
-  wire                     jbad_brd_valid = jbad_valid && port_open && !jbad_block_reg &&
-                                            !jbad_cap_reg && !jbad_done_reg &&
-                                            !pool_brd_valid && !gce_brd_valid && !gbad_brd_valid;
-  wire jbad_go = jbad_brd_valid && ird_ready;
+  // Three held read ports, bft_gc's first, then bft_jrnl's, then the checkpoint rows
+  wire gbad_brd_valid;
+  wire jbad_brd_valid;
+  wire bsnap_brd_valid;
+  wire own_brd_valid = pool_brd_valid || gce_brd_valid;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      gbad_cap_reg   <= 1'b0;
-      gbad_done_reg  <= 1'b0;
-      gbad_block_reg <= 1'b0;
-    end else begin
-      gbad_cap_reg  <= gbad_go;
-      gbad_done_reg <= gbad_cap_reg;
-      if (gbad_done_reg) gbad_block_reg <= 1'b1;
-      else if (!gbad_valid) gbad_block_reg <= 1'b0;
-    end
-  end
+  bft_sbt_badport u_gbad (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_valid(gbad_valid),
+      .req_hold (!port_open || own_brd_valid),
+      .brd_valid(gbad_brd_valid),
+      .brd_ready(ird_ready),
+      .brd_map  (badrd_map),
+      .done     (gbad_done),
+      .map      (gbad_map)
+  );
 
-  always @(posedge clk) begin
-    if (gbad_cap_reg) gbad_map_reg <= badrd_map;
-  end
+  bft_sbt_badport u_jbad (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_valid(jbad_valid),
+      .req_hold (!port_open || own_brd_valid || gbad_brd_valid),
+      .brd_valid(jbad_brd_valid),
+      .brd_ready(ird_ready),
+      .brd_map  (badrd_map),
+      .done     (jbad_done),
+      .map      (jbad_map)
+  );
 
-  assign gbad_done = gbad_done_reg;
-  assign gbad_map  = gbad_map_reg;
-
-  // bft_jrnl's reads, after bft_gc's, on the same rules
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      jbad_cap_reg   <= 1'b0;
-      jbad_done_reg  <= 1'b0;
-      jbad_block_reg <= 1'b0;
-    end else begin
-      jbad_cap_reg  <= jbad_go;
-      jbad_done_reg <= jbad_cap_reg;
-      if (jbad_done_reg) jbad_block_reg <= 1'b1;
-      else if (!jbad_valid) jbad_block_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (jbad_cap_reg) jbad_map_reg <= badrd_map;
-  end
-
-  assign jbad_done = jbad_done_reg;
-  assign jbad_map  = jbad_map_reg;
-
-  // checkpoint row reads, held and answered like gbad
-  reg                      bsnap_cap_reg;
-  reg                      bsnap_done_reg;
-  reg                      bsnap_block_reg;
-  reg  [`BFT_BADMAP_W-1:0] bsnap_map_reg;
-  wire                     bsnap_brd_valid = bsnap_valid && port_open && !bsnap_block_reg &&
-                                             !bsnap_cap_reg && !bsnap_done_reg &&
-                                             !pool_brd_valid && !gce_brd_valid && !gbad_brd_valid &&
-                                             !jbad_brd_valid;
-  wire bsnap_go = bsnap_brd_valid && ird_ready;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      bsnap_cap_reg   <= 1'b0;
-      bsnap_done_reg  <= 1'b0;
-      bsnap_block_reg <= 1'b0;
-    end else begin
-      bsnap_cap_reg  <= bsnap_go;
-      bsnap_done_reg <= bsnap_cap_reg;
-      if (bsnap_done_reg) bsnap_block_reg <= 1'b1;
-      else if (!bsnap_valid) bsnap_block_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (bsnap_cap_reg) bsnap_map_reg <= badrd_map;
-  end
-
-  assign bsnap_done = bsnap_done_reg;
-  assign bsnap_map  = bsnap_map_reg;
+  bft_sbt_badport u_bsnap (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_valid(bsnap_valid),
+      .req_hold (!port_open || own_brd_valid || gbad_brd_valid || jbad_brd_valid),
+      .brd_valid(bsnap_brd_valid),
+      .brd_ready(ird_ready),
+      .brd_map  (badrd_map),
+      .done     (bsnap_done),
+      .map      (bsnap_map)
+  );
 
   wire                 mark_valid;
   wire                 mark_ready;
@@ -903,17 +854,29 @@ module bft_sbt #(
   // -------------------------------------------------------------------------
   // GC erase
   // -------------------------------------------------------------------------
-  bft_sbt_gce u_gce (
+  // The victim that bft_gc hands over is always erased, with op id {ERASE, 1, sb} so that its
+  // statuses are told apart from a take's, and goes back to the pool unless it was retired.
+  wire gce_done;
+  wire gce_retire;
+
+  bft_sbt_erase #(
+      .START_OP    (`BFT_STO_GC_START),
+      .FINAL_OP    (`BFT_STO_GC_FREE),
+      .OPID_KIND   (3'd1),
+      .ALWAYS_ERASE(1)
+  ) u_gce (
       .clk          (clk),
       .rst_n        (rst_n),
       .geom_dies    (reg_geom_dies),
       .geom_planes  (reg_geom_planes),
       .retired_mask (retired_mask),
-      .enable       (counts_open),
-      .quiet        (gce_quiet),
-      .gce_valid    (gce_valid),
-      .gce_ready    (gce_ready),
-      .gce_sb       (gce_sb),
+      .idle         (gce_quiet),
+      .start_valid  (gce_valid && gce_ready),
+      .start_sb     (gce_sb),
+      .done_valid   (gce_done),
+      .done_retire  (gce_retire),
+      .done_sb      (ret_sb),
+      .done_ecount  (ret_ecount),
       .tbl_valid    (gce_tbl_valid),
       .tbl_ready    (sel_gce),
       .tbl_op       (gce_tbl_op),
@@ -921,6 +884,7 @@ module bft_sbt #(
       .res_valid    (res_valid),
       .res_op       (res_op),
       .res_sb       (res_sb),
+      .res_unclean  (res_old[`BFT_SBE_UNCLEAN]),
       .res_ecount   (res_new[`BFT_SBE_ECOUNT]),
       .brd_valid    (gce_brd_valid),
       .brd_ready    (ird_ready && !pool_brd_valid),
@@ -945,12 +909,12 @@ module bft_sbt #(
       .rec_ready    (gce_rec_ready),
       .rec_data     (gce_rec_data),
       .rec_empty    (rec_count == 3'd0),
-      .ret_valid    (ret_valid),
-      .ret_sb       (ret_sb),
-      .ret_ecount   (ret_ecount),
       .ev_erase_fail(gce_erase_fail),
       .ev_erase_done(gce_erase_done)
   );
+
+  assign gce_ready = counts_open && gce_quiet;
+  assign ret_valid = gce_done && !gce_retire;
 
   // -------------------------------------------------------------------------
   // Entry reads: table row, then the bad map and its population count. The

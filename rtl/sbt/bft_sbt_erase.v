@@ -1,31 +1,39 @@
-// Erase of one superblock, shared by the free pool (unclean superblocks) and the GC erase.
-// The bad map is read, every die with a good plane gets one erase of its good planes, and
-// failures mark the block bad. A retired die is never erased, because its drain may still be
-// reading it and afterwards nothing is placed on it. The table then counts the erase (FINAL_OP) or retires a
-// superblock with no good block left, and an erase is journalled with SB_ERASE before done.
+// Table step and erase of one superblock, shared by the take of the free pool and the GC erase.
+// START_OP claims the row, and the superblock is erased when the row comes back unclean, or
+// always with ALWAYS_ERASE. The bad map is read, every die with a good plane gets one erase of
+// its good planes, and failures mark the block bad. A retired die is never erased, because its
+// drain may still be reading it and afterwards nothing is placed on it. The table then counts
+// the erase (FINAL_OP) or retires a superblock with no good block left, and an erase is
+// journalled with SB_ERASE before done.
 `include "bft_defs.vh"
 `include "bft_sbt_defs.vh"
 
 module bft_sbt_erase #(
-    parameter [`BFT_STO_W-1:0] FINAL_OP  = `BFT_STO_ERASED,
-    parameter [           2:0] OPID_KIND = 3'd0
+    parameter [`BFT_STO_W-1:0] START_OP     = `BFT_STO_TAKE,
+    parameter [`BFT_STO_W-1:0] FINAL_OP     = `BFT_STO_ERASED,
+    parameter [           2:0] OPID_KIND    = 3'd0,
+    parameter                  ALWAYS_ERASE = 0
 ) (
     input  wire                     clk,
     input  wire                     rst_n,
     input  wire [              6:0] geom_dies,
     input  wire [              2:0] geom_planes,
     input  wire [    `BFT_DIES-1:0] retired_mask,
+    output wire                     idle,
     input  wire                     start_valid,
     input  wire [    `BFT_SB_W-1:0] start_sb,
     output wire                     done_valid,
     output wire                     done_retire,
+    output wire [    `BFT_SB_W-1:0] done_sb,
     output wire [`BFT_ECOUNT_W-1:0] done_ecount,
     output wire                     tbl_valid,
     input  wire                     tbl_ready,
     output wire [   `BFT_STO_W-1:0] tbl_op,
+    output wire [    `BFT_SB_W-1:0] tbl_sb,
     input  wire                     res_valid,
     input  wire [   `BFT_STO_W-1:0] res_op,
     input  wire [    `BFT_SB_W-1:0] res_sb,
+    input  wire                     res_unclean,
     input  wire [`BFT_ECOUNT_W-1:0] res_ecount,
     output wire                     brd_valid,
     input  wire                     brd_ready,
@@ -64,6 +72,8 @@ module bft_sbt_erase #(
   localparam [3:0] E_REC = 4'd7;
   localparam [3:0] E_DRAIN = 4'd8;
   localparam [3:0] E_DONE = 4'd9;
+  localparam [3:0] E_START = 4'd10;
+  localparam [3:0] E_SRES = 4'd11;
 
   reg [              3:0] state_reg;
   reg [    `BFT_SB_W-1:0] sb_reg;
@@ -99,6 +109,7 @@ module bft_sbt_erase #(
   wire erasing = (state_reg == E_WALK) || (state_reg == E_COLLECT);
   wire est_take = est_valid && est_ready;
   wire est_fail = est_take && (est_status == `BFT_NSTS_ERASE_FAIL);
+  wire res_start = res_valid && (res_sb == sb_reg) && (state_reg == E_SRES) && (res_op == START_OP);
   wire res_final = res_valid && (res_sb == sb_reg) && (state_reg == E_FRES) &&
       ((res_op == FINAL_OP) || (res_op == `BFT_STO_RETIRE));
 
@@ -122,7 +133,16 @@ module bft_sbt_erase #(
       retire_reg      <= 1'b0;
     end else begin
       case (state_reg)
-        E_IDLE:  if (start_valid) state_reg <= E_BADRD;
+        E_IDLE: begin
+          if (start_valid) begin
+            retire_reg <= 1'b0;
+            state_reg  <= E_START;
+          end
+        end
+        E_START: if (tbl_ready) state_reg <= E_SRES;
+        E_SRES: begin
+          if (res_start) state_reg <= (ALWAYS_ERASE != 0 || res_unclean) ? E_BADRD : E_DONE;
+        end
         E_BADRD: if (brd_ready) state_reg <= E_BADCAP;
         E_BADCAP: begin
           walk_die_reg    <= 7'd0;
@@ -163,18 +183,21 @@ module bft_sbt_erase #(
     if (res_final) ecount_reg <= res_ecount;
   end
 
-  assign done_valid    = state_reg == E_DONE;
-  assign done_retire   = retire_reg;
-  assign done_ecount   = ecount_reg;
-  assign tbl_valid     = state_reg == E_FINAL;
-  assign tbl_op        = retire_reg ? `BFT_STO_RETIRE : FINAL_OP;
-  assign brd_valid     = state_reg == E_BADRD;
-  assign brd_sb        = sb_reg;
-  assign fail_valid    = fail_pend_reg;
-  assign fail_sb       = sb_reg;
-  assign fail_index    = fail_index_reg;
-  assign rec_valid     = state_reg == E_REC;
-  assign rec_data      = {1'b0, `BFT_RT_SB_ERASE, 32'd0, ecount_reg, sb_reg};
+  assign idle = state_reg == E_IDLE;
+  assign done_valid = state_reg == E_DONE;
+  assign done_retire = retire_reg;
+  assign done_sb = sb_reg;
+  assign done_ecount = ecount_reg;
+  assign tbl_valid = (state_reg == E_START) || (state_reg == E_FINAL);
+  assign tbl_op = (state_reg == E_START) ? START_OP : retire_reg ? `BFT_STO_RETIRE : FINAL_OP;
+  assign tbl_sb = sb_reg;
+  assign brd_valid = state_reg == E_BADRD;
+  assign brd_sb = sb_reg;
+  assign fail_valid = fail_pend_reg;
+  assign fail_sb = sb_reg;
+  assign fail_index = fail_index_reg;
+  assign rec_valid = state_reg == E_REC;
+  assign rec_data = {1'b0, `BFT_RT_SB_ERASE, 32'd0, ecount_reg, sb_reg};
   assign ev_erase_fail = est_fail;
   assign ev_erase_done = res_final && !retire_reg;
 

@@ -83,9 +83,6 @@ module bft_sbt_pool (
   localparam [3:0] P_FWAIT = 4'd3;
   localparam [3:0] P_EMPTY = 4'd4;
   localparam [3:0] P_TAKE = 4'd5;
-  localparam [3:0] P_TRES = 4'd6;
-  localparam [3:0] P_ERASE = 4'd7;
-  localparam [3:0] P_GOT = 4'd8;
 
   // erase-count classes against the mean
   localparam [1:0] E_BELOW = 2'd0;
@@ -101,7 +98,6 @@ module bft_sbt_pool (
   reg  [          SBS-1:0] find_reg;
   reg  [      `BFT_SB_W:0] free_count_reg;
   reg                      cold_reg;
-  reg  [    `BFT_SB_W-1:0] sb_reg;
   reg  [`BFT_ECOUNT_W-1:0] mean_reg;
   reg  [             26:0] mean_acc_reg;
 
@@ -151,40 +147,43 @@ module bft_sbt_pool (
   wire                     picked = (state_reg == P_FWAIT) && pick_valid && pick_found;
 
   // -------------------------------------------------------------------------
-  // Take sequence, with the erase of an unclean superblock
+  // Take sequence: the table step, and the erase of an unclean superblock
   // -------------------------------------------------------------------------
-  wire                     res_take = res_valid && (res_sb == sb_reg) && (res_op == `BFT_STO_TAKE);
-  wire                     erase_start = (state_reg == P_TRES) && res_take && res_unclean;
   wire                     erase_done;
   wire                     erase_retire;
-  wire                     erase_tbl_valid;
-  wire [   `BFT_STO_W-1:0] erase_tbl_op;
   wire                     erased_now;
   /* verilator lint_off UNUSEDSIGNAL */
-  // the pool keeps no erase count of its own
+  // the pool keeps no erase count of its own, and starts a take only while the sequence is idle
   wire [`BFT_ECOUNT_W-1:0] erase_ecount;
+  wire                     erase_idle;
   /* verilator lint_on UNUSEDSIGNAL */
 
   bft_sbt_erase #(
-      .FINAL_OP (`BFT_STO_ERASED),
-      .OPID_KIND(3'd0)
+      .START_OP    (`BFT_STO_TAKE),
+      .FINAL_OP    (`BFT_STO_ERASED),
+      .OPID_KIND   (3'd0),
+      .ALWAYS_ERASE(0)
   ) u_erase (
       .clk          (clk),
       .rst_n        (rst_n),
       .geom_dies    (geom_dies),
       .geom_planes  (geom_planes),
       .retired_mask (retired_mask),
-      .start_valid  (erase_start),
-      .start_sb     (sb_reg),
+      .idle         (erase_idle),
+      .start_valid  (picked),
+      .start_sb     (pick_sb),
       .done_valid   (erase_done),
       .done_retire  (erase_retire),
+      .done_sb      (got_sb),
       .done_ecount  (erase_ecount),
-      .tbl_valid    (erase_tbl_valid),
+      .tbl_valid    (tbl_valid),
       .tbl_ready    (tbl_ready),
-      .tbl_op       (erase_tbl_op),
+      .tbl_op       (tbl_op),
+      .tbl_sb       (tbl_sb),
       .res_valid    (res_valid),
       .res_op       (res_op),
       .res_sb       (res_sb),
+      .res_unclean  (res_unclean),
       .res_ecount   (res_ecount),
       .brd_valid    (brd_valid),
       .brd_ready    (brd_ready),
@@ -233,17 +232,11 @@ module bft_sbt_pool (
         P_EMPTY: begin
           if (free_count_reg != {(`BFT_SB_W + 1) {1'b0}}) state_reg <= P_FIND;
         end
-        P_TAKE:  if (tbl_ready) state_reg <= P_TRES;
-        P_TRES:  if (res_take) state_reg <= res_unclean ? P_ERASE : P_GOT;
         // a superblock that lost its last good block is retired and the take moves on
-        P_ERASE: if (erase_done) state_reg <= erase_retire ? P_FIND : P_GOT;
+        P_TAKE:  if (erase_done) state_reg <= erase_retire ? P_FIND : P_IDLE;
         default: state_reg <= P_IDLE;
       endcase
     end
-  end
-
-  always @(posedge clk) begin
-    if (picked) sb_reg <= pick_sb;
   end
 
   // Room flags are registered from the count being written and the floors of this cycle, so
@@ -265,11 +258,7 @@ module bft_sbt_pool (
   wire take_open = enable && (state_reg == P_IDLE);
   assign take_ready = take_open && class_room;
   assign quiet = (state_reg == P_IDLE) || (state_reg == P_EMPTY);
-  assign got_valid = state_reg == P_GOT;
-  assign got_sb = sb_reg;
-  assign tbl_valid = (state_reg == P_TAKE) || erase_tbl_valid;
-  assign tbl_op = (state_reg == P_TAKE) ? `BFT_STO_TAKE : erase_tbl_op;
-  assign tbl_sb = sb_reg;
+  assign got_valid = erase_done && !erase_retire;
 
   // -------------------------------------------------------------------------
   // Bitmaps, free count and the running mean erase count

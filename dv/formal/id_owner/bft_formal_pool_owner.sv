@@ -136,7 +136,7 @@ module bft_formal_pool_owner (
 
   // states by the unit's own names, which may be renumbered
   wire [3:0] state = u_pool.state_reg;
-  wire [`BFT_SB_W-1:0] sb = u_pool.sb_reg;
+  wire [`BFT_SB_W-1:0] sb = u_pool.got_sb;
   wire [SBS-1:0] below = u_pool.below_reg;
   wire [SBS-1:0] at_mean = u_pool.at_mean_reg;
   wire [SBS-1:0] next = u_pool.next_reg;
@@ -144,9 +144,8 @@ module bft_formal_pool_owner (
   wire [SBS-1:0] pool = below | at_mean | next | above;
   wire [SBS-1:0] overlap = (below & (at_mean | next | above)) | (at_mean & (next | above)) |
       (next & above);
-  wire retire = u_pool.erase_done && u_pool.erase_retire && (state == u_pool.P_ERASE);
-  wire holding = (state == u_pool.P_TAKE) || (state == u_pool.P_TRES) ||
-      (state == u_pool.P_ERASE) || (state == u_pool.P_GOT);
+  wire retire = u_pool.erase_done && u_pool.erase_retire && (state == u_pool.P_TAKE);
+  wire holding = state == u_pool.P_TAKE;
 
   // shadow: handed out (or loaded as in use) and retired by a take
   reg [SBS-1:0] owned_reg;

@@ -6,7 +6,7 @@ SBT_COUNT_BITS := $(shell sed -n 's/^`define BFT_VCOUNT_W //p' rtl/include/bft_d
 SBT_SRCS  := rtl/common/bft_fifo.v rtl/common/bft_rr_arb.v rtl/common/bft_ffs.v \
              rtl/common/bft_ram_1p.v rtl/common/bft_ram_1r1w.v rtl/sbt/bft_sbt_table.v \
              rtl/sbt/bft_sbt_bad.v rtl/sbt/bft_sbt_erase.v rtl/sbt/bft_sbt_pool.v rtl/sbt/bft_sbt_vix.v \
-             rtl/sbt/bft_sbt_gce.v rtl/sbt/bft_sbt.v
+             rtl/sbt/bft_sbt_badport.v rtl/sbt/bft_sbt.v
 SBT_SVA   := dv/sva/bft_hs_check.sv dv/sva/bft_fifo_check.sv dv/sva/bft_common_bind.sv \
              dv/sva/bft_sbt_check.sv dv/sva/bft_sched_check.sv dv/sva/bft_sbt_sched_bind.sv
 SBT_SVA += dv/sva/bft_formal_id_owner_check.sv dv/sva/bft_formal_id_owner_bind.sv \
