@@ -63,17 +63,17 @@ module bft_sbt_erase #(
 );
 
   localparam [3:0] E_IDLE = 4'd0;
-  localparam [3:0] E_BADRD = 4'd1;
-  localparam [3:0] E_BADCAP = 4'd2;
-  localparam [3:0] E_WALK = 4'd3;
-  localparam [3:0] E_COLLECT = 4'd4;
-  localparam [3:0] E_FINAL = 4'd5;
-  localparam [3:0] E_FRES = 4'd6;
-  localparam [3:0] E_REC = 4'd7;
-  localparam [3:0] E_DRAIN = 4'd8;
-  localparam [3:0] E_DONE = 4'd9;
-  localparam [3:0] E_START = 4'd10;
-  localparam [3:0] E_SRES = 4'd11;
+  localparam [3:0] E_START = 4'd1;
+  localparam [3:0] E_SRES = 4'd2;
+  localparam [3:0] E_BADRD = 4'd3;
+  localparam [3:0] E_BADCAP = 4'd4;
+  localparam [3:0] E_WALK = 4'd5;
+  localparam [3:0] E_COLLECT = 4'd6;
+  localparam [3:0] E_FINAL = 4'd7;
+  localparam [3:0] E_FRES = 4'd8;
+  localparam [3:0] E_REC = 4'd9;
+  localparam [3:0] E_DRAIN = 4'd10;
+  localparam [3:0] E_DONE = 4'd11;
 
   reg [              3:0] state_reg;
   reg [    `BFT_SB_W-1:0] sb_reg;

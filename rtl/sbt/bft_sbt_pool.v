@@ -240,9 +240,9 @@ module bft_sbt_pool (
   end
 
   // Room flags are registered from the count being written and the floors of this cycle, so
-  // take_class only picks a flop on its way back as take_ready. The count side is exact, since
-  // a pick, a return and a load all change the count in the cycle its flags are written. A floor
-  // is seen one cycle late, which the host deficit's margin of admitted units covers.
+  // take_class only picks a flop on its way back as take_ready. A floor is seen a cycle late.
+  // It rises only with host_need, whose margin of admitted units covers that cycle, or when the
+  // map/journal stream opens its parked superblock and needs no other for a long while.
   reg host_room_reg;
   reg gc_room_reg;
   reg any_room_reg;

@@ -198,6 +198,14 @@ module bft_formal_pool_owner (
 
   wire check = rst_n && formatted_reg && !fmt_apply;
 
+  // the take sequence runs exactly while the pool holds a take, formatted or not
+  always @(*) begin
+    if (rst_n) begin
+      assert (u_pool.u_erase.state_reg <= u_pool.u_erase.E_DONE);
+      assert ((u_pool.u_erase.state_reg != u_pool.u_erase.E_IDLE) == holding);
+    end
+  end
+
   always @(*) begin
     if (check) begin
       // never twice: one bitmap at a time, a hand-out of no one else's
