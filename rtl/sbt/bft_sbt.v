@@ -313,19 +313,23 @@ module bft_sbt #(
   wire sset_busy;
   wire                  sel_sset = free_slot && sset_valid && !sset_busy && !vrel_valid &&
                                    !mjrel_valid && !sweep_force;
-  wire count_slot = free_slot && !sweep_force && !sel_rel && !sel_mjrel && !sel_sset;
+  // The count slot is written out flat and the arbiter sees the count valids alone, so a
+  // valid of the ports ahead passes a few gates on its way to a count ready.
+  wire count_slot = free_slot && !sweep_force && !vrel_valid && !mjrel_valid &&
+                    (!sset_valid || sset_busy);
   wire [3:0] count_grant;
-  wire count_any;
+  wire count_request;
+  wire count_any = count_request && count_slot;
 
   bft_rr_arb #(
       .N(4)
   ) u_count_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    ({gcnt_valid, rcnt_valid, tcnt_valid, wcnt_valid} & {4{count_slot}}),
+      .request    ({gcnt_valid, rcnt_valid, tcnt_valid, wcnt_valid}),
       .accept     (count_any),
       .grant      (count_grant),
-      .grant_valid(count_any)
+      .grant_valid(count_request)
   );
 
   assign wcnt_ready = count_grant[0] && count_slot;

@@ -131,16 +131,19 @@ module bft_sbt_bad (
   // -------------------------------------------------------------------------
   // Read result with a pending update applied
   // -------------------------------------------------------------------------
-  reg        out_live_reg;
-  reg        out_fwd_reg;
-  reg        out_or_reg;
-  reg  [7:0] out_index_reg;
-  reg        out_bad_reg;
-  wire       read_now = ram_en && !upd_write;
+  // The read address is kept and its live bit looked up in the next cycle, which keeps the
+  // 1,024-way live mux off the address path. No row is written in the cycle of a read, so the
+  // bit is the same then.
+  reg  [`BFT_SB_W-1:0] out_addr_reg;
+  reg                  out_fwd_reg;
+  reg                  out_or_reg;
+  reg  [          7:0] out_index_reg;
+  reg                  out_bad_reg;
+  wire                 read_now = ram_en && !upd_write;
 
   always @(posedge clk) begin
     if (read_now) begin
-      out_live_reg  <= live_reg[ram_addr];
+      out_addr_reg  <= ram_addr;
       out_fwd_reg   <= upd_valid_reg && (upd_sb_reg == ram_addr);
       out_or_reg    <= upd_or_reg;
       out_index_reg <= upd_index_reg;
@@ -150,7 +153,7 @@ module bft_sbt_bad (
 
   reg [MW-1:0] read_row;
   always @(*) begin
-    read_row = out_live_reg ? ram_rdata : {MW{1'b0}};
+    read_row = live_reg[out_addr_reg] ? ram_rdata : {MW{1'b0}};
     // a pending row load holds its map until it is written, so it can be ORed in here
     if (out_fwd_reg && out_or_reg) read_row = read_row | upd_map_reg;
     else if (out_fwd_reg) read_row[out_index_reg] = out_bad_reg;

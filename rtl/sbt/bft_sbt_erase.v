@@ -89,18 +89,23 @@ module bft_sbt_erase #(
   // -------------------------------------------------------------------------
   // Walk over the dies
   // -------------------------------------------------------------------------
-  reg [              3:0] plane_mask;
-  always @(*) begin
+  // The plane mask and the retired dies are registered, so the erase port is driven from flops.
+  // A die retired one cycle before the walk reaches it still gets its erase, which is harmless
+  // because a superblock being erased holds no valid data for the drain to read.
+  reg [              3:0] plane_mask_reg;
+  reg [    `BFT_DIES-1:0] retired_reg;
+  always @(posedge clk) begin
     case (geom_planes)
-      3'd1:    plane_mask = 4'b0001;
-      3'd2:    plane_mask = 4'b0011;
-      3'd3:    plane_mask = 4'b0111;
-      default: plane_mask = 4'b1111;
+      3'd1:    plane_mask_reg <= 4'b0001;
+      3'd2:    plane_mask_reg <= 4'b0011;
+      3'd3:    plane_mask_reg <= 4'b0111;
+      default: plane_mask_reg <= 4'b1111;
     endcase
+    retired_reg <= retired_mask;
   end
 
-  wire walk_retired = retired_mask[walk_die_reg[`BFT_DIE_W-1:0]];
-  wire [3:0] walk_mask = ~walk_map_reg[3:0] & plane_mask & {4{!walk_retired}};
+  wire walk_retired = retired_reg[walk_die_reg[`BFT_DIE_W-1:0]];
+  wire [3:0] walk_mask = ~walk_map_reg[3:0] & plane_mask_reg & {4{!walk_retired}};
   wire [2:0] walk_planes = {2'd0, walk_mask[0]} + {2'd0, walk_mask[1]} + {2'd0, walk_mask[2]} +
                            {2'd0, walk_mask[3]};
   wire walk_end = walk_die_reg >= geom_dies;

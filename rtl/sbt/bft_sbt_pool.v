@@ -298,23 +298,57 @@ module bft_sbt_pool (
   wire refile = swp_valid_reg && swp_in_pool && !(picked && (pick_sb == swp_sb_reg));
 
   wire ld_was_free = below_reg[ld_sb] || at_mean_reg[ld_sb] || next_reg[ld_sb] || above_reg[ld_sb];
-  wire [26:0] acc_add = {26'd0, erased_now} + {26'd0, ret_valid} +
-                        (ld_valid ? {11'd0, ld_ecount} : 27'd0);
-  wire acc_wrap = (pool_size != 11'd0) && (mean_acc_reg >= {16'd0, pool_size});
   wire [`BFT_SB_W:0] free_up = {10'd0, ret_valid} + {10'd0, ld_valid && ld_free};
   wire [`BFT_SB_W:0] free_down = {10'd0, picked} + {10'd0, ld_valid && ld_was_free};
   wire [`BFT_SB_W:0] free_count_next = fmt_apply ? pool_size : free_count_reg + free_up - free_down;
+
+  // The flags are compared for every step the count can take this cycle, -2 to +2, and the
+  // step picks one, so a load's bitmap lookup does not run into an adder and a comparator.
+  function [4:0] room_by_step;
+    input [`BFT_SB_W:0] count;
+    input [`BFT_SB_W:0] floor;
+    begin
+      room_by_step[0] = {1'b0, count} > {1'b0, floor} + 12'd2;
+      room_by_step[1] = {1'b0, count} > {1'b0, floor} + 12'd1;
+      room_by_step[2] = count > floor;
+      room_by_step[3] = {1'b0, count} + 12'd1 > {1'b0, floor};
+      room_by_step[4] = {1'b0, count} + 12'd2 > {1'b0, floor};
+    end
+  endfunction
+
+  wire [4:0] host_steps = room_by_step(free_count_reg, floor_host);
+  wire [4:0] gc_steps = room_by_step(free_count_reg, floor_gc);
+  wire [4:0] any_steps = room_by_step(free_count_reg, {(`BFT_SB_W + 1) {1'b0}});
+  wire [2:0] step = 3'd2 + {1'b0, free_up[1:0]} - {1'b0, free_down[1:0]};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       host_room_reg <= 1'b0;
       gc_room_reg   <= 1'b0;
       any_room_reg  <= 1'b0;
+    end else if (fmt_apply) begin
+      host_room_reg <= pool_size > floor_host;
+      gc_room_reg   <= pool_size > floor_gc;
+      any_room_reg  <= pool_size != 11'd0;
     end else begin
-      host_room_reg <= free_count_next > floor_host;
-      gc_room_reg   <= free_count_next > floor_gc;
-      any_room_reg  <= free_count_next != {(`BFT_SB_W + 1) {1'b0}};
+      host_room_reg <= host_steps[step];
+      gc_room_reg   <= gc_steps[step];
+      any_room_reg  <= any_steps[step];
     end
+  end
+
+  // Erases and loaded erase counts are registered before they are added, and the wrap compares
+  // with a registered pool size, which keeps the geometry and sld inputs off the 27-bit adder.
+  reg [10:0] pool_size_reg;
+  reg [16:0] acc_in_reg;
+  wire acc_wrap = (pool_size_reg != 11'd0) && (mean_acc_reg >= {16'd0, pool_size_reg});
+
+  always @(posedge clk) begin
+    pool_size_reg <= pool_size;
+    if (!rst_n || fmt_apply) acc_in_reg <= 17'd0;
+    else
+      acc_in_reg <= {16'd0, erased_now} + {16'd0, ret_valid} +
+          (ld_valid ? {1'b0, ld_ecount} : 17'd0);
   end
 
   integer i;
@@ -365,7 +399,7 @@ module bft_sbt_pool (
         above_reg[ld_sb]   <= ld_free && (ld_class == E_ABOVE);
       end
       free_count_reg <= free_count_next;
-      mean_acc_reg   <= mean_acc_reg + acc_add - (acc_wrap ? {16'd0, pool_size} : 27'd0);
+      mean_acc_reg   <= mean_acc_reg + {10'd0, acc_in_reg} - (acc_wrap ? {16'd0, pool_size_reg} : 27'd0);
       if (acc_wrap && mean_reg != {`BFT_ECOUNT_W{1'b1}}) begin
         mean_reg      <= mean_reg + 16'd1;
         mean_next_reg <= mean_next_reg + 17'd1;
