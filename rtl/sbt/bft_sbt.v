@@ -292,13 +292,17 @@ module bft_sbt #(
   wire sel_pool = !sel_close && !sel_vix && pool_tbl_valid && issue_open;
   wire sel_gce = !sel_close && !sel_vix && !pool_tbl_valid && gce_tbl_valid && issue_open;
   wire pool_idle;
-  wire                  sld_slot = !sel_close && !sel_vix && !pool_tbl_valid && !gce_tbl_valid &&
-                                   issue_open && counts_open && pool_idle;
+
+  // The slot is worked out from the unit's own operations first, and each port valid joins its
+  // ready in the last gates, which keeps the port readies short paths from the valids.
+  wire slot_base = !sel_close && !sel_vix && !pool_tbl_valid && !gce_tbl_valid && issue_open;
+  wire sld_slot = slot_base && counts_open && pool_idle;
   wire sel_sld = sld_slot && sld_valid;
-  wire                  sel_read = !sel_close && !sel_vix && !pool_tbl_valid && !gce_tbl_valid &&
-                                   !sel_sld && read_tbl_valid && !fmt_pend_reg && issue_open;
-  wire                  free_slot = !sel_close && !sel_vix && !pool_tbl_valid && !gce_tbl_valid &&
-                                    !sel_sld && !sel_read && counts_open && issue_open;
+  wire read_want = slot_base && read_tbl_valid && !fmt_pend_reg;
+  wire sel_read = read_want && !sel_sld;
+  wire free_core = slot_base && counts_open && !read_want;
+  wire sld_clear = !(pool_idle && sld_valid);
+  wire free_slot = free_core && sld_clear;
 
   // Age sweep: one row every eight cycles when a slot is free, and ahead of the count ports
   // once it has waited 32 cycles, so a saturated count port never stops the ages.
@@ -308,15 +312,15 @@ module bft_sbt #(
   reg [4:0] sweep_wait_reg;
   wire sweep_force = sweep_due_reg && (&sweep_wait_reg);
   // a released drain victim goes ahead of the count ports
-  wire sel_rel = free_slot && vrel_valid && !sweep_force;
-  wire sel_mjrel = free_slot && mjrel_valid && !vrel_valid && !sweep_force;
   wire sset_busy;
-  wire                  sel_sset = free_slot && sset_valid && !sset_busy && !vrel_valid &&
-                                   !mjrel_valid && !sweep_force;
-  // The count slot is written out flat and the arbiter sees the count valids alone, so a
-  // valid of the ports ahead passes a few gates on its way to a count ready.
-  wire count_slot = free_slot && !sweep_force && !vrel_valid && !mjrel_valid &&
-                    (!sset_valid || sset_busy);
+  wire port_core = free_core && !sweep_force;
+  wire sel_rel = port_core && sld_clear && vrel_valid;
+  wire sel_mjrel = port_core && sld_clear && mjrel_valid && !vrel_valid;
+  wire sel_sset = (port_core && !sset_busy) && sld_clear && sset_valid && !vrel_valid &&
+      !mjrel_valid;
+  // the arbiter sees the count valids alone and the slot is applied after it
+  wire count_clear = sld_clear && !vrel_valid && !mjrel_valid && (!sset_valid || sset_busy);
+  wire count_slot = port_core && count_clear;
   wire [3:0] count_grant;
   wire count_request;
   wire count_any = count_request && count_slot;
@@ -332,10 +336,10 @@ module bft_sbt #(
       .grant_valid(count_request)
   );
 
-  assign wcnt_ready = count_grant[0] && count_slot;
-  assign tcnt_ready = count_grant[1] && count_slot;
-  assign rcnt_ready = count_grant[2] && count_slot;
-  assign gcnt_ready = count_grant[3] && count_slot;
+  assign wcnt_ready = count_grant[0] && port_core && count_clear;
+  assign tcnt_ready = count_grant[1] && port_core && count_clear;
+  assign rcnt_ready = count_grant[2] && port_core && count_clear;
+  assign gcnt_ready = count_grant[3] && port_core && count_clear;
   assign sld_ready  = sld_slot;
   wire                  sel_sweep = free_slot && sweep_due_reg && !count_any && !sel_rel &&
                                     !sel_mjrel && !sel_sset;

@@ -89,12 +89,14 @@ module bft_sbt_erase #(
   // -------------------------------------------------------------------------
   // Walk over the dies
   // -------------------------------------------------------------------------
-  // The plane mask and the retired dies are registered, so the erase port is driven from flops.
+  // The geometry and the retired dies are registered, so the erase port is driven from flops.
   // A die retired one cycle before the walk reaches it still gets its erase, which is harmless
   // because a superblock being erased holds no valid data for the drain to read.
   reg [              3:0] plane_mask_reg;
   reg [    `BFT_DIES-1:0] retired_reg;
+  reg [              6:0] dies_reg;
   always @(posedge clk) begin
+    dies_reg <= geom_dies;
     case (geom_planes)
       3'd1:    plane_mask_reg <= 4'b0001;
       3'd2:    plane_mask_reg <= 4'b0011;
@@ -108,7 +110,7 @@ module bft_sbt_erase #(
   wire [3:0] walk_mask = ~walk_map_reg[3:0] & plane_mask_reg & {4{!walk_retired}};
   wire [2:0] walk_planes = {2'd0, walk_mask[0]} + {2'd0, walk_mask[1]} + {2'd0, walk_mask[2]} +
                            {2'd0, walk_mask[3]};
-  wire walk_end = walk_die_reg >= geom_dies;
+  wire walk_end = walk_die_reg >= dies_reg;
   wire walk_issue = (state_reg == E_WALK) && !walk_end && (walk_mask != 4'd0);
   wire walk_step = (state_reg == E_WALK) && !walk_end && (!walk_issue || ers_ready);
   wire erasing = (state_reg == E_WALK) || (state_reg == E_COLLECT);
