@@ -625,7 +625,10 @@ the new epoch as information) is posted only when the record is durable and
 the drain is done, which is also when DRAIN_DONE is raised, so its completion
 may come after those of later operations. Until then reads of units that have
 not moved still go to the die, so the die must stay readable. A retired die is
-never programmed or erased again. The retired-die mask is kept in the config
+never programmed again. An erase walk that reaches the die in the cycle after
+the retirement commits still erases it there, because the erase port reads
+the mask from a flop. That superblock holds no valid data, and no later erase
+goes to the die. The retired-die mask is kept in the config
 snapshot and in the config record, so it survives a power cut. A cut before
 the record is durable recovers with the die in service, and after it with the
 die retired; in that case the drain starts again by itself when REPLAY

@@ -1,31 +1,39 @@
-// Erase of one superblock, shared by the free pool (unclean superblocks) and the GC erase.
-// The bad map is read, every die with a good plane gets one erase of its good planes, and
-// failures mark the block bad. A retired die is never erased, because its drain may still be
-// reading it and afterwards nothing is placed on it. The table then counts the erase (FINAL_OP) or retires a
-// superblock with no good block left, and an erase is journalled with SB_ERASE before done.
+// Table step and erase of one superblock, shared by the take of the free pool and the GC erase.
+// START_OP claims the row, and the superblock is erased when the row comes back unclean, or
+// always with ALWAYS_ERASE. The bad map is read, every die with a good plane gets one erase of
+// its good planes, and failures mark the block bad. A retired die is never erased, because its
+// drain may still be reading it and afterwards nothing is placed on it. The table then counts
+// the erase (FINAL_OP) or retires a superblock with no good block left, and an erase is
+// journalled with SB_ERASE before done.
 `include "bft_defs.vh"
 `include "bft_sbt_defs.vh"
 
 module bft_sbt_erase #(
-    parameter [`BFT_STO_W-1:0] FINAL_OP  = `BFT_STO_ERASED,
-    parameter [           2:0] OPID_KIND = 3'd0
+    parameter [`BFT_STO_W-1:0] START_OP     = `BFT_STO_TAKE,
+    parameter [`BFT_STO_W-1:0] FINAL_OP     = `BFT_STO_ERASED,
+    parameter [           2:0] OPID_KIND    = 3'd0,
+    parameter                  ALWAYS_ERASE = 0
 ) (
     input  wire                     clk,
     input  wire                     rst_n,
     input  wire [              6:0] geom_dies,
     input  wire [              2:0] geom_planes,
     input  wire [    `BFT_DIES-1:0] retired_mask,
+    output wire                     idle,
     input  wire                     start_valid,
     input  wire [    `BFT_SB_W-1:0] start_sb,
     output wire                     done_valid,
     output wire                     done_retire,
+    output wire [    `BFT_SB_W-1:0] done_sb,
     output wire [`BFT_ECOUNT_W-1:0] done_ecount,
     output wire                     tbl_valid,
     input  wire                     tbl_ready,
     output wire [   `BFT_STO_W-1:0] tbl_op,
+    output wire [    `BFT_SB_W-1:0] tbl_sb,
     input  wire                     res_valid,
     input  wire [   `BFT_STO_W-1:0] res_op,
     input  wire [    `BFT_SB_W-1:0] res_sb,
+    input  wire                     res_unclean,
     input  wire [`BFT_ECOUNT_W-1:0] res_ecount,
     output wire                     brd_valid,
     input  wire                     brd_ready,
@@ -55,15 +63,17 @@ module bft_sbt_erase #(
 );
 
   localparam [3:0] E_IDLE = 4'd0;
-  localparam [3:0] E_BADRD = 4'd1;
-  localparam [3:0] E_BADCAP = 4'd2;
-  localparam [3:0] E_WALK = 4'd3;
-  localparam [3:0] E_COLLECT = 4'd4;
-  localparam [3:0] E_FINAL = 4'd5;
-  localparam [3:0] E_FRES = 4'd6;
-  localparam [3:0] E_REC = 4'd7;
-  localparam [3:0] E_DRAIN = 4'd8;
-  localparam [3:0] E_DONE = 4'd9;
+  localparam [3:0] E_START = 4'd1;
+  localparam [3:0] E_SRES = 4'd2;
+  localparam [3:0] E_BADRD = 4'd3;
+  localparam [3:0] E_BADCAP = 4'd4;
+  localparam [3:0] E_WALK = 4'd5;
+  localparam [3:0] E_COLLECT = 4'd6;
+  localparam [3:0] E_FINAL = 4'd7;
+  localparam [3:0] E_FRES = 4'd8;
+  localparam [3:0] E_REC = 4'd9;
+  localparam [3:0] E_DRAIN = 4'd10;
+  localparam [3:0] E_DONE = 4'd11;
 
   reg [              3:0] state_reg;
   reg [    `BFT_SB_W-1:0] sb_reg;
@@ -79,26 +89,34 @@ module bft_sbt_erase #(
   // -------------------------------------------------------------------------
   // Walk over the dies
   // -------------------------------------------------------------------------
-  reg [              3:0] plane_mask;
-  always @(*) begin
+  // The geometry and the retired dies are registered, so the erase port is driven from flops.
+  // A die retired one cycle before the walk reaches it still gets its erase, which is harmless
+  // because a superblock being erased holds no valid data for the drain to read.
+  reg [              3:0] plane_mask_reg;
+  reg [    `BFT_DIES-1:0] retired_reg;
+  reg [              6:0] dies_reg;
+  always @(posedge clk) begin
+    dies_reg <= geom_dies;
     case (geom_planes)
-      3'd1:    plane_mask = 4'b0001;
-      3'd2:    plane_mask = 4'b0011;
-      3'd3:    plane_mask = 4'b0111;
-      default: plane_mask = 4'b1111;
+      3'd1:    plane_mask_reg <= 4'b0001;
+      3'd2:    plane_mask_reg <= 4'b0011;
+      3'd3:    plane_mask_reg <= 4'b0111;
+      default: plane_mask_reg <= 4'b1111;
     endcase
+    retired_reg <= retired_mask;
   end
 
-  wire walk_retired = retired_mask[walk_die_reg[`BFT_DIE_W-1:0]];
-  wire [3:0] walk_mask = ~walk_map_reg[3:0] & plane_mask & {4{!walk_retired}};
+  wire walk_retired = retired_reg[walk_die_reg[`BFT_DIE_W-1:0]];
+  wire [3:0] walk_mask = ~walk_map_reg[3:0] & plane_mask_reg & {4{!walk_retired}};
   wire [2:0] walk_planes = {2'd0, walk_mask[0]} + {2'd0, walk_mask[1]} + {2'd0, walk_mask[2]} +
                            {2'd0, walk_mask[3]};
-  wire walk_end = walk_die_reg >= geom_dies;
+  wire walk_end = walk_die_reg >= dies_reg;
   wire walk_issue = (state_reg == E_WALK) && !walk_end && (walk_mask != 4'd0);
   wire walk_step = (state_reg == E_WALK) && !walk_end && (!walk_issue || ers_ready);
   wire erasing = (state_reg == E_WALK) || (state_reg == E_COLLECT);
   wire est_take = est_valid && est_ready;
   wire est_fail = est_take && (est_status == `BFT_NSTS_ERASE_FAIL);
+  wire res_start = res_valid && (res_sb == sb_reg) && (state_reg == E_SRES) && (res_op == START_OP);
   wire res_final = res_valid && (res_sb == sb_reg) && (state_reg == E_FRES) &&
       ((res_op == FINAL_OP) || (res_op == `BFT_STO_RETIRE));
 
@@ -122,7 +140,16 @@ module bft_sbt_erase #(
       retire_reg      <= 1'b0;
     end else begin
       case (state_reg)
-        E_IDLE:  if (start_valid) state_reg <= E_BADRD;
+        E_IDLE: begin
+          if (start_valid) begin
+            retire_reg <= 1'b0;
+            state_reg  <= E_START;
+          end
+        end
+        E_START: if (tbl_ready) state_reg <= E_SRES;
+        E_SRES: begin
+          if (res_start) state_reg <= (ALWAYS_ERASE != 0 || res_unclean) ? E_BADRD : E_DONE;
+        end
         E_BADRD: if (brd_ready) state_reg <= E_BADCAP;
         E_BADCAP: begin
           walk_die_reg    <= 7'd0;
@@ -163,18 +190,21 @@ module bft_sbt_erase #(
     if (res_final) ecount_reg <= res_ecount;
   end
 
-  assign done_valid    = state_reg == E_DONE;
-  assign done_retire   = retire_reg;
-  assign done_ecount   = ecount_reg;
-  assign tbl_valid     = state_reg == E_FINAL;
-  assign tbl_op        = retire_reg ? `BFT_STO_RETIRE : FINAL_OP;
-  assign brd_valid     = state_reg == E_BADRD;
-  assign brd_sb        = sb_reg;
-  assign fail_valid    = fail_pend_reg;
-  assign fail_sb       = sb_reg;
-  assign fail_index    = fail_index_reg;
-  assign rec_valid     = state_reg == E_REC;
-  assign rec_data      = {1'b0, `BFT_RT_SB_ERASE, 32'd0, ecount_reg, sb_reg};
+  assign idle = state_reg == E_IDLE;
+  assign done_valid = state_reg == E_DONE;
+  assign done_retire = retire_reg;
+  assign done_sb = sb_reg;
+  assign done_ecount = ecount_reg;
+  assign tbl_valid = (state_reg == E_START) || (state_reg == E_FINAL);
+  assign tbl_op = (state_reg == E_START) ? START_OP : retire_reg ? `BFT_STO_RETIRE : FINAL_OP;
+  assign tbl_sb = sb_reg;
+  assign brd_valid = state_reg == E_BADRD;
+  assign brd_sb = sb_reg;
+  assign fail_valid = fail_pend_reg;
+  assign fail_sb = sb_reg;
+  assign fail_index = fail_index_reg;
+  assign rec_valid = state_reg == E_REC;
+  assign rec_data = {1'b0, `BFT_RT_SB_ERASE, 32'd0, ecount_reg, sb_reg};
   assign ev_erase_fail = est_fail;
   assign ev_erase_done = res_final && !retire_reg;
 

@@ -83,9 +83,6 @@ module bft_sbt_pool (
   localparam [3:0] P_FWAIT = 4'd3;
   localparam [3:0] P_EMPTY = 4'd4;
   localparam [3:0] P_TAKE = 4'd5;
-  localparam [3:0] P_TRES = 4'd6;
-  localparam [3:0] P_ERASE = 4'd7;
-  localparam [3:0] P_GOT = 4'd8;
 
   // erase-count classes against the mean
   localparam [1:0] E_BELOW = 2'd0;
@@ -101,7 +98,6 @@ module bft_sbt_pool (
   reg  [          SBS-1:0] find_reg;
   reg  [      `BFT_SB_W:0] free_count_reg;
   reg                      cold_reg;
-  reg  [    `BFT_SB_W-1:0] sb_reg;
   reg  [`BFT_ECOUNT_W-1:0] mean_reg;
   reg  [             26:0] mean_acc_reg;
 
@@ -151,40 +147,43 @@ module bft_sbt_pool (
   wire                     picked = (state_reg == P_FWAIT) && pick_valid && pick_found;
 
   // -------------------------------------------------------------------------
-  // Take sequence, with the erase of an unclean superblock
+  // Take sequence: the table step, and the erase of an unclean superblock
   // -------------------------------------------------------------------------
-  wire                     res_take = res_valid && (res_sb == sb_reg) && (res_op == `BFT_STO_TAKE);
-  wire                     erase_start = (state_reg == P_TRES) && res_take && res_unclean;
   wire                     erase_done;
   wire                     erase_retire;
-  wire                     erase_tbl_valid;
-  wire [   `BFT_STO_W-1:0] erase_tbl_op;
   wire                     erased_now;
   /* verilator lint_off UNUSEDSIGNAL */
-  // the pool keeps no erase count of its own
+  // the pool keeps no erase count of its own, and starts a take only while the sequence is idle
   wire [`BFT_ECOUNT_W-1:0] erase_ecount;
+  wire                     erase_idle;
   /* verilator lint_on UNUSEDSIGNAL */
 
   bft_sbt_erase #(
-      .FINAL_OP (`BFT_STO_ERASED),
-      .OPID_KIND(3'd0)
+      .START_OP    (`BFT_STO_TAKE),
+      .FINAL_OP    (`BFT_STO_ERASED),
+      .OPID_KIND   (3'd0),
+      .ALWAYS_ERASE(0)
   ) u_erase (
       .clk          (clk),
       .rst_n        (rst_n),
       .geom_dies    (geom_dies),
       .geom_planes  (geom_planes),
       .retired_mask (retired_mask),
-      .start_valid  (erase_start),
-      .start_sb     (sb_reg),
+      .idle         (erase_idle),
+      .start_valid  (picked),
+      .start_sb     (pick_sb),
       .done_valid   (erase_done),
       .done_retire  (erase_retire),
+      .done_sb      (got_sb),
       .done_ecount  (erase_ecount),
-      .tbl_valid    (erase_tbl_valid),
+      .tbl_valid    (tbl_valid),
       .tbl_ready    (tbl_ready),
-      .tbl_op       (erase_tbl_op),
+      .tbl_op       (tbl_op),
+      .tbl_sb       (tbl_sb),
       .res_valid    (res_valid),
       .res_op       (res_op),
       .res_sb       (res_sb),
+      .res_unclean  (res_unclean),
       .res_ecount   (res_ecount),
       .brd_valid    (brd_valid),
       .brd_ready    (brd_ready),
@@ -233,41 +232,33 @@ module bft_sbt_pool (
         P_EMPTY: begin
           if (free_count_reg != {(`BFT_SB_W + 1) {1'b0}}) state_reg <= P_FIND;
         end
-        P_TAKE:  if (tbl_ready) state_reg <= P_TRES;
-        P_TRES:  if (res_take) state_reg <= res_unclean ? P_ERASE : P_GOT;
         // a superblock that lost its last good block is retired and the take moves on
-        P_ERASE: if (erase_done) state_reg <= erase_retire ? P_FIND : P_GOT;
+        P_TAKE:  if (erase_done) state_reg <= erase_retire ? P_FIND : P_IDLE;
         default: state_reg <= P_IDLE;
       endcase
     end
   end
 
-  always @(posedge clk) begin
-    if (picked) sb_reg <= pick_sb;
-  end
-
-  // The three floor comparisons run side by side and take_class only picks one, so the class
-  // from bft_alloc passes two gates on its way back as take_ready.
-  wire host_room = free_count_reg > floor_host;
-  wire gc_room = free_count_reg > floor_gc;
-  wire any_room = free_count_reg != {(`BFT_SB_W + 1) {1'b0}};
-  reg  class_room;
+  // Room flags are registered from the count being written and the floors of this cycle, so
+  // take_class only picks a flop on its way back as take_ready. A floor is seen a cycle late.
+  // It rises only with host_need, whose margin of admitted units covers that cycle, or when the
+  // map/journal stream opens its parked superblock and needs no other for a long while.
+  reg host_room_reg;
+  reg gc_room_reg;
+  reg any_room_reg;
+  reg class_room;
   always @(*) begin
     case (take_class)
-      `BFT_TKC_HOST: class_room = host_room;
-      `BFT_TKC_GC:   class_room = gc_room;
-      default:       class_room = any_room;
+      `BFT_TKC_HOST: class_room = host_room_reg;
+      `BFT_TKC_GC:   class_room = gc_room_reg;
+      default:       class_room = any_room_reg;
     endcase
   end
 
   wire take_open = enable && (state_reg == P_IDLE);
   assign take_ready = take_open && class_room;
   assign quiet = (state_reg == P_IDLE) || (state_reg == P_EMPTY);
-  assign got_valid = state_reg == P_GOT;
-  assign got_sb = sb_reg;
-  assign tbl_valid = (state_reg == P_TAKE) || erase_tbl_valid;
-  assign tbl_op = (state_reg == P_TAKE) ? `BFT_STO_TAKE : erase_tbl_op;
-  assign tbl_sb = sb_reg;
+  assign got_valid = erase_done && !erase_retire;
 
   // -------------------------------------------------------------------------
   // Bitmaps, free count and the running mean erase count
@@ -307,11 +298,58 @@ module bft_sbt_pool (
   wire refile = swp_valid_reg && swp_in_pool && !(picked && (pick_sb == swp_sb_reg));
 
   wire ld_was_free = below_reg[ld_sb] || at_mean_reg[ld_sb] || next_reg[ld_sb] || above_reg[ld_sb];
-  wire [26:0] acc_add = {26'd0, erased_now} + {26'd0, ret_valid} +
-                        (ld_valid ? {11'd0, ld_ecount} : 27'd0);
-  wire acc_wrap = (pool_size != 11'd0) && (mean_acc_reg >= {16'd0, pool_size});
   wire [`BFT_SB_W:0] free_up = {10'd0, ret_valid} + {10'd0, ld_valid && ld_free};
   wire [`BFT_SB_W:0] free_down = {10'd0, picked} + {10'd0, ld_valid && ld_was_free};
+  wire [`BFT_SB_W:0] free_count_next = fmt_apply ? pool_size : free_count_reg + free_up - free_down;
+
+  // The flags are compared for every step the count can take this cycle, -2 to +2, and the
+  // step picks one, so a load's bitmap lookup does not run into an adder and a comparator.
+  function [4:0] room_by_step;
+    input [`BFT_SB_W:0] count;
+    input [`BFT_SB_W:0] floor;
+    begin
+      room_by_step[0] = {1'b0, count} > {1'b0, floor} + 12'd2;
+      room_by_step[1] = {1'b0, count} > {1'b0, floor} + 12'd1;
+      room_by_step[2] = count > floor;
+      room_by_step[3] = {1'b0, count} + 12'd1 > {1'b0, floor};
+      room_by_step[4] = {1'b0, count} + 12'd2 > {1'b0, floor};
+    end
+  endfunction
+
+  wire [4:0] host_steps = room_by_step(free_count_reg, floor_host);
+  wire [4:0] gc_steps = room_by_step(free_count_reg, floor_gc);
+  wire [4:0] any_steps = room_by_step(free_count_reg, {(`BFT_SB_W + 1) {1'b0}});
+  wire [2:0] step = 3'd2 + {1'b0, free_up[1:0]} - {1'b0, free_down[1:0]};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      host_room_reg <= 1'b0;
+      gc_room_reg   <= 1'b0;
+      any_room_reg  <= 1'b0;
+    end else if (fmt_apply) begin
+      host_room_reg <= pool_size > floor_host;
+      gc_room_reg   <= pool_size > floor_gc;
+      any_room_reg  <= pool_size != 11'd0;
+    end else begin
+      host_room_reg <= host_steps[step];
+      gc_room_reg   <= gc_steps[step];
+      any_room_reg  <= any_steps[step];
+    end
+  end
+
+  // Erases and loaded erase counts are registered before they are added, and the wrap compares
+  // with a registered pool size, which keeps the geometry and sld inputs off the 27-bit adder.
+  reg [10:0] pool_size_reg;
+  reg [16:0] acc_in_reg;
+  wire acc_wrap = (pool_size_reg != 11'd0) && (mean_acc_reg >= {16'd0, pool_size_reg});
+
+  always @(posedge clk) begin
+    pool_size_reg <= pool_size;
+    if (!rst_n || fmt_apply) acc_in_reg <= 17'd0;
+    else
+      acc_in_reg <= {16'd0, erased_now} + {16'd0, ret_valid} +
+          (ld_valid ? {1'b0, ld_ecount} : 17'd0);
+  end
 
   integer i;
   always @(posedge clk) begin
@@ -331,7 +369,7 @@ module bft_sbt_pool (
       below_reg      <= {SBS{1'b0}};
       next_reg       <= {SBS{1'b0}};
       above_reg      <= {SBS{1'b0}};
-      free_count_reg <= pool_size;
+      free_count_reg <= free_count_next;
       mean_reg       <= {`BFT_ECOUNT_W{1'b0}};
       mean_next_reg  <= {{`BFT_ECOUNT_W{1'b0}}, 1'b1};
       mean_acc_reg   <= 27'd0;
@@ -360,8 +398,8 @@ module bft_sbt_pool (
         next_reg[ld_sb]    <= ld_free && (ld_class == E_NEXT);
         above_reg[ld_sb]   <= ld_free && (ld_class == E_ABOVE);
       end
-      free_count_reg <= free_count_reg + free_up - free_down;
-      mean_acc_reg   <= mean_acc_reg + acc_add - (acc_wrap ? {16'd0, pool_size} : 27'd0);
+      free_count_reg <= free_count_next;
+      mean_acc_reg   <= mean_acc_reg + {10'd0, acc_in_reg} - (acc_wrap ? {16'd0, pool_size_reg} : 27'd0);
       if (acc_wrap && mean_reg != {`BFT_ECOUNT_W{1'b1}}) begin
         mean_reg      <= mean_reg + 16'd1;
         mean_next_reg <= mean_next_reg + 17'd1;
