@@ -1293,6 +1293,20 @@ pairs put the saving at 16% to 36% of a test.
      - 533
      - 399
 
+A later ``perf record`` of mixed70 and replay_cut on the harness without
+counters, built with debug information, shows no single hot spot. The 64
+die queues of ``bft_sched`` take about 30% of the run, because Verilator
+gives every instance its own copy of the queue's code. The next largest
+items are the find-first search of ``bft_cfg_extents`` over its 2,048-bit
+free map (3%), the ownership checker of the pool (2%) and the scheduler
+checker's per-die fence arrays (about 4%, in non-blocking updates of arrays
+with variable indices, which Verilator queues at run time). The checker now
+updates each die's fences in a block of its own, which gave about 3% on
+mixed70. A build with Verilator's ``-O3`` ran mixed70 in the same CPU time
+(20.2 and 19.9 seconds for 108,511 cycles), so the build keeps ``-O1``. The
+device, reference and audit models of the testbench take under 2% of a
+run.
+
 Measured times
 ~~~~~~~~~~~~~~
 
