@@ -1301,9 +1301,10 @@ items are the find-first search of ``bft_cfg_extents`` over its 2,048-bit
 free map (3%), the ownership checker of the pool (2%) and the scheduler
 checker's per-die fence arrays (about 4%, in non-blocking updates of arrays
 with variable indices, which Verilator queues at run time). The checker now
-updates each die's fences in a block of its own, which gave about 3% on
-mixed70. A build with Verilator's ``-O3`` ran mixed70 in the same CPU time
-(20.2 and 19.9 seconds for 108,511 cycles), so the build keeps ``-O1``. The
+updates each die's fences in a block of its own. Measured together with a
+change to the pool checker that was not kept, this gave about 3% on mixed70.
+A build with Verilator's ``-O3`` ran mixed70 in 20.2 CPU seconds against 19.9
+for the ``-O1`` build (108,511 cycles), so the build keeps ``-O1``. The
 device, reference and audit models of the testbench take under 2% of a
 run.
 
