@@ -1,4 +1,5 @@
 // Map cache unit testbench: random client streams against the sequential map model
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <functional>
@@ -88,6 +89,7 @@ struct Tb {
     uint64_t accepted = 0, results = 0, hits = 0, misses = 0, writebacks = 0, axi_errors = 0;
     uint64_t mshr_sum = 0, mshr_samples = 0;
     uint64_t array_writes = 0;
+    uint64_t stall_cycles = 0, open_cycles = 0;
     uint64_t last_activity = 0;
     bool cons_ready[6] = {true, true, true, true, true, true};
     std::function<void()> monitor;
@@ -184,6 +186,8 @@ struct Tb {
         }
         bool all_ready = true;
         for (int i = 0; i < 6; i++) all_ready = all_ready && cons_ready[i];
+        if (!rst && stalled) stall_cycles++;
+        if (!rst && all_ready) open_cycles++;
         if (t->mres_valid && all_ready && !rst) {
             check_result();
             last_activity = cycle;
@@ -538,16 +542,30 @@ int main(int argc, char** argv) {
     if (want("consumer_stall")) {
         std::unique_ptr<Tb> tb(fresh(argc, argv, seed + 5));
         backpressure(*tb, 0.8);
-        tb->p_cons = 0.3;
+        // A result moves only in a cycle with all six readies high, so each consumer drops
+        // its ready in 3% of cycles. Long stalls start only after the last one has ended.
+        tb->p_cons = 0.97;
         Profile p;
         p.nseg = 1500;
         p.p_issue = 0.7;
-        uint64_t target = tb->accepted + 10000;
-        while (tb->accepted < target && tb->fail.empty() && tb->cycle < 3000000) {
-            if (tb->rnd(500) == 0) tb->stall_until = tb->cycle + 300 + tb->rnd(700);
+        const uint64_t requests = 10000, limit = 400000;
+        uint64_t c0 = tb->cycle, a0 = tb->accepted, r0 = tb->results;
+        uint64_t s0 = tb->stall_cycles, o0 = tb->open_cycles;
+        while (tb->accepted - a0 < requests && tb->fail.empty() && tb->cycle - c0 < limit) {
+            if (tb->cycle >= tb->stall_until && tb->rnd(1500) == 0) tb->stall_until = tb->cycle + 300 + tb->rnd(700);
             tb->generate(p);
             tb->tick();
         }
+        uint64_t cycles = tb->cycle - c0, accepted = tb->accepted - a0;
+        uint64_t open = std::max<uint64_t>(tb->open_cycles - o0, 1);
+        printf("INFO mapc/consumer_stall cycles %llu accepted %llu long_stall %.3f ready_low %.3f "
+               "accepted_per_ready_cycle %.3f results_per_ready_cycle %.3f\n",
+               (unsigned long long)cycles, (unsigned long long)accepted,
+               (double)(tb->stall_cycles - s0) / (double)cycles, 1.0 - (double)open / (double)cycles,
+               (double)accepted / (double)open, (double)(tb->results - r0) / (double)open);
+        if (accepted < requests && tb->fail.empty())
+            tb->set_error(std::to_string(accepted) + " of " + std::to_string(requests) + " requests accepted in " +
+                          std::to_string(limit) + " cycles");
         tb->drain();
         tb->global(mop::CLEAN_ALL);
         report("consumer_stall", *tb);
