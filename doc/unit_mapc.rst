@@ -466,7 +466,10 @@ test when requests or results wait and nothing is accepted or answered for
    * - unmap_copy
      - UNMAP, COPY with a changing ``pv_rd`` model, CLEAN, cached and cold
    * - consumer_stall
-     - consumer readies at 30% with stalls of up to 1,000 cycles
+     - each consumer ready low in 3% of cycles, plus stalls of 300 to 1,000
+       cycles that never overlap, so some ready is low in 35% to 50% of
+       cycles; fails unless its 10,000 requests are taken within 400,000
+       cycles
    * - reset_mid
      - four resets in mid-traffic with a request in the first cycle after
    * - inval_all
