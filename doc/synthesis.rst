@@ -147,15 +147,14 @@ Results
 Whole design, bottom-up
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The units of this tree were synthesized by ``make synth SYNTH_JOBS=4``
-without cached netlists, and a second ``make synth SYNTH_JOBS=4`` reused them
-for the glue and the whole-design timing, because the first run stopped on
-the glue (a black box has no size for the flow's hierarchical mode, so the
-glue is now flat). Each unit is timed alone with the port delays of the
-constraint file. The synthesis times are wall times on four slots of a shared
-machine whose load average stayed between 16 and 22 on eight cores, so each
-process had between a third and half of a core. The CPU time is given in
-parentheses.
+The figures below are ``make synth SYNTH_JOBS=2`` on the RTL of this tree.
+The run reused the cached netlists of every unit whose files had not changed
+since an earlier run on this machine and synthesized ``bft_alloc`` and
+``bft_sbt`` again. Each unit is timed alone with the port delays of the
+constraint file. The synthesis time of a reused unit is that of the run that
+made its netlist, which was on a shared machine with a load average of 9 to
+22 on eight cores, so a process often had half a core or less. The CPU time
+is given in parentheses.
 
 .. list-table::
    :header-rows: 1
@@ -177,21 +176,21 @@ parentheses.
      - 17.2 (5.2)
      - 515
    * - bft_cfg
-     - 123,950
+     - 125,949
      - 112
-     - 45,402
-     - +21.6
+     - 45,462
+     - +17.1
      - 0
-     - 24.3 (8.2)
-     - 604
+     - 13.3 (7.7)
+     - 600
    * - bft_mapc
-     - 191,602
+     - 193,212
      - 51
-     - 122,056
-     - -66.8
-     - 4
-     - 27.2 (8.3)
-     - 565
+     - 122,328
+     - +136.6
+     - 0
+     - 13.6 (8.0)
+     - 556
    * - bft_wbuf
      - 48,785
      - 320
@@ -201,21 +200,21 @@ parentheses.
      - 3.6 (1.4)
      - 199
    * - bft_alloc
-     - 144,699
+     - 143,546
      - 110
-     - 49,581
-     - -1,333.8
-     - 1,568
-     - 24.3 (6.8)
-     - 455
+     - 49,511
+     - -69.9
+     - 1
+     - 20.3 (6.3)
+     - 472
    * - bft_sbt
-     - 138,855
+     - 136,313
      - 28
-     - 54,434
-     - -124.1
-     - 38
-     - 57.5 (21.6)
-     - 1,193
+     - 54,410
+     - -30.9
+     - 1
+     - 33.8 (19.5)
+     - 1,203
    * - bft_sched
      - 176,291
      - 16
@@ -225,13 +224,13 @@ parentheses.
      - 20.3 (9.0)
      - 813
    * - bft_jrnl
-     - 225,191
+     - 226,356
      - 19
-     - 42,535
-     - -258.6
-     - 52
-     - 29.1 (9.0)
-     - 885
+     - 42,671
+     - +62.1
+     - 0
+     - 14.2 (8.6)
+     - 867
    * - bft_trim
      - 25,959
      - 0
@@ -241,13 +240,13 @@ parentheses.
      - 3.0 (1.0)
      - 195
    * - bft_gc
-     - 54,420
+     - 54,382
      - 38
-     - 17,724
+     - 17,714
      - +109.7
      - 0
-     - 6.8 (2.0)
-     - 211
+     - 1.8 (1.8)
+     - 212
    * - bft_wl
      - 3,741
      - 0
@@ -273,14 +272,12 @@ parentheses.
      - 1.0 (0.1)
      - 171
 
-The units took 60 minutes of wall time on the four slots, with ``bft_sbt``
-last (57.5 minutes, most of it in technology mapping of ``bft_sbt_pool``).
-The glue took 0.2 minutes and the whole-design timing 1.7 minutes. From the
-recorded CPU times, a run without cached netlists on an idle machine takes
-about 40 minutes on two cores and 24 minutes on four or eight cores, where
-``bft_sbt`` alone (21.6 minutes) sets the time. The report prints this
-estimate with every run. After a change in one unit, only that unit is
-synthesized again, so a run takes that unit's time and about 3 minutes more.
+This run took 35.7 minutes, nearly all of it ``bft_sbt`` (33.8 minutes, most
+of it in technology mapping of ``bft_sbt_pool``). The glue took 0.2 minutes
+and the whole-design timing 1.7 minutes in 3.7 GB. From the recorded CPU
+times the report estimates a run without cached netlists at 38 minutes on
+two cores and 21 minutes on four or eight, where ``bft_sbt`` alone sets the
+time. After a change in one unit, only that unit is synthesized again.
 
 The whole design (``make synth``):
 
@@ -293,12 +290,12 @@ The whole design (``make synth``):
      - worst slack (ps)
      - total negative slack (ps)
      - failing endpoints
-   * - 1,271,353
+   * - 1,272,394
      - 790
-     - 501,504
-     - -1,333.8
-     - -622,782.1
-     - 4,478
+     - 501,869
+     - -138.7
+     - -13,314.6
+     - 96
 
 The glue is two gates. Per unit in the whole design, where a path is timed
 from the flop that launches it:
@@ -309,103 +306,63 @@ from the flop that launches it:
    * - unit
      - worst slack of paths ending in it (ps)
      - failing endpoints
-   * - bft_jrnl
-     - -318.0
-     - 1,979
    * - bft_alloc
-     - -1,333.8
-     - 1,410
-   * - bft_cmd_in
-     - -211.8
-     - 1,057
-   * - bft_gc
-     - -124.2
-     - 30
-   * - bft_sbt
-     - -203.5
-     - 2
+     - -138.7
+     - 96
    * - bft_cfg
-     - +78.5
+     - +17.1
+     - 0
+   * - bft_jrnl
+     - +20.3
      - 0
    * - bft_wbuf
      - +117.6
      - 0
+   * - bft_sbt
+     - +124.6
+     - 0
+   * - bft_mapc
+     - +136.6
+     - 0
    * - bft_sched
      - +137.7
      - 0
-   * - bft_mapc
-     - +194.3
+   * - bft_gc
+     - +263.7
+     - 0
+   * - bft_cmd_in
+     - +330.9
      - 0
    * - bft_trim
-     - +302.1
+     - +344.2
      - 0
    * - bft_csr
-     - +504.4
+     - +505.7
      - 0
    * - bft_wl, bft_ddr_arb
      - above the 50,000 worst endpoints
      - 0
 
-The ten worst endpoints are all in ``bft_alloc`` and start at one flop of
-the park FIFO in ``bft_alloc_walk`` (``u_alloc/u_walk/u_park_fifo``). Three
-end in ``release_group`` of the walk (-1,333.8 ps at worst) and seven in the address
-pins of the unit RAM macros of ``bft_alloc_place`` (-961.1 ps). On both, one
-AO21 gate at the output of the FIFO's module drives 65 loads without a
-buffer and alone takes 2,065 ps. Yosys buffers within a module but not a net
-that leaves it, so this net waits for the layout flow's repair. The same
-paths give the worst slack of ``bft_alloc`` alone.
+Every failing endpoint, and so each of the ten worst paths, is one path from
+``u_sched/g_chan[5].u_chan/beat_reg`` in ``bft_sched`` to the read address
+of the group-table RAM of ``bft_alloc_place`` (``u_gt_ram``, 96 endpoints on
+the address pins of its macros). The address leaves the channel arbiter of ``bft_sched`` on one
+AO221 gate that drives the 32 macros of the table without a buffer (about
+1,067 ps for that gate). Yosys buffers within a module but not a net that
+leaves it, and the bottom-up run has no design repair, so this net waits for
+the layout flow's buffering. In the RTL, a flop on the address at the input
+of ``bft_alloc_place`` would take it off the path for one cycle of status
+latency. The two unit-alone misses of ``bft_alloc`` (-69.9 ps) and
+``bft_sbt`` (-30.9 ps) are input-to-output paths that the whole design
+starts at flops, and there they meet the clock.
 
-Failing paths that pass through two or more units, grouped by the units in
-the order the path passes them (the full list is ``cross_unit.txt``):
-
-.. list-table::
-   :header-rows: 1
-
-   * - units
-     - failing endpoints
-     - worst slack (ps)
-     - worst path
-   * - bft_jrnl, bft_mapc, bft_jrnl
-     - 1,977
-     - -318.0
-     - ``u_jrnl/u_restore/u_rpl_walk/u_beats`` (a flop of the REPLAY walk's
-       beat FIFO) to ``u_jrnl/u_ckpt/u_dirty/mark_count``
-   * - bft_jrnl, bft_mapc, bft_cmd_in
-     - 1,057
-     - -211.8
-     - the same flop to ``u_cmd_in/u_write_queue/dep_wait_reg``. 1,024 of
-       the endpoints are ``u_cmd_in/u_tracker/issuing_reg`` (-122.8 ps)
-   * - bft_alloc, bft_sbt
-     - 2
-     - -203.5
-     - ``u_alloc/u_start/u_open/mark_die_reg`` to
-       ``u_sbt/u_bad/out_live_reg``
-   * - bft_sched, bft_alloc
-     - 96
-     - -138.7
-     - ``u_sched/g_chan[5].u_chan/beat_reg`` to the read address of the
-       group-table RAM of ``bft_alloc_place`` (``u_gt_ram``)
-   * - bft_jrnl, bft_mapc, bft_gc
-     - 30
-     - -124.2
-     - the REPLAY beat FIFO flop to ``u_gc/u_scan/u_beats/count``
-
-The three chains through ``bft_mapc`` are one path. The REPLAY walk's map
-request valid goes into the six-way client arbiter of ``bft_mapc``, whose
-grant gives the readies of the other clients in the same cycle
-(``host_map_ready`` into the issue and tracker logic of ``bft_cmd_in``,
-``gc_map_ready`` into the scan of ``bft_gc``) and ``jrnl_map_ready`` back into
-the REPLAY walk, whose mark request reaches the checkpoint's dirty counters
-in the same cycle. This is the ready exception that ``bft_mapc`` alone shows
-as an input-to-output path (-66.8 ps). In ``bft_alloc`` to ``bft_sbt``, the
-bad-block mark of the open logic (``badmark_sb``) goes straight to the RAM
-address of ``bft_sbt_bad``. The ``bft_sched`` to
-``bft_alloc`` path is the group-table read address, which leaves the channel
-arbiter of ``bft_sched`` on one AO221 gate that drives the 32 macro pins of the
-table without a buffer (1,067 ps). The remaining 1,316 failing endpoints lie
-within one unit (1,314 in ``bft_alloc`` and two CRC bits of the checkpoint
-root in ``bft_jrnl``, -3.8 ps).
-
+The same flow on the RTL before the unit fixes of this tree (the mapc
+client readies, the allocator's geometry registers and walker, the
+registered room flags of the pool and the CKPT_BASE sums of the REPLAY walk)
+gave 1,271,353 cells, -1,333.8 ps and 4,478 failing endpoints, 3,162 of them
+on paths through two or more units. Most of those ran from the REPLAY walk
+through the six-way client arbiter of ``bft_mapc`` to the readies of the
+other clients in the same cycle, which the client input registers removed.
 
 Unit runs of the timing fixes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
