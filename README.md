@@ -209,7 +209,7 @@ run again.
 | layout of `bft_csr` | not finished, stopped in global routing; after clock tree synthesis 27,996 cells, 3,819 um2, setup +176.1 ps and hold +0.006 ps at WC (placement estimate), BC not reached | all met | `make pnr PNR_DESIGNS=bft_csr:40` |
 | gate-level write_read, routed `bft_ddr_arb` netlist in the top level | pass, 191,944 cycles, audit clean | pass | `make gate` |
 | reset from X in Icarus, routed `bft_ddr_arb` netlist | 38 control outputs known in every cycle after reset | every control output known | `make reset-x` |
-| synthesis of the whole design at 575 MHz, slow corner | not run to its end on this RTL: a run of the RTL before the timing fixes was stopped in technology mapping after three and a half hours on the loaded machine. The RTL before the unit timing work gave 1,136,289 cells, 786 macros, 482,558 um2 and -1,672 ps | slack 0 | `make synth` |
+| synthesis of the whole design at 575 MHz, slow corner, before placement | 1,272,394 cells, 790 macros, 501,869 um2, worst slack -138.7 ps on 96 endpoints, all one path from `bft_sched` into the group-table RAM address of `bft_alloc` (see Known issues); every other path meets the clock. 36 minutes with cached netlists of the unchanged units, about 38 minutes on two cores without | slack 0 | `make synth` |
 
 `doc/synthesis.rst` gives the unit figures of this tree. The five formal
 proofs (`make formal`) pass: the relocation compare-and-swap, bounded at depth
@@ -241,7 +241,7 @@ Continuous integration.
 
 | item | reason |
 | --- | --- |
-| timing at 575 MHz | no whole-design run has finished on this RTL (see the synthesis row above). Each unit alone (`make synth SYNTH_TOP=<unit>`, `doc/synthesis.rst`), before the flow's buffering, which only made each figure worse: `bft_cfg` +17.1 ps, `bft_wbuf` +102 ps, `bft_gc` +114 ps and `bft_mapc` +136.6 ps meet the clock. `bft_alloc` is at -69.9 ps on one endpoint, the `retired_mask` input to the `open_clear` output, with every register path met. `bft_jrnl` -320 ps (CKPT_BASE address adds of the REPLAY walk, input to output) and `bft_sbt` -200 ps (`take_ready` input to output) were not run again. These stand after two attempts |
+| timing at 575 MHz | `make synth` (bottom-up, whole design, slow corner, before placement) misses by 138.7 ps on 96 endpoints, all one path: the group-table read address from the channel arbiter of `bft_sched` into the 32 RAM macros of `bft_alloc_place`, on one gate with no buffer (about 1,067 ps for that gate). The bottom-up run has no design repair, so the net waits for the layout flow's buffering; a flop on the address at the input of `bft_alloc_place` would take it off the path in the RTL for one cycle of status latency. Each unit alone (`make synth SYNTH_TOP=<unit>`) meets the clock except two input-to-output paths that the whole design starts at flops: `bft_alloc` -69.9 ps (`retired_mask` to `open_clear`) and `bft_sbt` -30.9 ps (`sset_valid` to `rcnt_ready`) |
 | WA target missed | greedy 1.5820, 1.113 times the model, and cost-benefit 1.6054, 1.129 times (target 1.10), after two attempts. Of the 0.160 of WA between greedy and the model, 0.079 is extra relocation (more superblocks held out of the data pool: GC runs between higher levels than the model, map/journal superblocks and victims waiting for their erase), 0.039 map/journal padding (nearly every journal unit programmed in a group of its own), 0.021 checkpoint, 0.012 summary and 0.005 host padding (`doc/verification.rst`, Write amplification). The figure is over the second fill, while the drive is still filling; a third fill has not been run |
 | REPLAY rebuilds at most 16 summaries | the P2L rebuild uses the 16 P2L areas, so a REPLAY that finds more than 16 data superblocks open at the cut, or closed without a summary, leaves the rest without one and GC relocates each of them by a map scan (SUMMARY_SCANS). Seven streams are open at most, so only a cut that also lost many close records meets this, and no test reaches it |
 | a summary copy with an unreadable unit | a summary that a drain or a reclaim copies from NAND and that has an unreadable unit is left where it was. Once its map/journal superblock is released, or its die is gone, GC finds the summary wrong and relocates that superblock by a map scan |
