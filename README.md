@@ -188,21 +188,21 @@ run again.
 | figure | measured | target | make target |
 | --- | --- | --- | --- |
 | map-cache hit to m_nand READ header, idle die | 23 cycles | at most 24 | `make measure-latency` |
-| translated READ commands, 90% hits, 220-cycle DDR | 1.29 cycles each | at most 4 | `make measure-read` |
-| translated WRITE commands, 90% hits, 220-cycle DDR, tPROG 200 | 2.89 cycles each | at most 4 | `make measure-write` |
-| translated mixed 70/30 commands, same conditions | 1.65 cycles each | at most 4 | `make measure-mixed` |
-| sequential 4 KiB READs in one granule, QD 64 | 1.00 cycle each | at most 4 | `make measure-read` |
+| translated READ commands, 90% hits, 220-cycle DDR | 1.29 cycles each (earlier RTL) | at most 4 | `make measure-read` |
+| translated WRITE commands, 90% hits, 220-cycle DDR, tPROG 200 | 2.89 cycles each (earlier RTL) | at most 4 | `make measure-write` |
+| translated mixed 70/30 commands, same conditions | 1.65 cycles each (earlier RTL) | at most 4 | `make measure-mixed` |
+| sequential 4 KiB READs in one granule, QD 64 | 1.00 cycle each (earlier RTL) | at most 4 | `make measure-read` |
 | map cache at 90% hits, 220-cycle DDR: mixed, reads, UPDATE and CAS | 0.728, 0.720 and 0.690 operations a cycle | at least 0.25 and 0.5 | `make unit-mapc` |
-| victim selection, idle index | 16 cycles | bounded (80) | `make unit-sbt` |
+| victim selection | 7 to 18 cycles (victim_greedy), 16 to 25 while the index moves (victim_moving) | bounded (80) | `make unit-sbt` |
 | capacity limit, small geometry, reset and tightest GC_TUNE | 198,016 and 211,344 units | rule of `doc/interface.rst` | `make unit-cfg` |
 | capacity limit, default geometry, same | 2,209,536,000 and 2,225,002,752 units | same | `make unit-cfg` |
-| NS_CREATE commit, small pool at its limit, QD 128 mixed traffic | 38,649 cycles | at most 50,000 | `make test` (commit_busy) |
+| NS_CREATE commit, small pool at its limit, QD 128 mixed traffic | 38,678 cycles | at most 50,000 | `make test` (commit_busy) |
 | capacity limit and floor, small pool at the tightest GC_TUNE, five grown bad blocks | limit 1,428 to 1,348 and floor 1,500 to 1,420 units, 16 a block, spare-low from the first and write-protect from the fifth, as the rule gives | rule of `doc/interface.rst` | `make test` (spare_write_protect, before and after its power cycle) |
 | map scans of GC after an unreadable summary | 1, for that superblock only | 1 | `make test` (summary_uncorrectable) |
 | map scans of GC after a cut, 14 superblocks collected | 0: REPLAY rebuilds the summaries of the 3 superblocks open at the cut (SUMMARY_WRITES 3), and the 11 closed ones are read from their restored summary addresses | 0 | `make test` (dr25_open_cut_summary) |
 | GC model WA, randwrite, 2 fills, seed 11, greedy and cost-benefit, over the second fill | 1.4217 and 1.4220 | reference | `make measure-wa-greedy`, `make measure-wa-cb` |
-| block WA, greedy, same run | 1.5820, 1.113 x model (missed) | at most 1.10 x model | `make measure-wa-greedy` |
-| block WA, cost-benefit, same run | 1.6054, 1.129 x model (missed) | at most 1.10 x model | `make measure-wa-cb` |
+| block WA, greedy, same run | 1.5820, 1.113 x model (missed, earlier RTL) | at most 1.10 x model | `make measure-wa-greedy` |
+| block WA, cost-benefit, same run | 1.6054, 1.129 x model (missed, earlier RTL) | at most 1.10 x model | `make measure-wa-cb` |
 | p99.9 latency rise during a commit, longest commit, mixed 70/30 | no rise, longest commit 29,378 cycles (earlier RTL) | at most 4,096 and 50,000 cycles | `make measure-reconfig` |
 | line and branch coverage of the CI list on the coverage harness | 94.5% (lines 100%, branches 93.6%), 169 of 176 cover points hit, 7 excluded with reasons | 90%, every point hit or excluded | `make coverage` |
 | layout of `bft_ddr_arb` (4,857 cells, 413 um2) | every net routed, no DRC violation, setup/hold slack +22.9/+24.9 ps at WC and +194.1/+44.1 ps at BC | all met | `make pnr` |
