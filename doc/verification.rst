@@ -1311,6 +1311,48 @@ run.
 Measured times
 ~~~~~~~~~~~~~~
 
+The run below is ``taskset -c 0,1 ./.ci/run`` of this tree on a clean clone
+with an empty ``HOME``, so CI on two cores. For its first twelve minutes a
+synthesis of one unit and a run of the 27 mutants used four of the other six
+cores of the machine; after that nothing else ran.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - wall seconds
+     - CPU seconds
+   * - test
+     - 3,534
+     - 7,000
+   * - coverage
+     - 2
+     - 3
+   * - formal
+     - 243
+     - 467
+   * - mutants
+     - 543
+     - 934
+   * - total
+     - 4,322
+     - 8,404
+
+Every stage passed, in 72.0 minutes on the two cores: 285 tests and 0
+failures, coverage 93.8% with every cover point hit, the five proofs and 27
+mutants killed with rows 11 and 16 proved equivalent. Of the test stage, the
+two harness builds took 8.3 CPU-minutes, the eleven unit targets 12.3
+(unit-jrnl 217 s, unit-mapc 101, unit-sched 84, unit-cfg 72, unit-sbt 70,
+unit-wbuf_alloc 70, unit-cmd_in 44, unit-trim 25, unit-wl 24, unit-csr 19,
+sim-selftest 10) and the 89 top-level tests 95.1, the longest dr13_open_cut
+at 204 s. The run used 140 CPU-minutes, above the 110 that CI aims at. What
+is left is mostly REPLAY after power cuts in the recovery tests and the
+per-cycle cost of the model, which the profile above spreads over the whole
+design. No ``.ci/run`` of this tree on eight cores was made. Its ``make lint
+elab test`` took 18.5 minutes there, while a synthesis ran beside it.
+
+Earlier runs, on earlier trees, follow.
+
 Before the harness changes above, one run of ``.ci/run`` on the 8-core
 machine, with the harness at plain ``-O1`` and while a synthesis and two long
 simulations ran beside it, took 2,376 s (test 1,660 s, coverage 8 s, formal

@@ -204,7 +204,7 @@ run again.
 | block WA, greedy, same run | 1.5820, 1.113 x model (missed, earlier RTL) | at most 1.10 x model | `make measure-wa-greedy` |
 | block WA, cost-benefit, same run | 1.6054, 1.129 x model (missed, earlier RTL) | at most 1.10 x model | `make measure-wa-cb` |
 | p99.9 latency rise during a commit, longest commit, mixed 70/30 | no rise, longest commit 29,378 cycles (earlier RTL) | at most 4,096 and 50,000 cycles | `make measure-reconfig` |
-| line and branch coverage of the CI list on the coverage harness | 94.5% (lines 100%, branches 93.6%), 169 of 176 cover points hit, 7 excluded with reasons | 90%, every point hit or excluded | `make coverage` |
+| line and branch coverage of the 26 tests of `top.list` on the coverage harness | 93.8% (lines 99.9%, branches 92.8%), 169 of 176 cover points hit, 7 excluded with reasons | 90%, every point hit or excluded | `make coverage` |
 | layout of `bft_ddr_arb` (4,857 cells, 413 um2) | every net routed, no DRC violation, setup/hold slack +22.9/+24.9 ps at WC and +194.1/+44.1 ps at BC | all met | `make pnr` |
 | layout of `bft_csr` | not finished, stopped in global routing; after clock tree synthesis 27,996 cells, 3,819 um2, setup +176.1 ps and hold +0.006 ps at WC (placement estimate), BC not reached | all met | `make pnr PNR_DESIGNS=bft_csr:40` |
 | gate-level write_read, routed `bft_ddr_arb` netlist in the top level | pass, 191,944 cycles, audit clean | pass | `make gate` |
@@ -246,7 +246,7 @@ Continuous integration.
 | REPLAY rebuilds at most 16 summaries | the P2L rebuild uses the 16 P2L areas, so a REPLAY that finds more than 16 data superblocks open at the cut, or closed without a summary, leaves the rest without one and GC relocates each of them by a map scan (SUMMARY_SCANS). Seven streams are open at most, so only a cut that also lost many close records meets this, and no test reaches it |
 | a summary copy with an unreadable unit | a summary that a drain or a reclaim copies from NAND and that has an unreadable unit is left where it was. Once its map/journal superblock is released, or its die is gone, GC finds the summary wrong and relocates that superblock by a map scan |
 | layout | `make pnr` lays out `bft_ddr_arb` alone, which passes, and `make gate` and `make reset-x` pass on its routed netlist. The layout of `bft_csr` was stopped in global routing after 101 minutes (after clock tree synthesis: 27,996 cells, 3,819 um2, setup +176.1 ps and hold +0.006 ps at the slow corner on placement estimates). The other units and a reduced-size `bft_top` have not been laid out: about 30,000 cells route in an hour here |
-| CI on two cores | one `.ci/run` of this tree on the 8-core machine took 2,675 s and 251 CPU-minutes, every stage passing. At the use of two cores that an earlier two-core run reached (108 minutes for 200 CPU-minutes), this tree would take about 136 minutes on two cores, over the 120-minute limit. It has not been run on two cores. The top-level list is most of it, and its recovery tests grew by about 30% with the summary and bad-map work of REPLAY |
+| CI time | `taskset -c 0,1 ./.ci/run` of this tree (clean clone, empty `HOME`) passed every stage in 72.0 minutes on two cores, under the 120-minute limit, but used 140 CPU-minutes against the 110 that CI aims at (`doc/verification.rst`, Continuous integration). Most of the rest is REPLAY after power cuts (about a CPU minute each) and the per-cycle cost of the model. No `.ci/run` of this tree was timed on eight cores |
 | soak not complete | `make soak` ran its three seeds side by side on the RTL before the summary addresses and the pool counts, with every recovery check and audit on, until it was stopped for machine time: seed 3 reached power cut 21, seed 4 cut 29 and seed 5 cut 19 of their 50, with every recovery check held, every audit clean and no flushed write lost. The soak has not run to its end, and not on the final RTL |
 | default-geometry test | `default_geometry` runs a namespace of one extent, because a namespace of the whole user capacity fills 2^31 map entries before it commits (about 250 million cycles), and it reaches die 9, block 5, page 0 rather than the top of the table |
 | REPLAY time in the tests | after a cut REPLAY fills every map page of every extent in use at one DDR beat a cycle (131,072 beats an extent) and then rebuilds the counts and runs its closing round, about 245,000 to 330,000 cycles for one namespace on the small geometry, which is most of the cycles of the recovery tests. A smaller namespace saves nothing, since the fill covers whole extents. The harness runs about 5,000 cycles a CPU second without coverage counters, so each power cut in a test costs about a CPU minute. A profile of the harness spreads its time over the whole model, with the 64 die queues of the scheduler the largest part (about 30%), so no single change to the harness makes it much faster |
