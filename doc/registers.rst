@@ -2,13 +2,14 @@ Register map
 ============
 
 The registers sit behind the APB3 slave ``s_apb``. Addresses are 12-bit byte
-addresses of 32-bit registers, word aligned. ``pready`` is always high, so
-every transfer takes the two cycles of the APB setup and access phases with no
-wait state. The read data and ``pslverr`` are selected in the setup phase and
-held in a register for the access phase, so a read returns the value of the
-setup cycle. An access to an address that the map below does not list, or a
-geometry write outside its range, is answered with ``pslverr`` and changes
-nothing. Writes to read-only registers and read-only bits are ignored without
+addresses of 32-bit registers, word aligned. Outside reset every transfer
+takes the two cycles of the APB setup and access phases with no wait state.
+The read data and ``pslverr`` are selected in the setup phase and held in a
+register for the access phase, so a read returns the value of the setup cycle.
+``pready`` is low while ``rst_n`` is low, and an access whose setup phase fell
+in reset gets one wait state after reset, in which it is selected. An access to an address that the map below does not list, or a
+geometry or GC_BUF_COUNT write outside its range, is answered with ``pslverr``
+and changes nothing. Writes to read-only registers and read-only bits are ignored without
 an error, and unlisted bits read as zero. The C header
 ``sw/include/bft_regs.h`` carries every offset, reset value and field below.
 
@@ -111,7 +112,8 @@ Configuration
      - 15:0
      - RW
      - 64
-     - handles in the GC buffer pool
+     - handles in the GC buffer pool, 32 to 65,535, so that each GC stream
+       can fill a program group of four planes from held buffers
    * - 0x038
      - PAD_HANDLE
      - 31:0

@@ -19,8 +19,10 @@ module bft_csr_check #(
     input wire            cfgc_ready
 );
 
-  a_pready :
-  assert property (@(posedge clk) disable iff (!rst_n) pready);
+  a_pready_reset :
+  assert property (@(posedge clk) !rst_n |-> !pready);
+  a_pready_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && !pready |=> pready);
   a_pslverr_access :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable);
   a_irq :

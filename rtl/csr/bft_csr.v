@@ -1,7 +1,8 @@
 // APB register block of Bressay-FTL: configuration registers, 64-bit event
 // counters, interrupts, the debug window and the config completion FIFO.
 // Reads are selected in the APB setup phase and answered from a register in
-// the access phase, with no wait state. Event pulses of the units are
+// the access phase, with no wait state. An access whose setup phase fell in
+// reset is answered one cycle late, after reset. Event pulses of the units are
 // registered once before they are counted or latched as interrupts, to keep
 // the wide counter adds off the unit paths.
 `include "bft_defs.vh"
@@ -192,6 +193,7 @@ module bft_csr (
   localparam [27:0] R_CKPT_BASE = 28'h070_0000;
   localparam [31:0] R_GC_BUF_BASE = 32'hC000_0000;
   localparam [15:0] R_GC_BUF_COUNT = 16'd64;
+  localparam [15:0] GC_BUF_MIN = 16'd32;
   localparam [31:0] R_PAD_HANDLE = 32'hBFFF_0000;
   localparam [23:0] R_GROUP_TIMEOUT = 24'd16384;
   localparam [15:0] R_SUSPEND_WAIT = 16'd1024;
@@ -207,11 +209,15 @@ module bft_csr (
   localparam [3:0] R_MJ_RECLAIM = 4'd1;
 
   // APB phases
+  // The response is latched in the setup phase, or in the first access cycle when the setup
+  // phase fell in reset. pready follows the latch, so an access completes exactly once.
+  reg resp_reg;
   wire setup = s_apb_psel && !s_apb_penable;
-  wire setup_read = setup && !s_apb_pwrite;
   wire access = s_apb_psel && s_apb_penable;
-  wire apb_write = access && s_apb_pwrite;
-  wire apb_read = access && !s_apb_pwrite;
+  wire latch = setup || (access && !resp_reg);
+  wire latch_read = latch && !s_apb_pwrite;
+  wire apb_write = access && resp_reg && s_apb_pwrite;
+  wire apb_read = access && resp_reg && !s_apb_pwrite;
   wire [31:0] wdata = s_apb_pwdata;
 
   // configuration registers
@@ -248,6 +254,9 @@ module bft_csr (
   wire blocks_ok = (wdata >= 32'd1) && (wdata <= 32'd1024);
   wire pages_ok = (wdata >= 32'd1) && (wdata <= 32'd4094);
 
+  // Each GC stream must be able to fill a four-plane program group from held buffers
+  wire gc_count_ok = (wdata[15:0] >= GC_BUF_MIN);
+
   wire wr_dies = apb_write && (s_apb_paddr == A_GEOM_DIES);
   wire wr_planes = apb_write && (s_apb_paddr == A_GEOM_PLANES);
   wire wr_blocks = apb_write && (s_apb_paddr == A_GEOM_BLOCKS);
@@ -255,7 +264,8 @@ module bft_csr (
   wire geom_refuse = ((s_apb_paddr == A_GEOM_DIES) && !dies_ok) ||
                      ((s_apb_paddr == A_GEOM_PLANES) && !planes_ok) ||
                      ((s_apb_paddr == A_GEOM_BLOCKS) && !blocks_ok) ||
-                     ((s_apb_paddr == A_GEOM_PAGES) && !pages_ok);
+                     ((s_apb_paddr == A_GEOM_PAGES) && !pages_ok) ||
+                     ((s_apb_paddr == A_GC_BUF_COUNT) && !gc_count_ok);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -298,7 +308,7 @@ module bft_csr (
           A_JRNL_BASE:       jrnl_base_reg <= wdata[27:0];
           A_CKPT_BASE:       ckpt_base_reg <= wdata[27:0];
           A_GC_BUF_BASE:     gc_buf_base_reg <= wdata;
-          A_GC_BUF_COUNT:    gc_buf_count_reg <= wdata[15:0];
+          A_GC_BUF_COUNT:    if (gc_count_ok) gc_buf_count_reg <= wdata[15:0];
           A_PAD_HANDLE:      pad_handle_reg <= wdata;
           A_GROUP_TIMEOUT:   group_timeout_reg <= wdata[23:0];
           A_SUSPEND_WAIT:    suspend_wait_reg <= wdata[15:0];
@@ -432,7 +442,7 @@ module bft_csr (
   wire cnt_page = (s_apb_paddr[11:8] == A_CNT_PAGE);
   wire [4:0] cnt_index = s_apb_paddr[7:3];
   wire cnt_hit = cnt_page && ({1'b0, cnt_index} < COUNTERS[5:0]) && (s_apb_paddr[1:0] == 2'b00);
-  wire cnt_lo_read = setup_read && cnt_hit && !s_apb_paddr[2];
+  wire cnt_lo_read = latch_read && cnt_hit && !s_apb_paddr[2];
 
   reg [63:0] counter_reg[0:COUNTERS-1];
   reg [31:0] hi_shadow_reg;
@@ -453,7 +463,7 @@ module bft_csr (
   // wear-leveling counters
   wire wl_cnt_hit = (s_apb_paddr[11:8] == A_WL_CNT_PAGE) &&
                     ({1'b0, s_apb_paddr[7:3]} < WL_COUNTERS[5:0]) && (s_apb_paddr[1:0] == 2'b00);
-  wire wl_cnt_lo_read = setup_read && wl_cnt_hit && !s_apb_paddr[2];
+  wire wl_cnt_lo_read = latch_read && wl_cnt_hit && !s_apb_paddr[2];
   wire [WL_COUNTERS-1:0] wl_event_next = {
     summary_write,
     gc_events[`BFT_GEV_SUM_SCAN],
@@ -693,7 +703,7 @@ module bft_csr (
     endcase
   end
 
-  // The response is selected in the setup phase and registered, so the access phase
+  // The response is selected when it is latched and registered, so the access phase
   // answers from flops and no path runs from the address to the outputs. A counter LO
   // read latches its HI word in the same edge, and a pop takes only the entry read.
   reg [31:0] rdata_reg;
@@ -704,15 +714,19 @@ module bft_csr (
       rdata_reg      <= 32'd0;
       error_reg      <= 1'b0;
       cfifo_seen_reg <= 1'b0;
-    end else if (setup) begin
-      rdata_reg      <= read_data;
-      error_reg      <= !mapped || (s_apb_pwrite && geom_refuse);
-      cfifo_seen_reg <= cfifo_valid;
+      resp_reg       <= 1'b0;
+    end else begin
+      resp_reg <= latch;
+      if (latch) begin
+        rdata_reg      <= read_data;
+        error_reg      <= !mapped || (s_apb_pwrite && geom_refuse);
+        cfifo_seen_reg <= cfifo_valid;
+      end
     end
   end
 
   assign s_apb_prdata  = rdata_reg;
-  assign s_apb_pready  = 1'b1;
-  assign s_apb_pslverr = access && error_reg;
+  assign s_apb_pready  = resp_reg && rst_n;
+  assign s_apb_pslverr = access && resp_reg && error_reg;
 
 endmodule

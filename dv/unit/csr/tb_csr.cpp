@@ -470,6 +470,7 @@ void test_write_readback(uint64_t seed) {
       if (r.offset == BFT_REG_GEOM_BLOCKS) v = 1 + tb.rng() % 1024;
       if (r.offset == BFT_REG_GEOM_PAGES) v = 1 + tb.rng() % 4094;
       if (r.offset == BFT_REG_IRQ_MASK) v = 0;
+      if (r.offset == BFT_REG_GC_BUF_COUNT) v = (v & 0xFFFF0000u) | (32 + tb.rng() % (0x10000 - 32));
       tb.wr(r.offset, v);
       uint32_t got = tb.rd(r.offset);
       tb.expect(got == (v & r.mask),
@@ -504,14 +505,17 @@ void test_write_readback(uint64_t seed) {
     uint32_t addr, value;
   } bad[] = {{BFT_REG_GEOM_DIES, 0},     {BFT_REG_GEOM_DIES, 65},   {BFT_REG_GEOM_PLANES, 0},
              {BFT_REG_GEOM_PLANES, 5},   {BFT_REG_GEOM_BLOCKS, 0},  {BFT_REG_GEOM_BLOCKS, 1025},
-             {BFT_REG_GEOM_PAGES, 0},    {BFT_REG_GEOM_PAGES, 4095}, {BFT_REG_GEOM_DIES, 0x100 + 8}};
+             {BFT_REG_GEOM_PAGES, 0},    {BFT_REG_GEOM_PAGES, 4095}, {BFT_REG_GEOM_DIES, 0x100 + 8},
+             {BFT_REG_GC_BUF_COUNT, 0},  {BFT_REG_GC_BUF_COUNT, 31}, {BFT_REG_GC_BUF_COUNT, 0x10000 + 4}};
   for (const Bad &b : bad) {
     uint32_t before = tb.rd(b.addr);
     bool err = false;
     tb.apb(true, b.addr, b.value, &err);
-    tb.expect(err, "no pslverr for geometry " + Tb::hex(b.value));
-    tb.expect(tb.rd(b.addr) == before, "geometry changed by a refused write");
+    tb.expect(err, "no pslverr for " + Tb::hex(b.value) + " at " + Tb::hex(b.addr));
+    tb.expect(tb.rd(b.addr) == before, "register changed by a refused write at " + Tb::hex(b.addr));
   }
+  tb.wr(BFT_REG_GC_BUF_COUNT, 32);
+  tb.expect(tb.rd(BFT_REG_GC_BUF_COUNT) == 32, "GC_BUF_COUNT 32 not taken");
 
   // read-only registers ignore writes
   for (const RegSpec &r : kReadOnlyRegs) {
@@ -827,6 +831,77 @@ void test_reset_mid_traffic(uint64_t seed) {
   report("reset_mid_traffic", tb);
 }
 
+// APB reads started inside a reset: none completes while rst_n is low, and the one held over
+// the end of the reset completes after it with the register's reset value
+void test_apb_reset(uint64_t seed) {
+  Tb tb(seed);
+  tb.reset(2);
+  tb.wr(BFT_REG_GROUP_TIMEOUT, 77);
+  tb.wr(BFT_REG_GC_BUF_BASE, 0x12345000);
+  tb.wr(BFT_REG_GEOM_DIES, 8);
+  const uint32_t regs[] = {BFT_REG_ID,          BFT_REG_VERSION,       BFT_REG_GEOM_DIES,
+                           BFT_REG_GEOM_PLANES, BFT_REG_GEOM_BLOCKS,   BFT_REG_USER_CAPACITY,
+                           BFT_REG_GROUP_TIMEOUT, BFT_REG_GC_BUF_BASE, BFT_REG_CAP_STATUS,
+                           BFT_REG_IRQ_MASK,    BFT_REG_WL_CTRL};
+  auto reset_value = [](uint32_t addr) {
+    for (const RegSpec &r : kConfigRegs)
+      if (r.offset == addr) return r.reset;
+    for (const RegSpec &r : kReadOnlyRegs)
+      if (r.offset == addr) return r.reset;
+    return 0u;
+  };
+  auto &d = *tb.dut;
+  for (int held_from = 1; held_from < 4 && tb.ok(); held_from++) {
+    uint32_t addr = regs[(held_from * 5) % (sizeof regs / sizeof regs[0])];
+    // a 40-cycle reset with a read started in cycle held_from and held, as APB requires
+    d.rst_n = 0;
+    tb.idle();
+    int completed_in_reset = 0;
+    for (int i = 0; i < 40; i++) {
+      if (i == held_from) {
+        d.s_apb_psel = 1;
+        d.s_apb_paddr = addr;
+      } else if (i > held_from) {
+        d.s_apb_penable = 1;
+      }
+      d.clk = 0;
+      d.eval();
+      if (d.s_apb_pready) completed_in_reset++;
+      d.clk = 1;
+      d.eval();
+    }
+    tb.expect(completed_in_reset == 0, "pready high in reset");
+    d.rst_n = 1;
+    int wait = 0;
+    uint32_t data = 0;
+    bool done = false;
+    while (!done && wait < 8) {
+      d.clk = 0;
+      d.eval();
+      if (d.s_apb_pready) {
+        done = true;
+        data = d.s_apb_prdata;
+        tb.expect(!d.s_apb_pslverr, "pslverr on the held read");
+      }
+      d.clk = 1;
+      d.eval();
+      wait++;
+    }
+    tb.idle();
+    tb.expect(done, "held read never completed after reset");
+    tb.expect(wait == 2, "held read took " + std::to_string(wait) + " cycles after reset");
+    tb.expect(data == reset_value(addr),
+              "held read of " + Tb::hex(addr) + " returned " + Tb::hex(data) + " after reset");
+    // the other registers right after, each with its reset value
+    for (uint32_t a : regs) {
+      uint32_t v = tb.rd(a);
+      tb.expect(v == reset_value(a), "read of " + Tb::hex(a) + " after reset is " + Tb::hex(v));
+    }
+    tb.wr(BFT_REG_GROUP_TIMEOUT, 77);
+  }
+  report("apb_reset", tb);
+}
+
 }  // namespace
 
 // wear-leveling status, counters and the drain interrupt
@@ -973,6 +1048,7 @@ int main(int argc, char **argv) {
   if (want("cfgc_fifo")) test_cfgc_fifo(seed + 7);
   if (want("bad_load")) test_bad_load(seed + 8);
   if (want("reset_mid_traffic")) test_reset_mid_traffic(seed + 9);
+  if (want("apb_reset")) test_apb_reset(seed + 12);
   if (want("wear_leveling")) test_wear_leveling(seed + 10);
   if (want("capacity")) test_capacity(seed + 11);
   int failed = 0;
