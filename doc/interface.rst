@@ -111,8 +111,11 @@ Host commands
      - buffer handle of unit 0 (READ destination, WRITE source)
 
 Bits 127:104 and 95 are reserved and ignored. READ and WRITE carry 1 to 256
-units and unit i uses handle ``buf + i``. TRIM carries 1 to 65,536 units.
-FLUSH ignores namespace, LBA, count and buffer, and is global.
+units and unit i uses handle ``buf + i``, taken modulo 2^32. TRIM carries 1 to
+65,536 units. FLUSH ignores namespace, LBA, count and buffer, and is global.
+A tag is in flight from the acceptance of its command until the last record
+of the command is generated, which can be before that record is taken on
+``m_cpl``.
 
 ``s_cmd_ready`` is low during reset, while the block initialises its tables
 after reset, until a REPLAY has completed, and while USER_CAPACITY breaks the
@@ -120,7 +123,11 @@ capacity rule (HOST_ENABLE in the IO_ENABLE register shows both). After
 that the block accepts a burst of commands at one a cycle. A READ or WRITE
 waits on ``s_cmd`` while the commands of its kind before it fill the block's
 queue for that kind, which happens when pacing holds WRITEs or when READs
-wait for them, and the commands behind it wait with it.
+wait for them, and the commands behind it wait with it. The active-trim table
+has eight entries. A TRIM needs two free entries to pass acceptance and then
+holds one, or two when it crosses an extent boundary. A TRIM that finds fewer
+than two free is taken but waits in acceptance, and the commands behind it
+wait on ``s_cmd``.
 
 Completion records
 ------------------
@@ -162,7 +169,7 @@ Completion records
      - namespace not active in the command's epoch
    * - 3
      - LBA_RANGE
-     - last LBA at or past the namespace size
+     - last LBA at or past the namespace size, or past 2^32 - 1
    * - 4
      - BAD_COUNT
      - READ or WRITE of more than 256 units
@@ -172,8 +179,7 @@ Completion records
    * - 6
      - WRITE_PROTECT
      - WRITE or TRIM while the active sizes are above CAP_FLOOR (see
-       `Spare and write-protect`_). It is checked after DUP_TAG, FATAL and
-       BAD_OPCODE and before every other status
+       `Spare and write-protect`_)
    * - 7
      - FATAL
      - the block saw an AXI error and refuses commands until reset
@@ -181,6 +187,11 @@ Completion records
      - NOT_READY
      - a command left translation without its answer. A working block
        never reports it, so the testbench treats it as a fault
+
+A command that fails decode gets the first status that applies, in this
+order: DUP_TAG, FATAL, BAD_OPCODE, WRITE_PROTECT, BAD_COUNT, LBA_RANGE for a
+range past 2^32 - 1, and then NS_INACTIVE or LBA_RANGE from the namespace
+table.
 
 .. list-table:: READ_UNIT outcome
    :header-rows: 1
@@ -224,10 +235,11 @@ completion order is free: DONE and READ_UNIT records of different commands may
 come in any order.
 
 A FLUSH completes when every WRITE and TRIM accepted before it, and the map
-change it made, is durable on NAND, so it survives a power cut. A command
-accepted after a FLUSH that overlaps a not yet durable write of an older flush
-generation waits until that FLUSH completes. At most four flush generations are
-open, and a fifth FLUSH waits in acceptance.
+change it made, is durable on NAND, so it survives a power cut. A WRITE or
+TRIM accepted after a FLUSH waits until that FLUSH completes when it overlaps
+a WRITE of an older flush generation that is not yet durable, and it may also
+wait without such an overlap. READs never wait for a FLUSH. At most four
+flush generations are open, and a fifth FLUSH waits in acceptance.
 
 .. list-table:: Requests meeting on one address or resource
    :header-rows: 1
@@ -246,6 +258,10 @@ open, and a fifth FLUSH waits in acceptance.
      - the second gets DONE with DUP_TAG
    * - READs to a die whose queue is full
      - they wait; reads of other dies continue
+   * - a TRIM while fewer than two active-trim entries are free
+     - ``s_cmd`` takes no command until TRIMs in flight complete and free
+       two entries (3,700 to 3,900 cycles behind TRIMs of 8,192 units, for
+       example)
    * - FLUSH while writes are in the buffer
      - partial program groups are padded and programmed
    * - config commit and commands of the changed namespace
@@ -287,40 +303,32 @@ Config operations
    * - code
      - operation
      - arguments
-     - built now
    * - 1
      - NS_CREATE
      - ns, arg0 = size in units
-     - yes
    * - 2
      - NS_RESIZE
      - ns, arg0 = new size
-     - yes
    * - 3
      - NS_DELETE
      - ns
-     - yes
    * - 4
      - GC_TUNE
      - arg0 = low, high, reserve in bytes 0 to 2, in superblocks; arg1 =
        policy (0 greedy, 1 cost-benefit)
-     - yes
    * - 5
      - DIE_RETIRE
      - arg0 = die
-     - yes
    * - 6
      - STREAM_MAP
-     - arg0 = stream 0 to 15, arg1 = host open superblock 0 to 3
-     - yes
+     - arg0 = stream 0 to 15, arg1 = host open superblock 0 to 3. After
+       reset stream s uses host open superblock s mod 4
    * - 7
      - CHECKPOINT
      - none
-     - see the journal unit description
    * - 8
      - REPLAY
      - none; accepted only while I/O is disabled
-     - format path only
 
 Every operation ends with a 64-bit completion in the config completion FIFO,
 read over APB, and raises the config interrupt: bits 15:0 sequence, 23:16
@@ -403,7 +411,8 @@ with these quantities:
        a victim request (see the GC unit description)
    * - G
      - pool superblocks: superblocks 1 to GEOM_BLOCKS - 1 that are not
-       RETIRED
+       RETIRED. A superblock loaded all bad over BAD_LOAD stays in G, with
+       its blocks in B, until a take finds no good block in it and retires it
    * - B
      - bad blocks of the pool superblocks, counted only on dies in service
        and planes below GEOM_PLANES
@@ -676,7 +685,9 @@ it was marked, after which it shows CLOSED with count 0 and GC erases it like
 any other victim. CHECKPOINT rounds count, and while no CHECKPOINT is pending
 the block runs rounds of its own. So, once I/O is enabled and the host is
 idle, the number of MAPJ superblocks falls to at most MJ_RECLAIM and stays
-there while CHECKPOINT rounds run. A power cut at any point of a reclaim loses nothing: REPLAY
+there while CHECKPOINT rounds run, provided that the superblock is at least
+the size that the GEOM_PAGES row of :doc:`registers` gives.
+A power cut at any point of a reclaim loses nothing: REPLAY
 recovers every flushed write. Rounds that a reclaim runs post no config
 completion, count as rounds for the CKPT_LENGTH trigger and write roots with
 the next root sequence numbers, so the root sequence of a CHECKPOINT
@@ -816,6 +827,9 @@ and ``s_cfg_ready`` are low, ``m_cpl_valid``, ``m_axi_*valid`` and
 the block accepts APB and s_cfg only, until a REPLAY completes. DDR and buffer
 contents are not assumed to survive a reset. A reset in the middle of traffic
 abandons every command in flight without completion, as a power cut does.
+The AXI port of the DDR5 controller and the channel controllers must be reset
+with ``rst_n``, as AXI requires one reset for both ends of an interface, so no
+response to an operation issued before a reset arrives after it.
 
 Start-up
 --------
