@@ -198,7 +198,10 @@ superblock. Units 3 to 10 hold the bad maps, one 256-bit row per
 superblock: the row of superblock *b* is at byte ``32 b`` of the 32 KiB
 (unit ``3 + (b >> 7)``, one DDR beat), and its bit ``4 d + p`` is set when
 block *b* of plane *p* on die *d* is bad, factory or grown, as the bad maps
-of ``bft_sbt`` held it when the round read that row. For example, a grown
+of ``bft_sbt`` held it when the round read that row. The blocks of a
+retired die count as bad in every superblock opened after the DIE_RETIRE
+commits, and in the map/journal superblock open at the commit, while the
+die is drained and after. For example, a grown
 bad block on die 5, plane 2 of superblock 130 sets bit 22 of the row at
 byte 64 of unit 4. A round writes only the bad-map units that hold a
 superblock below ``GEOM_BLOCKS`` (one unit on the small geometry) and its

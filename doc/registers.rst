@@ -75,7 +75,10 @@ Configuration
      - 11:0
      - RW
      - 2,304
-     - pages per block, 1 to 4,094
+     - pages per block, 1 to 4,094. With the host idle the MAPJ superblocks
+       come to rest only when a superblock has at least 256 units (dies x
+       planes x pages x 4). On smaller ones every reclaim round writes more
+       than half a superblock, so the rounds never end
    * - 0x020
      - L2P_BASE
      - 27:0
@@ -129,7 +132,8 @@ Configuration
      - 15:0
      - RW
      - 1,024
-     - cycles a read waits behind a program or erase before SUSPEND is sent
+     - cycles a read waits behind a program or erase before SUSPEND is
+       sent, counted from the cycle the read holds an entry of its die queue
    * - 0x048
      - SUSPEND_LIMIT
      - 15:0
@@ -141,13 +145,15 @@ Configuration
      - 15:0
      - RW
      - 16,384
-     - cycles a program or erase may be passed over before it goes first
+     - cycles a queued program or erase may be passed over by reads before
+       it is dispatched ahead of them
    * - 0x050
      - URGENT_SUSPENDS
      - 3:0
      - RW
      - 2
-     - times an urgent map/journal program may be suspended by reads
+     - times an urgent map/journal program, or a program that an urgent
+       group waits behind, may be suspended by reads
    * - 0x054
      - HOST_SHARE
      - 7:0
@@ -212,6 +218,14 @@ fields last written. As an example, marking plane 2 of die 5 bad in
 superblock 17 is a write of 0x80160011. Firmware loads the factory bad
 blocks this way after reset and before REPLAY, which restores the grown bad
 blocks over them from the checkpoint and the journal.
+
+STARVE_LIMIT bounds only the wait of a program or erase in its queue. Once it
+runs, it is suspended again each time a read has waited SUSPEND_WAIT, and only
+the programs that URGENT_SUSPENDS names are limited.
+Under a steady read stream a data program is therefore suspended about
+tPROG / SUSPEND_WAIT times for up to SUSPEND_LIMIT cycles each. For example,
+with SUSPEND_WAIT 64, SUSPEND_LIMIT 1,248 and a tPROG of 3,000 cycles, one
+program took 53,000 cycles.
 
 Changing the geometry or a DDR base is allowed only while I/O is disabled,
 that is, after reset and before REPLAY completes. The block does not check this.
@@ -331,16 +345,16 @@ Counters are read-only.
      - counts
    * - 0x100
      - CMD_READ
-     - READ commands accepted
+     - READ commands that pass the decode checks
    * - 0x108
      - CMD_WRITE
-     - WRITE commands accepted
+     - WRITE commands that pass the decode checks
    * - 0x110
      - CMD_TRIM
-     - TRIM commands accepted
+     - TRIM commands that pass the decode checks
    * - 0x118
      - CMD_FLUSH
-     - FLUSH commands accepted
+     - FLUSH commands that pass the decode checks
    * - 0x120
      - UNITS_READ
      - host units read
@@ -422,7 +436,7 @@ Counters are read-only.
    * - 0x1F0
      - CFG_COMMITS
      - config operations committed (epoch flips of NS_CREATE, NS_RESIZE,
-       NS_DELETE, GC_TUNE and STREAM_MAP)
+       NS_DELETE, GC_TUNE, DIE_RETIRE and STREAM_MAP)
    * - 0x1F8
      - UNMAPS_DONE
      - namespace unmaps released: the removed range of a shrink or a delete
@@ -432,13 +446,18 @@ Counters are read-only.
      - superblocks taken by GC as wear-leveling victims
    * - 0x508
      - GROWN_BAD
-     - blocks marked bad after a program or an erase failure
+     - blocks of pool superblocks marked bad after a program or an erase
+       failure. A root candidate that fails is marked bad by the journal
+       alone and is not counted
    * - 0x510
      - DRAIN_UNITS
      - units relocated by a die drain
    * - 0x518
      - SB_RETIRED
-     - superblocks retired because no good block was left
+     - superblocks retired by a take or a GC erase that left no good
+       block, which includes a superblock loaded all bad over BAD_LOAD once
+       a take reaches it. Superblocks that REPLAY restores RETIRED are not
+       counted
    * - 0x520
      - SUMMARY_SCANS
      - victims whose P2L came from a scan of the map region, because their
@@ -450,6 +469,10 @@ Counters are read-only.
        the map/journal superblock that holds one is reclaimed or released by
        REPLAY, and for each superblock whose P2L REPLAY rebuilt. A run placed
        again is counted once
+
+A command refused with DUP_TAG, FATAL, BAD_OPCODE, WRITE_PROTECT or
+BAD_COUNT is not counted by CMD_READ, CMD_WRITE, CMD_TRIM or CMD_FLUSH, and
+one refused with NS_INACTIVE or LBA_RANGE is.
 
 Status
 ------
@@ -464,7 +487,10 @@ Status
    * - 0x200
      - CFG_EPOCH
      - 7:0
-     - current configuration epoch
+     - current configuration epoch. The config snapshot holds no epoch, so
+       after a REPLAY it is 0, or the epoch of the last CONFIG record that
+       the journal walk replayed, and the first commit after a REPLAY that
+       replayed none takes epoch 1
    * - 0x204
      - IO_ENABLE
      - 1, 0
@@ -580,7 +606,9 @@ set is ignored.
    * -
      -
      - 23:16
-     - bad blocks in the superblock
+     - bad blocks in the superblock, the set bits of its bad-map row, which
+       include the blocks of a retired die as the section "SBT snapshot" of
+       :doc:`formats` gives
    * - 0x310
      - DBG_CLEAN
      - 0
