@@ -85,8 +85,10 @@ checkpoints. It moves addresses and buffer handles, never data.
   summaries. GC reads every summary from its address and falls back to the
   map scan only for an unreadable summary or one that missed live units
   (SUMMARY_SCANS); SUMMARY_WRITES counts the summaries written again.
-- Grown bad blocks survive a power cycle: the bad maps are part of the SBT
-  snapshot and REPLAY applies the BAD_BLOCK records of the journal walk.
+- Grown bad blocks survive a power cycle once their BAD_BLOCK record is
+  durable: the bad maps are part of the SBT snapshot and REPLAY applies the
+  BAD_BLOCK records of the journal walk. A block whose record was not yet
+  durable at the cut is used again after REPLAY and marked again if it fails.
 - Die scheduler with 64 queues of 16 entries, reads ahead of programs,
   suspend and resume limits, a starvation bound, urgent journal groups on a
   program port of their own, so a config record never waits behind host
