@@ -100,9 +100,9 @@ checkpoints. It moves addresses and buffer handles, never data.
   two rounds have rewritten its live pages, and a REPLAY that rebuilds the
   map, the superblock table and the configuration from the newest root and
   the journal after a cut, or formats a drive without a valid root.
-- NS_CREATE, NS_RESIZE, NS_DELETE, GC_TUNE and STREAM_MAP commit at epoch
-  boundaries with a config record in the journal and wait for no command. A
-  shrink or a delete is unmapped in the background through the trim engine,
+- NS_CREATE, NS_RESIZE, NS_DELETE, GC_TUNE, DIE_RETIRE and STREAM_MAP commit
+  at epoch boundaries with a config record in the journal and wait for no
+  command. A shrink or a delete is unmapped in the background through the trim engine,
   after every older command, and its extents are freed once that unmap is
   durable. CHECKPOINT reports its start and its root.
 - A capacity rule: the block computes the largest user capacity that lets GC
