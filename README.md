@@ -85,8 +85,10 @@ checkpoints. It moves addresses and buffer handles, never data.
   summaries. GC reads every summary from its address and falls back to the
   map scan only for an unreadable summary or one that missed live units
   (SUMMARY_SCANS); SUMMARY_WRITES counts the summaries written again.
-- Grown bad blocks survive a power cycle: the bad maps are part of the SBT
-  snapshot and REPLAY applies the BAD_BLOCK records of the journal walk.
+- Grown bad blocks survive a power cycle once their BAD_BLOCK record is
+  durable: the bad maps are part of the SBT snapshot and REPLAY applies the
+  BAD_BLOCK records of the journal walk. A block whose record was not yet
+  durable at the cut is used again after REPLAY and marked again if it fails.
 - Die scheduler with 64 queues of 16 entries, reads ahead of programs,
   suspend and resume limits, a starvation bound, urgent journal groups on a
   program port of their own, so a config record never waits behind host
@@ -98,9 +100,9 @@ checkpoints. It moves addresses and buffer handles, never data.
   two rounds have rewritten its live pages, and a REPLAY that rebuilds the
   map, the superblock table and the configuration from the newest root and
   the journal after a cut, or formats a drive without a valid root.
-- NS_CREATE, NS_RESIZE, NS_DELETE, GC_TUNE and STREAM_MAP commit at epoch
-  boundaries with a config record in the journal and wait for no command. A
-  shrink or a delete is unmapped in the background through the trim engine,
+- NS_CREATE, NS_RESIZE, NS_DELETE, GC_TUNE, DIE_RETIRE and STREAM_MAP commit
+  at epoch boundaries with a config record in the journal and wait for no
+  command. A shrink or a delete is unmapped in the background through the trim engine,
   after every older command, and its extents are freed once that unmap is
   durable. CHECKPOINT reports its start and its root.
 - A capacity rule: the block computes the largest user capacity that lets GC
