@@ -823,9 +823,9 @@ Reset
 The reset is synchronous and clears every control state. While ``rst_n`` is
 low and until the block has initialised its RAM-backed tables, ``s_cmd_ready``
 and ``s_cfg_ready`` are low, ``m_cpl_valid``, ``m_axi_*valid`` and
-``m_nand_valid`` are low, and so are ``m_axi_rready``, ``m_axi_bready``,
-``s_nstat_ready`` and ``s_apb_pready``, so no transfer completes on any port.
-An APB access started during reset is held by its master and completes in the
+``m_nand_valid`` are low. While ``rst_n`` is low, ``m_axi_rready``,
+``m_axi_bready``, ``s_nstat_ready`` and ``s_apb_pready`` are low too, so no
+transfer completes on any port. An APB access started during reset is held by its master and completes in the
 second cycle after reset with the register's reset value. After reset
 the block accepts APB and s_cfg only, until a REPLAY completes. DDR and buffer
 contents are not assumed to survive a reset. A reset in the middle of traffic
