@@ -216,16 +216,18 @@ void t_pfail_retire(Env& e) {
   FailWatch w(e);
   Rng rng(e.opt.seed);
   e.host.qd = 32;
-  unsigned stage = 0, sb = 0, first_die = 0;
+  unsigned stage = 0, sb = 0, first_die = 0, first_page = 0;
   e.faults.program_hook = [&](const NandOp& op, unsigned& plane) {
-    if (stage == 0 || stage == 3 || op.pua.page < 2 || op.pua.page > 13 || !host_program(e, op)) return false;
-    if (stage == 2 && (op.pua.block != sb || op.die == first_die)) return false;
+    if (stage == 0 || stage == 3 || op.pua.page < 2 || op.pua.page > 13 - 2 * (stage == 1) || !host_program(e, op))
+      return false;
+    if (stage == 2 && (op.pua.block != sb || op.die == first_die || op.pua.page < first_page + 2)) return false;
     plane = 0;
     w.fail(op, plane);
     g_check.note(strf("PROGRAM_FAIL injected at %s", op.pua.str().c_str()));
     if (stage == 1) {
       sb = op.pua.block;
       first_die = op.die;
+      first_page = op.pua.page;
     }
     stage++;
     return true;
@@ -235,7 +237,7 @@ void t_pfail_retire(Env& e) {
   writes(e, rng, 4 * e.ref.ns_size(1), 8, [&] { return stage == 2; });
   require(stage == 2, "no host program took the first failure");
   writes(e, rng, 4 * e.ref.ns_size(1), 8, [&] { return stage == 3; });
-  require(stage == 3, strf("no host program on the other die of superblock %u took the second failure", sb));
+  require(stage == 3, strf("no host program on the other die of superblock %u took the second failure two pages later", sb));
   writes(e, rng, 1500, 8);
   finish(e, w, 2);
   uint64_t retired = counter(e, BFT_CNT_SB_RETIRED, "SB_RETIRED");
