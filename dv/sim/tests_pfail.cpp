@@ -238,9 +238,15 @@ void t_pfail_retire(Env& e) {
   require(stage == 2, "no host program took the first failure");
   writes(e, rng, 4 * e.ref.ns_size(1), 8, [&] { return stage == 3; });
   require(stage == 3, strf("no host program on the other die of superblock %u took the second failure two pages later", sb));
-  writes(e, rng, 1500, 8);
+  // The superblock still holds data, so it is retired once priority GC has emptied it. The writes
+  // stop at the retirement or after half the namespace.
+  uint64_t retired = 0;
+  writes(e, rng, e.ref.ns_size(1) / 2, 8, [&] {
+    if ((e.cycle & 1023) == 0) retired = counter(e, BFT_CNT_SB_RETIRED, "SB_RETIRED");
+    return retired != 0;
+  });
   finish(e, w, 2);
-  uint64_t retired = counter(e, BFT_CNT_SB_RETIRED, "SB_RETIRED");
+  retired = counter(e, BFT_CNT_SB_RETIRED, "SB_RETIRED");
   w.expect(retired == 1, strf("SB_RETIRED %llu, expected 1", (unsigned long long)retired));
   Firmware::SbEntry x = e.fw.sb_entry(sb);
   w.expect(x.state == 5, strf("superblock %u is in state %u, expected RETIRED (5)", sb, x.state));
