@@ -232,7 +232,9 @@ Unit 0 holds the 32 namespace entries as 64-bit words, namespace *n* at byte
 ``256 + 8 n`` (``bft_cfg`` snapshot address 2,080 + *n*; 31:0 the end, 0 when
 nothing is unmapping), the GC tuning at byte 512 (address 2,112; 7:0 low,
 15:8 high, 23:16 reserve, 24 policy), the retired-die mask at byte 520
-(address 2,113; bit d for die d), and zero from byte 528 on. Unit 1 holds the 2,048 extent table
+(address 2,113; bit d for die d), the stream map at byte 528 (address 2,114;
+bits ``2s + 1:2s`` give the host open superblock of stream *s*, so the map
+after reset reads 0xE4E4_E4E4), and zero from byte 536 on. Unit 1 holds the 2,048 extent table
 entries as 16-bit words, entry *i* at byte ``2 i``, with the 11-bit extent
 index in bits 10:0. Bits 15:11 of word *i* hold the clean mark of extent *i*
 (the extent with that number, not the one that entry *i* names) in steps of

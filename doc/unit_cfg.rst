@@ -218,7 +218,8 @@ Operations
    * - STREAM_MAP
      - I/O enabled (else BAD_STATE); stream below 16 and slot below 4 (else
        BAD_ARG)
-     - commits and pulses ``smap_wr`` in the cycle after the flip
+     - commits; the unit's copy of the stream map changes, and ``smap_wr``
+       pulses in the cycle after the flip
      - new epoch
    * - CHECKPOINT
      - I/O enabled (else BAD_STATE)
@@ -527,7 +528,8 @@ namespace entry when ``bft_jrnl`` accepts the request.
      - in
      - 0 to 31 namespace entry, 32 + *i* extent entry *i* with the clean mark
        of extent *i*, 2,080 + *n* unmapping end of namespace *n*, 2,112 GC
-       tuning, 2,113 retired-die mask, in the layout of the snapshot port
+       tuning, 2,113 retired-die mask, 2,114 stream map, in the layout of
+       the snapshot port
        below
    * - ``cld_data``
      - in
@@ -573,6 +575,14 @@ its range unmapping, and a release record (operation 9) frees the extents at
 once, since the record was durable. A STREAM_MAP record pulses ``smap_wr`` as
 its commit did. ``crep_ready`` is high only while the unit is at rest, so the
 next record waits until the previous one is fully applied.
+
+The unit keeps a copy of the committed stream map for the snapshot. A load of
+address 2,114 replaces the copy and hands it to ``bft_alloc`` as 16 writes on
+``smap_wr``, streams 0 to 15, one a cycle from the second cycle after the
+handshake. A STREAM_MAP pulse takes the port first and delays the next write
+by a cycle. Each write carries the copy's current value of its stream, so
+``bft_alloc`` ends with the copy in either order, and a replayed record that
+follows the load closely is never undone by the restore.
 
 After REPLAY completes and enables I/O, the sequencer finds every namespace
 still flagged unmapping, from the snapshot or from a replayed shrink or
@@ -682,10 +692,13 @@ answered exactly once.
        zero
    * - 2,113
      - retired-die mask, bit *d* for die *d*
+   * - 2,114
+     - stream map, bits ``2s + 1:2s`` the host open superblock of stream *s*
    * - any other address
      - zero
 
-A namespace, unmapping end, GC tuning or retired-mask entry is answered from flops in the
+A namespace, unmapping end, GC tuning, retired-mask or stream-map entry is
+answered from flops in the
 cycle after the request. An extent entry reads the snapshot copy of the extent
 RAM and the mark RAM together, once the extent read port is free of the
 control side and the sequencer and the mark RAM is free of the fill queue and
@@ -700,7 +713,9 @@ Reset
 
 Reset clears the queue, the tables' control state and every namespace entry,
 the epoch (0), the bank (0), ``cfg_io_enable``, the GC tuning (to its reset
-values), the free-extent bitmap (all free), the sequencer and the mark state,
+values), the stream map (stream *s* on host open superblock *s* mod 4, which
+is also the reset map of ``bft_alloc``), the free-extent bitmap (all free), the
+sequencer and the mark state,
 so marks read as 0 until the sweep of the next REPLAY. ``s_cfg_ready`` is low
 while ``rst_n`` is low and in the first cycle after it, and a descriptor
 offered in that cycle is taken in the next. ``cld_ready`` and ``crep_ready``
@@ -717,8 +732,8 @@ random initial state. Its model processes every operation when the unit takes
 it from its queue (the testbench watches the queue pop, so that the model and
 the unit agree on which releases came before it), keeps every committed
 configuration with its packed table, and checks every completion, every
-record, the epoch, bank and GC tuning outputs in every cycle, the ``smap_wr``
-pulse and a random translation in most cycles against the configuration of
+record, the epoch, bank and GC tuning outputs in every cycle, every ``smap_wr``
+pulse and restore write, and a random translation in most cycles against the configuration of
 the requested bank (old-bank requests in the two cycles after each flip). A
 completion that needs durability must come after the durable count reached
 its target.
@@ -740,7 +755,7 @@ mark and ends at the page count the model computes from the size, so no page
 is filled twice. At each config record of a create or grow it checks that
 every extent needed is clean up to its count and that no fill is outstanding.
 A snapshot requester sends random addresses in every test and checks
-namespace entries, unmapping ends and GC tuning against the active
+namespace entries, unmapping ends, GC tuning and the stream map against the active
 configuration (or the one before a flip or a release in flight), extent
 entries of every namespace list, and every mark against the model (a mark
 raised in the last four cycles may still read as before).
@@ -860,6 +875,11 @@ and committed GC tuning that always satisfies its checks.
        The retire completion must follow both the durable record and
        ``drain_done``, and the retired-mask snapshot entry is requested at
        random throughout
+   * - smap_restore
+     - two STREAM_MAPs, a reset (the snapshot answers the reset map), then a
+       REPLAY that loads a stream map and replays a STREAM_MAP record right
+       behind it, and a STREAM_MAP after the REPLAY, with the stream map
+       requested on the snapshot port throughout
 
 The model computes the capacity limit from the formula of the interface
 specification and refuses creates, grows, GC_TUNE and DIE_RETIRE by it, so

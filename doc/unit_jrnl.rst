@@ -477,8 +477,8 @@ time:
    so the load waits for the bitmap clear before it starts.
 #. Config load: the config snapshot goes to ``bft_cfg`` on ``cld``, one entry
    at a time and waiting for each ``cld_done``: namespaces 0 to 31, unmapping
-   ends 2,080 to 2,111, the GC tuning 2,112, the retired-die mask 2,113 and
-   extents 32 to 2,079. An extent that the load wrote is loaded with a clean
+   ends 2,080 to 2,111, the GC tuning 2,112, the retired-die mask 2,113, the
+   stream map 2,114 and extents 32 to 2,079. An extent that the load wrote is loaded with a clean
    mark of 1,024, any other with 0, because the map region does not survive
    the cut.
 #. Bad maps: every bad-map row of a superblock below ``GEOM_BLOCKS`` that is

@@ -216,6 +216,7 @@ module bft_cfg (
   wire cld_is_end;
   wire cld_is_gc;
   wire cld_is_retired;
+  wire cld_is_smap;
   wire [EXT_W-1:0] cld_index;
   wire [EXT_W-1:0] cld_extent;
   wire [63:0] cld_entry;
@@ -230,7 +231,7 @@ module bft_cfg (
   wire [31:0] total_size;
   wire sync_pending;
   wire sync_do;
-  wire smap_pulse;
+  wire [31:0] smap;
   wire commit_pulse;
 
   // namespace query
@@ -415,6 +416,7 @@ module bft_cfg (
       .cld_is_end        (cld_is_end),
       .cld_is_gc         (cld_is_gc),
       .cld_is_retired    (cld_is_retired),
+      .cld_is_smap       (cld_is_smap),
       .cld_index         (cld_index),
       .cld_extent        (cld_extent),
       .cld_entry         (cld_entry),
@@ -435,8 +437,10 @@ module bft_cfg (
       .size_total      (size_total),
       .arg0            (arg0),
       .arg1_bit        (arg1[0]),
+      .arg1_slot       (arg1[1:0]),
       .cld_apply       (cld_apply),
       .cld_is_gc       (cld_is_gc),
+      .cld_is_smap     (cld_is_smap),
       .cld_is_ns       (cld_is_ns),
       .cld_data        (cld_entry),
       .cld_epoch       (cld_entry_epoch),
@@ -456,7 +460,10 @@ module bft_cfg (
       .gc_high         (gc_high),
       .gc_reserve      (gc_reserve),
       .gc_policy       (gc_policy),
-      .smap_pulse      (smap_pulse),
+      .smap            (smap),
+      .smap_wr_valid   (smap_wr_valid),
+      .smap_wr_stream  (smap_wr_stream),
+      .smap_wr_slot    (smap_wr_slot),
       .commit_pulse    (commit_pulse),
       .ret_commit_pulse(ret_commit),
       .dret_pulse      (dret_valid)
@@ -676,10 +683,6 @@ module bft_cfg (
   assign cfg_bank = bank;
   assign cfg_io_enable = io_enable;
 
-  assign smap_wr_valid = smap_pulse;
-  assign smap_wr_stream = arg0[`BFT_STREAM_W-1:0];
-  assign smap_wr_slot = arg1[1:0];
-
   assign cfg_events = {unmap_event, commit_pulse};
 
   assign ret_chk_valid = (ctl_state == `BFT_CFG_ST_RET_CHECK);
@@ -830,6 +833,7 @@ module bft_cfg (
       .ns_end        (snap_ns_end),
       .gc_entry      ({39'd0, gc_policy, gc_reserve, gc_high, gc_low}),
       .retired_entry (retired_mask),
+      .smap_entry    (smap),
       .ext_free      (snap_ext_free),
       .ext_rd_en     (snap_req_en),
       .ext_rd_index  (snap_req_index),

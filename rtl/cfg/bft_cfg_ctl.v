@@ -142,6 +142,7 @@ module bft_cfg_ctl (
     output wire                     cld_is_end,
     output wire                     cld_is_gc,
     output wire                     cld_is_retired,
+    output wire                     cld_is_smap,
     output wire [`BFT_EXTENT_W-1:0] cld_index,
     output wire [`BFT_EXTENT_W-1:0] cld_extent,
     output wire [             63:0] cld_entry,
@@ -246,11 +247,13 @@ module bft_cfg_ctl (
   // snapshot load decode
   wire [11:0] cld_ext_offset = cld_addr_reg - 12'd32;
   localparam [11:0] UNMAP_BASE = `BFT_CSNAP_UNMAP;
+  localparam [11:0] SMAP_ADDR = `BFT_CSNAP_RETIRED + 12'd1;
   assign cld_is_ns = (cld_addr_reg[11:5] == 7'd0);
   assign cld_is_ext = !cld_is_ns && !cld_ext_offset[11];
   assign cld_is_end = (cld_addr_reg[11:5] == UNMAP_BASE[11:5]);
   assign cld_is_gc = (cld_addr_reg == `BFT_CSNAP_GC);
   assign cld_is_retired = (cld_addr_reg == `BFT_CSNAP_RETIRED);
+  assign cld_is_smap = (cld_addr_reg == SMAP_ADDR);
   assign cld_apply = (state_reg == `BFT_CFG_ST_CLD);
   wire [EXT_W:0] cld_ns_end = {1'b0, cld_data_reg[42:32]} + cld_data_reg[55:44];
 

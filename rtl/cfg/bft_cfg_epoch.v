@@ -1,6 +1,8 @@
 // Committed configuration state of the config unit: epoch, bank select, the
-// bank synchronisation after a flip, the GC tuning, the active size total and
-// the pulses that go out in the cycle after a commit.
+// bank synchronisation after a flip, the GC tuning, the stream map, the active
+// size total and the pulses that go out in the cycle after a commit. A
+// snapshot load of the stream map is passed on to bft_alloc as 16 writes, one
+// a cycle, on the port that a STREAM_MAP uses.
 `include "bft_defs.vh"
 
 module bft_cfg_epoch (
@@ -19,10 +21,12 @@ module bft_cfg_epoch (
     input wire [            31:0] size_total,
     input wire [            31:0] arg0,
     input wire                    arg1_bit,
+    input wire [             1:0] arg1_slot,
 
     // snapshot loads, the replay start and the end of a good replay
     input wire                    cld_apply,
     input wire                    cld_is_gc,
+    input wire                    cld_is_smap,
     input wire                    cld_is_ns,
     input wire [            63:0] cld_data,
     input wire [`BFT_EPOCH_W-1:0] cld_epoch,
@@ -46,7 +50,11 @@ module bft_cfg_epoch (
     output wire [7:0] gc_reserve,
     output wire       gc_policy,
 
-    output wire smap_pulse,
+    output wire [             31:0] smap,
+    output wire                     smap_wr_valid,
+    output wire [`BFT_STREAM_W-1:0] smap_wr_stream,
+    output wire [              1:0] smap_wr_slot,
+
     output wire commit_pulse,
     output wire ret_commit_pulse,
     output wire dret_pulse
@@ -66,6 +74,9 @@ module bft_cfg_epoch (
   reg [7:0] gc_reserve_reg;
   reg gc_policy_reg;
   reg smap_valid_reg;
+  reg [31:0] smap_reg;
+  reg smap_restore_reg;
+  reg [`BFT_STREAM_W-1:0] smap_restore_stream_reg;
   reg commit_event_reg;
   reg ret_commit_reg;
   reg dret_valid_reg;
@@ -73,6 +84,9 @@ module bft_cfg_epoch (
   reg [1:0] sync_age_reg;
 
   assign epoch_next = replay ? rec_epoch : epoch_reg + 1'b1;
+
+  // stream s on host open superblock s mod 4 after reset
+  localparam [31:0] SMAP_RESET = 32'hE4E4_E4E4;
 
   // epoch, bank and tuning
   always @(posedge clk) begin
@@ -125,6 +139,35 @@ module bft_cfg_epoch (
     end
   end
 
+  // Stream map. A STREAM_MAP write takes the port ahead of the restore, which
+  // then writes the copy's value of its stream a cycle later, so bft_alloc
+  // ends up with the copy whatever the order of the two.
+  wire smap_restore_step = smap_restore_reg && !smap_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      smap_reg                <= SMAP_RESET;
+      smap_restore_reg        <= 1'b0;
+      smap_restore_stream_reg <= {`BFT_STREAM_W{1'b0}};
+    end else begin
+      if (commit && is_smap) smap_reg[{arg0[`BFT_STREAM_W-1:0], 1'b0}+:2] <= arg1_slot;
+
+      if (cld_apply && cld_is_smap) begin
+        smap_reg                <= cld_data[31:0];
+        smap_restore_reg        <= 1'b1;
+        smap_restore_stream_reg <= {`BFT_STREAM_W{1'b0}};
+      end else if (smap_restore_step) begin
+        smap_restore_stream_reg <= smap_restore_stream_reg + 1'b1;
+        if (&smap_restore_stream_reg) smap_restore_reg <= 1'b0;
+      end
+    end
+  end
+
+  assign smap = smap_reg;
+  assign smap_wr_valid = smap_valid_reg || smap_restore_reg;
+  assign smap_wr_stream = smap_valid_reg ? arg0[`BFT_STREAM_W-1:0] : smap_restore_stream_reg;
+  assign smap_wr_slot = smap_valid_reg ? arg1_slot : smap_reg[{smap_restore_stream_reg, 1'b0}+:2];
+
   // bank synchronisation after a flip; the old bank is kept as long as the
   // front end still holds a command of the old bank that is not translated
   wire sync_ripe = sync_pending_reg && (sync_age_reg == OLD_BANK_HOLD - 2'd1);
@@ -154,7 +197,6 @@ module bft_cfg_epoch (
   assign gc_high = gc_high_reg;
   assign gc_reserve = gc_reserve_reg;
   assign gc_policy = gc_policy_reg;
-  assign smap_pulse = smap_valid_reg;
   assign commit_pulse = commit_event_reg;
   assign ret_commit_pulse = ret_commit_reg;
   assign dret_pulse = dret_valid_reg;

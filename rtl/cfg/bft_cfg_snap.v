@@ -1,5 +1,6 @@
 // Config snapshot port. A request for a namespace entry, an unmapping end,
-// the GC_TUNE values or the retired-die mask is answered from flops of the active bank. A request for
+// the GC_TUNE values, the retired-die mask or the stream map is answered from
+// flops of the active bank. A request for
 // an extent table entry reads the snapshot copy of the extent RAM together
 // with the clean mark of the extent with the same number, once the extent read
 // port and the mark RAM are free. After each answer we wait for valid to drop,
@@ -21,6 +22,7 @@ module bft_cfg_snap (
     input  wire [         31:0] ns_end,
     input  wire [         63:0] gc_entry,
     input  wire [`BFT_DIES-1:0] retired_entry,
+    input  wire [         31:0] smap_entry,
 
     // extent table entry of the active bank, data the cycle after the read
     input  wire                     ext_free,
@@ -55,6 +57,8 @@ module bft_cfg_snap (
   wire is_end = (csnap_addr[11:5] == UNMAP_BASE[11:5]);
   wire is_gc = (csnap_addr == `BFT_CSNAP_GC);
   wire is_retired = (csnap_addr == `BFT_CSNAP_RETIRED);
+  localparam [11:0] SMAP_ADDR = `BFT_CSNAP_RETIRED + 12'd1;
+  wire is_smap = (csnap_addr == SMAP_ADDR);
   reg [63:0] flop_answer;
 
   always @(*) begin
@@ -62,6 +66,7 @@ module bft_cfg_snap (
     else if (is_end) flop_answer = {32'd0, ns_end};
     else if (is_gc) flop_answer = gc_entry;
     else if (is_retired) flop_answer = retired_entry;
+    else if (is_smap) flop_answer = {32'd0, smap_entry};
     else flop_answer = 64'd0;
   end
 

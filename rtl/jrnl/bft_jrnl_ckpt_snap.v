@@ -10,7 +10,8 @@
 // cycle before the next request. Config unit 0 holds the namespace entries,
 // their unmapping ends and the GC tuning, unit 1 the extent table, and an
 // extent table word also carries the clean mark of the extent with the same
-// number, in steps of 64 pages.
+// number, in steps of 64 pages. Unit 0 also holds the retired-die mask and the
+// stream map after the GC tuning.
 `include "bft_defs.vh"
 
 module bft_jrnl_ckpt_snap (
@@ -59,6 +60,9 @@ module bft_jrnl_ckpt_snap (
   localparam [3:0] UNIT_SUM = 4'd4;
   localparam [3:0] UNIT_BAD = 4'd5;
 
+  // GC tuning, retired dies and stream map, one beat
+  localparam [11:0] SMAP_ADDR = `BFT_CSNAP_RETIRED + 12'd1;
+
   localparam [1:0] S_ASK = 2'd0;
   localparam [1:0] S_WAIT = 2'd1;
   localparam [1:0] S_GAP = 2'd2;
@@ -86,7 +90,7 @@ module bft_jrnl_ckpt_snap (
   wire beat_full = (phase_reg == PH_BAD) ? 1'b1 :
                    (phase_reg == PH_EXT) ? (index_reg[3:0] == 4'hF) :
                    (phase_reg == PH_SUM) ? (index_reg[2:0] == 3'd7) :
-                   (index_reg[1:0] == 2'd3) || ((phase_reg == PH_GC) && index_reg[0]);
+                   (index_reg[1:0] == 2'd3) || ((phase_reg == PH_GC) && index_reg[1]);
   reg phase_end;
   always @(*) begin
     case (phase_reg)
@@ -95,7 +99,7 @@ module bft_jrnl_ckpt_snap (
       PH_BAD: phase_end = (index_reg == {1'b0, bad_last_unit, 7'h7F});
       PH_NS: phase_end = (index_reg == 11'd31);
       PH_UNMAP: phase_end = (index_reg == 11'd31);
-      PH_GC: phase_end = (index_reg == 11'd1);
+      PH_GC: phase_end = (index_reg == 11'd2);
       PH_ZERO: phase_end = (beat_index_reg == 7'd127);
       default: phase_end = (index_reg == 11'd2047);
     endcase
@@ -159,7 +163,7 @@ module bft_jrnl_ckpt_snap (
             step_reg    <= S_WAIT;
           end else if (phase_reg == PH_GC) begin
             csnap_valid <= 1'b1;
-            csnap_addr  <= index_reg[0] ? `BFT_CSNAP_RETIRED : `BFT_CSNAP_GC;
+            csnap_addr  <= index_reg[1] ? SMAP_ADDR : index_reg[0] ? `BFT_CSNAP_RETIRED : `BFT_CSNAP_GC;
             step_reg    <= S_WAIT;
           end else if (phase_reg == PH_EXT) begin
             csnap_valid <= 1'b1;

@@ -117,7 +117,7 @@ module bft_jrnl_rpl_snap (
   localparam [11:0] EXT_BASE = 12'd32;
   localparam [11:0] UNMAP_BASE = 12'd2080;
   localparam [11:0] GC_ADDR = `BFT_CSNAP_GC;
-  localparam [11:0] RETIRED_ADDR = `BFT_CSNAP_RETIRED;
+  localparam [11:0] SMAP_ADDR = `BFT_CSNAP_RETIRED + 12'd1;
 
   localparam [4:0] ST_IDLE = 5'd0;
   localparam [4:0] ST_READ = 5'd1;
@@ -274,23 +274,23 @@ module bft_jrnl_rpl_snap (
   assign cld_data  = is_ext ? {21'd0, ext_mark, 21'd0, cfg_word[10:0]} : cfg_word;
   assign cld_epoch = 8'd0;
 
-  // config entries in beat order: namespaces, unmapping ends, GC tuning and
-  // retired dies in unit 0, then the extent table in unit 1
+  // config entries in beat order: namespaces, unmapping ends, GC tuning,
+  // retired dies and stream map in unit 0, then the extent table in unit 1
   wire [11:0] cfg_next_addr = (addr_reg == 12'd31) ? UNMAP_BASE :
                               (addr_reg == UNMAP_BASE + 12'd31) ? GC_ADDR :
-                              (addr_reg == RETIRED_ADDR) ? EXT_BASE : addr_reg + 12'd1;
+                              (addr_reg == SMAP_ADDR) ? EXT_BASE : addr_reg + 12'd1;
   wire cfg_last = (addr_reg == UNMAP_BASE - 12'd1);
-  // byte offset in the config snapshot: unit 0 byte 8n, 256 + 8n, 512, 520;
-  // unit 1 byte 2i
+  // byte offset in the config snapshot: unit 0 byte 8n, 256 + 8n, 512, 520,
+  // 528; unit 1 byte 2i
   /* verilator lint_off UNUSEDSIGNAL */
   wire [12:0] cfg_byte = (addr_reg < EXT_BASE) ? {5'd0, addr_reg[4:0], 3'd0} :
-                         (addr_reg >= GC_ADDR) ? {9'd32, addr_reg[0], 3'd0} :
+                         (addr_reg >= GC_ADDR) ? {8'd16, addr_reg[1:0], 3'd0} :
                          (addr_reg >= UNMAP_BASE) ? (13'd256 + {5'd0, addr_reg[4:0], 3'd0}) :
                                                     (13'd4096 + {1'b0, ext_index, 1'b0});
   /* verilator lint_on UNUSEDSIGNAL */
   wire        cfg_beat_end = (is_ext && word_reg == 4'd15) || (!is_ext && word_reg[1:0] == 2'd3) ||
                              (addr_reg == 12'd31) || (addr_reg == UNMAP_BASE + 12'd31) ||
-                             (addr_reg == RETIRED_ADDR);
+                             (addr_reg == SMAP_ADDR);
 
   assign ar_valid = (state_reg == ST_SBT_AR) || (state_reg == ST_CFG_AR) ||
                     (state_reg == ST_USE_AR) || (state_reg == ST_SUM_AR) ||

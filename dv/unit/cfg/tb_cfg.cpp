@@ -47,6 +47,9 @@ constexpr int kPagesPerExtent = 1024;
 constexpr uint32_t kSnapUnmap = 2080;
 constexpr uint32_t kSnapGc = 2112;
 constexpr uint32_t kSnapRetired = 2113;
+constexpr uint32_t kSnapSmap = 2114;
+// stream s on host open superblock s mod 4
+constexpr uint32_t kSmapReset = 0xE4E4E4E4u;
 
 struct Namespace {
   bool active = false;
@@ -701,6 +704,9 @@ class Tb {
     ret_load_due = ~0ull;
     mask_now = 0;
     mask_before = 0;
+    smap_now = kSmapReset;
+    smap_before = kSmapReset;
+    restore_on = false;
     drain_started = false;
     drained = false;
     retire_target_pending = false;
@@ -886,6 +892,14 @@ class Tb {
   uint64_t mask_now = 0;
   uint64_t mask_before = 0;
   uint64_t mask_at = 0;
+  // committed stream map, and its restore as 16 writes after a snapshot load
+  uint32_t smap_now = kSmapReset;
+  uint32_t smap_before = kSmapReset;
+  uint64_t smap_at = 0;
+  bool restore_on = false;
+  uint64_t restore_start = 0;
+  unsigned restore_next = 0;
+  uint64_t restore_writes = 0;
   bool drain_started = false;
   uint64_t drain_due = 0;
   bool drained = false;
@@ -898,6 +912,8 @@ class Tb {
   uint64_t ret_commits = 0;
   uint64_t ret_loads = 0;
   uint64_t mask() const { return mask_now; }
+  uint32_t smap() const { return smap_now; }
+  uint64_t restores() const { return restore_writes; }
 
  private:
   // replay engine port
@@ -1028,12 +1044,13 @@ class Tb {
     if (!cs_valid && cs_gap == 0 && coin(p_csnap)) {
       cs_valid = true;
       cs_since = cycle;
-      uint32_t k = range(0, 24);
+      uint32_t k = range(0, 25);
       if (k < 7) cs_addr = range(0, 31);
       else if (k < 19) cs_addr = 32 + range(0, kExtents - 1);
       else if (k < 21) cs_addr = kSnapUnmap + range(0, 31);
       else if (k < 22) cs_addr = kSnapGc;
       else if (k < 23) cs_addr = kSnapRetired;
+      else if (k < 24) cs_addr = kSnapSmap;
       else cs_addr = range(32 + kExtents, 4095);
     }
     if (cs_gap > 0) cs_gap--;
@@ -1208,13 +1225,20 @@ class Tb {
       sending = false;
     }
 
-    // stream map pulse
+    // stream map pulse, and the restore writes in the cycles that it leaves free
     bool smap_due = smap_expect && cycle == smap_expect_cycle;
-    if (bool(dut->smap_wr_valid) != smap_due) fail("smap_wr_valid timing");
+    bool restore_due = !smap_due && restore_on && cycle >= restore_start;
+    if (bool(dut->smap_wr_valid) != (smap_due || restore_due)) fail("smap_wr_valid timing");
     if (smap_due) {
       if (dut->smap_wr_stream != smap_stream || dut->smap_wr_slot != smap_slot)
         fail("smap_wr fields");
       smap_expect = false;
+      set_smap((smap_now & ~(3u << (2 * smap_stream))) | (uint32_t(smap_slot) << (2 * smap_stream)));
+    } else if (restore_due) {
+      if (dut->smap_wr_stream != restore_next || dut->smap_wr_slot != ((smap_now >> (2 * restore_next)) & 3u))
+        fail("smap_wr fields of the stream map restore");
+      restore_writes++;
+      if (++restore_next == 16) restore_on = false;
     }
 
     // journal model: durable trails append
@@ -1379,6 +1403,12 @@ class Tb {
   bool rel_target_pending = false;
   int rel_ns = -1;
 
+  void set_smap(uint32_t m) {
+    smap_before = smap_now;
+    smap_now = m;
+    smap_at = cycle;
+  }
+
   void set_mask(uint64_t m) {
     mask_before = mask_now;
     mask_now = m;
@@ -1506,6 +1536,12 @@ class Tb {
           ret_load_due = cycle + 1;
           ret_load_mask = load_cur.data;
         }
+        if (!load_cur.crep && load_cur.addr == kSnapSmap) {
+          set_smap(uint32_t(load_cur.data));
+          restore_on = true;
+          restore_start = cycle + 2;
+          restore_next = 0;
+        }
         if (!load_cur.crep && load_cur.addr >= 32 && load_cur.addr < 32u + kExtents) {
           int i = int(load_cur.addr - 32);
           mark[i] = int((load_cur.data >> 32) & 0x7FF);
@@ -1627,6 +1663,15 @@ class Tb {
           return;
       }
       fail("config snapshot of the GC tuning differs");
+      return;
+    }
+    if (addr == kSnapSmap) {
+      bool recent = cycle - smap_at < 4;
+      if (v != smap_now && !(recent && v == smap_before)) {
+        snprintf(buf, sizeof buf, "config snapshot of the stream map is %016llx, expected %08x",
+                 (unsigned long long)v, smap_now);
+        fail(buf);
+      }
       return;
     }
     if (addr >= 32u + kExtents) {
@@ -2416,6 +2461,41 @@ void test_capacity_replay(uint64_t seed) {
                                     std::to_string(tb.model.rule_now()));
 }
 
+// Stream map: the reset map in the snapshot, STREAM_MAPs, then REPLAY loads a map from the snapshot
+// and replays a STREAM_MAP record while the restore writes still run
+void test_smap_restore(uint64_t seed) {
+  Tb tb(seed);
+  tb.p_csnap = 0.6;
+  start(tb);
+  tb.op(OP_STREAM_MAP, 0, 2, 0);
+  tb.op(OP_STREAM_MAP, 0, 15, 1);
+  tb.run_until_idle(20000);
+  uint32_t want = (kSmapReset & ~(3u << 4) & ~(3u << 30)) | (1u << 30);
+  if (tb.ok() && tb.smap() != want) tb.fail("stream map after two STREAM_MAPs differs");
+
+  tb.reset(3);
+  if (tb.ok() && tb.smap() != kSmapReset) tb.fail("stream map after reset is not stream s on s mod 4");
+  tb.rpl_hold = true;
+  tb.op(OP_REPLAY, 0, 0);
+  tb.run(20);
+  Config empty;
+  uint32_t loaded = 0x1B6C93D8u;
+  tb.load(kSnapSmap, loaded, 7);
+  tb.expect_snapshot(empty, 7);
+  Desc map{OP_STREAM_MAP, 0x31, 0, 9, 2, 0};
+  tb.replay_record(tb.expect_replay(map, 8));
+  tb.run_until_loaded(20000);
+  tb.rpl_hold = false;
+  tb.run_until_idle(20000);
+  want = (loaded & ~(3u << 18)) | (2u << 18);
+  if (tb.ok() && tb.smap() != want) tb.fail("stream map after REPLAY differs");
+  tb.op(OP_STREAM_MAP, 0, 0, 3);
+  tb.run_until_idle(20000);
+  want = (want & ~3u) | 3u;
+  if (tb.ok() && tb.smap() != want) tb.fail("stream map after a STREAM_MAP past REPLAY differs");
+  report("smap_restore", tb, std::to_string(tb.restores()) + " restore writes");
+}
+
 // DIE_RETIRE: the check statuses, a commit that leaves the queue while its drain runs, the
 // completion once durable and drained, the mask in the snapshot, and both replay paths
 void test_die_retire(uint64_t seed) {
@@ -2692,6 +2772,7 @@ int main(int argc, char **argv) {
   if (want("replay_ports")) test_replay_ports(seed + 20);
   if (want("compaction")) test_compaction(seed + 21);
   if (want("die_retire")) test_die_retire(seed + 22);
+  if (want("smap_restore")) test_smap_restore(seed + 28);
   if (want("capacity_rule")) test_capacity_rule(seed + 23);
   if (want("capacity_hold")) test_capacity_hold(seed + 24);
   if (want("capacity_decide")) test_capacity_decide(seed + 25);
