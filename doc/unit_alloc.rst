@@ -222,7 +222,7 @@ Partial groups
 A partial group is padded with units that carry ``reg_pad_handle`` and no slot,
 one a cycle, and then issued. Padding starts:
 
-* on ``flush_pad`` for every partial host and GC group. A request also covers
+* on ``flush_pad`` for every partial host group. A request also covers
   units that were still on their way from ``bft_wbuf``: it stays armed for
   eight cycles and until the ``wa`` and ``wa_gc`` inputs are empty.
 * while ``pace_stop`` is high and every admitted host unit has been placed
@@ -230,11 +230,18 @@ one a cycle, and then issued. Padding starts:
   ``pace_stop`` says that pacing has held the host back for 512 cycles, so a
   unit that waits in a partial group cannot keep the counts of the victims
   whose relocations would earn the host its credits.
-* while ``gc_pad`` is high, for every partial GC group. ``bft_gc`` raises it
-  once no victim relocates any more and a victim waits for the flips of its
-  last relocations. Padding GC groups on every host stop would spend more
-  space than GC frees.
-* when a group has been partial for ``reg_group_timeout`` cycles, counted from
+* while ``gc_pad`` is high, for every partial GC group, and for no other
+  reason. ``bft_gc`` raises it once no relocation is on its way and a victim
+  waits for the flips of its last relocations. A GC group padded on a FLUSH, a
+  timeout or a host stop would spend more space than the victim frees, since
+  relocation reads take far longer than the usual timeout. No FLUSH needs a
+  GC unit, because GC slots belong to no flush generation and the journal
+  prefix lies on the map/journal stream. A GC group always fills without
+  padding while relocations come, because GC_BUF_COUNT is at least 32. Each
+  GC stream holds at most 15 units in its partial group, so 31 handles leave
+  one stream enough to fill a 16-unit group.
+* when a host or map/journal group has been partial for
+  ``reg_group_timeout`` cycles, counted from
   its first unit (0 turns the timeout off). The placement decision settles
   late in the cycle, so the timer takes its load value one cycle after the
   first unit, and until then the loaded value stands in for it. The timers

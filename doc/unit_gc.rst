@@ -386,9 +386,12 @@ stream has its successor in hand.
 
 ``pace_stop`` rises once pacing has held the host back for 512 cycles, and
 ``bft_alloc`` then pads the partial host groups as soon as every admitted
-host unit is placed. ``gc_pad`` rises once no victim has earned for 256
-cycles and a victim waits for the flips of its last relocations. It pads the
-partial GC groups, which no further victim would fill.
+host unit is placed. ``gc_pad`` rises once a victim waits for the flips of
+its last relocations and for 256 cycles no relocation has been on its way.
+A relocation is on its way while a context has lookups out, is in a summary
+pass (a second pass included) or has relocation reads not yet placed. It pads
+the partial GC groups, which no further victim would fill, and is the only
+padding that GC groups get.
 
 Interfaces
 ----------

@@ -253,12 +253,12 @@ void t_cov_erase_fail(Env& e) {
   e.audit("end");
 }
 
-// A GC buffer pool of four handles, so GC relocates slowly (its groups go out padded), the pool comes
-// down to the reserve with every host stream open, and pacing holds host writes there. Every write
-// must still complete and read back.
+// The smallest GC buffer pool the register takes (32 handles), so GC relocates slowly, the pool
+// comes down to the reserve with every host stream open, and pacing holds host writes there. Every
+// write must still complete and read back.
 void t_cov_pool_floor(Env& e) {
   small_pool(e);
-  e.fw.before_replay = [&] { reg_write(e, BFT_REG_GC_BUF_COUNT, 4, "GC_BUF_COUNT"); };
+  e.fw.before_replay = [&] { reg_write(e, BFT_REG_GC_BUF_COUNT, 32, "GC_BUF_COUNT"); };
   boot(e);
   e.fw.before_replay = nullptr;
   for (unsigned s = 0; s < 4; s++) e.fw.cfg(kCfgStreamMap, 0, s, s);
@@ -273,7 +273,7 @@ void t_cov_pool_floor(Env& e) {
   }
   uint64_t stalls = e.fw.counter(BFT_CNT_PACE_STALLS) - stalls0;
   g_check.note(strf("pool at the reserve in %u samples, %llu pacing stalls", floor_seen, (unsigned long long)stalls));
-  require(floor_seen > 0, "the free pool never came down to the reserve with four GC buffer handles");
+  require(floor_seen > 0, "the free pool never came down to the reserve with 32 GC buffer handles");
   e.drain(2000000);
   read_all(e);
   e.audit("end");

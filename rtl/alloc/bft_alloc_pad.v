@@ -1,7 +1,8 @@
-// Allocator flush and pad control: which partial group is padded next. Host groups are padded
-// while pacing stops the host and every admitted host unit has been placed. GC groups are padded
-// when bft_gc asks, because a victim waits for the flips of its last relocations and no other
-// victim may be left to fill the group.
+// Allocator flush and pad control: which partial group is padded next. Host and map/journal
+// groups are padded on GROUP_TIMEOUT, host groups also on FLUSH and while pacing stops the host
+// with every admitted host unit placed. GC groups are padded only when bft_gc asks, once no
+// relocation is on its way, because a padded GC group costs free space that the victim has not
+// yet given back.
 `include "bft_defs.vh"
 
 module bft_alloc_pad (
@@ -63,10 +64,11 @@ module bft_alloc_pad (
     for (osb = 0; osb < OSBS; osb = osb + 1) begin
       timer_zero[osb] = (load_now && (load_osb_reg == osb[2:0])) ? load_zero_reg :
           timer_zero_reg[osb];
-      pad_want[osb] = started[osb] && ((timeout_on_reg && timer_zero[osb]) || flush_req_reg[osb] ||
-          ((osb < GC_HOT) && host_pad_reg) ||
-          (((osb == GC_HOT) || (osb == GC_COLD)) && gc_pad_reg) ||
-          ((osb == MJ_INDEX) && mj_pad_reg));
+      if ((osb == GC_HOT) || (osb == GC_COLD)) pad_want[osb] = started[osb] && gc_pad_reg;
+      else
+        pad_want[osb] = started[osb] && ((timeout_on_reg && timer_zero[osb]) ||
+            flush_req_reg[osb] || ((osb < GC_HOT) && host_pad_reg) ||
+            ((osb == MJ_INDEX) && mj_pad_reg));
     end
   end
 
@@ -133,7 +135,8 @@ module bft_alloc_pad (
       go_reg   <= go;
       done_reg <= go && go_completes;
       for (osb = 0; osb < OSBS; osb = osb + 1) begin
-        if (flush_pad && (osb < MJ_INDEX)) flush_req_reg[osb] <= 1'b1;
+        // A FLUSH needs no GC unit to be durable, so it pads host groups only.
+        if (flush_pad && (osb < GC_HOT)) flush_req_reg[osb] <= 1'b1;
         else if (!started[osb] && pad_flush_idle) flush_req_reg[osb] <= 1'b0;
         osb_timer_reg[osb]  <= timer_next[osb];
         timer_zero_reg[osb] <= (timer_next[osb] == 24'd0);

@@ -924,9 +924,19 @@ module bft_gc (
   assign waiting[1] = (state_reg[1] == V_DRAIN) && (rl_cnt_reg[1] != 10'd0) &&
       (rl_cnt_reg[1] == held_cnt_reg[1]);
 
+  // A relocation is on its way while a context has lookups out, is in a summary pass (a second
+  // pass included, which earns nothing but can still find units) or has reads not yet placed.
+  wire [1:0] moving;
+  assign moving[0] = (lk_cnt_reg[0] != 7'd0) || (state_reg[0] == V_BADRD) ||
+      ((state_reg[0] != V_IDLE) && (state_reg[0] < V_DRAIN)) ||
+      (rl_cnt_reg[0] != held_cnt_reg[0]);
+  assign moving[1] = (lk_cnt_reg[1] != 7'd0) || (state_reg[1] == V_BADRD) ||
+      ((state_reg[1] != V_IDLE) && (state_reg[1] < V_DRAIN)) ||
+      (rl_cnt_reg[1] != held_cnt_reg[1]);
+
   reg [8:0] pad_wait_reg;
   always @(posedge clk) begin
-    if (!rst_n || (earning != 2'b00) || (waiting == 2'b00)) pad_wait_reg <= 9'd0;
+    if (!rst_n || (moving != 2'b00) || (waiting == 2'b00)) pad_wait_reg <= 9'd0;
     else if (!pad_wait_reg[8]) pad_wait_reg <= pad_wait_reg + 1'b1;
   end
 

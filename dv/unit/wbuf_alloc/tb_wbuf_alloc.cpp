@@ -240,6 +240,7 @@ struct Env {
   int whrd_slot = -1, pv_slot = -1;
   uint32_t pv_expect = 0;
   bool flush_pulse = false, pace_stop = false;
+  int gc_quiet = 0;  // cycles since the last GC slot was handed out or init sent
   int events_pad = 0, events_open = 0, events_close = 0, events_fail = 0;
   int flips_ok_ev = 0, flips_dead_ev = 0;
   bool drive_traffic = true;
@@ -321,6 +322,8 @@ static void drive() {
   dut->flush_pad = m.flush_pulse;
   m.flush_pulse = false;
   dut->pace_stop = m.pace_stop;
+  // GC groups are padded only once no relocation is on its way, as bft_gc does it
+  dut->gc_pad = m.gc_live > 0 && m.gc_quiet >= 256;
   dut->mj_urgent = m.mj_urgent;
   if (m.c.retire_more && m.writes_left <= m.c.retire_at) m.mask |= m.c.retire_more;
   dut->retired_mask = m.mask;
@@ -816,6 +819,10 @@ static void sample() {
     m.gc_init_q.push_back({cyc + 1 + rnd(8), s});
   }
   if (dut->gsinit_valid && dut->gsinit_ready) m.gc_init_q.pop_front();
+  if ((dut->gslot_valid && dut->gslot_ready) || !m.gc_init_q.empty())
+    m.gc_quiet = 0;
+  else if (m.gc_quiet < 256)
+    m.gc_quiet++;
   map_accept();
   if (dut->mres_valid) {
     MapRes r = m.res_q.front();
