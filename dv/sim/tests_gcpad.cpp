@@ -121,10 +121,12 @@ void limit_traffic(Env& e, uint64_t cycles, const char* label) {
     watch("in the random traffic");
   }
   uint64_t victims = e.fw.counter(BFT_CNT_GC_VICTIMS), erases = e.fw.counter(BFT_CNT_GC_ERASES);
-  g_check.note(strf("%s: fill of %u units done at cycle %llu, then %llu commands in %llu cycles, GC_VICTIMS %llu, GC_ERASES %llu, GC_RELOCATED %llu, "
-                    "PAD_UNITS %llu; GC programs %llu with %llu GC and %llu padding units",
-                    label, size, (unsigned long long)fill_end, (unsigned long long)issued, (unsigned long long)cycles, (unsigned long long)victims,
-                    (unsigned long long)erases, (unsigned long long)e.fw.counter(BFT_CNT_GC_RELOCATED),
+  g_check.note(strf("%s: fill of %u units done at cycle %llu, then %llu commands in %llu cycles, GC_VICTIMS %llu, "
+                    "GC_ERASES %llu, GC_RELOCATED %llu, PAD_UNITS %llu; GC programs %llu with %llu GC and %llu "
+                    "padding units",
+                    label, size, (unsigned long long)fill_end, (unsigned long long)issued,
+                    (unsigned long long)cycles, (unsigned long long)victims, (unsigned long long)erases,
+                    (unsigned long long)e.fw.counter(BFT_CNT_GC_RELOCATED),
                     (unsigned long long)e.fw.counter(BFT_CNT_PAD_UNITS), (unsigned long long)gp.programs,
                     (unsigned long long)gp.gc_units, (unsigned long long)gp.pad_units));
   require(erases > 0, strf("%s: GC erased nothing", label));
