@@ -616,7 +616,9 @@ DIE_RETIRE takes a die out of service while I/O runs. Its checks are made in
 the order of the table below, and a refused DIE_RETIRE changes nothing and does
 not advance the epoch. Once it commits, no superblock opened from the next
 cycle on places anything on the die, and every host and GC superblock that was
-open at the commit is padded to its close. The valid units on the die are then
+open at the commit is closed. A GC superblock is padded to its close. A host
+superblock first takes the WRITE units that were admitted against its room,
+and is padded to its close while no admitted unit waits for it. The valid units on the die are then
 relocated in the background (the drain, see DRAIN_STATUS in :doc:`registers`),
 followed by a checkpoint round that moves every map page and root off the die.
 The queue moves on as soon as the config record is durable, so later

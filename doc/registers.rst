@@ -415,7 +415,8 @@ Counters are read-only.
      - map entries set to LOST after an uncorrectable relocation read
    * - 0x1E0
      - PACE_STALLS
-     - cycles in which pacing held host units back
+     - cycles in which a host WRITE unit was ready to take its write-buffer
+       slot and pacing held it back
    * - 0x1E8
      - GC_ERASES
      - erases of emptied victims requested by GC

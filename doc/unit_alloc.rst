@@ -146,6 +146,9 @@ latest open (less 16), at most 7 a context, so no divider is needed.
      - every host context used since reset has room for pending + 25
        units, so the next unit needs no superblock whichever stream it
        takes
+   * - ``host_empty``
+     - per host context, no admitted unit is pending, so padding its open
+       superblock takes room from no admitted unit
 
 A STREAM_MAP commit can move a stream while its units wait, so a context may
 be counted for a unit that lands in another. The counts are cleared whenever
@@ -421,6 +424,19 @@ every host or GC context that is not closed is padded to its close, and
 ``open_clear`` stays low until those contexts have finished and the table has
 seen the close of every data superblock that was busy at the change. A mask
 that is not zero at reset counts as a change.
+
+Pacing let the pending host units in against the room of their open
+superblocks, so a host context is padded only in cycles in which
+``host_empty`` shows no admitted unit waiting for it. Units that arrive
+meanwhile are placed there first and fill the superblock, as they would
+without the change. The flag is two cycles behind an admission, so the pad
+can place at most three units after it, which the 24-unit margin of the
+host deficit covers. If we padded under pending units instead, they would
+owe superblocks that no floor holds for them: at the capacity limit the GC
+floor (``host_need`` + 1) then rises to the whole pool, GC can no longer take
+a superblock for its relocations, and the host waits for GC for good. A
+host context that keeps receiving units therefore closes full rather than
+padded, and the drain waits for that close.
 
 The map/journal context is not padded, because it holds the journal and the
 checkpoint pages that the drain itself writes. Instead its open superblock

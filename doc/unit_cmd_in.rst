@@ -209,6 +209,8 @@ in its context, and the pool entry records tag, unit and destination handle
 (``buf + unit``). A WRITE unit takes a slot on ``wslot`` while ``pace_allow``
 is high, announces it on ``wsinit`` the next cycle and queues its UPDATE with
 ``BUFRES(slot)``. The UPDATE is never presented before its ``wsinit``.
+``pace_wait`` is high while a unit would take its slot but for ``pace_allow``,
+and PACE_STALLS counts those cycles.
 
 .. list-table::
    :header-rows: 1

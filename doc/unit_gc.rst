@@ -390,6 +390,12 @@ host unit is placed. ``gc_pad`` rises once no victim has earned for 256
 cycles and a victim waits for the flips of its last relocations. It pads the
 partial GC groups, which no further victim would fill.
 
+PACE_STALLS counts the cycles in which a host unit waits for pacing alone.
+``pace_wait`` from ``bft_cmd_in`` says that the head of the write queue is
+clear and a slot and an UPDATE queue entry are free, so the unit would take
+its slot if ``pace_allow`` were high. A cycle with pacing off and no unit
+waiting (after reset, or between bursts) is not counted.
+
 Interfaces
 ----------
 
@@ -439,6 +445,9 @@ Interfaces
    * - ``pace_allow``, ``pace_spend``, ``pace_stop``
      - level, pulse, level
      - host pacing
+   * - ``pace_wait``
+     - level
+     - a host unit would take its slot but for pacing, from ``bft_cmd_in``
    * - ``host_need``, ``host_fit``, ``mj_parked``
      - level
      - host deficit and the parked map/journal successor, from ``bft_alloc``

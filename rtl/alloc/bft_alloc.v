@@ -397,6 +397,7 @@ module bft_alloc (
   wire                        ctx_empty;
   wire    [             23:0] ctx_data_units;
   wire                        host_idle;
+  wire    [              3:0] host_empty;
 
   wire                        trk_free_found;
   wire    [              3:0] trk_free;
@@ -966,6 +967,7 @@ module bft_alloc (
       .osb_copy          (osb_copy),
       .osb_padable       (osb_ready & osb_data_ok),
       .area_busy         (area_busy),
+      .host_empty        (host_empty),
       .mj_half           (mj_half),
       .strip_allow       (strip_allow),
       .mj_strip          (mj_strip),
@@ -1069,6 +1071,7 @@ module bft_alloc (
       .cap_valid     (commit_valid && !commit_empty && (commit_osb < `BFT_OSB_MJ)),
       .cap_units     (commit_data_units),
       .host_idle     (host_idle),
+      .host_empty    (host_empty),
       .host_fit      (host_fit),
       .host_need     (host_need)
   );

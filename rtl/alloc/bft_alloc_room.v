@@ -27,6 +27,8 @@ module bft_alloc_room (
     input  wire        cap_valid,
     input  wire [23:0] cap_units,
     output wire        host_idle,
+    // no admitted unit waits for the context
+    output wire [ 3:0] host_empty,
     output wire        host_fit,
     output wire [ 4:0] host_need
 );
@@ -180,6 +182,13 @@ module bft_alloc_room (
 
   assign host_need = sum_reg;
   assign host_idle = (total_reg == {COUNT_W{1'b0}});
+
+  genvar e;
+  generate
+    for (e = 0; e < HOSTS; e = e + 1) begin : g_empty
+      assign host_empty[e] = (pend_reg[e] == {COUNT_W{1'b0}});
+    end
+  endgenerate
   assign host_fit  = fit_reg;
 
 endmodule

@@ -28,6 +28,7 @@ module bft_alloc_start (
     input  wire [              7:0] osb_copy,
     input  wire [              7:0] osb_padable,
     input  wire [             15:0] area_busy,
+    input  wire [              3:0] host_empty,
     input  wire                     mj_half,
     // retired planes taken out of the open map/journal superblock
     output wire                     strip_allow,
@@ -92,6 +93,7 @@ module bft_alloc_start (
 );
 
   localparam OSBS = 8;
+  localparam HOSTS = 4;
   localparam MJ_INDEX = 6;
 
   wire [`BFT_BADMAP_W-1:0] commit_good;
@@ -294,10 +296,15 @@ module bft_alloc_start (
 
   // A data superblock open when the retired mask changes may hold units on the new die. It is
   // padded to its close, so the drain can take it as CLOSED even when no traffic comes.
+  //
+  // Pacing let host units in against the room of their open superblock, so a host context is
+  // padded only while no admitted unit waits for it. Units that come meanwhile fill the
+  // superblock instead, and the pad stops within the cycles that the room margin covers.
   reg     [`BFT_DIES-1:0] retired_seen_reg;
   reg     [     OSBS-1:0] finish_reg;
+  reg     [     OSBS-1:0] finish_go_reg;
   wire                    retired_change = retired_mask != retired_seen_reg;
-  wire    [     OSBS-1:0] finish_pad = (finish_reg | {1'b0, mj_retired_pad, {MJ_INDEX{1'b0}}}) &
+  wire    [     OSBS-1:0] finish_pad = (finish_go_reg | {1'b0, mj_retired_pad, {MJ_INDEX{1'b0}}}) &
       osb_padable;
 
   assign finish_any = (finish_pad != {OSBS{1'b0}});
@@ -314,11 +321,14 @@ module bft_alloc_start (
     if (!rst_n) begin
       retired_seen_reg <= {`BFT_DIES{1'b0}};
       finish_reg       <= {OSBS{1'b0}};
+      finish_go_reg    <= {OSBS{1'b0}};
     end else begin
       retired_seen_reg <= retired_mask;
       for (osb = 0; osb < OSBS; osb = osb + 1) begin
         if (retired_change && (osb < MJ_INDEX) && !osb_closed[osb]) finish_reg[osb] <= 1'b1;
         else if (osb_closed[osb]) finish_reg[osb] <= 1'b0;
+        finish_go_reg[osb] <= finish_reg[osb] && !osb_closed[osb] &&
+            ((osb >= HOSTS) || host_empty[osb%HOSTS]);
       end
     end
   end

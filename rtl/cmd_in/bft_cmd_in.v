@@ -73,6 +73,7 @@ module bft_cmd_in (
     input  wire [ `BFT_HANDLE_W-1:0] whrd_handle,
     input  wire [     `BFT_GENS-1:0] wbuf_gen_busy,
     input  wire                      pace_allow,
+    output wire                      pace_wait,
     // host reads
     output wire                      hrd_valid,
     input  wire                      hrd_ready,
@@ -686,6 +687,7 @@ module bft_cmd_in (
       .pinfo_wr_unit  (pinfo_wr_unit),
       .pinfo_wr_handle(pinfo_wr_handle),
       .pace_allow     (pace_allow),
+      .pace_wait      (pace_wait),
       .wslot_valid    (wslot_valid),
       .wslot_ready    (wslot_ready),
       .wslot_id       (wslot_id),

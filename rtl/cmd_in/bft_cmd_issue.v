@@ -30,6 +30,8 @@ module bft_cmd_issue (
     output wire [`BFT_HANDLE_W-1:0] pinfo_wr_handle,
     // write-buffer slots
     input  wire                     pace_allow,
+    // a write unit would take its slot now but for pacing
+    output wire                     pace_wait,
     input  wire                     wslot_valid,
     output wire                     wslot_ready,
     input  wire [  `BFT_SLOT_W-1:0] wslot_id,
@@ -113,6 +115,7 @@ module bft_cmd_issue (
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign wslot_ready = rst_n && wq_valid && wq_clear && pace_allow && wop_s_ready;
+  assign pace_wait = rst_n && wq_valid && wq_clear && wop_s_ready && wslot_valid;
   wire take = wslot_valid && wslot_ready;
 
   wire [`BFT_SLOT_W-1:0] wop_slot = wop_data[WOP_W-1-:`BFT_SLOT_W];

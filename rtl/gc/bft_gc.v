@@ -146,6 +146,7 @@ module bft_gc (
     // pacing
     output wire                       pace_allow,
     input  wire                       pace_spend,
+    input  wire                       pace_wait,
     output wire                       pace_stop,
     // superblocks that admitted host units still have to take
     input  wire [                4:0] host_need,
@@ -953,6 +954,7 @@ module bft_gc (
       .gc_idle        (earning == 2'b00),
       .gc_starved     (starved_reg && (earning == 2'b00)),
       .pace_spend     (pace_spend),
+      .pace_wait      (pace_wait),
       .pace_allow     (pace_allow),
       .pace_stop      (pace_stop),
       .floor_host     (floor_host),

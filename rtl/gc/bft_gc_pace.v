@@ -34,6 +34,8 @@ module bft_gc_pace (
     // GC found no victim worth relocating
     input  wire                     gc_starved,
     input  wire                     pace_spend,
+    // a host unit waits for admission and nothing but pacing holds it
+    input  wire                     pace_wait,
     output wire                     pace_allow,
     output wire                     pace_stop,
     output wire [      `BFT_SB_W:0] floor_host,
@@ -302,7 +304,7 @@ module bft_gc_pace (
       if (above_low_reg) credit_reg <= {CREDIT_W{1'b0}};
       else if (pace_spend) credit_reg <= credit_sat - UNIT_CREDIT;
       else credit_reg <= credit_sat;
-      ev_stall <= !pace_allow;
+      ev_stall <= pace_wait && !pace_allow;
     end
   end
 

@@ -554,6 +554,7 @@ module bft_top (
   wire                        rfence_req;
   wire                        rfence_done;
   wire                        pace_allow;
+  wire                        pace_wait;
   wire                        pace_stop;
   wire [                 4:0] host_need;
   wire                        host_fit;
@@ -958,6 +959,7 @@ module bft_top (
       .whrd_handle       (whrd_handle),
       .wbuf_gen_busy     (wbuf_gen_busy),
       .pace_allow        (pace_allow),
+      .pace_wait         (pace_wait),
       .hrd_valid         (hrd_valid),
       .hrd_ready         (hrd_ready),
       .hrd_pua           (hrd_pua),
@@ -1879,6 +1881,7 @@ module bft_top (
       .wcnt_pairs_out    (wcnt_pairs_out),
       .pace_allow        (pace_allow),
       .pace_spend        (pace_spend),
+      .pace_wait         (pace_wait),
       .pace_stop         (pace_stop),
       .host_need         (host_need),
       .host_fit          (host_fit),
