@@ -955,9 +955,13 @@ cells, and it is placed at 4% utilization. The other units use the default of
 40%.
 
 The SDC gives every input and output port except ``clk`` a maximum delay of
-40% and a minimum delay of 5% of the cycle. The minimum delays model the hold
-margin of the flops in the neighbouring units. ``rst_n`` is timed as a data
-input with the same delays, because the reset is synchronous.
+40% of the cycle. An input is assumed to change no earlier than 5% of the
+cycle after the edge (minimum input delay +5%), and an output must hold for
+the same time at the neighbouring unit, so its minimum output delay is -5%.
+A flop or a port that drives an output directly therefore needs hold buffers
+of about 87 ps, and a feed-through from an input to an output meets hold with
+no margin. ``rst_n`` is timed as a data input with the input delays, because
+the reset is synchronous.
 
 Pass criteria
 ~~~~~~~~~~~~~
@@ -1026,23 +1030,22 @@ Results
    * - bft_ddr_arb
      - 4,857
      - 413
-     - +22.9 / +24.9
-     - +194.1 / +44.1
-     - pass, every net routed, no DRC violation
+     - +22.9 / +0.0
+     - +194.1 / +0.0
+     - pass, every net routed, no DRC violation, 20 minutes on 2 threads
      - ``make pnr``
    * - bft_csr
-     - 27,996 after clock tree synthesis
-     - 3,819
-     - +176.1 / +0.006 after clock tree synthesis
-     - not reached
-     - not finished, stopped in global routing after 101 minutes
-     - ``make pnr PNR_DESIGNS=bft_csr:40``
+     - 28,546
+     - 3,859
+     - +147.0 / +41.9
+     - +254.1 / +42.2
+     - pass, every net routed, no DRC violation, 47 minutes on 3 threads
+     - ``make pnr PNR_DESIGNS=bft_csr:40 PNR_JOBS=3``
 
-The ``bft_csr`` figures are the flow's estimates after clock tree synthesis,
-with placement parasitics and at the slow corner only, so they are not a
-pass. Its synthesized netlist has 25,313 cells in 3,555 um2, and the hold
-repair added 1,326 buffers. ``bft_trim`` and the other units have not been
-laid out.
+The worst hold endpoint of ``bft_ddr_arb`` is a read-data bit that passes
+from its input port to an output port through wire only, so its arrival
+equals the 87 ps that the output needs at both corners. ``bft_trim`` and the
+other units have not been laid out.
 
 .. list-table::
    :header-rows: 1
