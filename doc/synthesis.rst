@@ -958,9 +958,9 @@ The SDC gives every input and output port except ``clk`` a maximum delay of
 40% of the cycle. An input is assumed to change no earlier than 5% of the
 cycle after the edge (minimum input delay +5%), and an output must hold for
 the same time at the neighbouring unit, so its minimum output delay is -5%.
-A flop or a port that drives an output directly therefore needs hold buffers
-of about 87 ps, and a feed-through from an input to an output meets hold with
-no margin. ``rst_n`` is timed as a data input with the input delays, because
+An output therefore must not change until 87 ps after the edge, so the flow
+adds hold buffers where a flop drives an output directly, and a feed-through
+from an input to an output meets hold with no margin. ``rst_n`` is timed as a data input with the input delays, because
 the reset is synchronous.
 
 Pass criteria
