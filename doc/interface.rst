@@ -227,7 +227,8 @@ A FLUSH completes when every WRITE and TRIM accepted before it, and the map
 change it made, is durable on NAND, so it survives a power cut. A command
 accepted after a FLUSH that overlaps a not yet durable write of an older flush
 generation waits until that FLUSH completes. At most four flush generations are
-open, and a fifth FLUSH waits in acceptance.
+open, and a fifth FLUSH waits in acceptance. A generation stops being open when
+the DONE of its FLUSH is generated, which can be before ``m_cpl`` takes it.
 
 .. list-table:: Requests meeting on one address or resource
    :header-rows: 1

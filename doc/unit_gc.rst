@@ -285,6 +285,9 @@ enters the live queue. The head of the queue takes a GC buffer handle
 with op id {GC_READ, 0, i}. The next handle is taken from the pool a cycle
 ahead and waits in a register with ``GC_BUF_BASE`` already added, so a unit
 that finds no handle waiting starts its read one cycle after a handle frees.
+The register adds the current ``GC_BUF_BASE`` again in every cycle until the
+read leaves, because the first handle is taken right after reset, before
+firmware writes the base.
 Every read status is taken at once into a 256-entry status queue, because a
 status held back at ``gst`` would block every later status of its channel in
 ``bft_sched``. The slot is taken only

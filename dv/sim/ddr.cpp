@@ -59,6 +59,8 @@ void Ddr::power_loss(uint64_t seed) {
 
 void Ddr::drive(AxiRsp& out) {
   out = AxiRsp();
+  out.rid = idle_rid;
+  out.bid = idle_bid;
   awready_ = aw_.size() < kMaxWrites && !rng_.percent(backpressure_);
   wready_ = wq_.size() < 64 && !rng_.percent(backpressure_);
   arready_ = reads_.size() < kMaxReads && !rng_.percent(backpressure_);

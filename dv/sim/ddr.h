@@ -49,6 +49,9 @@ class Ddr {
     err_hi_ = hi;
   }
 
+  // IDs presented while RVALID or BVALID is low, which a test may vary
+  unsigned idle_rid = 0, idle_bid = 0;
+
   // Outputs for this cycle, then the handshakes seen at the edge
   void drive(AxiRsp& out);
   void edge(const AxiReq& in, const AxiRsp& out, uint64_t now);

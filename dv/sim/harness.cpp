@@ -238,7 +238,13 @@ void Env::tick() {
                                  "axi %d%d%d nand_valid %02x)",
                                  cmd_ready, cfg_ready, cpl_valid, req.awvalid, req.wvalid, req.arvalid,
                                  nand_valid));
+    if (psel && penable && pready)
+      g_check.fail("reset", strf("an APB access to 0x%03x completes during reset", paddr & 0xFFF));
   }
+  // The response readies follow rst_n at once, whatever ID the DDR controller presents
+  if (rst_asserted_ && (req.rready || req.bready))
+    g_check.fail("reset", strf("m_axi_rready %d (RID %u) or m_axi_bready %d (BID %u) high during reset",
+                               req.rready, rsp.rid, req.bready, rsp.bid));
 
   if (opt.log_ports) {
     if (req.awvalid && rsp.awready)

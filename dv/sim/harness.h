@@ -274,6 +274,7 @@ class Env {
   void wait_done(const CmdPtr& c, uint64_t limit = 400000);
   void drain(uint64_t limit = 600000);
   void set_reset(bool asserted) { rst_asserted_ = asserted; }
+  bool in_reset() const { return rst_asserted_; }
   void power_cut();  // reset with every model losing what it would lose
   // Power cut at a later cycle, thrown as PowerCutNow from tick()
   void schedule_cut(uint64_t at) { cut_at_ = at; }

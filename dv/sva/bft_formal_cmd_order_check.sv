@@ -18,6 +18,8 @@ module bft_formal_cmd_order_check (
     input wire [  `BFT_GMI_W-1:0] host_map_gmi,
     input wire [ `BFT_MCTX_W-1:0] host_map_ctx,
     input wire [  `BFT_TAG_W-1:0] rq_head_tag,
+    input wire                    flush_done_valid,
+    input wire                    flush_done_ready,
     input wire                    m_cpl_valid,
     input wire                    m_cpl_ready,
     input wire [  `BFT_CPL_W-1:0] m_cpl_data
@@ -25,6 +27,9 @@ module bft_formal_cmd_order_check (
 
   localparam TAGS = `BFT_TAGS;
   localparam GENS = `BFT_GENS;
+  // FLUSHes whose DONE has not left on m_cpl: those holding a generation, plus DONEs in the
+  // completion path, which holds at most its queue depth of records
+  localparam FLUSH_LIST = GENS + `BFT_CIN_CPLQ_DEPTH;
 
   // acceptance order: decode takes commands in s_cmd order
   longint unsigned seq_counter;
@@ -81,30 +86,41 @@ module bft_formal_cmd_order_check (
     end
   end
 
-  // FLUSHes with a generation, oldest first, each with the WRITEs before it
-  reg [TAGS-1:0] flush_writes_reg[GENS];
-  reg [`BFT_TAG_W-1:0] flush_tag_reg[GENS];
-  reg [1:0] flush_head_reg;
-  reg [2:0] flush_count_reg;
-  wire [1:0] flush_tail = flush_head_reg + flush_count_reg[1:0];
+  // A FLUSH holds its generation from acceptance until bft_cmd_flush hands its DONE to the
+  // completion path, so a host that holds m_cpl back can see the generation free before the DONE.
+  wire gen_take = d_advance && d_flush_ok;
+  wire gen_release = flush_done_valid && flush_done_ready;
+  reg [2:0] gen_used_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) gen_used_reg <= 3'd0;
+    else gen_used_reg <= gen_used_reg + {2'd0, gen_take} - {2'd0, gen_release};
+  end
+
+  // FLUSHes not yet completed on m_cpl, oldest first, each with the WRITEs before it
+  reg [TAGS-1:0] flush_writes_reg[FLUSH_LIST];
+  reg [`BFT_TAG_W-1:0] flush_tag_reg[FLUSH_LIST];
+  reg [2:0] flush_head_reg;
+  reg [3:0] flush_count_reg;
+  wire [2:0] flush_tail = flush_head_reg + flush_count_reg[2:0];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      flush_head_reg  <= 2'd0;
-      flush_count_reg <= 3'd0;
+      flush_head_reg  <= 3'd0;
+      flush_count_reg <= 4'd0;
     end else begin
       // a WRITE leaves every list when its DONE goes out, so a reused tag
       // is never taken for the older command
-      for (int g = 0; g < GENS; g++) begin
+      for (int g = 0; g < FLUSH_LIST; g++) begin
         if (cpl_write) flush_writes_reg[g][cpl_tag] <= 1'b0;
       end
       if (d_advance && d_flush_ok) begin
         flush_writes_reg[flush_tail] <= write_open_reg & ~(cpl_write ? ({{(TAGS - 1) {1'b0}}, 1'b1} << cpl_tag) : {TAGS{1'b0}});
         flush_tag_reg[flush_tail]    <= d_tag;
       end
-      if (cpl_flush && flush_count_reg != 3'd0) flush_head_reg <= flush_head_reg + 2'd1;
-      flush_count_reg <= flush_count_reg + {2'd0, d_advance && d_flush_ok} -
-          {2'd0, cpl_flush && flush_count_reg != 3'd0};
+      if (cpl_flush && flush_count_reg != 4'd0) flush_head_reg <= flush_head_reg + 3'd1;
+      flush_count_reg <= flush_count_reg + {3'd0, d_advance && d_flush_ok} -
+          {3'd0, cpl_flush && flush_count_reg != 4'd0};
     end
   end
 
@@ -123,11 +139,14 @@ module bft_formal_cmd_order_check (
 
   a_flush_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_flush |-> flush_count_reg != 3'd0 && flush_tag_reg[flush_head_reg] == cpl_tag);
+      cpl_flush |-> flush_count_reg != 4'd0 && flush_tag_reg[flush_head_reg] == cpl_tag);
   a_flush_after_writes :
   assert property (@(posedge clk) disable iff (!rst_n) cpl_write_ok |-> !late_reg[cpl_tag]);
   a_flush_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      d_advance && d_flush_ok |-> flush_count_reg < GENS);
+  assert property (@(posedge clk) disable iff (!rst_n) gen_take |-> gen_used_reg < GENS);
+  a_flush_release :
+  assert property (@(posedge clk) disable iff (!rst_n) gen_release |-> gen_used_reg != 3'd0);
+  a_flush_list :
+  assert property (@(posedge clk) disable iff (!rst_n) gen_take |-> flush_count_reg < FLUSH_LIST);
 
 endmodule

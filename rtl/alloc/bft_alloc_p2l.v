@@ -159,7 +159,7 @@ module bft_alloc_p2l (
   assign m_ddr_w_valid  = out_valid && !w_done_reg && active && wait_room;
   assign m_ddr_w_data   = out_head[LANES+`BFT_OSB_W+:`BFT_DDR_DATA_W];
   assign m_ddr_w_last   = 1'b1;
-  assign m_ddr_b_ready  = active;
+  assign m_ddr_b_ready  = rst_n && active;
 
   // Responses come back in order, so a queue of contexts tells whose write
   // each one ends. It holds enough writes to cover a 220-cycle DDR latency. A summary starts only when its context has none left.
@@ -213,7 +213,7 @@ module bft_alloc_p2l (
   assign m_ddr_ar_valid = 1'b0;
   assign m_ddr_ar_addr  = {`BFT_DDR_ADDR_W{1'b0}};
   assign m_ddr_ar_len   = {`BFT_DDR_LEN_W{1'b0}};
-  assign m_ddr_r_ready  = 1'b1;
+  assign m_ddr_r_ready  = rst_n;
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok = &{1'b0, out_push_ready, wait_push_ready};

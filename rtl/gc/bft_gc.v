@@ -490,7 +490,7 @@ module bft_gc (
   assign m_ddr_w_data   = {`BFT_DDR_DATA_W{1'b0}};
   assign m_ddr_w_strb   = {`BFT_DDR_STRB_W{1'b0}};
   assign m_ddr_w_last   = 1'b0;
-  assign m_ddr_b_ready  = 1'b1;
+  assign m_ddr_b_ready  = rst_n;
 
   // -------------------------------------------------------------------------
   // Relocation

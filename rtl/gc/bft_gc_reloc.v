@@ -165,7 +165,9 @@ module bft_gc_reloc (
   // GC buffer handles: fresh ones first, then the free list
   // -------------------------------------------------------------------------
   // The next handle waits in a register, already added to GC_BUF_BASE, so the
-  // read request leaves from registers.
+  // read request leaves from registers. The sum is formed again from the current
+  // GC_BUF_BASE every cycle until the read leaves, because the first handle is taken
+  // right after reset, before firmware writes the register.
   wire [8:0] handle_limit = (reg_gc_buf_count > HANDLES) ? 9'd256 : reg_gc_buf_count[8:0];
   reg [8:0] fresh_reg;
   wire fresh_ok = (fresh_reg < handle_limit);
@@ -224,11 +226,12 @@ module bft_gc_reloc (
     end
   end
 
+  wire [`BFT_HANDLE_W-1:0] load_ref = reg_gc_buf_base + {24'd0, handle_idx};
+  wire [`BFT_HANDLE_W-1:0] hold_ref = reg_gc_buf_base + {24'd0, next_idx_reg};
+
   always @(posedge clk) begin
-    if (next_load) begin
-      next_idx_reg <= handle_idx;
-      next_ref_reg <= reg_gc_buf_base + {24'd0, handle_idx};
-    end
+    if (next_load) next_idx_reg <= handle_idx;
+    next_ref_reg <= next_load ? load_ref : hold_ref;
   end
 
 

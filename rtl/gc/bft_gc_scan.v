@@ -90,7 +90,7 @@ module bft_gc_scan (
   assign m_ddr_ar_valid = ar_pending_reg;
   assign m_ddr_ar_addr  = ar_addr_reg;
   assign m_ddr_ar_len   = BURST - 1;
-  assign m_ddr_r_ready  = 1'b1;
+  assign m_ddr_r_ready  = rst_n;
 
   // -------------------------------------------------------------------------
   // Beat buffer

@@ -5,7 +5,9 @@ CMD_IN_BUILD := $(CMD_IN_ROOT)/$(BUILD)/unit/cmd_in
 CMD_IN_RTL := $(wildcard $(CMD_IN_ROOT)/rtl/cmd_in/*.v) $(wildcard $(CMD_IN_ROOT)/rtl/common/*.v)
 CMD_IN_SVA := $(CMD_IN_ROOT)/dv/sva/bft_hs_check.sv $(CMD_IN_ROOT)/dv/sva/bft_fifo_check.sv \
               $(CMD_IN_ROOT)/dv/sva/bft_cmd_in_check.sv $(CMD_IN_ROOT)/dv/sva/bft_common_bind.sv \
-              $(CMD_IN_ROOT)/dv/sva/bft_cmd_in_bind.sv
+              $(CMD_IN_ROOT)/dv/sva/bft_cmd_in_bind.sv \
+              $(CMD_IN_ROOT)/dv/sva/bft_formal_cmd_order_check.sv \
+              $(CMD_IN_ROOT)/dv/sva/bft_formal_cmd_order_bind.sv
 CMD_IN_TB := $(CMD_IN_ROOT)/dv/unit/cmd_in/tb_cmd_in.cpp
 
 .PHONY: unit-cmd_in

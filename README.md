@@ -250,7 +250,6 @@ Continuous integration.
 | soak not complete | `make soak` ran its three seeds side by side on the RTL before the summary addresses and the pool counts, with every recovery check and audit on, until it was stopped for machine time: seed 3 reached power cut 21, seed 4 cut 29 and seed 5 cut 19 of their 50, with every recovery check held, every audit clean and no flushed write lost. The soak has not run to its end, and not on the final RTL |
 | default-geometry test | `default_geometry` runs a namespace of one extent, because a namespace of the whole user capacity fills 2^31 map entries before it commits (about 250 million cycles), and it reaches die 9, block 5, page 0 rather than the top of the table |
 | REPLAY time in the tests | after a cut REPLAY fills every map page of every extent in use at one DDR beat a cycle (131,072 beats an extent) and then rebuilds the counts and runs its closing round, about 245,000 to 330,000 cycles for one namespace on the small geometry, which is most of the cycles of the recovery tests. A smaller namespace saves nothing, since the fill covers whole extents. The harness runs about 5,000 cycles a CPU second without coverage counters, so each power cut in a test costs about a CPU minute. A profile of the harness spreads its time over the whole model, with the 64 die queues of the scheduler the largest part (about 30%), so no single change to the harness makes it much faster |
-| command-order checker in the `bft_cmd_in` unit testbench | its FLUSH accounting (`a_flush_room`) fires on the unit testbench's duplicate-tag traffic, so it is bound in the top-level testbench and the formal proof only |
 | map-cache pipeline model time | the model with the pass entry took 320 s with a load average of 30, over the five minutes that `make model` allows; it has not been run on a quiet machine |
 | wear leveling while GC runs for space | `bft_gc` holds a wear-leveling victim back while it collects for space, so under continuous hot writes no move happens. `wl_static_skew` and `wl_hot_fills` pass because the host rests after each burst until GC is idle, so no test covers wear leveling under writes that keep GC busy all the time, and a change that releases the victim at the GC floor was tried and hung the pool |
 | map/journal reclaim rate | one reclaim frees one map/journal superblock per two rounds, so a stream that fills superblocks faster (many FLUSHes during long rounds) keeps more than `MJ_RECLAIM` closed until it slows down (`doc/unit_jrnl.rst`, Map/journal reclaim) |
