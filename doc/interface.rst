@@ -239,7 +239,9 @@ change it made, is durable on NAND, so it survives a power cut. A WRITE or
 TRIM accepted after a FLUSH waits until that FLUSH completes when it overlaps
 a WRITE of an older flush generation that is not yet durable, and it may also
 wait without such an overlap. READs never wait for a FLUSH. At most four
-flush generations are open, and a fifth FLUSH waits in acceptance.
+flush generations are open, and a fifth FLUSH waits in acceptance. A
+generation stops being open when the DONE of its FLUSH is generated, which
+can be before ``m_cpl`` takes it.
 
 .. list-table:: Requests meeting on one address or resource
    :header-rows: 1
