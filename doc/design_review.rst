@@ -11,7 +11,8 @@ holds it, in which case it runs in ``make test-long``. Rows DR-16 to DR-21 come 
 to DR-26 from a review of the capacity rule, the summary address and the
 split of the map-cache way compare. DR-27 to DR-30 come from a review of the
 erase gate, wear leveling under load and the moment the capacity limit is
-decided.
+decided. DR-31 to DR-34 were found later, by cases run at the ports of the
+built block at the capacity limit and with program failures.
 
 .. list-table::
    :header-rows: 1
@@ -370,3 +371,41 @@ decided.
        and the capacity rule holds that room. Not built yet, together with
        DR-29: a named victim starts only while GC is idle
      - none yet
+   * - DR-31
+     - At the capacity limit with a short GROUP_TIMEOUT, or a FLUSH, the GC
+       streams' partial groups are padded like host groups, and a GC group
+       can never hold more units than GC_BUF_COUNT. Relocation then writes up
+       to sixteen units per unit moved, the victim never empties before the
+       pool is at its floors, and the block hangs with FREE_SBS at 1.
+     - critical
+     - GC groups are padded only when bft_gc has no relocation on its way
+       (no lookups out, no summary pass, no read waiting for placement), never
+       on a timeout or a FLUSH. GC_BUF_COUNT below 32 is refused at the
+       register, so each GC stream can fill a four-plane group.
+     - top/gcpad_timeout, csr/write_readback; top/gcpad_bufs (GROUP_TIMEOUT 4)
+       still fails, see the README known issues
+   * - DR-32
+     - DIE_RETIRE at the capacity limit pads the open host superblocks at its
+       commit under units that pacing already admitted, so the host owes
+       superblocks that no floor holds, GC's take is refused and the opener
+       never offers the host's request.
+     - critical
+     - A host stream is padded for the retirement only in cycles in which no
+       admitted unit is waiting for it, so the room of admitted units stays
+       bound. The open GC streams are still padded at the commit.
+     - top/pace_retire_limit; top/pace_retire_gc_pad still fails, see the
+       README known issues
+   * - DR-33
+     - A PROGRAM_FAIL status arrives while later pages of the same block are
+       already queued in bft_sched, and they are programmed into the failed
+       block.
+     - major
+     - Not built yet. Queued programs to a block whose failure was taken
+       must be returned to the allocator and placed again
+     - top/pfail_stripe and top/pfail_die, listed as known failures
+   * - DR-34
+     - Program failures on every die of a superblock leave it with no good
+       block, and it is neither closed nor retired.
+     - major
+     - Not built yet, it follows DR-33
+     - top/pfail_retire, listed as a known failure
