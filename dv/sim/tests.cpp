@@ -988,6 +988,7 @@ const std::vector<TestDef>& all_tests() {
     for (auto& t : gcnet_tests()) all.push_back(t);
     for (auto& t : badmap_tests()) all.push_back(t);
     for (auto& t : mjret_tests()) all.push_back(t);
+    for (auto& t : limit_tests()) all.push_back(t);
   }
   return all;
 }

@@ -27,6 +27,7 @@ const std::vector<TestDef>& summary2_tests();
 const std::vector<TestDef>& gcnet_tests();
 const std::vector<TestDef>& badmap_tests();
 const std::vector<TestDef>& mjret_tests();
+const std::vector<TestDef>& limit_tests();
 bool known_workload(const std::string& name);
 
 // Runs a workload to its op count or fill target, then drains; returns host units written
