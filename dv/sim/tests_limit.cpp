@@ -412,7 +412,7 @@ void report_run(Env& e, Traffic& t, const Faults& f) {
 // 8 dies x 4 planes x 24 blocks x 4 pages at CAP_LIMIT: sequential fill, then mixed traffic with a
 // PROGRAM_FAIL on a host data program and one on a GC program
 void t_limit_mix(Env& e) {
-  Setup s = pick_setup(e, 24, 2400);
+  Setup s = pick_setup(e, 24, 1800);
   uint64_t cap = limit_boot(e, s, 0);
   Traffic t(e, e.opt.seed * 17 + 3);
   Faults f(e);
@@ -444,7 +444,7 @@ void t_limit_mix(Env& e) {
 // one die retired, and DIE_RETIRE of that die while a GC relocation read runs under mixed traffic.
 // After the drain a PROGRAM_FAIL on a host data program.
 void t_limit_retire(Env& e) {
-  Setup s = pick_setup(e, 32, 2000);
+  Setup s = pick_setup(e, 32, 1800);
   Geometry g = e.geom;
   g.blocks = s.blocks;
   g.pages = kPages;
