@@ -109,7 +109,9 @@ Configuration
      - 31:0
      - RW
      - 0xC0000000
-     - first buffer handle of the GC buffer pool
+     - first buffer handle of the GC buffer pool, written with GC_BUF_COUNT
+       before REPLAY, as a change while GC runs splits a relocation read and
+       its program across two pools
    * - 0x034
      - GC_BUF_COUNT
      - 15:0
