@@ -160,16 +160,17 @@ def run_sim(args):
         return 1
     print(f"gate: {args.design} harness built in {time.time() - start:.0f} s")
 
-    # The tests and their options come from the top-level list
+    # The tests and their options come from the top-level lists
     options = {}
-    for line in open(os.path.join(ROOT, "dv", "tests", "cases", "top.list")):
-        fields = line.split()
-        if fields and not fields[0].startswith("#"):
-            options[fields[0]] = fields[1:]
+    for name in ("top.list", "top_fast.list", "top_long.list"):
+        for line in open(os.path.join(ROOT, "dv", "tests", "cases", name)):
+            fields = line.split()
+            if fields and not fields[0].startswith("#"):
+                options.setdefault(fields[0], fields[1:])
     status = 0
     for test in args.test:
         if test not in options:
-            print(f"gate: {args.design} FAIL, test {test} is not in the top-level list")
+            print(f"gate: {args.design} FAIL, test {test} is not in the top-level lists")
             status = 1
             continue
         log_path = os.path.join(work, f"{test}.log")
