@@ -304,9 +304,8 @@ void Firmware::ns_create(unsigned ns, uint64_t units, unsigned expect) {
                              (unsigned long long)units, cfgc_status(c), expect));
 }
 
-uint64_t capacity_limit(const Geometry& g, unsigned dies_in_service, unsigned bad_blocks, unsigned mj_reclaim,
-                        unsigned low, unsigned high, unsigned reserve) {
-  (void)low;
+Levels capacity_levels(const Geometry& g, unsigned dies_in_service, unsigned bad_blocks, unsigned mj_reclaim,
+                       unsigned high, unsigned reserve) {
   int64_t k = int64_t(dies_in_service) * g.planes;
   int64_t n = k * g.pages * 4;
   int64_t d = n - g.pages;
@@ -316,9 +315,19 @@ uint64_t capacity_limit(const Geometry& g, unsigned dies_in_service, unsigned ba
   int64_t h = std::max<int64_t>({int64_t(high), int64_t(reserve) + 3, 5});
   int64_t held = 10 + int64_t(mj_reclaim) + h;
   int64_t data = pool - held;
-  if (data <= 0) return 0;
+  Levels out{0, 0};
+  if (data <= 0) return out;
   int64_t limit = u - held * d - data * gain;
-  return limit > 0 ? uint64_t(limit) : 0;
+  int64_t floor = u - held * d - data * (gain / 4);
+  out.limit = limit > 0 ? uint64_t(limit) : 0;
+  out.floor = floor > 0 ? uint64_t(floor) : 0;
+  return out;
+}
+
+uint64_t capacity_limit(const Geometry& g, unsigned dies_in_service, unsigned bad_blocks, unsigned mj_reclaim,
+                        unsigned low, unsigned high, unsigned reserve) {
+  (void)low;
+  return capacity_levels(g, dies_in_service, bad_blocks, mj_reclaim, high, reserve).limit;
 }
 
 uint64_t Firmware::limit_for(uint32_t tune) const {

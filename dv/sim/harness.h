@@ -66,8 +66,16 @@ struct Options {
   NandTiming timing;
 };
 
-// Capacity limit of the interface specification (Capacity rule) for a geometry, the dies in
-// service, the bad blocks of the pool superblocks, MJ_RECLAIM and the GC_TUNE levels
+// Capacity limit and write-protect floor of the interface specification (Capacity rule, Spare
+// and write-protect) for a geometry, the dies in service, the bad blocks of the pool
+// superblocks, MJ_RECLAIM and the GC_TUNE levels
+struct Levels {
+  uint64_t limit, floor;
+};
+
+Levels capacity_levels(const Geometry& g, unsigned dies_in_service, unsigned bad_blocks, unsigned mj_reclaim,
+                       unsigned high, unsigned reserve);
+
 uint64_t capacity_limit(const Geometry& g, unsigned dies_in_service, unsigned bad_blocks, unsigned mj_reclaim,
                         unsigned low, unsigned high, unsigned reserve);
 

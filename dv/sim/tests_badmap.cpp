@@ -16,29 +16,8 @@ using Block = std::array<unsigned, 3>;  // die, plane, block
 
 std::string name(const Block& b) { return strf("d%u/p%u/b%u", b[0], b[1], b[2]); }
 
-// Capacity limit and write-protect floor of the interface specification (Capacity rule, Spare and
-// write-protect), for the bad blocks of the pool superblocks
-struct Levels {
-  uint64_t limit, floor;
-};
-
 Levels levels(const Geometry& g, unsigned dies, unsigned bad, unsigned mj_reclaim, unsigned high, unsigned reserve) {
-  int64_t k = int64_t(dies) * g.planes;
-  int64_t n = k * g.pages * 4;
-  int64_t d = n - g.pages;
-  int64_t gain = n / 16;
-  int64_t pool = int64_t(g.blocks) - 1;
-  int64_t u = (pool * k - int64_t(bad)) * g.pages * 4 - pool * g.pages;
-  int64_t h = std::max<int64_t>({int64_t(high), int64_t(reserve) + 3, 5});
-  int64_t held = 10 + int64_t(mj_reclaim) + h;
-  int64_t p = pool - held;
-  Levels out{0, 0};
-  if (p <= 0) return out;
-  int64_t limit = u - held * d - p * gain;
-  int64_t floor = u - held * d - p * (gain / 4);
-  out.limit = limit > 0 ? uint64_t(limit) : 0;
-  out.floor = floor > 0 ? uint64_t(floor) : 0;
-  return out;
+  return capacity_levels(g, dies, bad, mj_reclaim, high, reserve);
 }
 
 void cut_recover(Env& e, const std::string& label) {

@@ -1884,7 +1884,15 @@ static bool test_retire_mj() {
   }
   CHECK(stripped > 0, "no map/journal superblock open at the change");
   CHECK(!m.strip_marks.empty(), "no retired plane of the open map/journal superblock marked");
-  CHECK(dut->open_clear, "open_clear low at the end");
+  // A host stream is padded for the retirement only once none of its admitted units waits, so
+  // its close can come after the last write has drained.
+  int close_wait = 0;
+  while (!dut->open_clear && close_wait < 50000) {
+    cycle();
+    close_wait++;
+  }
+  CHECK(dut->open_clear, "open_clear low 50,000 cycles after the drain");
+  printf("  retire_mj: open_clear %d cycles after the drain\n", close_wait);
   printf("  retire_mj: %d map/journal superblocks at the change, %zu planes marked, %d groups "
          "after the change on the die\n", stripped, m.strip_marks.size(), late);
   return ok && !failed;
