@@ -58,6 +58,7 @@ module bft_alloc_mj (
   localparam COPY_DEPTH = 4;
 
   reg [    31:0] next_reg;
+  reg [    31:0] next_plus_reg;
   reg [    31:0] ptr_reg;
   reg [RING-1:0] done_reg;
   reg            hold_reg;
@@ -259,6 +260,7 @@ module bft_alloc_mj (
   always @(posedge clk) begin
     if (!rst_n) begin
       next_reg            <= 32'd0;
+      next_plus_reg       <= 32'd1;
       ptr_reg             <= 32'd0;
       done_reg            <= {RING{1'b0}};
       hold_reg            <= 1'b0;
@@ -272,7 +274,11 @@ module bft_alloc_mj (
     end else begin
       mj_durable_pos <= base;
       rr_valid_reg   <= read_go;
-      if (place) next_reg <= next_reg + 1'b1;
+      // place settles late, so the next position is kept ready and place only selects it
+      if (place) begin
+        next_reg      <= next_plus_reg;
+        next_plus_reg <= next_plus_reg + 1'b1;
+      end
       if (advance) begin
         done_reg[ptr_reg[8:0]] <= 1'b0;
         ptr_reg                <= ptr_reg + 1'b1;
@@ -314,7 +320,7 @@ module bft_alloc_mj (
           pend_reg            <= 1'b0;
           round_end_valid_reg <= 1'b0;
           gen_reg             <= gen_reg + 1'b1;
-          if (!hold_reg) round_base_reg <= next_reg + {31'd0, place};
+          if (!hold_reg) round_base_reg <= place ? next_plus_reg : next_reg;
         end else if (fail_copies && orig_read) begin
           if (ring_read) begin
             pend_reg <= 1'b1;
