@@ -208,10 +208,10 @@ run again.
 | block WA, cost-benefit, same run | 1.6054, 1.129 x model (missed, earlier RTL) | at most 1.10 x model | `make measure-wa-cb` |
 | p99.9 latency rise during a commit, longest commit, mixed 70/30 | no rise, longest commit 29,378 cycles (earlier RTL) | at most 4,096 and 50,000 cycles | `make measure-reconfig` |
 | line and branch coverage of the 26 tests of `top.list` on the coverage harness | 93.8% (lines 99.9%, branches 92.8%), 169 of 176 cover points hit, 7 excluded with reasons | 90%, every point hit or excluded | `make coverage` |
-| layout of `bft_ddr_arb` (4,857 cells, 413 um2) | every net routed, no DRC violation, setup/hold slack +22.9/+24.9 ps at WC and +194.1/+44.1 ps at BC | all met | `make pnr` |
-| layout of `bft_csr` | not finished, stopped in global routing; after clock tree synthesis 27,996 cells, 3,819 um2, setup +176.1 ps and hold +0.006 ps at WC (placement estimate), BC not reached | all met | `make pnr PNR_DESIGNS=bft_csr:40` |
-| gate-level write_read, routed `bft_ddr_arb` netlist in the top level | pass, 191,944 cycles, audit clean | pass | `make gate` |
-| reset from X in Icarus, routed `bft_ddr_arb` netlist | 38 control outputs known in every cycle after reset | every control output known | `make reset-x` |
+| layout of `bft_ddr_arb` (4,857 cells, 413 um2) | every net routed, no DRC violation, setup/hold slack +22.9/+0.0 ps at WC and +194.1/+0.0 ps at BC, the hold figure on a feed-through from an input port to an output port | all met | `make pnr` |
+| layout of `bft_csr` (28,546 cells, 3,859 um2) | every net routed, no DRC violation, setup/hold slack +147.0/+41.9 ps at WC and +254.1/+42.2 ps at BC | all met | `make pnr PNR_DESIGNS=bft_csr:40 PNR_JOBS=3` |
+| gate-level write_read, routed `bft_ddr_arb` and `bft_csr` netlists, each in the top level | pass, 191,079 cycles each, audit clean | pass | `make gate GATE_DESIGNS="bft_ddr_arb bft_csr"` |
+| reset from X in Icarus, routed `bft_ddr_arb` and `bft_csr` netlists | 38 and 9 control outputs known in every cycle after reset | every control output known | `make reset-x GATE_DESIGNS="bft_ddr_arb bft_csr"` |
 | synthesis of the whole design at 575 MHz, slow corner, before placement | 1,272,394 cells, 790 macros, 501,869 um2, worst slack -138.7 ps on 96 endpoints, all one path from `bft_sched` into the group-table RAM address of `bft_alloc` (see Known issues); every other path meets the clock. 36 minutes with cached netlists of the unchanged units, about 38 minutes on two cores without | slack 0 | `make synth` |
 
 `doc/synthesis.rst` gives the unit figures of this tree. The five formal
@@ -255,7 +255,7 @@ Continuous integration.
 | WA target missed | greedy 1.5820, 1.113 times the model, and cost-benefit 1.6054, 1.129 times (target 1.10), after two attempts. Of the 0.160 of WA between greedy and the model, 0.079 is extra relocation (more superblocks held out of the data pool: GC runs between higher levels than the model, map/journal superblocks and victims waiting for their erase), 0.039 map/journal padding (nearly every journal unit programmed in a group of its own), 0.021 checkpoint, 0.012 summary and 0.005 host padding (`doc/verification.rst`, Write amplification). The figure is over the second fill, while the drive is still filling; a third fill has not been run |
 | REPLAY rebuilds at most 16 summaries | the P2L rebuild uses the 16 P2L areas, so a REPLAY that finds more than 16 data superblocks open at the cut, or closed without a summary, leaves the rest without one and GC relocates each of them by a map scan (SUMMARY_SCANS). Seven streams are open at most, so only a cut that also lost many close records meets this, and no test reaches it |
 | a summary copy with an unreadable unit | a summary that a drain or a reclaim copies from NAND and that has an unreadable unit is left where it was. Once its map/journal superblock is released, or its die is gone, GC finds the summary wrong and relocates that superblock by a map scan |
-| layout | `make pnr` lays out `bft_ddr_arb` alone, which passes, and `make gate` and `make reset-x` pass on its routed netlist. The layout of `bft_csr` was stopped in global routing after 101 minutes (after clock tree synthesis: 27,996 cells, 3,819 um2, setup +176.1 ps and hold +0.006 ps at the slow corner on placement estimates). The other units and a reduced-size `bft_top` have not been laid out: about 30,000 cells route in an hour here |
+| layout | `make pnr` lays out `bft_ddr_arb` (20 minutes on two threads) and `bft_csr` (47 minutes on three), both pass at both corners with the port hold constraints of `syn/constraint.sdc`, and `make gate` and `make reset-x` pass on their routed netlists. The other units and a reduced-size `bft_top` have not been laid out: they hold 25,000 to 226,000 cells each in synthesis |
 | CI time | `taskset -c 0,1 ./.ci/run` of this tree (clean clone, empty `HOME`) passed every stage in 72.0 minutes on two cores, under the 120-minute limit, but used 140 CPU-minutes against the 110 that CI aims at (`doc/verification.rst`, Continuous integration). Most of the rest is REPLAY after power cuts (about a CPU minute each) and the per-cycle cost of the model. No `.ci/run` of this tree was timed on eight cores |
 | soak not complete | `make soak` ran its three seeds side by side on the RTL before the summary addresses and the pool counts, with every recovery check and audit on, until it was stopped for machine time: seed 3 reached power cut 21, seed 4 cut 29 and seed 5 cut 19 of their 50, with every recovery check held, every audit clean and no flushed write lost. The soak has not run to its end, and not on the final RTL |
 | default-geometry test | `default_geometry` runs a namespace of one extent, because a namespace of the whole user capacity fills 2^31 map entries before it commits (about 250 million cycles), and it reaches die 9, block 5, page 0 rather than the top of the table |
