@@ -1056,7 +1056,7 @@ other units have not been laid out.
      - make target
    * - ``write_read`` at the top level
      - ``bft_ddr_arb`` after routing
-     - pass, 191,944 cycles, audit clean
+     - pass, 191,079 cycles, audit clean
      - ``make gate``
    * - exit from reset from X
      - ``bft_ddr_arb`` after routing
@@ -1064,11 +1064,12 @@ other units have not been laid out.
        still X
      - ``make reset-x``
    * - ``write_read`` at the top level
-     - ``bft_ddr_arb`` after synthesis
-     - pass, 191,944 cycles, audit clean
-     - ``make gate GATE_STAGE=synth``
+     - ``bft_csr`` after routing
+     - pass, 191,079 cycles, audit clean
+     - ``make gate GATE_DESIGNS=bft_csr``
    * - exit from reset from X
-     - ``bft_ddr_arb`` after synthesis
-     - pass, 38 control outputs known in every cycle, 6 of 16 data outputs
-       still X
-     - ``make reset-x GATE_STAGE=synth``
+     - ``bft_csr`` after routing
+     - pass, 9 control outputs known in every cycle, no data output X
+     - ``make reset-x GATE_DESIGNS=bft_csr``
+
+The netlists after synthesis were not checked again for this tree.
