@@ -149,8 +149,7 @@ Whole design, bottom-up
 
 The figures below are ``make synth SYNTH_JOBS=2`` on the RTL of this tree.
 The run reused the cached netlists of every unit whose files had not changed
-since an earlier run on this machine and synthesized ``bft_alloc`` and
-``bft_sbt`` again. Each unit is timed alone with the port delays of the
+since an earlier run on this machine. Each unit is timed alone with the port delays of the
 constraint file. The synthesis time of a reused unit is that of the run that
 made its netlist, which was on a shared machine with a load average of 9 to
 22 on eight cores, so a process often had half a core or less. The CPU time
@@ -168,116 +167,117 @@ is given in parentheses.
      - synthesis, wall (CPU) (min)
      - peak memory (MB)
    * - bft_cmd_in
-     - 109,572
+     - 109,522
      - 96
-     - 40,778
+     - 40,775
      - +23.7
      - 0
-     - 17.2 (5.2)
-     - 515
+     - 6.4 (3.7)
+     - 516
    * - bft_cfg
-     - 125,949
+     - 124,567
      - 112
-     - 45,462
-     - +17.1
+     - 45,474
+     - +170.4
      - 0
-     - 13.3 (7.7)
-     - 600
+     - 8.6 (6.1)
+     - 612
    * - bft_mapc
      - 193,212
      - 51
      - 122,328
      - +136.6
      - 0
-     - 13.6 (8.0)
-     - 556
+     - 6.4 (6.5)
+     - 562
    * - bft_wbuf
      - 48,785
      - 320
      - 94,167
      - +83.2
      - 0
-     - 3.6 (1.4)
+     - 1.2 (1.2)
      - 199
    * - bft_alloc
-     - 143,546
+     - 145,677
      - 110
-     - 49,511
-     - -69.9
-     - 1
-     - 20.3 (6.3)
-     - 472
+     - 49,685
+     - -69.1
+     - 3
+     - 5.1 (5.2)
+     - 470
    * - bft_sbt
      - 136,313
      - 28
      - 54,410
      - -30.9
      - 1
-     - 33.8 (19.5)
-     - 1,203
+     - 14.8 (14.9)
+     - 1,206
    * - bft_sched
      - 176,291
      - 16
      - 26,754
      - +137.7
      - 0
-     - 20.3 (9.0)
-     - 813
+     - 6.8 (6.9)
+     - 817
    * - bft_jrnl
-     - 226,356
+     - 226,369
      - 19
-     - 42,671
+     - 42,661
      - +62.1
      - 0
-     - 14.2 (8.6)
-     - 867
+     - 9.6 (6.5)
+     - 881
    * - bft_trim
      - 25,959
      - 0
      - 3,700
      - +474.4
      - 0
-     - 3.0 (1.0)
+     - 0.9 (0.9)
      - 195
    * - bft_gc
-     - 54,382
+     - 54,049
      - 38
-     - 17,714
+     - 17,689
      - +109.7
      - 0
-     - 1.8 (1.8)
-     - 212
+     - 3.1 (1.5)
+     - 211
    * - bft_wl
      - 3,741
      - 0
      - 493
      - +475.5
      - 0
-     - 1.5 (0.3)
+     - 0.3 (0.4)
      - 171
    * - bft_csr
-     - 25,517
+     - 25,363
      - 0
-     - 3,579
-     - +320.7
+     - 3,578
+     - +274.0
      - 0
-     - 3.9 (1.5)
-     - 234
+     - 2.6 (1.3)
+     - 233
    * - bft_ddr_arb
      - 2,769
      - 0
      - 301
      - +81.5
      - 0
-     - 1.0 (0.1)
+     - 0.3 (0.3)
      - 171
 
-This run took 35.7 minutes, nearly all of it ``bft_sbt`` (33.8 minutes, most
-of it in technology mapping of ``bft_sbt_pool``). The glue took 0.2 minutes
-and the whole-design timing 1.7 minutes in 3.7 GB. From the recorded CPU
-times the report estimates a run without cached netlists at 38 minutes on
-two cores and 21 minutes on four or eight, where ``bft_sbt`` alone sets the
-time. After a change in one unit, only that unit is synthesized again.
+This run took 7.0 minutes. It synthesized ``bft_alloc`` again and reused
+every other netlist from earlier runs of this tree on this machine, which
+were made while other work loaded it. The glue took 0.4 minutes and the
+whole-design timing 1.6 minutes in 3.7 GB. From the recorded CPU times the
+report estimates a run without cached netlists at 31 minutes on two cores
+and 17 minutes on four or eight, where ``bft_sbt`` alone sets the time.
+After a change in one unit, only that unit is synthesized again.
 
 The whole design (``make synth``):
 
@@ -290,12 +290,12 @@ The whole design (``make synth``):
      - worst slack (ps)
      - total negative slack (ps)
      - failing endpoints
-   * - 1,272,394
+   * - 1,272,619
      - 790
-     - 501,869
+     - 502,016
      - -138.7
-     - -13,314.6
-     - 96
+     - -13,324.2
+     - 98
 
 The glue is two gates. Per unit in the whole design, where a path is timed
 from the flop that launches it:
@@ -308,12 +308,9 @@ from the flop that launches it:
      - failing endpoints
    * - bft_alloc
      - -138.7
-     - 96
-   * - bft_cfg
-     - +17.1
-     - 0
+     - 98
    * - bft_jrnl
-     - +20.3
+     - +24.9
      - 0
    * - bft_wbuf
      - +117.6
@@ -327,23 +324,30 @@ from the flop that launches it:
    * - bft_sched
      - +137.7
      - 0
+   * - bft_cfg
+     - +170.4
+     - 0
    * - bft_gc
-     - +263.7
+     - +259.1
      - 0
    * - bft_cmd_in
      - +330.9
      - 0
    * - bft_trim
-     - +344.2
+     - +348.4
      - 0
    * - bft_csr
-     - +505.7
+     - +505.1
      - 0
    * - bft_wl, bft_ddr_arb
      - above the 50,000 worst endpoints
      - 0
 
-Every failing endpoint, and so each of the ten worst paths, is one path from
+Two failing endpoints lie inside ``bft_alloc`` and fail there alone too:
+the map/journal next-position register of ``bft_alloc_mj`` (-6.8 ps, from a
+context die register through the placement decision) and ``p1_beat_end_reg``
+of ``bft_alloc_place`` (-2.8 ps, from the retired mask). Every other failing
+endpoint, and so each of the ten worst paths, is one path from
 ``u_sched/g_chan[5].u_chan/beat_reg`` in ``bft_sched`` to the read address
 of the group-table RAM of ``bft_alloc_place`` (``u_gt_ram``, 96 endpoints on
 the address pins of its macros). The address leaves the channel arbiter of ``bft_sched`` on one
@@ -352,7 +356,7 @@ AO221 gate that drives the 32 macros of the table without a buffer (about
 leaves it, and the bottom-up run has no design repair, so this net waits for
 the layout flow's buffering. In the RTL, a flop on the address at the input
 of ``bft_alloc_place`` would take it off the path for one cycle of status
-latency. The two unit-alone misses of ``bft_alloc`` (-69.9 ps) and
+latency. The unit-alone input-to-output misses of ``bft_alloc`` (-69.1 ps) and
 ``bft_sbt`` (-30.9 ps) are input-to-output paths that the whole design
 starts at flops, and there they meet the clock.
 

@@ -212,7 +212,7 @@ run again.
 | layout of `bft_csr` (28,546 cells, 3,859 um2) | every net routed, no DRC violation, setup/hold slack +147.0/+41.9 ps at WC and +254.1/+42.2 ps at BC | all met | `make pnr PNR_DESIGNS=bft_csr:40 PNR_JOBS=3` |
 | gate-level write_read, routed `bft_ddr_arb` and `bft_csr` netlists, each in the top level | pass, 191,079 cycles each, audit clean | pass | `make gate GATE_DESIGNS="bft_ddr_arb bft_csr"` |
 | reset from X in Icarus, routed `bft_ddr_arb` and `bft_csr` netlists | 38 and 9 control outputs known in every cycle after reset | every control output known | `make reset-x GATE_DESIGNS="bft_ddr_arb bft_csr"` |
-| synthesis of the whole design at 575 MHz, slow corner, before placement | 1,272,394 cells, 790 macros, 501,869 um2, worst slack -138.7 ps on 96 endpoints, all one path from `bft_sched` into the group-table RAM address of `bft_alloc` (see Known issues); every other path meets the clock. 36 minutes with cached netlists of the unchanged units, about 38 minutes on two cores without | slack 0 | `make synth` |
+| synthesis of the whole design at 575 MHz, slow corner, before placement | 1,272,619 cells, 790 macros, 502,016 um2, worst slack -138.7 ps on 98 endpoints: 96 on one path from `bft_sched` into the group-table RAM address of `bft_alloc`, and two inside `bft_alloc` at -6.8 and -2.8 ps (see Known issues). 7 minutes with cached netlists of the unchanged units, about 31 minutes on two cores without | slack 0 | `make synth` |
 
 `doc/synthesis.rst` gives the unit figures of this tree. The five formal
 proofs (`make formal`) pass: the relocation compare-and-swap, bounded at depth
@@ -247,7 +247,7 @@ Continuous integration.
 
 | item | reason |
 | --- | --- |
-| timing at 575 MHz | `make synth` (bottom-up, whole design, slow corner, before placement) misses by 138.7 ps on 96 endpoints, all one path: the group-table read address from the channel arbiter of `bft_sched` into the 32 RAM macros of `bft_alloc_place`, on one gate with no buffer (about 1,067 ps for that gate). The bottom-up run has no design repair, so the net waits for the layout flow's buffering; a flop on the address at the input of `bft_alloc_place` would take it off the path in the RTL for one cycle of status latency. Each unit alone (`make synth SYNTH_TOP=<unit>`) meets the clock except two input-to-output paths that the whole design starts at flops: `bft_alloc` -69.9 ps (`retired_mask` to `open_clear`) and `bft_sbt` -30.9 ps (`sset_valid` to `rcnt_ready`) |
+| timing at 575 MHz | `make synth` (bottom-up, whole design, slow corner, before placement) misses on 98 endpoints. Two are inside `bft_alloc`: the map/journal next-position register (-6.8 ps, from a context die register through the placement decision) and `p1_beat_end_reg` of `bft_alloc_place` (-2.8 ps, from the retired mask). The other 96, at -138.7 ps, are one path: the group-table read address from the channel arbiter of `bft_sched` into the 32 RAM macros of `bft_alloc_place`, on one gate with no buffer (about 1,067 ps for that gate). The bottom-up run has no design repair, so the net waits for the layout flow's buffering; a flop on the address at the input of `bft_alloc_place` would take it off the path in the RTL for one cycle of status latency. Each unit alone (`make synth SYNTH_TOP=<unit>`) meets the clock except the two `bft_alloc` paths above and two input-to-output paths that the whole design starts at flops: `bft_alloc` -69.1 ps (`retired_mask` to `open_clear`) and `bft_sbt` -30.9 ps (`sset_valid` to `rcnt_ready`). Hold is checked by the layouts only, and both layouts meet it at both corners |
 | programs after a failure status | when a PROGRAM_FAIL status arrives, later pages of the same block can already wait in the die queue of `bft_sched`, and they are programmed into the failed block, up to seven of them (`pfail_stripe`, `pfail_die`). Data and audit stay clean in these tests. Returning the queued programs of a failed block to the allocator is not built |
 | superblock left with no good block | program failures on every die of a superblock leave it neither closed nor retired, so SB_RETIRED stays 0 and CAP_LIMIT stays 24 units above the rule in `pfail_retire` |
 | GROUP_TIMEOUT 4 at the capacity limit | `gcpad_bufs` (GC_BUF_COUNT 32, GROUP_TIMEOUT 4, one namespace at CAP_LIMIT) stops during the fill. Host groups padded on the timeout take room under admitted units, the host then owes superblocks that no floor holds, and GC waits at FREE_SBS 1. The same traffic completes at GROUP_TIMEOUT 18 (`gcpad_timeout`) and at the reset value, and no lower bound of GROUP_TIMEOUT is stated |
