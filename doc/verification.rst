@@ -905,10 +905,10 @@ from RTL before GC and the REPLAY rebuild and were not run again.
      - 4,096 and 50,000 cycles
      - measure-reconfig
    * - top-level tests
-     - 76 of the 78 tests of the CI list pass. commit_busy fails (NS_CREATE
-       commits in 61,469 cycles) and dr20_retire_cut stalls after a cut in
-       its drain, both listed in ``dv/tests/cases/top_known.list``.
-       mj_reclaim_cut and dr19_retire_walk_cut are in ``make test-long``
+     - 98 of the 104 tests of the CI list pass. The six listed in
+       ``dv/tests/cases/top_known.list`` fail for the reasons given there
+       (program failures, GROUP_TIMEOUT 4 and DIE_RETIRE at the capacity
+       limit). The 10 tests of ``make test-long`` were not run on this tree
      - all
      - test
    * - model self-test (devices, reference model with epochs and rebase, GC
