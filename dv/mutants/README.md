@@ -23,3 +23,8 @@ is narrowed once a run has shown which test kills it.
 
 `python3 scripts/mutants.py run --jobs 2 3 10` runs rows 3 and 10, `check`
 reports rows whose line has moved, and `check --fix` moves them.
+
+Row 21 mutates the FLUSH pad request of `bft_alloc_pad`. That line now
+requests pads for the host streams only (`osb < GC_HOT` where it was
+`osb < MJ_INDEX`), so the row's old and new text carry the new bound with
+the same operator.
