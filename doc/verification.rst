@@ -1311,10 +1311,11 @@ run.
 Measured times
 ~~~~~~~~~~~~~~
 
-The run below is ``taskset -c 0,1 ./.ci/run`` of this tree on a clean clone
-with an empty ``HOME``, so CI on two cores. For its first twelve minutes a
-synthesis of one unit and a run of the 27 mutants used four of the other six
-cores of the machine; after that nothing else ran.
+The run below is ``taskset -c 0,1 ./.ci/run`` on a clean clone with an
+empty ``HOME``, so CI on two cores, while synthesis, gate-level and short
+simulation jobs ran on the other six cores. It ran this tree before its last
+RTL change (the map/journal next-position register of ``bft_alloc_mj``) and
+before the mutant table was brought up to date.
 
 .. list-table::
    :header-rows: 1
@@ -1323,33 +1324,35 @@ cores of the machine; after that nothing else ran.
      - wall seconds
      - CPU seconds
    * - test
-     - 3,534
-     - 7,000
+     - 3,282
+     - 6,369
    * - coverage
      - 2
-     - 3
+     - 2
    * - formal
-     - 243
-     - 467
+     - 127
+     - 248
    * - mutants
-     - 543
-     - 934
+     - 187
+     - 372
    * - total
-     - 4,322
-     - 8,404
+     - 3,598
+     - 6,991
 
-Every stage passed, in 72.0 minutes on the two cores: 285 tests and 0
-failures, coverage 93.8% with every cover point hit, the five proofs and 27
-mutants killed with rows 11 and 16 proved equivalent. Of the test stage, the
-two harness builds took 8.3 CPU-minutes, the eleven unit targets 12.3
-(unit-jrnl 217 s, unit-mapc 101, unit-sched 84, unit-cfg 72, unit-sbt 70,
-unit-wbuf_alloc 70, unit-cmd_in 44, unit-trim 25, unit-wl 24, unit-csr 19,
-sim-selftest 10) and the 89 top-level tests 95.1, the longest dr13_open_cut
-at 204 s. The run used 140 CPU-minutes, above the 110 that CI aims at. What
-is left is mostly REPLAY after power cuts in the recovery tests and the
-per-cycle cost of the model, which the profile above spreads over the whole
-design. No ``.ci/run`` of this tree on eight cores was made. Its ``make lint
-elab test`` took 18.5 minutes there, while a synthesis ran beside it.
+The run took 60.0 minutes on the two cores and 117 CPU-minutes. The test
+stage passed with 297 tests and 0 failures, the six known failures of
+``dv/tests/cases/top_known.list`` included (pace_retire_gc_pad passed on its
+seed in this run). The two harness builds took 7.6 CPU-minutes, the eleven
+unit targets 10.6 (unit-jrnl 205 s, unit-mapc 80, unit-sched 69, unit-cfg 68,
+unit-sbt 57, unit-wbuf_alloc 55, unit-cmd_in 40, unit-trim 19, unit-wl 19,
+unit-csr 16, sim-selftest 9) and the 104 top-level tests 87.0, the longest
+dr16_second_cut at 166 s. Coverage was 93.8% with every cover point hit, and
+the five proofs passed. The mutant stage failed: 21 rows were killed and six
+rows (2, 4, 14, 21, 25 and 31) stopped because the RTL changes had moved or
+rewritten their lines. The table now follows those lines, and the six rows,
+row 22 after the last RTL change, and ``make mutants-eqv`` were run again
+and all passed. The whole ``.ci/run`` was not repeated on two cores after
+those changes.
 
 Earlier runs, on earlier trees, follow.
 
