@@ -256,7 +256,7 @@ Continuous integration.
 | REPLAY rebuilds at most 16 summaries | the P2L rebuild uses the 16 P2L areas, so a REPLAY that finds more than 16 data superblocks open at the cut, or closed without a summary, leaves the rest without one and GC relocates each of them by a map scan (SUMMARY_SCANS). Seven streams are open at most, so only a cut that also lost many close records meets this, and no test reaches it |
 | a summary copy with an unreadable unit | a summary that a drain or a reclaim copies from NAND and that has an unreadable unit is left where it was. Once its map/journal superblock is released, or its die is gone, GC finds the summary wrong and relocates that superblock by a map scan |
 | layout | `make pnr` lays out `bft_ddr_arb` (20 minutes on two threads) and `bft_csr` (47 minutes on three), both pass at both corners with the port hold constraints of `syn/constraint.sdc`, and `make gate` and `make reset-x` pass on their routed netlists. The other units and a reduced-size `bft_top` have not been laid out: they hold 25,000 to 226,000 cells each in synthesis |
-| CI time | `taskset -c 0,1 ./.ci/run` of this tree (clean clone, empty `HOME`) passed every stage in 72.0 minutes on two cores, under the 120-minute limit, but used 140 CPU-minutes against the 110 that CI aims at (`doc/verification.rst`, Continuous integration). Most of the rest is REPLAY after power cuts (about a CPU minute each) and the per-cycle cost of the model. No `.ci/run` of this tree was timed on eight cores |
+| CI time | `taskset -c 0,1 ./.ci/run` (clean clone, empty `HOME`) took 60.0 minutes and 117 CPU-minutes on two cores, under the 120-minute limit but above the 110 CPU-minutes that CI aims at. It ran this tree before its last RTL change and before the mutant table followed the moved lines, so its mutant stage failed on six stale rows; those rows and the equivalence proofs were run again and pass (`doc/verification.rst`, Continuous integration). No two-core run of the final tree was made |
 | soak not complete | `make soak` ran its three seeds side by side on the RTL before the summary addresses and the pool counts, with every recovery check and audit on, until it was stopped for machine time: seed 3 reached power cut 21, seed 4 cut 29 and seed 5 cut 19 of their 50, with every recovery check held, every audit clean and no flushed write lost. The soak has not run to its end, and not on the final RTL |
 | default-geometry test | `default_geometry` runs a namespace of one extent, because a namespace of the whole user capacity fills 2^31 map entries before it commits (about 250 million cycles), and it reaches die 9, block 5, page 0 rather than the top of the table |
 | REPLAY time in the tests | after a cut REPLAY fills every map page of every extent in use at one DDR beat a cycle (131,072 beats an extent) and then rebuilds the counts and runs its closing round, about 245,000 to 330,000 cycles for one namespace on the small geometry, which is most of the cycles of the recovery tests. A smaller namespace saves nothing, since the fill covers whole extents. The harness runs about 5,000 cycles a CPU second without coverage counters, so each power cut in a test costs about a CPU minute. A profile of the harness spreads its time over the whole model, with the 64 die queues of the scheduler the largest part (about 30%), so no single change to the harness makes it much faster |
