@@ -393,8 +393,8 @@ built block at the capacity limit and with program failures.
      - A host stream is padded for the retirement only in cycles in which no
        admitted unit is waiting for it, so the room of admitted units stays
        bound. The open GC streams are still padded at the commit.
-     - top/pace_retire_limit; top/pace_retire_gc_pad still fails, see the
-       README known issues
+     - top/pace_retire_limit and top/pace_retire_gc_pad; top/limit_retire
+       still fails, see the README known issues
    * - DR-33
      - A PROGRAM_FAIL status arrives while later pages of the same block are
        already queued in bft_sched, and they are programmed into the failed

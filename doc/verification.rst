@@ -905,7 +905,7 @@ from RTL before GC and the REPLAY rebuild and were not run again.
      - 4,096 and 50,000 cycles
      - measure-reconfig
    * - top-level tests
-     - 98 of the 104 tests of the CI list pass. The six listed in
+     - 99 of the 104 tests of the CI list pass. The five listed in
        ``dv/tests/cases/top_known.list`` fail for the reasons given there
        (program failures, GROUP_TIMEOUT 4 and DIE_RETIRE at the capacity
        limit). The 10 tests of ``make test-long`` were not run on this tree
@@ -1341,8 +1341,9 @@ before the mutant table was brought up to date.
 
 The run took 60.0 minutes on the two cores and 117 CPU-minutes. The test
 stage passed with 297 tests and 0 failures, the six known failures of
-``dv/tests/cases/top_known.list`` included (pace_retire_gc_pad passed on its
-seed in this run). The two harness builds took 7.6 CPU-minutes, the eleven
+``dv/tests/cases/top_known.list`` included. pace_retire_gc_pad, then still
+listed there, passed, as it did in an earlier run of the merged tree, so it
+has left the list. The two harness builds took 7.6 CPU-minutes, the eleven
 unit targets 10.6 (unit-jrnl 205 s, unit-mapc 80, unit-sched 69, unit-cfg 68,
 unit-sbt 57, unit-wbuf_alloc 55, unit-cmd_in 40, unit-trim 19, unit-wl 19,
 unit-csr 16, sim-selftest 9) and the 104 top-level tests 87.0, the longest
