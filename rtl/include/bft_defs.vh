@@ -226,6 +226,8 @@
 `define BFT_NSTS_ERASE_FAIL 4'd2
 `define BFT_NSTS_UNCORRECTABLE 4'd3
 `define BFT_NSTS_ERASED 4'd4
+// scheduler-internal: a program to a fenced block, dropped before NAND
+`define BFT_NSTS_ABORT 4'd15
 
 // Op id: class in the top bits, owner index below
 `define BFT_OPID_W 16

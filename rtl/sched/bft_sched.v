@@ -436,9 +436,14 @@ module bft_sched (
   wire [            CH-1:0] chan_opid_valid;
   wire [          CH*3-1:0] chan_opid_die;
   wire [CH*`BFT_OPID_W-1:0] chan_opid;
+  wire [            CH-1:0] chan_abort_valid;
+  wire [            CH-1:0] chan_abort_ready;
+  wire [ CH*`BFT_NST_W-1:0] chan_abort_data;
 
   // statuses of dropped classes change no die state
   reg  [            CH-1:0] stat_routed;
+  // a group program's PROGRAM_FAIL fences its block
+  reg  [            CH-1:0] stat_fail;
   always @(*) begin
     for (c = 0; c < CH; c = c + 1) begin
       case (stat_data[c*`BFT_NST_W+13+:3])
@@ -446,6 +451,9 @@ module bft_sched (
         stat_routed[c] = 1'b1;
         default: stat_routed[c] = 1'b0;
       endcase
+      stat_fail[c] = stat_valid[c] && stat_take[c] &&
+                     (stat_data[c*`BFT_NST_W+13+:3] == `BFT_OIC_PROGRAM) &&
+                     (stat_data[c*`BFT_NST_W+16+:4] == `BFT_NSTS_PROGRAM_FAIL);
     end
   end
 
@@ -563,6 +571,12 @@ module bft_sched (
           .m_valid    (m_nand_valid[gc]),
           .m_ready    (m_nand_ready[gc]),
           .m_data     (m_nand_data[gc*`BFT_NB_W+:`BFT_NB_W]),
+          .fail_valid (stat_fail[gc]),
+          .fail_die   (stat_data[gc*`BFT_NST_W+23+:3]),
+          .fail_plane (stat_data[gc*`BFT_NST_W+26+:`BFT_PLANE_W]),
+          .abort_valid(chan_abort_valid[gc]),
+          .abort_ready(chan_abort_ready[gc]),
+          .abort_data (chan_abort_data[gc*`BFT_NST_W+:`BFT_NST_W]),
           .in_program (chan_in_program[gc]),
           .events     (chan_events[gc*`BFT_SCHED_EVT_W+:`BFT_SCHED_EVT_W])
       );
@@ -609,6 +623,9 @@ module bft_sched (
       .s_nstat_valid(s_nstat_valid),
       .s_nstat_ready(s_nstat_ready),
       .s_nstat_data (s_nstat_data),
+      .abort_valid  (chan_abort_valid),
+      .abort_ready  (chan_abort_ready),
+      .abort_data   (chan_abort_data),
       .stat_valid   (stat_valid),
       .stat_data    (stat_data),
       .stat_take    (stat_take),

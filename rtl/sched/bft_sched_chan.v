@@ -4,6 +4,9 @@
 // the header beat the cycle after. Data beats follow without a gap when the port is ready:
 // one for a READ, and for a PROGRAM one per unit, taken from the group table (read port
 // shared by the channels) or counted up from the journal's DDR base.
+// Programs and erases take one more cycle to check their block against the die's fence,
+// which a PROGRAM_FAIL sets and an erase of the block clears. A group program that meets
+// the fence never reaches NAND: it goes back as an ABORT status through the status path.
 `include "bft_defs.vh"
 `include "bft_sched_defs.vh"
 
@@ -31,16 +34,24 @@ module bft_sched_chan #(
     output wire                        m_valid,
     input  wire                        m_ready,
     output wire [       `BFT_NB_W-1:0] m_data,
+    input  wire                        fail_valid,
+    input  wire [                 2:0] fail_die,
+    input  wire [    `BFT_PLANE_W-1:0] fail_plane,
+    output wire                        abort_valid,
+    input  wire                        abort_ready,
+    output wire [      `BFT_NST_W-1:0] abort_data,
     output wire                        in_program,
     output wire [`BFT_SCHED_EVT_W-1:0] events
 );
 
-  localparam [1:0] ST_IDLE = 2'd0;
-  localparam [1:0] ST_HEAD = 2'd1;
-  localparam [1:0] ST_READ_DATA = 2'd2;
-  localparam [1:0] ST_PROG_DATA = 2'd3;
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_HEAD = 3'd1;
+  localparam [2:0] ST_READ_DATA = 3'd2;
+  localparam [2:0] ST_PROG_DATA = 3'd3;
+  localparam [2:0] ST_CHECK = 3'd4;
+  localparam [2:0] ST_ABORT = 3'd5;
 
-  reg  [               1:0] state_reg;
+  reg  [               2:0] state_reg;
   reg  [               2:0] cur_die_reg;
   reg  [`BFT_SQ_KIND_W-1:0] cur_kind_reg;
   reg  [ `BFT_HANDLE_W-1:0] cur_ref_reg;
@@ -110,6 +121,10 @@ module bft_sched_chan #(
 
   assign pick = pick_any ? pick_grant : 8'd0;
 
+  // programs and erases go through the fence check
+  wire pick_write = (pick_kind == `BFT_SQ_HOST) || (pick_kind == `BFT_SQ_GC) ||
+                    (pick_kind == `BFT_SQ_MJ) || (pick_kind == `BFT_SQ_ERASE);
+
   // -------------------------------------------------------------------------
   // Payload RAM of the channel's eight dies
   // -------------------------------------------------------------------------
@@ -128,11 +143,79 @@ module bft_sched_chan #(
       .wr_data(enq_payload)
   );
 
+  wire [3:0] pmask = payload[`BFT_SQP_PMASK];
+
+  // -------------------------------------------------------------------------
+  // Fences of the channel's dies
+  // -------------------------------------------------------------------------
+  // A die runs one group program at a time, so the block of its last one is the block of a
+  // PROGRAM_FAIL that comes back. The failure is taken a cycle late, which is safe because
+  // the die is picked again two cycles after its status at the earliest.
+  reg [`BFT_BLOCK_W-1:0] run_block_reg[0:7];
+  reg [`BFT_BLOCK_W-1:0] fence_block_reg[0:7];
+  reg [3:0] fence_planes_reg[0:7];
+  reg fail_valid_reg;
+  reg [2:0] fail_die_reg;
+  reg [3:0] fail_planes_reg;
+  reg fenced_reg;
+  reg [`BFT_PLANE_W-1:0] abort_plane_reg;
+
+  wire [`BFT_BLOCK_W-1:0] check_block = payload[`BFT_PUA_BLOCK];
+  wire check_group = payload[`BFT_SQP_GROUP];
+  wire check_same = fence_block_reg[cur_die_reg] == check_block;
+  wire [3:0] check_meet = fence_planes_reg[cur_die_reg] & pmask;
+  wire check_fenced = check_group && check_same && (check_meet != 4'd0);
+  wire check_erase = (cur_kind_reg == `BFT_SQ_ERASE) && check_same;
+  wire fail_same = (fence_planes_reg[fail_die_reg] != 4'd0) &&
+                   (fence_block_reg[fail_die_reg] == run_block_reg[fail_die_reg]);
+
+  reg [`BFT_PLANE_W-1:0] meet_plane;
+  integer q;
+  integer die;
+  always @(*) begin
+    meet_plane = {`BFT_PLANE_W{1'b0}};
+    for (q = 3; q >= 0; q = q - 1) begin
+      if (check_meet[q]) meet_plane = q[`BFT_PLANE_W-1:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fail_valid_reg <= 1'b0;
+      for (die = 0; die < 8; die = die + 1) fence_planes_reg[die] <= 4'd0;
+    end else begin
+      fail_valid_reg <= fail_valid;
+
+      // an erase of the fenced block ends the fence
+      if ((state_reg == ST_CHECK) && check_erase) fence_planes_reg[cur_die_reg] <= 4'd0;
+
+      // a second failure in the block adds its plane, one in another block replaces it
+      if (fail_valid_reg) begin
+        if (fail_same) begin
+          fence_planes_reg[fail_die_reg] <= fence_planes_reg[fail_die_reg] | fail_planes_reg;
+        end else begin
+          fence_planes_reg[fail_die_reg] <= fail_planes_reg;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fail_valid) begin
+      fail_die_reg    <= fail_die;
+      fail_planes_reg <= 4'd1 << fail_plane;
+    end
+    if (fail_valid_reg && !fail_same) fence_block_reg[fail_die_reg] <= run_block_reg[fail_die_reg];
+    if ((state_reg == ST_CHECK) && check_group && !check_fenced) begin
+      run_block_reg[cur_die_reg] <= check_block;
+    end
+    if (state_reg == ST_CHECK) abort_plane_reg <= meet_plane;
+  end
+
   // -------------------------------------------------------------------------
   // Beats
   // -------------------------------------------------------------------------
   wire [`BFT_DIE_W-1:0] cur_die_full = {cur_die_reg, CHANNEL};
-  wire [3:0] pmask = payload[`BFT_SQP_PMASK];
   wire [2:0] planes = {2'd0, pmask[0]} + {2'd0, pmask[1]} + {2'd0, pmask[2]} + {2'd0, pmask[3]};
   wire head_ctrl = (cur_kind_reg == `BFT_SQ_SUSPEND) || (cur_kind_reg == `BFT_SQ_RESUME);
   wire head_op = !head_ctrl;
@@ -187,7 +270,8 @@ module bft_sched_chan #(
   assign gt_index = {nth_plane(beat_reg[3:2], pmask), beat_reg[1:0]};
   wire gt_take = gt_req && gt_grant;
 
-  assign fifo_s_valid = (state_reg == ST_HEAD) || read_beat || jrnl_beat || inflight_reg;
+  wire head_send = (state_reg == ST_HEAD) && !fenced_reg;
+  assign fifo_s_valid = head_send || read_beat || jrnl_beat || inflight_reg;
 
   always @(*) begin
     if (state_reg == ST_HEAD) fifo_s_data = head_beat;
@@ -209,21 +293,31 @@ module bft_sched_chan #(
       inflight_last_reg <= 1'b0;
       beat_reg          <= 5'd0;
       beats_reg         <= 5'd0;
+      fenced_reg        <= 1'b0;
     end else begin
       inflight_reg <= gt_take;
       if (gt_take) inflight_last_reg <= last_req;
       case (state_reg)
         ST_IDLE: begin
+          fenced_reg <= 1'b0;
           if (pick_any) begin
-            state_reg    <= ST_HEAD;
+            state_reg    <= pick_write ? ST_CHECK : ST_HEAD;
             cur_die_reg  <= pick_die;
             cur_kind_reg <= pick_kind;
           end
         end
+        ST_CHECK: begin
+          fenced_reg <= check_fenced;
+          state_reg  <= ST_HEAD;
+        end
+        ST_ABORT: begin
+          if (abort_ready) state_reg <= ST_IDLE;
+        end
         ST_HEAD: begin
           beat_reg  <= 5'd0;
           beats_reg <= {planes, 2'd0};
-          if (head_read) state_reg <= ST_READ_DATA;
+          if (fenced_reg) state_reg <= ST_ABORT;
+          else if (head_read) state_reg <= ST_READ_DATA;
           else if (head_program && planes != 3'd0) state_reg <= ST_PROG_DATA;
           else state_reg <= ST_IDLE;
         end
@@ -250,11 +344,18 @@ module bft_sched_chan #(
   end
 
   assign opid_valid = (state_reg == ST_HEAD) && head_op;
-  assign opid_die   = cur_die_reg;
-  assign opid       = payload[`BFT_SQP_OPID];
-  assign in_program = (state_reg == ST_PROG_DATA) || ((state_reg == ST_HEAD) && head_program);
+  assign opid_die = cur_die_reg;
+  assign opid = payload[`BFT_SQP_OPID];
+  assign in_program = (state_reg == ST_PROG_DATA) || (head_send && head_program);
 
-  wire head_push = state_reg == ST_HEAD;
+  // The ABORT status carries the lowest fenced plane of the group. The payload RAM is not
+  // read again before the channel returns to idle, so the op id holds.
+  assign abort_valid = state_reg == ST_ABORT;
+  assign abort_data = {
+    4'd0, abort_plane_reg, cur_die_full, `BFT_NSTS_ABORT, payload[`BFT_SQP_OPID]
+  };
+
+  wire head_push = head_send;
   assign events[`BFT_SEV_READ]    = head_push && head_read;
   assign events[`BFT_SEV_PROGRAM] = head_push && head_program;
   assign events[`BFT_SEV_ERASE]   = head_push && head_erase;

@@ -2,6 +2,7 @@
 // Each channel's status enters a skid buffer and is routed by the class of its op id to one
 // of five output registers, each arbitrated round robin across the channels. A channel
 // whose destination is busy holds only its own skid, so the other channels keep moving.
+// The channel's own ABORT statuses enter the same skid ahead of s_nstat.
 `include "bft_defs.vh"
 
 module bft_sched_status (
@@ -11,6 +12,9 @@ module bft_sched_status (
     input  wire [           `BFT_CHANNELS-1:0] s_nstat_valid,
     output wire [           `BFT_CHANNELS-1:0] s_nstat_ready,
     input  wire [`BFT_CHANNELS*`BFT_NST_W-1:0] s_nstat_data,
+    input  wire [           `BFT_CHANNELS-1:0] abort_valid,
+    output wire [           `BFT_CHANNELS-1:0] abort_ready,
+    input  wire [`BFT_CHANNELS*`BFT_NST_W-1:0] abort_data,
     output wire [           `BFT_CHANNELS-1:0] stat_valid,
     output wire [`BFT_CHANNELS*`BFT_NST_W-1:0] stat_data,
     output wire [           `BFT_CHANNELS-1:0] stat_take,
@@ -62,19 +66,21 @@ module bft_sched_status (
       bft_skid #(
           .WIDTH(`BFT_NST_W)
       ) u_skid (
-          .clk    (clk),
-          .rst_n  (rst_n),
-          .s_valid(s_nstat_valid[c] && live),
+          .clk(clk),
+          .rst_n(rst_n),
+          .s_valid((s_nstat_valid[c] && live) || abort_valid[c]),
           .s_ready(skid_ready[c]),
-          .s_data (s_nstat_data[c*`BFT_NST_W+:`BFT_NST_W]),
+          .s_data (abort_valid[c] ? abort_data[c*`BFT_NST_W+:`BFT_NST_W] :
+                   s_nstat_data[c*`BFT_NST_W+:`BFT_NST_W]),
           .m_valid(stat_valid[c]),
           .m_ready(out_take[c]),
-          .m_data (stat_data[c*`BFT_NST_W+:`BFT_NST_W])
+          .m_data(stat_data[c*`BFT_NST_W+:`BFT_NST_W])
       );
     end
   endgenerate
 
-  assign s_nstat_ready = skid_ready & {CH{live}};
+  assign s_nstat_ready = skid_ready & {CH{live}} & ~abort_valid;
+  assign abort_ready = skid_ready;
   assign stat_take = out_take;
 
   // -------------------------------------------------------------------------

@@ -1,4 +1,5 @@
 // Unit testbench of bft_sched: sources, a NAND channel model, status sinks and a scoreboard
+#include <algorithm>
 #include <cstdarg>
 #include <cstdint>
 #include <cstdio>
@@ -26,6 +27,8 @@ constexpr unsigned kNkRead = 1, kNkProgram = 2, kNkErase = 3, kNkSuspend = 4, kN
 constexpr unsigned kOicHostRead = 0, kOicProgram = 1, kOicErase = 2, kOicGcRead = 3,
                    kOicJrnl = 4;
 constexpr unsigned kNsOk = 0, kNsProgramFail = 1, kNsEraseFail = 2, kNsUncorrectable = 3;
+// the scheduler's own status for a group program dropped at a fenced block
+constexpr unsigned kNsAbort = 15;
 
 // Queue classes of the scheduler's specification
 enum List { kRead = 0, kHost = 1, kGc = 2, kMj = 3, kErase = 4 };
@@ -99,7 +102,17 @@ struct Params {
   int nstat_delay = 0;     // percent of cycles a ready status is held back
   int sink_stall = 0;      // percent of cycles a destination is not ready
   double error_rate = 0.0;
+  unsigned blocks = 1000;  // programs and erases pick blocks 1 to this
   uint64_t seed = 1;
+};
+
+// A die's fence as the specification gives it: the block of the last group-program
+// PROGRAM_FAIL and every failed plane of that block, from one cycle to another
+struct FenceSpan {
+  unsigned block = 0;
+  unsigned planes = 0;
+  uint64_t from = 0;
+  uint64_t to = UINT64_MAX;
 };
 
 class Env;
@@ -153,6 +166,8 @@ class Env {
   bool nand_hold[kChannels] = {};
   bool in_reset = false;
   int reset_cycles = 0;
+  std::vector<FenceSpan> fences[kDies];
+  unsigned aborts = 0;
   bool trace = getenv("SCHED_TRACE") != nullptr;
 
   explicit Env(const Params& prm) : p(prm), rng(prm.seed) {
@@ -194,6 +209,7 @@ class Env {
     for (auto& kv : by_opid) ops[kv.second].status_seen = true;
     by_opid.clear();
     for (auto& d : die) d = DieModel();
+    for (auto& f : fences) f.clear();
     groups_used.clear();
     sbs_used.clear();
     for (int c = 0; c < kChannels; c++) {
@@ -260,7 +276,7 @@ class Env {
     return 256;
   }
 
-  int program(int d, unsigned pclass, bool urgent = false, unsigned pmask = 0) {
+  int program(int d, unsigned pclass, bool urgent = false, unsigned pmask = 0, unsigned blk = 0) {
     unsigned g = free_group();
     if (g > 255) return -1;
     Op o;
@@ -271,22 +287,21 @@ class Env {
     o.die = d;
     o.group = g;
     o.pmask = pmask ? pmask : 1 + rng() % 15;
-    unsigned block = 1 + rng() % 1000, page = rng() % 2000;
+    unsigned block = blk ? blk : 1 + unsigned(rng() % p.blocks), page = rng() % 2000;
     o.pua = pua_for(d, 0, block, page, 0);
     o.opid = uint16_t((kOicProgram << 13) | g);
     o.urgent = urgent;
     return add(o);
   }
 
-  int erase(int d) {
-    unsigned sb = 0;
-    for (unsigned i = 0; i < 1024; i++) {
-      unsigned c = 1 + ((i + unsigned(rng())) % 1023);
-      if (!sbs_used.count(c)) {
-        sb = c;
-        break;
-      }
+  int erase(int d, unsigned blk = 0) {
+    unsigned sb = blk;
+    unsigned range = p.blocks < 1000 ? p.blocks : 1023;
+    for (unsigned i = 0; i < 1024 && !sb; i++) {
+      unsigned c = 1 + ((i + unsigned(rng())) % range);
+      if (!sbs_used.count(c)) sb = c;
     }
+    if (!sb || sbs_used.count(sb)) return -1;
     sbs_used.insert(sb);
     Op o;
     o.src = kSrcErs;
@@ -474,6 +489,10 @@ class Env {
         if (st_fire >> c & 1) printf("%llu ch%d status %08x\n", (unsigned long long)cycle, c, stq[c].front());
     for (int c = 0; c < kChannels; c++) {
       if (st_fire >> c & 1) {
+        uint32_t w = stq[c].front();
+        auto f = by_opid.find(uint16_t(w));
+        if (f != by_opid.end() && ((w >> 16) & 0xF) == kNsProgramFail && group_op(ops[f->second]))
+          fence_fail(ops[f->second]);
         stq[c].pop_front();
         st_held[c] = false;
       }
@@ -559,6 +578,10 @@ class Env {
     o.dispatched = head_cycle[c];
     events.push_back({head_cycle[c], d, kind, idx});
     check_dispatch(idx, kind, pm, pua, c);
+    if (kind == kNkProgram && group_op(o) && fenced_now(o))
+      fail(strf("program %04x to d%d/b%u mask %x went to NAND past the fence", o.opid, d, block_of(o),
+                o.pmask));
+    if (kind == kNkErase) fence_erase(d, block_of(o));
 
     // the die takes it, suspended or idle
     unsigned t = kind == kNkRead ? p.t_read : kind == kNkProgram ? p.t_prog : p.t_erase;
@@ -610,6 +633,48 @@ class Env {
   }
 
   // -------------------------------------------------------------------------
+  // Fence model
+  // -------------------------------------------------------------------------
+  static unsigned block_of(const Op& o) { return (o.pua >> 14) & 0x3FF; }
+  static bool group_op(const Op& o) { return o.src == kSrcPrg || o.src == kSrcMjp; }
+
+  FenceSpan* open_fence(int d) {
+    if (fences[d].empty() || fences[d].back().to != UINT64_MAX) return nullptr;
+    return &fences[d].back();
+  }
+
+  // a PROGRAM_FAIL of a group program taken from s_nstat
+  void fence_fail(const Op& o) {
+    FenceSpan* f = open_fence(o.die);
+    unsigned bit = 1u << o.fail_plane;
+    if (f && f->block == block_of(o)) {
+      if (f->planes & bit) return;
+      f->to = cycle;
+      fences[o.die].push_back({f->block, f->planes | bit, cycle, UINT64_MAX});
+      return;
+    }
+    if (f) f->to = cycle;
+    fences[o.die].push_back({block_of(o), bit, cycle, UINT64_MAX});
+  }
+
+  // an erase header of the fenced block ends the fence
+  void fence_erase(int d, unsigned block) {
+    FenceSpan* f = open_fence(d);
+    if (f && f->block == block) f->to = cycle;
+  }
+
+  bool fenced_now(const Op& o) {
+    FenceSpan* f = open_fence(o.die);
+    return f && f->block == block_of(o) && (f->planes & o.pmask);
+  }
+
+  bool fenced_since(const Op& o, uint64_t from) {
+    for (auto& f : fences[o.die])
+      if (f.block == block_of(o) && (f.planes & o.pmask) && f.to >= from) return true;
+    return false;
+  }
+
+  // -------------------------------------------------------------------------
   // Scoreboard
   // -------------------------------------------------------------------------
   void check_dispatch(int idx, unsigned kind, unsigned pm, uint32_t pua, int c) {
@@ -647,6 +712,8 @@ class Env {
     for (auto& kv : by_opid) {
       const Op& x = ops[kv.second];
       if (x.die != o.die || x.is_dispatched || &x == &o) continue;
+      // a group program at a fence is dropped where it stands
+      if (group_op(x) && fenced_since(x, x.accepted)) continue;
       if (x.list == o.list && x.src == o.src && x.seq < o.seq)
         fail(strf("op %04x passed older %04x of the same list on die %d", o.opid, x.opid, o.die));
       if (o.list == kErase && x.list == kRead && x.seq < o.seq)
@@ -665,10 +732,23 @@ class Env {
       return;
     }
     Op& o = ops[it->second];
-    if (!o.has_status) fail(strf("status for %04x before the NAND gave one", opid));
-    if (st != o.status) fail(strf("status %u for %04x, expected %u", st, opid, o.status));
-    if (k == 1 && (pdie != unsigned(o.die) || pplane != o.fail_plane))
-      fail(strf("program status die/plane %u/%u for %04x", pdie, pplane, opid));
+    if (st == kNsAbort) {
+      aborts++;
+      if (k != 1 || !group_op(o)) fail(strf("ABORT status for %04x, not a group program", opid));
+      if (o.is_dispatched) fail(strf("ABORT status for %04x, which went to NAND", opid));
+      if (!fenced_since(o, o.accepted))
+        fail(strf("ABORT status for %04x to d%d/b%u mask %x, which no fence covered", opid, o.die,
+                  block_of(o), o.pmask));
+      if (pdie != unsigned(o.die) || !((o.pmask >> pplane) & 1))
+        fail(strf("ABORT status die/plane %u/%u for %04x", pdie, pplane, opid));
+      o.has_status = true;
+      o.status = st;
+    } else {
+      if (!o.has_status) fail(strf("status for %04x before the NAND gave one", opid));
+      if (st != o.status) fail(strf("status %u for %04x, expected %u", st, opid, o.status));
+      if (k == 1 && (pdie != unsigned(o.die) || pplane != o.fail_plane))
+        fail(strf("program status die/plane %u/%u for %04x", pdie, pplane, opid));
+    }
     if (k == 2 && (edie != unsigned(o.die) || eplane != o.fail_plane))
       fail(strf("erase status die/plane %u/%u for %04x", edie, eplane, opid));
     o.status_seen = true;
@@ -775,7 +855,8 @@ void random_traffic(const char* name, Params p, uint64_t cycles, int load_pct) {
   for (auto& o : e.ops)
     if (o.status_seen) n++;
   (void)accepted_before;
-  report(name, strf("(%zu operations)", n));
+  if (p.blocks < 1000 && e.aborts == 0) fail("no program met a fence");
+  report(name, e.aborts ? strf("(%zu operations, %u aborts)", n, e.aborts) : strf("(%zu operations)", n));
 }
 
 void test_reads_first() {
@@ -1162,6 +1243,75 @@ void test_nstat_errors() {
   report("nstat_errors", strf("(%u error statuses, %d reads past a held sink)", errs, reads));
 }
 
+// A PROGRAM_FAIL fences its block on its die: queued group programs that meet a failed plane
+// come back as ABORT and never reach NAND, while other planes, blocks, dies and journal
+// programs go on; a second failure adds its plane, an erase of the block ends the fence and a
+// failure in another block moves it.
+void test_fence() {
+  Params p;
+  p.t_prog = 400;
+  Env e(p);
+  e.run(4);
+  std::set<int> fail_ops;
+  e.fault = [&](const Op& o) { return fail_ops.count(int(&o - &e.ops[0])) ? kNsProgramFail : kNsOk; };
+  auto aborted = [&](int i) { return e.ops[i].status_seen && e.ops[i].status == kNsAbort; };
+  auto issued = [&](int i) { return e.ops[i].is_dispatched && e.ops[i].status_seen; };
+  std::vector<int> want_abort, want_issue;
+
+  // the failing program runs while the rest queue behind it; its failed plane is its top plane
+  int p1 = e.program(5, 0, false, 0x6, 100);
+  fail_ops.insert(p1);
+  e.run(40);
+  want_abort.push_back(e.program(5, 0, false, 0x4, 100));
+  want_issue.push_back(e.program(5, 1, false, 0x3, 100));
+  want_abort.push_back(e.program(5, 2, false, 0xF, 100));
+  want_issue.push_back(e.program(5, 0, false, 0x4, 101));
+  want_issue.push_back(e.program(13, 0, false, 0x4, 100));
+  want_issue.push_back(e.program(6, 1, false, 0x4, 100));
+  if (!e.drain(20000)) fail("first round did not drain");
+
+  // a second failure in the block adds plane 1
+  int p8 = e.program(5, 0, false, 0x3, 100);
+  fail_ops.insert(p8);
+  e.run(40);
+  want_abort.push_back(e.program(5, 1, false, 0x2, 100));
+  want_abort.push_back(e.program(5, 0, false, 0x4, 100));
+  want_issue.push_back(e.program(5, 0, false, 0x1, 100));
+  if (!e.drain(20000)) fail("second round did not drain");
+
+  // an erase of the block ends the fence
+  int er = e.erase(5, 100);
+  e.run(10);
+  want_issue.push_back(e.program(5, 0, false, 0x6, 100));
+  if (!e.drain(20000)) fail("erase round did not drain");
+
+  // a failure in another block moves the fence there
+  int p12 = e.program(5, 1, false, 0x1, 300);
+  fail_ops.insert(p12);
+  e.run(40);
+  want_abort.push_back(e.program(5, 0, false, 0x1, 300));
+  if (!e.drain(20000)) fail("third round did not drain");
+  int p14 = e.program(5, 0, false, 0x8, 400);
+  fail_ops.insert(p14);
+  e.run(40);
+  want_issue.push_back(e.program(5, 0, false, 0x1, 300));
+  want_abort.push_back(e.program(5, 2, true, 0x9, 400));
+  // journal programs are not group programs and never meet a fence
+  int j = e.jop(5, kNkProgram);
+  e.ops[j].pua = e.pua_for(5, 0, 400, 7, 0);
+  e.ops[j].pmask = 0x8;
+  want_issue.push_back(j);
+  if (!e.drain(20000)) fail("fourth round did not drain");
+
+  for (int i : want_abort)
+    if (!aborted(i)) fail(strf("program %04x to a fenced plane was not aborted", e.ops[i].opid));
+  for (int i : want_issue)
+    if (!issued(i)) fail(strf("program %04x outside the fence did not reach NAND", e.ops[i].opid));
+  for (int i : {p1, p8, p12, p14, er})
+    if (!issued(i)) fail(strf("op %04x did not reach NAND", e.ops[i].opid));
+  report("fence", strf("(%u aborts)", e.aborts));
+}
+
 void test_reset() {
   Params p;
   p.nand_stall = 20;
@@ -1221,6 +1371,21 @@ int main(int argc, char** argv) {
     random_traffic("backpressure", p, 40000, 40);
   }
   if (want("reset_midtraffic")) test_reset();
+  if (want("fence")) test_fence();
+  if (want("fence_random")) {
+    // few blocks, so failures fence blocks that later programs and erases meet
+    Params p;
+    p.seed = 31;
+    p.blocks = 6;
+    p.error_rate = 0.08;
+    p.nand_stall = 20;
+    p.nstat_delay = 20;
+    p.sink_stall = 30;
+    p.t_read = 40;
+    p.t_prog = 150;
+    p.t_erase = 300;
+    random_traffic("fence_random", p, 40000, 40);
+  }
 
   return g_failed_tests ? 1 : 0;
 }
