@@ -388,6 +388,17 @@ the good planes:
   ``gprio`` pulses with the superblock, which queues it for priority GC.
 * A summary unit of a failed group is not placed again. Its superblock asks
   for a rewrite before it closes (see `Summary rewrite`_).
+* ABORT, which ``bft_sched`` returns for a group it dropped at a fenced block:
+  the group is walked like a failed one, so its data units are retried, a
+  map/journal group opens its recovery round and a summary unit asks for its
+  rewrite. There is no bad mark, no ``gprio`` and no PROGRAM_FAIL event,
+  because the block was marked by the failure that set the fence.
+
+The walker keeps the last four blocks it marked. A PROGRAM_FAIL on one of them
+(a group built before the mark that passed once the scheduler's fence had
+moved to another block) is walked as a failure and pulses
+``alloc_events[PROGRAM_FAIL]``, but sends no mark and no ``gprio``, so the
+block gets one BAD_BLOCK record and counts once in GROWN_BAD.
 
 The retry queue holds 32 units, two whole groups. The walker never waits for
 room in it, because a context that has started its summary keeps the units
@@ -399,8 +410,8 @@ is walked in full only if the queue has room for 16 more units, checked when
 the header is read. Only the walker fills the queue, so that room holds to
 the end of the group. A failed group that finds less room is parked:
 
-#. The first walk does everything but the retry. It marks the block, sends
-   ``gprio`` and any summary failure, counts the units for pacing and
+#. The first walk does everything but the retry. It marks the block (unless
+   the group was aborted), sends ``gprio`` and any summary failure, counts the units for pacing and
    releases the tracker, so the superblock can close. The group id is kept,
    and with it the unit entries, and the id goes into a parked queue.
 #. Once the retry queue has room for 16 units, the walker takes the oldest
@@ -643,7 +654,9 @@ models also check, in every test:
   superblock that used it has closed, and that ``take_class`` matches the
   context;
 * that ``gprio`` names the superblock of every failed host or GC group, in
-  order;
+  order, and ``badmark`` the block of every failed group, except a failure of
+  a block among the last four marked, which the model's scheduler (no fence)
+  can program again while the mark is on its way;
 * for summary rewrites, against the model's own record of which area each
   superblock opened on: that exactly the superblocks with a failed or short
   summary send ``srw``, once every group is back, with the reference of unit
@@ -728,7 +741,9 @@ testbench counts as killed. Run it with ``make unit-wbuf_alloc``. It builds with
    * - summary_fail
      - half of the last-page groups and 3 % of all groups fail, and every
        rewrite is answered not written at once: summaries closed with
-       ``close_sum_ok`` low, data sent to the next superblock
+       ``close_sum_ok`` low, data sent to the next superblock. Groups queued
+       before a failure fail again on the marked block, which must not be
+       marked twice
    * - summary_rewrite
      - four streams, 60 % of the last-page groups and 2 % of all groups fail,
        rewrites answered 200 to 3,000 cycles late and a quarter not written:

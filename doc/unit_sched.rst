@@ -22,7 +22,7 @@ The unit is split into four modules:
        suspended operation, phase timer, shares, next action
    * - ``bft_sched_chan``
      - one channel (8 instances): payload RAM of its eight dies, die pick,
-       beat generation, output register
+       fences of its dies, beat generation, output register
    * - ``bft_sched_status``
      - status skids and routing by op id class
 
@@ -186,19 +186,53 @@ Running, suspended and status
 -----------------------------
 
 A die is busy from the dispatch of a READ, PROGRAM or ERASE until its status
-has been taken from ``s_nstat``. SUSPEND and RESUME get no status. The die
+has been taken from ``s_nstat``, or for an aborted program its ABORT status
+from the channel. SUSPEND and RESUME get no status. The die
 keeps the op id of its running operation and, when suspended, of the
 suspended one. A status whose op id matches the suspended operation ends it,
 which covers a program that finished just before its SUSPEND reached the NAND
 (the NAND ignores a SUSPEND with nothing running and a RESUME with nothing
 suspended). Any other status for the die ends the running operation.
 
+Fences
+------
+
+A PROGRAM_FAIL leaves the later pages of its block queued behind it, and the
+allocator can build more groups on the block until the walker's bad mark has
+reached it. None of them may reach the NAND, so each die has a fence. A die
+runs one group program at a time, and its channel keeps the block of the last
+one it dispatched. When the status skid hands on a PROGRAM_FAIL with a
+PROGRAM op id, the channel sets the die's fence to that block and the failed
+plane one cycle later. A second failure in the same block adds its plane, and
+a failure in another block of the die replaces the fence. The ERASE of the
+fenced block clears it, since the superblock has then been collected.
+
+Programs and erases spend one cycle between the pick and the header, in which
+the block and plane mask from the payload RAM are compared with the die's
+registered fence. A group program (from ``prg`` or ``mjp``) whose block is
+fenced and whose mask holds a fenced plane is not sent. The channel instead
+hands an ABORT status (``BFT_NSTS_ABORT``, never seen on a port) with the op
+id, the die and the lowest fenced plane of the mask to its own status skid,
+ahead of ``s_nstat``. The status ends the die's operation as a NAND status
+would and leaves on ``pst``, where the walker retries the group without a bad
+mark. For example, after a PROGRAM_FAIL on plane 2 of block 100 on die 5, a
+queued group for block 100 with mask 0xF is aborted, one with mask 0x3 goes to
+the NAND, and so does any group for block 101 or for another die. Journal
+programs from ``jop`` (the root candidates) are never fenced.
+
+The status reaches the die at least two cycles before the die can pick a
+program again, so the fence is in place before the next check. A die keeps
+one fence, so a queued group for an earlier failed block can pass once a
+failure in another block has replaced it. That needs two failing blocks on
+one die within one queue's worth of programs. The per-die cost is 24 flops
+(the last block, the fenced block and the plane mask), 1,536 for 64 dies.
+
 Beats
 -----
 
 The channel picks a die in the cycle its registered action is seen, reads the
 payload RAM in that cycle and writes the header beat into its four-entry
-output FIFO the cycle after. Data beats follow one a cycle while
+output FIFO the cycle after, or for a program or erase two cycles after. Data beats follow one a cycle while
 ``m_nand_ready`` stays high:
 
 .. list-table::
@@ -233,8 +267,8 @@ Reads dispatched to a read list get a plane mask with the PUA's plane for
 Statuses
 --------
 
-Each channel's status enters a two-entry skid. The op id class selects the
-destination:
+Each channel's status enters a two-entry skid, which also takes the channel's
+ABORT statuses. The op id class selects the destination:
 
 .. list-table::
    :header-rows: 1
@@ -307,7 +341,11 @@ error statuses), answers ``gt_rd`` from a fixed function of group and index,
 and checks every dispatch against a scoreboard: kind, plane mask, PUA, op id,
 every data reference, FIFO order per die, list and source, no erase ahead of an
 older read, and one status per operation on the right port with the NAND's
-status, die and plane.
+status, die and plane. A fence model follows the PROGRAM_FAIL statuses taken
+from ``s_nstat`` and the ERASE headers. No group program may go to the NAND
+while the model fences it, and an ABORT is accepted only on ``pst`` for a
+group program that never went out, that a fence covered since its acceptance,
+with its die and a plane of its mask.
 
 .. list-table::
    :header-rows: 1
@@ -359,6 +397,17 @@ status, die and plane.
    * - reset_midtraffic
      - four resets at random cycles under traffic, with a read in the first
        cycle after each
+   * - fence
+     - a PROGRAM_FAIL on plane 2 of block 100 of die 5 with groups queued
+       behind it: groups meeting plane 2 are aborted, others on plane 0 and 1,
+       on block 101, on die 13 (same channel) and on die 6 go out. A second
+       failure adds plane 1, an erase of block 100 clears the fence, and a
+       failure in block 400 moves it from block 300, while a journal program
+       to block 400 still goes out
+   * - fence_random
+     - random traffic over six blocks with 8% error statuses and stalls on
+       every port, so failures fence blocks that later programs and erases
+       meet
 
 Results at seed 11 (also run with seeds 1 to 3):
 
@@ -370,23 +419,27 @@ Results at seed 11 (also run with seeds 1 to 3):
    * - idle_latency
      - PASS, 6 cycles from ``hrd`` acceptance to the header on ``m_nand``
    * - ordering
-     - PASS, 20,383 operations
+     - PASS, 23,993 operations
    * - reads_first, suspend_resume, starvation, erase_fence,
        reset_midtraffic
      - PASS
    * - urgent
      - PASS, the urgent program and the host program ahead of an urgent
        group were each suspended twice with a limit of 2, and the group for
-       the busy die went out 282 cycles after its acceptance (bound 12,600)
+       the busy die went out 283 cycles after its acceptance (bound 12,600)
    * - share
-     - PASS, 42 host and 14 GC grants with a share of 3
+     - PASS, 41 host and 14 GC grants with a share of 3
    * - full_die
      - PASS, 501 reads on other dies while die 0 was full (the GC reads to
        die 9 wait behind the urgent group)
    * - nstat_errors
-     - PASS, 3,874 error statuses, 1,679 reads past a held sink
+     - PASS, 3,865 error statuses, 1,679 reads past a held sink
    * - backpressure
-     - PASS, 15,699 operations
+     - PASS, 16,484 operations
+   * - fence
+     - PASS, 6 aborts
+   * - fence_random
+     - PASS, 15,885 operations, 394 aborts
 
 The share test covers host against GC only. The map share uses the same
 logic with its own credit and has no directed test yet.

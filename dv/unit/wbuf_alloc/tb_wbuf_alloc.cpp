@@ -1,4 +1,5 @@
 // Write-buffer and allocator unit test: models of cmd_in, gc, mapc, trim, sbt, sched, jrnl and DDR
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -176,6 +177,7 @@ struct Env {
   int got_delay = -1, got_sb = -1;
   int badrd_pending = -1;
   std::deque<std::pair<int, int>> badmarks;
+  std::deque<std::pair<int, int>> last_marks;  // the walker's last four marks, newest first
   std::set<int> open_records;
   int area_sb[16];                 // superblock that last opened on each P2L area
   std::map<int, int> sb_area;      // area of each opened superblock
@@ -657,7 +659,14 @@ static void group_read(int gid) {
 static void group_status(int gid) {
   Env& m = *e;
   Group& g = m.groups[gid];
-  if (g.fail && g.cls != 2) m.gprio_want.push_back(g.block);
+  // a failure of a block among the walker's last four marks is not marked again
+  std::pair<int, int> block{g.block, g.die * 4 + g.fail_plane};
+  bool mark = g.fail && std::find(m.last_marks.begin(), m.last_marks.end(), block) == m.last_marks.end();
+  if (mark) {
+    m.last_marks.push_front(block);
+    if (m.last_marks.size() > 4) m.last_marks.pop_back();
+  }
+  if (mark && g.cls != 2) m.gprio_want.push_back(g.block);
   for (int p = 0; p < 4; p++) {
     if (!(g.pmask >> p & 1)) continue;
     for (int u = 0; u < 4; u++) {
@@ -701,7 +710,7 @@ static void group_status(int gid) {
       }
     }
   }
-  if (g.fail) m.badmarks.push_back({g.block, g.die * 4 + g.fail_plane});
+  if (mark) m.badmarks.push_back(block);
   m.sb_pending[g.block]--;
 }
 
