@@ -201,9 +201,10 @@ A PROGRAM_FAIL leaves the later pages of its block queued behind it, and the
 allocator can build more groups on the block until the walker's bad mark has
 reached it. None of them may reach the NAND, so each die has a fence. A die
 runs one group program at a time, and its channel keeps the block of the last
-one it dispatched. When the status skid hands on a PROGRAM_FAIL with a
-PROGRAM op id, the channel sets the die's fence to that block and the failed
-plane one cycle later. A second failure in the same block adds its plane, and
+one it dispatched. When a PROGRAM_FAIL with a PROGRAM op id is at the head of
+the channel's status skid, the channel sets the die's fence to that block and
+the failed plane one cycle later, and again in each cycle the status waits
+there, which changes nothing. A second failure in the same block adds its plane, and
 a failure in another block of the die replaces the fence. The ERASE of the
 fenced block clears it, since the superblock has then been collected.
 
@@ -220,8 +221,9 @@ queued group for block 100 with mask 0xF is aborted, one with mask 0x3 goes to
 the NAND, and so does any group for block 101 or for another die. Journal
 programs from ``jop`` (the root candidates) are never fenced.
 
-The status reaches the die at least two cycles before the die can pick a
-program again, so the fence is in place before the next check. A die keeps
+The die stays busy until the status is taken and can pick a program two
+cycles after that at the earliest, so the fence is in place before the next
+check. A die keeps
 one fence, so a queued group for an earlier failed block can pass once a
 failure in another block has replaced it. That needs two failing blocks on
 one die within one queue's worth of programs. The per-die cost is 24 flops

@@ -442,7 +442,8 @@ module bft_sched (
 
   // statuses of dropped classes change no die state
   reg  [            CH-1:0] stat_routed;
-  // a group program's PROGRAM_FAIL fences its block
+  // A group program's PROGRAM_FAIL fences its block. It is applied while it waits at the head
+  // of the skid, again each cycle, which leaves the status take off the path.
   reg  [            CH-1:0] stat_fail;
   always @(*) begin
     for (c = 0; c < CH; c = c + 1) begin
@@ -451,8 +452,7 @@ module bft_sched (
         stat_routed[c] = 1'b1;
         default: stat_routed[c] = 1'b0;
       endcase
-      stat_fail[c] = stat_valid[c] && stat_take[c] &&
-                     (stat_data[c*`BFT_NST_W+13+:3] == `BFT_OIC_PROGRAM) &&
+      stat_fail[c] = stat_valid[c] && (stat_data[c*`BFT_NST_W+13+:3] == `BFT_OIC_PROGRAM) &&
                      (stat_data[c*`BFT_NST_W+16+:4] == `BFT_NSTS_PROGRAM_FAIL);
     end
   end

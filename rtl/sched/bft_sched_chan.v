@@ -149,8 +149,9 @@ module bft_sched_chan #(
   // Fences of the channel's dies
   // -------------------------------------------------------------------------
   // A die runs one group program at a time, so the block of its last one is the block of a
-  // PROGRAM_FAIL that comes back. The failure is taken a cycle late, which is safe because
-  // the die is picked again two cycles after its status at the earliest.
+  // PROGRAM_FAIL that comes back. The failure is applied a cycle after it shows at the head
+  // of the status skid, which is safe because the die stays busy until the status is taken
+  // and is picked again two cycles after that at the earliest.
   reg [`BFT_BLOCK_W-1:0] run_block_reg[0:7];
   reg [`BFT_BLOCK_W-1:0] fence_block_reg[0:7];
   reg [3:0] fence_planes_reg[0:7];
