@@ -134,8 +134,8 @@ module bft_alloc_walk #(
   wire                    pq_abort = (pq_head[5:2] == `BFT_NSTS_ABORT);
   wire [`BFT_PLANE_W-1:0] pq_plane = pq_head[1:0];
 
-  // Parked groups: failed, marked and counted, with their data units still to retry. Each
-  // holds its group id, so the queue never holds more than the ids.
+  // Parked groups: failed or aborted, marked and counted, with their data units still to
+  // retry. Each holds its group id, so the queue never holds more than the ids.
   wire                    park_valid;
   wire [`BFT_GROUP_W-1:0] park_group;
   wire                    park_push;
