@@ -994,6 +994,7 @@ const std::vector<TestDef>& all_tests() {
     for (auto& t : gcpad_tests()) all.push_back(t);
     for (auto& t : pace_tests()) all.push_back(t);
     for (auto& t : gcbase_tests()) all.push_back(t);
+    for (auto& t : limsweep_tests()) all.push_back(t);
   }
   return all;
 }
