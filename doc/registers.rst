@@ -370,7 +370,8 @@ Counters are read-only.
      - NAND READ operations issued
    * - 0x138
      - PROGRAMS
-     - NAND PROGRAM operations issued
+     - NAND PROGRAM operations issued, including those sent without their
+       fenced planes (a group dropped at a fence is not counted)
    * - 0x140
      - ERASES
      - NAND ERASE operations issued

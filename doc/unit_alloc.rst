@@ -388,11 +388,15 @@ the good planes:
   ``gprio`` pulses with the superblock, which queues it for priority GC.
 * A summary unit of a failed group is not placed again. Its superblock asks
   for a rewrite before it closes (see `Summary rewrite`_).
-* ABORT, which ``bft_sched`` returns for a group it dropped at a fenced block:
+* ABORT, which ``bft_sched`` returns for a group that met a fenced block,
+  whether it dropped the group or programmed it without the fenced planes:
   the group is walked like a failed one, so its data units are retried, a
   map/journal group opens its recovery round and a summary unit asks for its
   rewrite. There is no bad mark, no ``gprio`` and no PROGRAM_FAIL event,
-  because the block was marked by the failure that set the fence.
+  because the block was marked by the failure that set the fence. The units
+  that a stripped group wrote on the good planes are never flipped, so GC
+  finds them stale, and the map/journal positions it wrote are copied again
+  by the round and skipped by replay as out of sequence.
 
 The walker keeps the last four blocks it marked. A PROGRAM_FAIL on one of them
 (a group built before the mark that passed once the scheduler's fence had

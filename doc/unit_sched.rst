@@ -199,7 +199,8 @@ Fences
 
 A PROGRAM_FAIL leaves the later pages of its block queued behind it, and the
 allocator can build more groups on the block until the walker's bad mark has
-reached it. None of them may reach the NAND, so each die has a fence. A die
+reached it. None of them may program the failed plane, while the good planes
+of the block must still take every page in order, so each die has a fence. A die
 runs one group program at a time, and its channel keeps the block of the last
 one it dispatched. When a PROGRAM_FAIL with a PROGRAM op id is at the head of
 the channel's status skid, the channel sets the die's fence to that block and
@@ -211,23 +212,39 @@ fenced block clears it, since the superblock has then been collected.
 Programs and erases spend one cycle between the pick and the header, in which
 the block and plane mask from the payload RAM are compared with the die's
 registered fence. A group program (from ``prg`` or ``mjp``) whose block is
-fenced and whose mask holds a fenced plane is not sent. The channel instead
-hands an ABORT status (``BFT_NSTS_ABORT``, never seen on a port) with the op
-id, the die and the lowest fenced plane of the mask to its own status skid,
-ahead of ``s_nstat``. The status ends the die's operation as a NAND status
-would and leaves on ``pst``, where the walker retries the group without a bad
-mark. For example, after a PROGRAM_FAIL on plane 2 of block 100 on die 5, a
-queued group for block 100 with mask 0xF is aborted, one with mask 0x3 goes to
-the NAND, and so does any group for block 101 or for another die. Journal
-programs from ``jop`` (the root candidates) are never fenced.
+fenced and whose mask holds a fenced plane is stripped: it goes to the NAND
+with the fenced planes removed from its mask, and with the DATA beats of the
+remaining planes only. The group's units are still placed again, so the
+channel records per die that its group program was stripped, and the OK
+status of that program enters the status skid as ABORT (``BFT_NSTS_ABORT``,
+never seen on a port). A PROGRAM_FAIL of a stripped program stays a
+PROGRAM_FAIL. The die's next group program is checked only after the status
+has passed the skid, so one bit per die is enough.
+
+A group whose planes are all fenced is not sent. The channel instead hands an
+ABORT status with the op id, the die and the lowest fenced plane of the mask
+to its own status skid, ahead of ``s_nstat``. That status ends the die's
+operation as a NAND status would. Either way the ABORT leaves on ``pst``,
+where the walker places the group's units again without a bad mark. For
+example, after a PROGRAM_FAIL on plane 2 of block 100 on die 5, a queued
+group for block 100 with mask 0xF goes to the NAND with mask 0xB and returns
+ABORT, one with mask 0x4 is aborted without reaching the NAND, one with mask
+0x3 goes out and returns its own status, and so does any group for block 101
+or for another die. Journal programs from ``jop`` (the root candidates) are
+never fenced.
+
+The pages that a stripped group writes on the good planes hold units that
+are never flipped. The map does not point at them, so GC finds them stale
+through its map check, as it does for the good planes of a failed program.
 
 The die stays busy until the status is taken and can pick a program two
 cycles after that at the earliest, so the fence is in place before the next
 check. A die keeps
 one fence, so a queued group for an earlier failed block can pass once a
 failure in another block has replaced it. That needs two failing blocks on
-one die within one queue's worth of programs. The per-die cost is 24 flops
-(the last block, the fenced block and the plane mask), 1,536 for 64 dies.
+one die within one queue's worth of programs. The per-die cost is 25 flops
+(the last block, the fenced block, the plane mask and the stripped bit),
+1,600 for 64 dies.
 
 Beats
 -----
@@ -247,7 +264,8 @@ output FIFO the cycle after, or for a program or erase two cycles after. Data be
        destination reference and LAST
    * - PROGRAM from ``prg`` or ``mjp``
      - header {PROGRAM, plane mask, {PROGRAM, group}, {die, 0, block, page,
-       0}}, then 4 DATA beats per plane of the mask, plane-major then unit
+       0}}, then 4 DATA beats per plane of the mask, plane-major then unit.
+       The mask of a stripped group lacks its fenced planes
    * - PROGRAM from ``jop``
      - header with the journal's op id and PUA, DATA beats with DDR
        references ``jop_ref``, ``jop_ref`` + 1, and so on
@@ -270,7 +288,8 @@ Statuses
 --------
 
 Each channel's status enters a two-entry skid, which also takes the channel's
-ABORT statuses. The op id class selects the destination:
+ABORT statuses and turns the OK of a stripped group program into ABORT. The op
+id class selects the destination:
 
 .. list-table::
    :header-rows: 1
@@ -344,10 +363,16 @@ and checks every dispatch against a scoreboard: kind, plane mask, PUA, op id,
 every data reference, FIFO order per die, list and source, no erase ahead of an
 older read, and one status per operation on the right port with the NAND's
 status, die and plane. A fence model follows the PROGRAM_FAIL statuses taken
-from ``s_nstat`` and the ERASE headers. No group program may go to the NAND
-while the model fences it, and an ABORT is accepted only on ``pst`` for a
-group program that never went out, that a fence covered since its acceptance,
-with its die and a plane of its mask.
+from ``s_nstat`` and the ERASE headers. A group program that meets the model's
+fence must go to the NAND with the fenced planes removed from its mask and
+their DATA beats left out, and never with no plane left. An ABORT is accepted
+only on ``pst``, for a stripped program whose NAND status was OK, or for a
+group program that never went out, whose planes a fence covered since its
+acceptance, with its die and a plane of its mask. A stripped program's NAND
+failure must come back as PROGRAM_FAIL on a plane it was sent to.
+In ``fence_random`` the group programs of each (die, block) take its pages in
+order with one mask, and every plane of the block that has not failed since
+its erase must receive the pages without a gap.
 
 .. list-table::
    :header-rows: 1
@@ -401,13 +426,16 @@ with its die and a plane of its mask.
        cycle after each
    * - fence
      - a PROGRAM_FAIL on plane 2 of block 100 of die 5 with groups queued
-       behind it: groups meeting plane 2 are aborted, others on plane 0 and 1,
-       on block 101, on die 13 (same channel) and on die 6 go out. A second
-       failure adds plane 1, an erase of block 100 clears the fence, and a
-       failure in block 400 moves it from block 300, while a journal program
-       to block 400 still goes out
+       behind it: a group with only plane 2 is aborted, one with mask 0xF goes
+       out as 0xB and returns ABORT, others on plane 0 and 1, on block 101, on
+       die 13 (same channel) and on die 6 go out. A second failure adds plane
+       1, an erase of block 100 clears the fence, and a failure in block 400
+       moves it from block 300, while a journal program to block 400 still
+       goes out. In block 500 a stripped group fails on its remaining plane 1
+       and returns PROGRAM_FAIL, which adds the plane to the fence
    * - fence_random
-     - random traffic over six blocks with 8% error statuses and stalls on
+     - random traffic over six blocks (two each for host, GC and map/journal
+       groups, filled page by page) with 8% error statuses and stalls on
        every port, so failures fence blocks that later programs and erases
        meet
 
@@ -435,13 +463,13 @@ Results at seed 11 (also run with seeds 1 to 3):
      - PASS, 501 reads on other dies while die 0 was full (the GC reads to
        die 9 wait behind the urgent group)
    * - nstat_errors
-     - PASS, 3,865 error statuses, 1,679 reads past a held sink
+     - PASS, 3,853 error statuses, 1,679 reads past a held sink
    * - backpressure
      - PASS, 16,484 operations
    * - fence
-     - PASS, 6 aborts
+     - PASS, 8 aborts, 4 of them stripped
    * - fence_random
-     - PASS, 15,885 operations, 394 aborts
+     - PASS, 16,650 operations, 861 aborts, 660 groups stripped
 
 The share test covers host against GC only. The map share uses the same
 logic with its own credit and has no directed test yet.
@@ -471,5 +499,5 @@ connections and lone ``begin``, ``end`` and ``else``) stay well under the
      - lines
      - statements
    * - ``bft_sched.v``
-     - 674
-     - 195
+     - 694
+     - 197

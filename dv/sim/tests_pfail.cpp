@@ -151,7 +151,7 @@ void t_pfail_stripe(Env& e) {
   require(fired == 1, "no page-2 host program took the failure");
   writes(e, rng, e.ref.ns_size(1) / 2, 4);
   want = 2;
-  writes(e, rng, 8 * e.ref.ns_size(1), 4, [&] { return want == 0; });
+  writes(e, rng, 16 * e.ref.ns_size(1), 4, [&] { return want == 0; });
   require(fired == 2, "no page-2 GC program took the failure");
   writes(e, rng, e.ref.ns_size(1) / 2, 4);
   finish(e, w, 2);

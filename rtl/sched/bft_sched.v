@@ -439,6 +439,7 @@ module bft_sched (
   wire [            CH-1:0] chan_abort_valid;
   wire [            CH-1:0] chan_abort_ready;
   wire [ CH*`BFT_NST_W-1:0] chan_abort_data;
+  wire [          CH*8-1:0] chan_stripped;
 
   // statuses of dropped classes change no die state
   reg  [            CH-1:0] stat_routed;
@@ -577,6 +578,7 @@ module bft_sched (
           .abort_valid(chan_abort_valid[gc]),
           .abort_ready(chan_abort_ready[gc]),
           .abort_data (chan_abort_data[gc*`BFT_NST_W+:`BFT_NST_W]),
+          .stripped   (chan_stripped[gc*8+:8]),
           .in_program (chan_in_program[gc]),
           .events     (chan_events[gc*`BFT_SCHED_EVT_W+:`BFT_SCHED_EVT_W])
       );
@@ -626,6 +628,7 @@ module bft_sched (
       .abort_valid  (chan_abort_valid),
       .abort_ready  (chan_abort_ready),
       .abort_data   (chan_abort_data),
+      .stripped     (chan_stripped),
       .stat_valid   (stat_valid),
       .stat_data    (stat_data),
       .stat_take    (stat_take),

@@ -6,7 +6,8 @@
 // shared by the channels) or counted up from the journal's DDR base.
 // Programs and erases take one more cycle to check their block against the die's fence,
 // which a PROGRAM_FAIL sets and an erase of the block clears. A group program that meets
-// the fence never reaches NAND: it goes back as an ABORT status through the status path.
+// the fence goes to NAND without the fenced planes, and one with no plane left never
+// reaches NAND and goes back as an ABORT status through the status path.
 `include "bft_defs.vh"
 `include "bft_sched_defs.vh"
 
@@ -40,6 +41,7 @@ module bft_sched_chan #(
     output wire                        abort_valid,
     input  wire                        abort_ready,
     output wire [      `BFT_NST_W-1:0] abort_data,
+    output wire [                 7:0] stripped,
     output wire                        in_program,
     output wire [`BFT_SCHED_EVT_W-1:0] events
 );
@@ -159,13 +161,18 @@ module bft_sched_chan #(
   reg [2:0] fail_die_reg;
   reg [3:0] fail_planes_reg;
   reg fenced_reg;
+  reg [3:0] strip_reg;
+  reg [7:0] stripped_reg;
   reg [`BFT_PLANE_W-1:0] abort_plane_reg;
 
   wire [`BFT_BLOCK_W-1:0] check_block = payload[`BFT_PUA_BLOCK];
   wire check_group = payload[`BFT_SQP_GROUP];
   wire check_same = fence_block_reg[cur_die_reg] == check_block;
   wire [3:0] check_meet = fence_planes_reg[cur_die_reg] & pmask;
-  wire check_fenced = check_group && check_same && (check_meet != 4'd0);
+  wire check_hit = check_group && check_same && (check_meet != 4'd0);
+  wire check_left = (pmask & ~fence_planes_reg[cur_die_reg]) != 4'd0;
+  wire check_fenced = check_hit && !check_left;
+  wire check_strip = check_hit && check_left;
   wire check_erase = (cur_kind_reg == `BFT_SQ_ERASE) && check_same;
   wire fail_same = (fence_planes_reg[fail_die_reg] != 4'd0) &&
                    (fence_block_reg[fail_die_reg] == run_block_reg[fail_die_reg]);
@@ -183,9 +190,16 @@ module bft_sched_chan #(
   always @(posedge clk) begin
     if (!rst_n) begin
       fail_valid_reg <= 1'b0;
+      stripped_reg   <= 8'd0;
       for (die = 0; die < 8; die = die + 1) fence_planes_reg[die] <= 4'd0;
     end else begin
       fail_valid_reg <= fail_valid;
+
+      // Each group program sent records whether it lost planes. The die's next one is
+      // checked only after this one's status has passed the skid, so one bit a die is enough.
+      if ((state_reg == ST_CHECK) && check_group && !check_fenced) begin
+        stripped_reg[cur_die_reg] <= check_strip;
+      end
 
       // an erase of the fenced block ends the fence
       if ((state_reg == ST_CHECK) && check_erase) fence_planes_reg[cur_die_reg] <= 4'd0;
@@ -217,7 +231,11 @@ module bft_sched_chan #(
   // Beats
   // -------------------------------------------------------------------------
   wire [`BFT_DIE_W-1:0] cur_die_full = {cur_die_reg, CHANNEL};
-  wire [2:0] planes = {2'd0, pmask[0]} + {2'd0, pmask[1]} + {2'd0, pmask[2]} + {2'd0, pmask[3]};
+  // planes sent: the payload's mask less the fenced planes of a stripped group
+  wire [3:0] send_mask = pmask & ~strip_reg;
+  reg [3:0] mask_reg;
+  wire [2:0] planes = {2'd0, send_mask[0]} + {2'd0, send_mask[1]} + {2'd0, send_mask[2]} +
+                      {2'd0, send_mask[3]};
   wire head_ctrl = (cur_kind_reg == `BFT_SQ_SUSPEND) || (cur_kind_reg == `BFT_SQ_RESUME);
   wire head_op = !head_ctrl;
   wire head_read = cur_kind_reg == `BFT_SQ_READ;
@@ -238,7 +256,7 @@ module bft_sched_chan #(
   wire [`BFT_OPID_W-1:0] ctrl_opid = {`BFT_OIC_CTRL, 7'd0, cur_die_full};
   wire [`BFT_NB_W-1:0] head_beat = head_ctrl ?
       {head_nk, 4'd0, 8'd0, ctrl_opid, cur_die_full, 26'd0} :
-      {head_nk, pmask, 8'd0, payload[`BFT_SQP_OPID], payload[`BFT_SQP_PUA]};
+      {head_nk, send_mask, 8'd0, payload[`BFT_SQP_OPID], payload[`BFT_SQP_PUA]};
 
   wire last_req = beat_reg == beats_reg - 5'd1;
   wire jrnl_beat = (state_reg == ST_PROG_DATA) && !cur_group_reg && fifo_s_ready;
@@ -268,7 +286,7 @@ module bft_sched_chan #(
     end
   endfunction
 
-  assign gt_index = {nth_plane(beat_reg[3:2], pmask), beat_reg[1:0]};
+  assign gt_index = {nth_plane(beat_reg[3:2], mask_reg), beat_reg[1:0]};
   wire gt_take = gt_req && gt_grant;
 
   wire head_send = (state_reg == ST_HEAD) && !fenced_reg;
@@ -295,12 +313,14 @@ module bft_sched_chan #(
       beat_reg          <= 5'd0;
       beats_reg         <= 5'd0;
       fenced_reg        <= 1'b0;
+      strip_reg         <= 4'd0;
     end else begin
       inflight_reg <= gt_take;
       if (gt_take) inflight_last_reg <= last_req;
       case (state_reg)
         ST_IDLE: begin
           fenced_reg <= 1'b0;
+          strip_reg  <= 4'd0;
           if (pick_any) begin
             state_reg    <= pick_write ? ST_CHECK : ST_HEAD;
             cur_die_reg  <= pick_die;
@@ -309,6 +329,7 @@ module bft_sched_chan #(
         end
         ST_CHECK: begin
           fenced_reg <= check_fenced;
+          strip_reg  <= check_strip ? check_meet : 4'd0;
           state_reg  <= ST_HEAD;
         end
         ST_ABORT: begin
@@ -339,6 +360,7 @@ module bft_sched_chan #(
       cur_ref_reg     <= payload[`BFT_SQP_REF];
       cur_refkind_reg <= payload[`BFT_SQP_REFKIND];
       cur_group_reg   <= payload[`BFT_SQP_GROUP];
+      mask_reg        <= send_mask;
     end else if (jrnl_beat) begin
       cur_ref_reg <= cur_ref_reg + 32'd1;
     end
@@ -355,6 +377,8 @@ module bft_sched_chan #(
   assign abort_data = {
     4'd0, abort_plane_reg, cur_die_full, `BFT_NSTS_ABORT, payload[`BFT_SQP_OPID]
   };
+
+  assign stripped = stripped_reg;
 
   wire head_push = head_send;
   assign events[`BFT_SEV_READ]    = head_push && head_read;

@@ -2,7 +2,8 @@
 // Each channel's status enters a skid buffer and is routed by the class of its op id to one
 // of five output registers, each arbitrated round robin across the channels. A channel
 // whose destination is busy holds only its own skid, so the other channels keep moving.
-// The channel's own ABORT statuses enter the same skid ahead of s_nstat.
+// The channel's own ABORT statuses enter the same skid ahead of s_nstat, and the OK of a
+// group program sent without its fenced planes enters it as an ABORT.
 `include "bft_defs.vh"
 
 module bft_sched_status (
@@ -15,6 +16,7 @@ module bft_sched_status (
     input  wire [           `BFT_CHANNELS-1:0] abort_valid,
     output wire [           `BFT_CHANNELS-1:0] abort_ready,
     input  wire [`BFT_CHANNELS*`BFT_NST_W-1:0] abort_data,
+    input  wire [         `BFT_CHANNELS*8-1:0] stripped,
     output wire [           `BFT_CHANNELS-1:0] stat_valid,
     output wire [`BFT_CHANNELS*`BFT_NST_W-1:0] stat_data,
     output wire [           `BFT_CHANNELS-1:0] stat_take,
@@ -63,6 +65,13 @@ module bft_sched_status (
   genvar c;
   generate
     for (c = 0; c < CH; c = c + 1) begin : g_skid
+      wire [`BFT_NST_W-1:0] nstat = s_nstat_data[c*`BFT_NST_W+:`BFT_NST_W];
+      wire [7:0] chan_stripped = stripped[c*8+:8];
+      wire strip_ok = chan_stripped[nstat[23+:3]] && (nstat[13+:3] == `BFT_OIC_PROGRAM) &&
+                      (nstat[`BFT_NST_STATUS] == `BFT_NSTS_OK);
+      wire [`BFT_NST_W-1:0] nstat_in = strip_ok ?
+          {nstat[`BFT_NST_W-1:20], `BFT_NSTS_ABORT, nstat[15:0]} : nstat;
+
       bft_skid #(
           .WIDTH(`BFT_NST_W)
       ) u_skid (
@@ -70,8 +79,7 @@ module bft_sched_status (
           .rst_n(rst_n),
           .s_valid((s_nstat_valid[c] && live) || abort_valid[c]),
           .s_ready(skid_ready[c]),
-          .s_data (abort_valid[c] ? abort_data[c*`BFT_NST_W+:`BFT_NST_W] :
-                   s_nstat_data[c*`BFT_NST_W+:`BFT_NST_W]),
+          .s_data(abort_valid[c] ? abort_data[c*`BFT_NST_W+:`BFT_NST_W] : nstat_in),
           .m_valid(stat_valid[c]),
           .m_ready(out_take[c]),
           .m_data(stat_data[c*`BFT_NST_W+:`BFT_NST_W])

@@ -27,7 +27,8 @@ constexpr unsigned kNkRead = 1, kNkProgram = 2, kNkErase = 3, kNkSuspend = 4, kN
 constexpr unsigned kOicHostRead = 0, kOicProgram = 1, kOicErase = 2, kOicGcRead = 3,
                    kOicJrnl = 4;
 constexpr unsigned kNsOk = 0, kNsProgramFail = 1, kNsEraseFail = 2, kNsUncorrectable = 3;
-// the scheduler's own status for a group program dropped at a fenced block
+// the scheduler's own status for a group program dropped at a fenced block or sent
+// without its fenced planes
 constexpr unsigned kNsAbort = 15;
 
 // Queue classes of the scheduler's specification
@@ -76,6 +77,9 @@ struct Op {
   unsigned status = 0;
   unsigned fail_plane = 0;
   bool status_seen = false;
+  // planes the NAND saw, and whether the fence took some away
+  unsigned sent_mask = 0;
+  bool stripped = false;
 };
 
 unsigned nb_kind(int list) {
@@ -103,6 +107,9 @@ struct Params {
   int sink_stall = 0;      // percent of cycles a destination is not ready
   double error_rate = 0.0;
   unsigned blocks = 1000;  // programs and erases pick blocks 1 to this
+  // Group programs fill each (die, block) page by page with one mask, host, GC and
+  // map/journal on separate blocks, and every good plane must see its pages in order.
+  bool sequential = false;
   uint64_t seed = 1;
 };
 
@@ -113,6 +120,13 @@ struct FenceSpan {
   unsigned planes = 0;
   uint64_t from = 0;
   uint64_t to = UINT64_MAX;
+};
+
+// Page order of one (die, plane, block) since its erase
+struct PageTrack {
+  bool known = false;
+  unsigned last = 0;
+  bool failed = false;
 };
 
 class Env;
@@ -168,6 +182,9 @@ class Env {
   int reset_cycles = 0;
   std::vector<FenceSpan> fences[kDies];
   unsigned aborts = 0;
+  unsigned strips = 0;
+  std::map<uint32_t, PageTrack> pages;
+  std::map<uint32_t, std::pair<unsigned, unsigned>> streams;  // (die, block): mask, next page
   bool trace = getenv("SCHED_TRACE") != nullptr;
 
   explicit Env(const Params& prm) : p(prm), rng(prm.seed) {
@@ -210,6 +227,7 @@ class Env {
     by_opid.clear();
     for (auto& d : die) d = DieModel();
     for (auto& f : fences) f.clear();
+    pages.clear();
     groups_used.clear();
     sbs_used.clear();
     for (int c = 0; c < kChannels; c++) {
@@ -288,6 +306,13 @@ class Env {
     o.group = g;
     o.pmask = pmask ? pmask : 1 + rng() % 15;
     unsigned block = blk ? blk : 1 + unsigned(rng() % p.blocks), page = rng() % 2000;
+    if (p.sequential && !blk) {
+      unsigned share = std::max(1u, p.blocks / 3);
+      block = 1 + pclass * share + unsigned(rng() % share);
+      auto st = streams.emplace(uint32_t(d) << 16 | block, std::make_pair(o.pmask, 0u)).first;
+      o.pmask = st->second.first;
+      page = st->second.second++ % 2048;
+    }
     o.pua = pua_for(d, 0, block, page, 0);
     o.opid = uint16_t((kOicProgram << 13) | g);
     o.urgent = urgent;
@@ -577,11 +602,24 @@ class Env {
     o.is_dispatched = true;
     o.dispatched = head_cycle[c];
     events.push_back({head_cycle[c], d, kind, idx});
+    o.sent_mask = o.pmask;
+    if (kind == kNkProgram && group_op(o)) {
+      unsigned left = o.pmask & ~fence_planes(o);
+      if (!left)
+        fail(strf("program %04x to d%d/b%u mask %x went to NAND past the fence", o.opid, d,
+                  block_of(o), o.pmask));
+      else if (left != o.pmask) {
+        o.sent_mask = left;
+        o.stripped = true;
+        strips++;
+      }
+      page_order(o, pm, (pua >> 2) & 0xFFF);
+    }
     check_dispatch(idx, kind, pm, pua, c);
-    if (kind == kNkProgram && group_op(o) && fenced_now(o))
-      fail(strf("program %04x to d%d/b%u mask %x went to NAND past the fence", o.opid, d, block_of(o),
-                o.pmask));
-    if (kind == kNkErase) fence_erase(d, block_of(o));
+    if (kind == kNkErase) {
+      fence_erase(d, block_of(o));
+      for (unsigned q = 0; q < 4; q++) pages.erase(page_key(d, q, block_of(o)));
+    }
 
     // the die takes it, suspended or idle
     unsigned t = kind == kNkRead ? p.t_read : kind == kNkProgram ? p.t_prog : p.t_erase;
@@ -607,7 +645,8 @@ class Env {
       st = o.list == kRead ? kNsUncorrectable : o.list == kErase ? kNsEraseFail : kNsProgramFail;
     o.has_status = true;
     o.status = st;
-    o.fail_plane = st == kNsOk ? 0 : unsigned(31 - __builtin_clz(o.pmask));
+    unsigned mask = o.sent_mask ? o.sent_mask : o.pmask;
+    o.fail_plane = st == kNsOk ? 0 : unsigned(31 - __builtin_clz(mask));
     uint32_t w = o.opid | (st << 16) | (uint32_t(o.die) << 20) | (o.fail_plane << 26);
     stq[o.die % kChannels].push_back(w);
   }
@@ -645,6 +684,7 @@ class Env {
 
   // a PROGRAM_FAIL of a group program taken from s_nstat
   void fence_fail(const Op& o) {
+    pages[page_key(o.die, o.fail_plane, block_of(o))].failed = true;
     FenceSpan* f = open_fence(o.die);
     unsigned bit = 1u << o.fail_plane;
     if (f && f->block == block_of(o)) {
@@ -663,15 +703,35 @@ class Env {
     if (f && f->block == block) f->to = cycle;
   }
 
-  bool fenced_now(const Op& o) {
+  unsigned fence_planes(const Op& o) {
     FenceSpan* f = open_fence(o.die);
-    return f && f->block == block_of(o) && (f->planes & o.pmask);
+    return f && f->block == block_of(o) ? f->planes : 0;
   }
 
-  bool fenced_since(const Op& o, uint64_t from) {
+  // a group program whose planes were all fenced at some time since it was queued
+  bool dropped_since(const Op& o, uint64_t from) {
     for (auto& f : fences[o.die])
-      if (f.block == block_of(o) && (f.planes & o.pmask) && f.to >= from) return true;
+      if (f.block == block_of(o) && (f.planes & o.pmask) == o.pmask && f.to >= from) return true;
     return false;
+  }
+
+  // Every plane not failed since the block's erase takes the next page, with no gap
+  static uint32_t page_key(int d, unsigned plane, unsigned block) {
+    return uint32_t(d) << 16 | plane << 12 | block;
+  }
+
+  void page_order(const Op& o, unsigned pm, unsigned page) {
+    if (!p.sequential) return;
+    for (unsigned q = 0; q < 4; q++) {
+      if (!(pm >> q & 1)) continue;
+      PageTrack& t = pages[page_key(o.die, q, block_of(o))];
+      if (t.failed) continue;
+      if (t.known && page != t.last + 1)
+        fail(strf("program %04x to d%d/p%u/b%u page %u, expected page %u", o.opid, o.die, q,
+                  block_of(o), page, t.last + 1));
+      t.known = true;
+      t.last = page;
+    }
   }
 
   // -------------------------------------------------------------------------
@@ -681,7 +741,8 @@ class Env {
     Op& o = ops[idx];
     if (kind != nb_kind(o.list))
       fail(strf("op %04x went out as kind %u, expected %u", o.opid, kind, nb_kind(o.list)));
-    if (pm != o.pmask) fail(strf("op %04x plane mask %x, expected %x", o.opid, pm, o.pmask));
+    if (pm != o.sent_mask)
+      fail(strf("op %04x plane mask %x, expected %x", o.opid, pm, o.sent_mask));
     uint32_t want_pua = o.pua;
     if (o.list == kErase && o.src == kSrcErs) want_pua = o.pua & 0xFFFFC000u;
     if (pua != want_pua) fail(strf("op %04x PUA %08x, expected %08x", o.opid, pua, want_pua));
@@ -691,12 +752,12 @@ class Env {
       if (r.size() != 1 || r[0].second != o.ref || r[0].first != o.refkind)
         fail(strf("read %04x data reference wrong", o.opid));
     } else if (kind == kNkProgram) {
-      unsigned n = 4 * __builtin_popcount(o.pmask);
+      unsigned n = 4 * __builtin_popcount(o.sent_mask);
       if (r.size() != n) fail(strf("program %04x has %zu data beats, expected %u", o.opid, r.size(), n));
       // the group table holds unit u of plane p at index {p, u}
       std::vector<unsigned> slot;
       for (unsigned p = 0; p < 4; p++)
-        if (o.pmask & (1u << p))
+        if (o.sent_mask & (1u << p))
           for (unsigned u = 0; u < 4; u++) slot.push_back(p * 4 + u);
       for (unsigned k = 0; k < r.size() && k < n; k++) {
         bool want_kind = o.src == kSrcJop ? true : gt_kind(o.group, slot[k]);
@@ -712,8 +773,8 @@ class Env {
     for (auto& kv : by_opid) {
       const Op& x = ops[kv.second];
       if (x.die != o.die || x.is_dispatched || &x == &o) continue;
-      // a group program at a fence is dropped where it stands
-      if (group_op(x) && fenced_since(x, x.accepted)) continue;
+      // a group program wholly fenced is dropped where it stands
+      if (group_op(x) && dropped_since(x, x.accepted)) continue;
       if (x.list == o.list && x.src == o.src && x.seq < o.seq)
         fail(strf("op %04x passed older %04x of the same list on die %d", o.opid, x.opid, o.die));
       if (o.list == kErase && x.list == kRead && x.seq < o.seq)
@@ -735,15 +796,25 @@ class Env {
     if (st == kNsAbort) {
       aborts++;
       if (k != 1 || !group_op(o)) fail(strf("ABORT status for %04x, not a group program", opid));
-      if (o.is_dispatched) fail(strf("ABORT status for %04x, which went to NAND", opid));
-      if (!fenced_since(o, o.accepted))
-        fail(strf("ABORT status for %04x to d%d/b%u mask %x, which no fence covered", opid, o.die,
-                  block_of(o), o.pmask));
-      if (pdie != unsigned(o.die) || !((o.pmask >> pplane) & 1))
-        fail(strf("ABORT status die/plane %u/%u for %04x", pdie, pplane, opid));
-      o.has_status = true;
+      if (o.is_dispatched) {
+        // a stripped program's NAND OK comes back as ABORT
+        if (!o.stripped)
+          fail(strf("ABORT status for %04x, which went to NAND with its whole mask", opid));
+        if (!o.has_status || o.status != kNsOk)
+          fail(strf("ABORT status for stripped %04x, NAND status %u", opid, o.status));
+        if (pdie != unsigned(o.die)) fail(strf("ABORT status die %u for %04x", pdie, opid));
+      } else {
+        if (!dropped_since(o, o.accepted))
+          fail(strf("ABORT status for %04x to d%d/b%u mask %x, which no fence covered", opid,
+                    o.die, block_of(o), o.pmask));
+        if (pdie != unsigned(o.die) || !((o.pmask >> pplane) & 1))
+          fail(strf("ABORT status die/plane %u/%u for %04x", pdie, pplane, opid));
+        o.has_status = true;
+      }
       o.status = st;
     } else {
+      if (o.stripped && st == kNsOk)
+        fail(strf("OK status for %04x, which went to NAND without its fenced planes", opid));
       if (!o.has_status) fail(strf("status for %04x before the NAND gave one", opid));
       if (st != o.status) fail(strf("status %u for %04x, expected %u", st, opid, o.status));
       if (k == 1 && (pdie != unsigned(o.die) || pplane != o.fail_plane))
@@ -856,7 +927,9 @@ void random_traffic(const char* name, Params p, uint64_t cycles, int load_pct) {
     if (o.status_seen) n++;
   (void)accepted_before;
   if (p.blocks < 1000 && e.aborts == 0) fail("no program met a fence");
-  report(name, e.aborts ? strf("(%zu operations, %u aborts)", n, e.aborts) : strf("(%zu operations)", n));
+  if (p.blocks < 1000 && e.strips == 0) fail("no program was sent without its fenced planes");
+  report(name, e.aborts ? strf("(%zu operations, %u aborts, %u stripped)", n, e.aborts, e.strips)
+                        : strf("(%zu operations)", n));
 }
 
 void test_reads_first() {
@@ -1243,10 +1316,10 @@ void test_nstat_errors() {
   report("nstat_errors", strf("(%u error statuses, %d reads past a held sink)", errs, reads));
 }
 
-// A PROGRAM_FAIL fences its block on its die: queued group programs that meet a failed plane
-// come back as ABORT and never reach NAND, while other planes, blocks, dies and journal
-// programs go on; a second failure adds its plane, an erase of the block ends the fence and a
-// failure in another block moves it.
+// A PROGRAM_FAIL fences its block on its die: a queued group program that meets a failed
+// plane goes to NAND without it and comes back as ABORT, or never reaches NAND when no plane is
+// left, while other planes, blocks, dies and journal programs go on; a second failure adds its
+// plane, an erase of the block ends the fence and a failure in another block moves it.
 void test_fence() {
   Params p;
   p.t_prog = 400;
@@ -1257,6 +1330,11 @@ void test_fence() {
   auto aborted = [&](int i) { return e.ops[i].status_seen && e.ops[i].status == kNsAbort; };
   auto issued = [&](int i) { return e.ops[i].is_dispatched && e.ops[i].status_seen; };
   std::vector<int> want_abort, want_issue;
+  std::vector<std::pair<int, unsigned>> want_strip;
+  auto strip = [&](int i, unsigned mask) {
+    want_abort.push_back(i);
+    want_strip.push_back({i, mask});
+  };
 
   // the failing program runs while the rest queue behind it; its failed plane is its top plane
   int p1 = e.program(5, 0, false, 0x6, 100);
@@ -1264,7 +1342,7 @@ void test_fence() {
   e.run(40);
   want_abort.push_back(e.program(5, 0, false, 0x4, 100));
   want_issue.push_back(e.program(5, 1, false, 0x3, 100));
-  want_abort.push_back(e.program(5, 2, false, 0xF, 100));
+  strip(e.program(5, 2, false, 0xF, 100), 0xB);
   want_issue.push_back(e.program(5, 0, false, 0x4, 101));
   want_issue.push_back(e.program(13, 0, false, 0x4, 100));
   want_issue.push_back(e.program(6, 1, false, 0x4, 100));
@@ -1295,7 +1373,7 @@ void test_fence() {
   fail_ops.insert(p14);
   e.run(40);
   want_issue.push_back(e.program(5, 0, false, 0x1, 300));
-  want_abort.push_back(e.program(5, 2, true, 0x9, 400));
+  strip(e.program(5, 2, true, 0x9, 400), 0x1);
   // journal programs are not group programs and never meet a fence
   int j = e.jop(5, kNkProgram);
   e.ops[j].pua = e.pua_for(5, 0, 400, 7, 0);
@@ -1303,13 +1381,29 @@ void test_fence() {
   want_issue.push_back(j);
   if (!e.drain(20000)) fail("fourth round did not drain");
 
+  // a stripped program that fails stays a PROGRAM_FAIL and adds its plane
+  int p16 = e.program(5, 0, false, 0x1, 500);
+  fail_ops.insert(p16);
+  e.run(40);
+  int p17 = e.program(5, 0, false, 0x3, 500);
+  fail_ops.insert(p17);
+  strip(e.program(5, 0, false, 0x7, 500), 0x4);
+  want_abort.push_back(e.program(5, 0, false, 0x3, 500));
+  if (!e.drain(20000)) fail("fifth round did not drain");
+  if (!e.ops[p17].stripped || e.ops[p17].status != kNsProgramFail || e.ops[p17].fail_plane != 1)
+    fail("stripped program with a NAND failure did not fail on plane 1");
+
   for (int i : want_abort)
     if (!aborted(i)) fail(strf("program %04x to a fenced plane was not aborted", e.ops[i].opid));
   for (int i : want_issue)
     if (!issued(i)) fail(strf("program %04x outside the fence did not reach NAND", e.ops[i].opid));
-  for (int i : {p1, p8, p12, p14, er})
+  for (auto& w : want_strip)
+    if (e.ops[w.first].sent_mask != w.second || !e.ops[w.first].is_dispatched)
+      fail(strf("program %04x went to NAND with mask %x, expected %x", e.ops[w.first].opid,
+                e.ops[w.first].sent_mask, w.second));
+  for (int i : {p1, p8, p12, p14, p16, p17, er})
     if (!issued(i)) fail(strf("op %04x did not reach NAND", e.ops[i].opid));
-  report("fence", strf("(%u aborts)", e.aborts));
+  report("fence", strf("(%u aborts, %u stripped)", e.aborts, e.strips));
 }
 
 void test_reset() {
@@ -1384,6 +1478,7 @@ int main(int argc, char** argv) {
     p.t_read = 40;
     p.t_prog = 150;
     p.t_erase = 300;
+    p.sequential = true;
     random_traffic("fence_random", p, 40000, 40);
   }
 
