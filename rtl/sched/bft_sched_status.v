@@ -66,11 +66,17 @@ module bft_sched_status (
   generate
     for (c = 0; c < CH; c = c + 1) begin : g_skid
       wire [`BFT_NST_W-1:0] nstat = s_nstat_data[c*`BFT_NST_W+:`BFT_NST_W];
+      wire [`BFT_DIE_W-1:0] nstat_die = nstat[`BFT_NST_DIE];
+      wire [`BFT_OPID_W-1:0] nstat_opid = nstat[`BFT_NST_OPID];
       wire [7:0] chan_stripped = stripped[c*8+:8];
-      wire strip_ok = chan_stripped[nstat[23+:3]] && (nstat[13+:3] == `BFT_OIC_PROGRAM) &&
+      wire strip_ok = chan_stripped[nstat_die[`BFT_DIE_W-1:3]] &&
+                      (nstat_opid[`BFT_OPID_CLASS] == `BFT_OIC_PROGRAM) &&
                       (nstat[`BFT_NST_STATUS] == `BFT_NSTS_OK);
-      wire [`BFT_NST_W-1:0] nstat_in = strip_ok ?
-          {nstat[`BFT_NST_W-1:20], `BFT_NSTS_ABORT, nstat[15:0]} : nstat;
+      reg [`BFT_NST_W-1:0] nstat_in;
+      always @(*) begin
+        nstat_in = nstat;
+        if (strip_ok) nstat_in[`BFT_NST_STATUS] = `BFT_NSTS_ABORT;
+      end
 
       bft_skid #(
           .WIDTH(`BFT_NST_W)
