@@ -48,6 +48,7 @@ module bft_alloc (
     input  wire                        hadm_valid,
     input  wire [   `BFT_STREAM_W-1:0] hadm_stream,
     output wire [                 4:0] host_need,
+    output wire [                 2:0] host_owe,
     output wire                        host_fit,
     output wire                        mj_parked,
     input  wire                        jal_valid,
@@ -1035,6 +1036,7 @@ module bft_alloc (
       .flush_pad        (flush_pad),
       .pace_stop        (pace_stop),
       .host_idle        (host_idle),
+      .host_empty       (host_empty),
       .gc_pad           (gc_pad),
       .mj_urgent        (mj_urgent),
       .wa_valid         (wa_valid || wa_gc_valid),
@@ -1073,7 +1075,8 @@ module bft_alloc (
       .host_idle     (host_idle),
       .host_empty    (host_empty),
       .host_fit      (host_fit),
-      .host_need     (host_need)
+      .host_need     (host_need),
+      .host_owe      (host_owe)
   );
 
   // -------------------------------------------------------------------------

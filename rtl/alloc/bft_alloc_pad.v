@@ -12,6 +12,8 @@ module bft_alloc_pad (
     input  wire                  flush_pad,
     input  wire                  pace_stop,
     input  wire                  host_idle,
+    // no admitted unit waits for the host context
+    input  wire [           3:0] host_empty,
     input  wire                  gc_pad,
     input  wire                  mj_urgent,
     input  wire                  wa_valid,
@@ -37,6 +39,7 @@ module bft_alloc_pad (
   reg            host_pad_reg;
   reg            gc_pad_reg;
   reg            mj_pad_reg;
+  reg [     3:0] empty_reg;
 
   // The timer load at the first unit of a group is applied a cycle late, because go settles
   // too late in the cycle to steer 192 timer bits. Until then the loaded value stands in for
@@ -65,10 +68,12 @@ module bft_alloc_pad (
       timer_zero[osb] = (load_now && (load_osb_reg == osb[2:0])) ? load_zero_reg :
           timer_zero_reg[osb];
       if ((osb == GC_HOT) || (osb == GC_COLD)) pad_want[osb] = started[osb] && gc_pad_reg;
+      else if (osb < GC_HOT)
+        pad_want[osb] = started[osb] && ((timeout_on_reg && timer_zero[osb] &&
+            empty_reg[osb%GC_HOT]) || flush_req_reg[osb] || host_pad_reg);
       else
         pad_want[osb] = started[osb] && ((timeout_on_reg && timer_zero[osb]) ||
-            flush_req_reg[osb] || ((osb < GC_HOT) && host_pad_reg) ||
-            ((osb == MJ_INDEX) && mj_pad_reg));
+            flush_req_reg[osb] || ((osb == MJ_INDEX) && mj_pad_reg));
     end
   end
 
@@ -104,11 +109,13 @@ module bft_alloc_pad (
       host_pad_reg   <= 1'b0;
       gc_pad_reg     <= 1'b0;
       mj_pad_reg     <= 1'b0;
+      empty_reg      <= 4'd0;
     end else begin
       timeout_on_reg <= (reg_group_timeout != 24'd0);
       host_pad_reg   <= pace_stop && host_idle;
       gc_pad_reg     <= gc_pad;
       mj_pad_reg     <= mj_urgent;
+      empty_reg      <= host_empty;
     end
   end
 

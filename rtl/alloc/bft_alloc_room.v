@@ -30,7 +30,9 @@ module bft_alloc_room (
     // no admitted unit waits for the context
     output wire [ 3:0] host_empty,
     output wire        host_fit,
-    output wire [ 4:0] host_need
+    output wire [ 4:0] host_need,
+    // contexts with nothing pending whose next unit owes a superblock
+    output wire [ 2:0] host_owe
 );
 
   localparam HOSTS = 4;
@@ -127,10 +129,12 @@ module bft_alloc_room (
   assign room[2] = room2;
   assign room[3] = room3;
 
-  reg     [     25:0] excess_reg[0:HOSTS-1];
-  reg     [      2:0] need_reg  [0:HOSTS-1];
-  reg     [      2:0] need      [0:HOSTS-1];
+  reg     [     25:0] excess_reg  [0:HOSTS-1];
+  reg     [      2:0] need_reg    [0:HOSTS-1];
+  reg     [      2:0] need        [0:HOSTS-1];
   reg     [      4:0] sum_reg;
+  reg     [HOSTS-1:0] owe_reg;
+  reg     [      2:0] owe_sum_reg;
   reg                 fit_reg;
   reg     [HOSTS-1:0] used_reg;
   wire    [HOSTS-1:0] short_now;
@@ -157,18 +161,26 @@ module bft_alloc_room (
         excess_reg[h] <= 26'd0;
         need_reg[h]   <= 3'd0;
       end
-      sum_reg  <= 5'd0;
-      fit_reg  <= 1'b0;
-      used_reg <= {HOSTS{1'b0}};
+      sum_reg     <= 5'd0;
+      owe_reg     <= {HOSTS{1'b0}};
+      owe_sum_reg <= 3'd0;
+      fit_reg     <= 1'b0;
+      used_reg    <= {HOSTS{1'b0}};
     end else begin
       if (adm_valid) used_reg[adm_osb] <= 1'b1;
       for (h = 0; h < HOSTS; h = h + 1) begin
         excess_reg[h] <= {1'b0, {(25 - COUNT_W) {1'b0}}, pend_reg[h]} + {1'b0, MARGIN} -
             {2'd0, room[h]};
         need_reg[h] <= need[h];
+        // Staged with need_reg, so a unit that lands in such a context moves it from one count
+        // to the other in the same cycle. A context no unit has used yet counts too.
+        owe_reg[h] <= !excess_reg[h][25] && (excess_reg[h] != 26'd0) &&
+            (pend_reg[h] == {COUNT_W{1'b0}});
       end
       sum_reg <= {2'd0, need_reg[0]} + {2'd0, need_reg[1]} + {2'd0, need_reg[2]} +
           {2'd0, need_reg[3]};
+      owe_sum_reg <= {2'd0, owe_reg[0]} + {2'd0, owe_reg[1]} + {2'd0, owe_reg[2]} +
+          {2'd0, owe_reg[3]};
       fit_reg <= (short_now == {HOSTS{1'b0}});
     end
   end
@@ -181,6 +193,7 @@ module bft_alloc_room (
   endgenerate
 
   assign host_need = sum_reg;
+  assign host_owe  = owe_sum_reg;
   assign host_idle = (total_reg == {COUNT_W{1'b0}});
 
   genvar e;
@@ -189,6 +202,6 @@ module bft_alloc_room (
       assign host_empty[e] = (pend_reg[e] == {COUNT_W{1'b0}});
     end
   endgenerate
-  assign host_fit  = fit_reg;
+  assign host_fit = fit_reg;
 
 endmodule

@@ -150,6 +150,7 @@ module bft_gc (
     output wire                       pace_stop,
     // superblocks that admitted host units still have to take
     input  wire [                4:0] host_need,
+    input  wire [                2:0] host_owe,
     input  wire                       host_fit,
     input  wire                       mj_parked,
     // pad the partial GC groups: every victim waits for the flips of its last relocations
@@ -954,6 +955,7 @@ module bft_gc (
       .gc_reserve     (gc_reserve),
       .sbt_free_count (sbt_free_count),
       .host_need      (host_need),
+      .host_owe       (host_owe),
       .host_fit       (host_fit),
       .mj_parked      (mj_parked),
       .vic_valid      (got_victim),

@@ -18,6 +18,8 @@ module bft_gc_pace (
     input  wire [              7:0] gc_reserve,
     input  wire [      `BFT_SB_W:0] sbt_free_count,
     input  wire [              4:0] host_need,
+    // host contexts with nothing pending whose next unit owes a superblock
+    input  wire [              2:0] host_owe,
     // every host stream in use has room for one more unit in its open superblock
     input  wire                     host_fit,
     // the map/journal stream holds its next superblock already
@@ -88,6 +90,7 @@ module bft_gc_pace (
   reg above_floor_reg;
   reg room_two_reg;
   reg run_reg;
+  reg owe_safe_reg;
 
   // Free count less what the host still owes. A successor that the map/journal stream already
   // holds is its reserve, which counts inside the GC_TUNE reserve as if it were still free.
@@ -102,6 +105,16 @@ module bft_gc_pace (
     else free_count <= 12'd0;
   end
 
+  // Pacing sees an admission several cycles late, and in that time every host context that has
+  // run out of room can take a unit and with it a whole superblock. The host is therefore let in
+  // only while the pool would still give GC its take after all of them did.
+  reg [2:0] owe_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) owe_reg <= 3'd0;
+    else owe_reg <= host_owe;
+  end
+
   wire [11:0] low_count = {3'd0, low_reg};
   wire [11:0] high_count = {2'd0, high_reg};
   wire [11:0] reserve_count = {4'd0, reserve_reg};
@@ -113,6 +126,7 @@ module bft_gc_pace (
       above_floor_reg   <= 1'b0;
       room_two_reg      <= 1'b0;
       run_reg           <= 1'b0;
+      owe_safe_reg      <= 1'b0;
     end else begin
       above_low_reg     <= free_count >= low_count;
       above_reserve_reg <= free_count > reserve_count;
@@ -121,8 +135,11 @@ module bft_gc_pace (
       // Both on the spendable count, so GC never rests while the host waits at the reserve.
       // Victims that would free less than min_gain are turned down, so GC does not compact
       // nearly full superblocks for units that an idle stream only might still owe.
-      if (free_count > high_count) run_reg <= 1'b0;
-      else if (free_count < low_count) run_reg <= 1'b1;
+      // GC also runs while only the owed superblocks hold the host back, since nothing else
+      // would raise the count.
+      owe_safe_reg      <= (owe_reg == 3'd0) || (free_count > {9'd0, owe_reg} + 12'd1);
+      if ((free_count > high_count) && owe_safe_reg) run_reg <= 1'b0;
+      else if ((free_count < low_count) || !owe_safe_reg) run_reg <= 1'b1;
     end
   end
 
@@ -282,7 +299,7 @@ module bft_gc_pace (
   // and only host writes that fill them and let them close can bring it out. The host then runs
   // until one superblock is left above the GC floor, so GC still has one for its stream once a
   // closed superblock is worth moving.
-  assign pace_allow = rst_n && (above_low_reg ||
+  assign pace_allow = rst_n && owe_safe_reg && (above_low_reg ||
       ((above_reserve_reg || host_fit || (gc_starved && above_floor_reg)) && (credit_ok || gc_idle)));
 
   // Once pacing has held the host back for a while, bft_alloc pads the partial host groups as

@@ -557,6 +557,7 @@ module bft_top (
   wire                        pace_wait;
   wire                        pace_stop;
   wire [                 4:0] host_need;
+  wire [                 2:0] host_owe;
   wire                        host_fit;
   wire                        gc_pad;
   wire                        mj_parked;
@@ -1190,6 +1191,7 @@ module bft_top (
       .hadm_valid       (wsinit_valid),
       .hadm_stream      (wsinit_stream),
       .host_need        (host_need),
+      .host_owe         (host_owe),
       .host_fit         (host_fit),
       .mj_parked        (mj_parked),
       .jal_valid        (jal_valid),
@@ -1884,6 +1886,7 @@ module bft_top (
       .pace_wait         (pace_wait),
       .pace_stop         (pace_stop),
       .host_need         (host_need),
+      .host_owe          (host_owe),
       .host_fit          (host_fit),
       .mj_parked         (mj_parked),
       .gc_pad            (gc_pad),

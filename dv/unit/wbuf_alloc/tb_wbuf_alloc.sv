@@ -294,6 +294,7 @@ module tb_wbuf_alloc (
       .hadm_valid(wsinit_valid),
       .hadm_stream(wsinit_stream),
       .host_need(),
+      .host_owe(),
       .host_fit(),
       .jal_valid(jal_valid),
       .jal_ready(jal_ready),
