@@ -382,8 +382,8 @@ built block at the capacity limit and with program failures.
        (no lookups out, no summary pass, no read waiting for placement), never
        on a timeout or a FLUSH. GC_BUF_COUNT below 32 is refused at the
        register, so each GC stream can fill a four-plane group.
-     - top/gcpad_timeout, csr/write_readback; top/gcpad_bufs (GROUP_TIMEOUT 4)
-       still fails, see the README known issues
+     - top/gcpad_timeout, top/gcpad_bufs (GROUP_TIMEOUT 4, see DR-35),
+       csr/write_readback
    * - DR-32
      - DIE_RETIRE at the capacity limit pads the open host superblocks at its
        commit under units that pacing already admitted, so the host owes
@@ -394,7 +394,7 @@ built block at the capacity limit and with program failures.
        admitted unit is waiting for it, so the room of admitted units stays
        bound. The open GC streams are still padded at the commit.
      - top/pace_retire_limit and top/pace_retire_gc_pad; top/limit_retire
-       still fails, see the README known issues
+       (see DR-35)
    * - DR-33
      - A PROGRAM_FAIL status arrives while later pages of the same block are
        already queued in bft_sched, and they are programmed into the failed
@@ -409,3 +409,24 @@ built block at the capacity limit and with program failures.
      - major
      - Not built yet, it follows DR-33
      - top/pfail_retire, listed as a known failure
+   * - DR-35
+     - At the capacity limit with GROUP_TIMEOUT 4, every host unit gets a
+       group of its own, and the timeout pads it while admitted units still
+       wait for the context, so their room goes to pads. Pacing also sees an
+       admission about six cycles late, and in that time units can reach
+       several host contexts that have no room, or have never been used
+       (host_fit leaves those out), each owing a whole superblock. After a
+       DIE_RETIRE has padded every host stream to its close this happens
+       with two contexts at a spendable count of 3. host_need then takes the
+       last superblock above the GC floor, GC's take is refused at FREE_SBS
+       1 and the host waits for GC for good.
+     - critical
+     - A host group is padded on GROUP_TIMEOUT only in cycles in which no
+       admitted unit waits for its context. bft_alloc counts the host
+       contexts with nothing pending whose next unit owes a superblock
+       (host_owe, unused contexts included), and pacing admits a unit only
+       while the spendable count is above host_owe + 1, so GC keeps its take
+       whichever contexts the unseen admissions reach. GC runs while this
+       holds the host back.
+     - top/gcpad_bufs, top/gcpad_levels (GC_BUF_COUNT 32 to 64, GROUP_TIMEOUT
+       1 to reset), top/limit_retire (seeds 1, 8, 9 and 14)

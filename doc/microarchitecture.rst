@@ -515,13 +515,16 @@ bundles below join it to the other units.
      - level
      - ``host_need``: superblocks that admitted host units still have to
        take; ``host_fit``: every host stream in use has room in its open
-       superblock for one more unit. ``hadm_valid`` and ``hadm_stream``
+       superblock for one more unit; ``host_owe``: host contexts with
+       nothing pending whose next unit would owe a superblock. ``hadm_valid`` and ``hadm_stream``
        (the ``wsinit`` pulse and stream, cmd_in to alloc) count admissions
    * - gc_pad
      - gc to alloc
      - level
      - pad the partial GC groups: no victim relocates any more and one waits
-       for the flips of its last relocations
+       for the flips of its last relocations. ``gc_quiet`` (one bit per GC
+       stream): nothing on its way to that stream for 256 cycles, so it may
+       be padded for a retired die
    * - pool floors
      - gc to sbt
      - level

@@ -149,6 +149,11 @@ latest open (less 16), at most 7 a context, so no divider is needed.
    * - ``host_empty``
      - per host context, no admitted unit is pending, so padding its open
        superblock takes room from no admitted unit
+   * - ``host_owe``
+     - number of host contexts with no unit pending whose next unit would
+       owe a superblock (room below 24), contexts unused since reset
+       included. Staged with ``host_need``, so a unit that reaches such a
+       context moves it from one count to the other in the same cycle
 
 A STREAM_MAP commit can move a stream while its units wait, so a context may
 be counted for a unit that lands in another. The counts are cleared whenever
@@ -245,7 +250,14 @@ one a cycle, and then issued. Padding starts:
   one stream enough to fill a 16-unit group.
 * when a host or map/journal group has been partial for
   ``reg_group_timeout`` cycles, counted from
-  its first unit (0 turns the timeout off). The placement decision settles
+  its first unit (0 turns the timeout off). A host group is padded on the
+  timeout only in cycles in which ``host_empty`` (taken a cycle late) shows
+  no admitted unit waiting for its context. Pacing let those units in
+  against the room of the open superblock, and with a timeout of a few
+  cycles every unit would otherwise get a group of its own, so its pads
+  would use up that room and the units would owe superblocks that no floor
+  holds. An expired timer stays at zero, so the pad starts as soon as the
+  waiting units are placed. The placement decision settles
   late in the cycle, so the timer takes its load value one cycle after the
   first unit, and until then the loaded value stands in for it. The timers
   and the loaded value each keep a zero flag in a flop, so the pad choice
@@ -444,6 +456,12 @@ floor (``host_need`` + 1) then rises to the whole pool, GC can no longer take
 a superblock for its relocations, and the host waits for GC for good. A
 host context that keeps receiving units therefore closes full rather than
 padded, and the drain waits for that close.
+
+A GC context is padded for the change only while ``gc_quiet`` from
+``bft_gc`` shows that no relocation has been on its way to that stream for
+256 cycles. Relocations that found their stream padded would need another
+superblock at once, while their victim has freed nothing yet. A GC stream
+that keeps receiving relocations closes full instead.
 
 The map/journal context is not padded, because it holds the journal and the
 checkpoint pages that the drain itself writes. Instead its open superblock

@@ -342,6 +342,19 @@ so the host can never be held at the reserve while GC rests on a raw pool
 above high. A host stream that owes a superblock but sends nothing more keeps
 GC running only while victims pass the gain check.
 
+Pacing sees an admission about six cycles late, because ``host_need`` is
+three cycles behind the counts and the spendable count and its compares add
+more. In those cycles a unit can reach every host context that has run out of
+room (or has never been used), and each such unit costs a whole superblock at
+once. ``host_owe`` from ``bft_alloc`` counts those contexts. Whatever else
+lets the host in, a unit is admitted only while the spendable count is above
+``host_owe`` + 1, so it is still at least 2 once each of them has taken its
+superblock, and GC can still take one above its floor. For example, after a
+DIE_RETIRE has padded all four host streams to their close at a spendable
+count of 4, the host waits until GC has raised the count to 6. GC runs while
+this holds the host back, whatever the watermarks say, because nothing else
+would raise the count.
+
 .. list-table::
    :header-rows: 1
 
@@ -394,7 +407,10 @@ its last relocations and for 256 cycles no relocation has been on its way.
 A relocation is on its way while a context has lookups out, is in a summary
 pass (a second pass included) or has relocation reads not yet placed. It pads
 the partial GC groups, which no further victim would fill, and is the only
-padding that GC groups get.
+padding that GC groups get in service. ``gc_quiet`` has a bit for each GC
+stream (hot, cold) that rises once for 256 cycles no relocation has been on
+its way to that stream. ``bft_alloc`` pads a GC stream that was open when the
+retired-die mask changed only while its bit is high.
 
 PACE_STALLS counts the cycles in which a host unit waits for pacing alone.
 ``pace_wait`` from ``bft_cmd_in`` says that the head of the write queue is
@@ -454,12 +470,16 @@ Interfaces
    * - ``pace_wait``
      - level
      - a host unit would take its slot but for pacing, from ``bft_cmd_in``
-   * - ``host_need``, ``host_fit``, ``mj_parked``
+   * - ``host_need``, ``host_owe``, ``host_fit``, ``mj_parked``
      - level
      - host deficit and the parked map/journal successor, from ``bft_alloc``
    * - ``gc_pad``
      - level
      - pad the partial GC groups
+   * - ``gc_quiet``
+     - level, one bit per GC stream
+     - nothing on its way to the stream, which may then be padded for a
+       retired die
    * - ``gc_events``
      - pulses
      - VICTIM, RELOCATED, CAS_FAIL, LOST, PACE_STALL, ERASE, SUM_SCAN (a

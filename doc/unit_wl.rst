@@ -190,7 +190,8 @@ erase see the layout that was used, also after REPLAY. These marks raise
 ``retire_mark`` and are not counted in GROWN_BAD. A host or GC superblock that
 is open when the mask changes is padded to its close, ahead of other
 placements (a host superblock only while no admitted host unit waits for
-it), and ``open_clear`` is low until all of them have closed. This
+it, a GC superblock only while no relocation is on its way to it), and
+``open_clear`` is low until all of them have closed. This
 costs up to one superblock of padding per open stream, but the drain then
 finishes without host traffic. The erase of ``bft_sbt`` never erases a block
 on a retired die, whatever the bad map says, because a superblock that was

@@ -157,6 +157,22 @@ void t_gcpad_bufs(Env& e) {
   limit_traffic(e, 200000, "GC_BUF_COUNT 32");
 }
 
+// GC_BUF_COUNT 32, 48 or 64 and GROUP_TIMEOUT 1, 4, 9, 40, 75 or its reset value, from the seed:
+// seeds 0 to 17 cover every pair
+void t_gcpad_levels(Env& e) {
+  static const unsigned counts[] = {32, 48, 64};
+  static const unsigned timeouts[] = {1, 4, 9, 40, 75, BFT_REG_GROUP_TIMEOUT_RESET};
+  unsigned count = counts[(e.opt.seed / 6) % 3];
+  unsigned timeout = timeouts[e.opt.seed % 6];
+  e.fw.before_replay = [&e, count, timeout] {
+    apb_write(e, BFT_REG_GC_BUF_COUNT, count, "GC_BUF_COUNT");
+    apb_write(e, BFT_REG_GROUP_TIMEOUT, timeout, "GROUP_TIMEOUT");
+  };
+  std::string label = strf("GC_BUF_COUNT %u, GROUP_TIMEOUT %u", count, timeout);
+  g_check.note(label);
+  limit_traffic(e, 200000, label.c_str());
+}
+
 }  // namespace
 
 const std::vector<TestDef>& gcpad_tests() {
@@ -165,6 +181,8 @@ const std::vector<TestDef>& gcpad_tests() {
        t_gcpad_timeout},
       {"gcpad_bufs", "capacity limit, GC_BUF_COUNT 32 and GROUP_TIMEOUT 4: relocation keeps up with the host",
        t_gcpad_bufs},
+      {"gcpad_levels", "capacity limit, GC_BUF_COUNT 32 to 64 and GROUP_TIMEOUT 1 to reset from the seed",
+       t_gcpad_levels},
   };
   return tests;
 }

@@ -1,6 +1,7 @@
 // Allocator flush and pad control: which partial group is padded next. Host and map/journal
-// groups are padded on GROUP_TIMEOUT, host groups also on FLUSH and while pacing stops the host
-// with every admitted host unit placed. GC groups are padded only when bft_gc asks, once no
+// groups are padded on GROUP_TIMEOUT, a host group only while no admitted unit waits for its
+// context, and host groups also on FLUSH and while pacing stops the host with every admitted
+// host unit placed. GC groups are padded only when bft_gc asks, once no
 // relocation is on its way, because a padded GC group costs free space that the victim has not
 // yet given back.
 `include "bft_defs.vh"

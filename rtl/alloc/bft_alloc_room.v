@@ -6,7 +6,8 @@
 // While every host context still has room past its pending units, a new unit needs no
 // superblock at all, whichever stream it comes on. A context that no unit has used since reset
 // is left out, so streams the host never writes do not hold the others back. Its first unit is
-// owed a superblock like any other.
+// owed a superblock like any other, so such contexts, and those with no room left and nothing
+// pending, are counted for pacing on their own.
 `include "bft_defs.vh"
 
 module bft_alloc_room (

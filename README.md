@@ -223,7 +223,7 @@ bound, bounded at depth 24 (`doc/formal.rst`).
 
 Test status: every unit testbench passes, and `dv/tests/known_failures.txt`
 is empty. The CI list holds 104 top-level tests (`dv/tests/cases/top.list`
-and `top_fast.list`), of which the five in `dv/tests/cases/top_known.list`
+and `top_fast.list`), of which the three in `dv/tests/cases/top_known.list`
 fail for the reasons given there and under Known issues, and the 10
 tests of `make test-long` (`dv/tests/cases/top_long.list`) are outside CI
 for their length. The table gives, for each, what the CI list exercises of
@@ -241,7 +241,7 @@ Continuous integration.
 | dr19_retire_walk_cut | mj_retire_open retires a die of the open map/journal superblock, with FLUSHes, and cuts power after the drain, and dr20_retire_cut cuts power during a drain. Only this test cuts power before the drain ends with the next journal position on the retired die, so that REPLAY walks past it |
 | wl_hot_fills | wl_static_skew checks the spread bound at every pass, with one hot range in bursts rather than whole fills |
 | limit_mix (seed 13, 12,000 operations) | limit_mix runs the same checks on seed 6 with fewer operations |
-| limit_retire (seed 14, 8,000 operations) | limit_retire runs the same checks on seed 1, and fails as a known issue |
+| limit_retire (seed 14, 8,000 operations) | limit_retire runs the same checks on seed 1 with fewer operations |
 
 ## Known issues
 
@@ -250,8 +250,6 @@ Continuous integration.
 | timing at 575 MHz | `make synth` (bottom-up, whole design, slow corner, before placement) misses on 98 endpoints. Two are inside `bft_alloc`: the map/journal next-position register (-6.8 ps, from a context die register through the placement decision) and `p1_beat_end_reg` of `bft_alloc_place` (-2.8 ps, from the retired mask). The other 96, at -138.7 ps, are one path: the group-table read address from the channel arbiter of `bft_sched` into the 32 RAM macros of `bft_alloc_place`, on one gate with no buffer (about 1,067 ps for that gate). The bottom-up run has no design repair, so the net waits for the layout flow's buffering; a flop on the address at the input of `bft_alloc_place` would take it off the path in the RTL for one cycle of status latency. Each unit alone (`make synth SYNTH_TOP=<unit>`) meets the clock except the two `bft_alloc` paths above and two input-to-output paths that the whole design starts at flops: `bft_alloc` -69.1 ps (`retired_mask` to `open_clear`) and `bft_sbt` -30.9 ps (`sset_valid` to `rcnt_ready`). Hold is checked by the layouts only, and both layouts meet it at both corners |
 | programs after a failure status | when a PROGRAM_FAIL status arrives, later pages of the same block can already wait in the die queue of `bft_sched`, and they are programmed into the failed block, up to seven of them (`pfail_stripe`, `pfail_die`). Data and audit stay clean in these tests. Returning the queued programs of a failed block to the allocator is not built |
 | superblock left with no good block | program failures on every die of a superblock leave it neither closed nor retired, so SB_RETIRED stays 0 and CAP_LIMIT stays 24 units above the rule in `pfail_retire` |
-| GROUP_TIMEOUT 4 at the capacity limit | `gcpad_bufs` (GC_BUF_COUNT 32, GROUP_TIMEOUT 4, one namespace at CAP_LIMIT) stops during the fill. Host groups padded on the timeout take room under admitted units, the host then owes superblocks that no floor holds, and GC waits at FREE_SBS 1. The same traffic completes at GROUP_TIMEOUT 18 (`gcpad_timeout`) and at the reset value, and no lower bound of GROUP_TIMEOUT is stated |
-| DIE_RETIRE at the capacity limit | with the namespace at the limit computed with the die retired, `pace_retire_limit` (seeds 1 to 3) and `pace_retire_gc_pad` (seed 4) pass, but `limit_retire` (seeds 1, 8, 9 and 14) stops after the commit at FREE_SBS 1 with every die idle, the drain unfinished and PACE_STALLS rising each cycle. The open GC streams are still padded at the commit under relocations on their way, which is the likely cause, but it has not been confirmed |
 | WA target missed | greedy 1.5820, 1.113 times the model, and cost-benefit 1.6054, 1.129 times (target 1.10), after two attempts. Of the 0.160 of WA between greedy and the model, 0.079 is extra relocation (more superblocks held out of the data pool: GC runs between higher levels than the model, map/journal superblocks and victims waiting for their erase), 0.039 map/journal padding (nearly every journal unit programmed in a group of its own), 0.021 checkpoint, 0.012 summary and 0.005 host padding (`doc/verification.rst`, Write amplification). The figure is over the second fill, while the drive is still filling; a third fill has not been run |
 | REPLAY rebuilds at most 16 summaries | the P2L rebuild uses the 16 P2L areas, so a REPLAY that finds more than 16 data superblocks open at the cut, or closed without a summary, leaves the rest without one and GC relocates each of them by a map scan (SUMMARY_SCANS). Seven streams are open at most, so only a cut that also lost many close records meets this, and no test reaches it |
 | a summary copy with an unreadable unit | a summary that a drain or a reclaim copies from NAND and that has an unreadable unit is left where it was. Once its map/journal superblock is released, or its die is gone, GC finds the summary wrong and relocates that superblock by a map scan |
