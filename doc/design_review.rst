@@ -430,3 +430,16 @@ built block at the capacity limit and with program failures.
        holds the host back.
      - top/gcpad_bufs, top/gcpad_levels (GC_BUF_COUNT 32 to 64, GROUP_TIMEOUT
        1 to reset), top/limit_retire (seeds 1, 8, 9 and 14)
+   * - DR-36
+     - With DR-35 mended, a DIE_RETIRE at the capacity limit still hangs
+       when drain victims keep relocating into the GC streams with the pool
+       at the reserve: a GC take leaves the spendable count at 1, the
+       map/journal stream then opens its parked successor and takes the last
+       superblock, and GC's next take is refused with FREE_SBS at 0. The
+       drain frees nothing, and its pacing of DR-23 was not built.
+     - critical
+     - A drain victim is sent only while the spendable count is above the
+       reserve plus one, or while GC is starved, and the host is held back
+       while one waits, so GC raises the pool for it.
+     - top/limit_retire (seed 2, in make test-long, and seeds 1, 8, 9 and
+       14), top/dr20_retire_io

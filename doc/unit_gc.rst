@@ -355,6 +355,16 @@ count of 4, the host waits until GC has raised the count to 6. GC runs while
 this holds the host back, whatever the watermarks say, because nothing else
 would raise the count.
 
+A drain victim of a DIE_RETIRE moves units off the retired die and frees
+nothing until GC later takes the drained superblock, so it is paced like host
+writes. ``bft_gc`` sends it only while the spendable count is above the
+reserve plus one (``drain_room``), so a GC stream superblock it takes leaves
+the reserve in the pool, or while GC is starved, since then no victim for
+space would use the room. While a drain victim waits for that, the host is
+held back too, because at the capacity limit host writes keep the pool at
+the reserve and the drain would never start. GC runs meanwhile, since the
+count is below low.
+
 .. list-table::
    :header-rows: 1
 

@@ -111,7 +111,11 @@ relocated in full through the cold GC stream and counted in WL_MOVES when
 ``wlv_done`` comes. ``bft_gc`` holds a wear-leveling
 victim back while GC runs for space (from below GC_TUNE low until above high),
 because both GC contexts are needed then, and sends it once the pool has
-recovered. A drain victim is never held back.
+recovered. A drain victim frees nothing until GC takes the drained
+superblock, so it is paced like host writes instead: it is sent only while
+the spendable count of GC pacing is above the GC_TUNE reserve plus one, so
+that a GC stream superblock it takes leaves the reserve in the pool, and the
+host is held back while it waits (see the GC unit's Pacing).
 
 The free pool hands out by erase count (see the superblock table's Free
 pool): host, hot GC and map/journal takes get the least worn free

@@ -260,6 +260,7 @@ module bft_gc (
   reg req_zero_reg;
   reg rsp_zero_reg;
   wire gc_room_two;
+  wire drain_room;
 
   wire req_fire = vic_req_valid && vic_req_ready;
   wire got_victim = vic_rsp_valid && !vic_rsp_none;
@@ -287,8 +288,10 @@ module bft_gc (
   reg wlv_taken_reg;
   reg [1:0] ctx_named_reg;
   reg [1:0] ctx_drain_reg;
-  // a wear-leveling victim waits while the pool needs GC; a drain victim does not
-  wire named_want = named_live_reg && !named_sent_reg && (named_drain_reg || !gc_run);
+  // A wear-leveling victim waits while the pool needs GC. A drain victim waits only for room
+  // above the reserve, and holds the host back meanwhile.
+  wire drain_wait = named_live_reg && !named_sent_reg && named_drain_reg;
+  wire named_want = named_live_reg && !named_sent_reg && (named_drain_reg ? drain_room : !gc_run);
   wire named_none = vic_rsp_valid && vic_rsp_none && rsp_named_reg;
   wire release_pick = !in_release[0];
   wire vrel_fire = vrel_valid && vrel_ready;
@@ -973,6 +976,8 @@ module bft_gc (
       .floor_gc       (floor_gc),
       .gc_run         (gc_run),
       .gc_room_two    (gc_room_two),
+      .drain_wait     (drain_wait),
+      .drain_room     (drain_room),
       .min_gain       (min_gain),
       .ev_stall       (ev_stall)
   );

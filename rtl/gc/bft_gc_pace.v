@@ -45,6 +45,10 @@ module bft_gc_pace (
     output wire                     gc_run,
     // the pool can still give each GC stream its next superblock and leave one over
     output wire                     gc_room_two,
+    // a drain victim waits to start
+    input  wire                     drain_wait,
+    // a drain victim may start: the pool stays above the reserve if it takes a superblock
+    output wire                     drain_room,
     // least number of units an ordinary victim must free
     output wire [`BFT_VCOUNT_W-1:0] min_gain,
     output reg                      ev_stall
@@ -91,6 +95,8 @@ module bft_gc_pace (
   reg room_two_reg;
   reg run_reg;
   reg owe_safe_reg;
+  reg drain_room_reg;
+  reg drain_hold_reg;
 
   // Free count less what the host still owes. A successor that the map/journal stream already
   // holds is its reserve, which counts inside the GC_TUNE reserve as if it were still free.
@@ -127,11 +133,17 @@ module bft_gc_pace (
       room_two_reg      <= 1'b0;
       run_reg           <= 1'b0;
       owe_safe_reg      <= 1'b0;
+      drain_room_reg    <= 1'b0;
+      drain_hold_reg    <= 1'b0;
     end else begin
       above_low_reg     <= free_count >= low_count;
       above_reserve_reg <= free_count > reserve_count;
       above_floor_reg   <= pool_count > {{(11 - `BFT_SB_W) {1'b0}}, floor_gc_reg} + 12'd1;
       room_two_reg      <= pool_count > {{(11 - `BFT_SB_W) {1'b0}}, floor_gc_reg} + 12'd2;
+      drain_room_reg    <= (free_count > reserve_count + 12'd1) || gc_starved;
+      // A drain frees nothing until GC takes the drained superblocks, so it is paced like host
+      // writes: while its next victim waits for room above the reserve, the host waits too.
+      drain_hold_reg    <= drain_wait && !drain_room_reg;
       // Both on the spendable count, so GC never rests while the host waits at the reserve.
       // Victims that would free less than min_gain are turned down, so GC does not compact
       // nearly full superblocks for units that an idle stream only might still owe.
@@ -145,6 +157,7 @@ module bft_gc_pace (
 
   assign gc_run      = run_reg;
   assign gc_room_two = room_two_reg;
+  assign drain_room  = drain_room_reg;
   assign floor_gc    = floor_gc_reg;
   assign floor_host  = FLOOR_HOST;
 
@@ -299,7 +312,7 @@ module bft_gc_pace (
   // and only host writes that fill them and let them close can bring it out. The host then runs
   // until one superblock is left above the GC floor, so GC still has one for its stream once a
   // closed superblock is worth moving.
-  assign pace_allow = rst_n && owe_safe_reg && (above_low_reg ||
+  assign pace_allow = rst_n && owe_safe_reg && !drain_hold_reg && (above_low_reg ||
       ((above_reserve_reg || host_fit || (gc_starved && above_floor_reg)) && (credit_ok || gc_idle)));
 
   // Once pacing has held the host back for a while, bft_alloc pads the partial host groups as
