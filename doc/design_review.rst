@@ -440,6 +440,9 @@ built block at the capacity limit and with program failures.
      - critical
      - A drain victim is sent only while the spendable count is above the
        reserve plus one, or while GC is starved, and the host is held back
-       while one waits, so GC raises the pool for it.
+       while one waits, so GC raises the pool for it. The admission bound of
+       DR-35 is one higher while the map/journal successor is parked,
+       because the spendable count holds it as free and opening it takes
+       nothing from the pool (limit_retire seed 7).
      - top/limit_retire (seed 2, in make test-long, and seeds 1, 8, 9 and
        14), top/dr20_retire_io

@@ -349,7 +349,10 @@ room (or has never been used), and each such unit costs a whole superblock at
 once. ``host_owe`` from ``bft_alloc`` counts those contexts. Whatever else
 lets the host in, a unit is admitted only while the spendable count is above
 ``host_owe`` + 1, so it is still at least 2 once each of them has taken its
-superblock, and GC can still take one above its floor. For example, after a
+superblock, and GC can still take one above its floor. While the map/journal
+stream holds a parked successor the bound is one higher, because the
+spendable count holds that superblock as free and the stream opens it
+without a take. For example, after a
 DIE_RETIRE has padded all four host streams to their close at a spendable
 count of 4, the host waits until GC has raised the count to 6. GC runs while
 this holds the host back, whatever the watermarks say, because nothing else

@@ -113,7 +113,8 @@ module bft_gc_pace (
 
   // Pacing sees an admission several cycles late, and in that time every host context that has
   // run out of room can take a unit and with it a whole superblock. The host is therefore let in
-  // only while the pool would still give GC its take after all of them did.
+  // only while the pool would still give GC its take after all of them did, and after the
+  // map/journal stream opened a parked successor, which the spendable count holds as free.
   reg [2:0] owe_reg;
 
   always @(posedge clk) begin
@@ -149,7 +150,8 @@ module bft_gc_pace (
       // nearly full superblocks for units that an idle stream only might still owe.
       // GC also runs while only the owed superblocks hold the host back, since nothing else
       // would raise the count.
-      owe_safe_reg      <= (owe_reg == 3'd0) || (free_count > {9'd0, owe_reg} + 12'd1);
+      owe_safe_reg      <= (owe_reg == 3'd0) ||
+          (free_count > {9'd0, owe_reg} + {11'd0, mj_parked} + 12'd1);
       if ((free_count > high_count) && owe_safe_reg) run_reg <= 1'b0;
       else if ((free_count < low_count) || !owe_safe_reg) run_reg <= 1'b1;
     end
