@@ -111,7 +111,11 @@ relocated in full through the cold GC stream and counted in WL_MOVES when
 ``wlv_done`` comes. ``bft_gc`` holds a wear-leveling
 victim back while GC runs for space (from below GC_TUNE low until above high),
 because both GC contexts are needed then, and sends it once the pool has
-recovered. A drain victim is never held back.
+recovered. A drain victim frees nothing until GC takes the drained
+superblock, so it is paced like host writes instead: it is sent only while
+the spendable count of GC pacing is above the GC_TUNE reserve plus one, so
+that a GC stream superblock it takes leaves the reserve in the pool, and the
+host is held back while it waits (see the GC unit's Pacing).
 
 The free pool hands out by erase count (see the superblock table's Free
 pool): host, hot GC and map/journal takes get the least worn free
@@ -190,7 +194,8 @@ erase see the layout that was used, also after REPLAY. These marks raise
 ``retire_mark`` and are not counted in GROWN_BAD. A host or GC superblock that
 is open when the mask changes is padded to its close, ahead of other
 placements (a host superblock only while no admitted host unit waits for
-it), and ``open_clear`` is low until all of them have closed. This
+it, a GC superblock only while no relocation is on its way to it), and
+``open_clear`` is low until all of them have closed. This
 costs up to one superblock of padding per open stream, but the drain then
 finishes without host traffic. The erase of ``bft_sbt`` never erases a block
 on a retired die, whatever the bad map says, because a superblock that was

@@ -18,6 +18,8 @@ module bft_gc_pace (
     input  wire [              7:0] gc_reserve,
     input  wire [      `BFT_SB_W:0] sbt_free_count,
     input  wire [              4:0] host_need,
+    // host contexts with nothing pending whose next unit owes a superblock
+    input  wire [              2:0] host_owe,
     // every host stream in use has room for one more unit in its open superblock
     input  wire                     host_fit,
     // the map/journal stream holds its next superblock already
@@ -43,6 +45,10 @@ module bft_gc_pace (
     output wire                     gc_run,
     // the pool can still give each GC stream its next superblock and leave one over
     output wire                     gc_room_two,
+    // a drain victim waits to start
+    input  wire                     drain_wait,
+    // a drain victim may start: the pool stays above the reserve if it takes a superblock
+    output wire                     drain_room,
     // least number of units an ordinary victim must free
     output wire [`BFT_VCOUNT_W-1:0] min_gain,
     output reg                      ev_stall
@@ -88,6 +94,9 @@ module bft_gc_pace (
   reg above_floor_reg;
   reg room_two_reg;
   reg run_reg;
+  reg owe_safe_reg;
+  reg drain_room_reg;
+  reg drain_hold_reg;
 
   // Free count less what the host still owes. A successor that the map/journal stream already
   // holds is its reserve, which counts inside the GC_TUNE reserve as if it were still free.
@@ -102,6 +111,17 @@ module bft_gc_pace (
     else free_count <= 12'd0;
   end
 
+  // Pacing sees an admission several cycles late, and in that time every host context that has
+  // run out of room can take a unit and with it a whole superblock. The host is therefore let in
+  // only while the pool would still give GC its take after all of them did, and after the
+  // map/journal stream opened a parked successor, which the spendable count holds as free.
+  reg [2:0] owe_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) owe_reg <= 3'd0;
+    else owe_reg <= host_owe;
+  end
+
   wire [11:0] low_count = {3'd0, low_reg};
   wire [11:0] high_count = {2'd0, high_reg};
   wire [11:0] reserve_count = {4'd0, reserve_reg};
@@ -113,21 +133,33 @@ module bft_gc_pace (
       above_floor_reg   <= 1'b0;
       room_two_reg      <= 1'b0;
       run_reg           <= 1'b0;
+      owe_safe_reg      <= 1'b0;
+      drain_room_reg    <= 1'b0;
+      drain_hold_reg    <= 1'b0;
     end else begin
       above_low_reg     <= free_count >= low_count;
       above_reserve_reg <= free_count > reserve_count;
       above_floor_reg   <= pool_count > {{(11 - `BFT_SB_W) {1'b0}}, floor_gc_reg} + 12'd1;
       room_two_reg      <= pool_count > {{(11 - `BFT_SB_W) {1'b0}}, floor_gc_reg} + 12'd2;
+      drain_room_reg    <= (free_count > reserve_count + 12'd1) || gc_starved;
+      // A drain frees nothing until GC takes the drained superblocks, so it is paced like host
+      // writes: while its next victim waits for room above the reserve, the host waits too.
+      drain_hold_reg    <= drain_wait && !drain_room_reg;
       // Both on the spendable count, so GC never rests while the host waits at the reserve.
       // Victims that would free less than min_gain are turned down, so GC does not compact
       // nearly full superblocks for units that an idle stream only might still owe.
-      if (free_count > high_count) run_reg <= 1'b0;
-      else if (free_count < low_count) run_reg <= 1'b1;
+      // GC also runs while only the owed superblocks hold the host back, since nothing else
+      // would raise the count.
+      owe_safe_reg      <= (owe_reg == 3'd0) ||
+          (free_count > {9'd0, owe_reg} + {11'd0, mj_parked} + 12'd1);
+      if ((free_count > high_count) && owe_safe_reg) run_reg <= 1'b0;
+      else if ((free_count < low_count) || !owe_safe_reg) run_reg <= 1'b1;
     end
   end
 
   assign gc_run      = run_reg;
   assign gc_room_two = room_two_reg;
+  assign drain_room  = drain_room_reg;
   assign floor_gc    = floor_gc_reg;
   assign floor_host  = FLOOR_HOST;
 
@@ -282,7 +314,7 @@ module bft_gc_pace (
   // and only host writes that fill them and let them close can bring it out. The host then runs
   // until one superblock is left above the GC floor, so GC still has one for its stream once a
   // closed superblock is worth moving.
-  assign pace_allow = rst_n && (above_low_reg ||
+  assign pace_allow = rst_n && owe_safe_reg && !drain_hold_reg && (above_low_reg ||
       ((above_reserve_reg || host_fit || (gc_starved && above_floor_reg)) && (credit_ok || gc_idle)));
 
   // Once pacing has held the host back for a while, bft_alloc pads the partial host groups as
