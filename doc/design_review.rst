@@ -11,7 +11,7 @@ holds it, in which case it runs in ``make test-long``. Rows DR-16 to DR-21 come 
 to DR-26 from a review of the capacity rule, the summary address and the
 split of the map-cache way compare. DR-27 to DR-30 come from a review of the
 erase gate, wear leveling under load and the moment the capacity limit is
-decided. DR-31 to DR-34 were found later, by cases run at the ports of the
+decided. DR-31 to DR-37 were found later, by cases run at the ports of the
 built block at the capacity limit and with program failures.
 
 .. list-table::
@@ -397,12 +397,21 @@ built block at the capacity limit and with program failures.
        (see DR-35)
    * - DR-33
      - A PROGRAM_FAIL status arrives while later pages of the same block are
-       already queued in bft_sched, and they are programmed into the failed
-       block.
+       already queued in bft_sched, or are built before the allocator takes
+       the mark, and they are programmed into the failed block.
      - major
-     - Not built yet. Queued programs to a block whose failure was taken
-       must be returned to the allocator and placed again
-     - top/pfail_stripe and top/pfail_die, listed as known failures
+     - Each channel of bft_sched keeps a fence per die: the block of a
+       group program's PROGRAM_FAIL and its failed planes, cleared by an
+       erase of the block. A group program that meets the fence is sent
+       without the fenced planes, so every good plane keeps its page order,
+       and its status comes back as an internal ABORT. A group with no plane
+       left is not sent and is aborted at once. The walker re-places the
+       units of an aborted group, runs map/journal recovery and the summary
+       rewrite, and sends no bad mark. A failure of one of the last four
+       blocks the walker marked is not marked or journaled again.
+     - sched/fence, sched/fence_random, wbuf_alloc/summary_fail,
+       top/pfail_stripe, top/pfail_die, top/pfrand_pool, top/pfrand_wide,
+       top/pfrand_cut
    * - DR-34
      - Program failures on every die of a superblock leave it with no good
        block, and it is neither closed nor retired.
@@ -436,7 +445,7 @@ built block at the capacity limit and with program failures.
        at the reserve: a GC take leaves the spendable count at 1, the
        map/journal stream then opens its parked successor and takes the last
        superblock, and GC's next take is refused with FREE_SBS at 0. The
-       drain frees nothing, and its pacing of DR-23 was not built.
+       drain frees nothing and had no pacing of its own.
      - critical
      - A drain victim is sent only while the spendable count is above the
        reserve plus one, or while GC is starved, and the host is held back

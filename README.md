@@ -250,13 +250,14 @@ Continuous integration.
 | item | reason |
 | --- | --- |
 | timing at 575 MHz | `make synth` (bottom-up, whole design, slow corner, before placement) misses on 98 endpoints. Two are inside `bft_alloc`: the map/journal next-position register (-6.8 ps, from a context die register through the placement decision) and `p1_beat_end_reg` of `bft_alloc_place` (-2.8 ps, from the retired mask). The other 96, at -138.7 ps, are one path: the group-table read address from the channel arbiter of `bft_sched` into the 32 RAM macros of `bft_alloc_place`, on one gate with no buffer (about 1,067 ps for that gate). The bottom-up run has no design repair, so the net waits for the layout flow's buffering; a flop on the address at the input of `bft_alloc_place` would take it off the path in the RTL for one cycle of status latency. Each unit alone (`make synth SYNTH_TOP=<unit>`) meets the clock except the two `bft_alloc` paths above and two input-to-output paths that the whole design starts at flops: `bft_alloc` -69.1 ps (`retired_mask` to `open_clear`) and `bft_sbt` -30.9 ps (`sset_valid` to `rcnt_ready`). Hold is checked by the layouts only, and both layouts meet it at both corners |
-| programs after a failure status | when a PROGRAM_FAIL status arrives, later pages of the same block can already wait in the die queue of `bft_sched`, and they are programmed into the failed block, up to seven of them (`pfail_stripe`, `pfail_die`). Data and audit stay clean in these tests. Returning the queued programs of a failed block to the allocator is not built |
+| one fence per die | `bft_sched` keeps the fence of one failed block per die. A failure in a second block of the same die replaces it, so a group for the first block still queued then would reach NAND, and the walker then keeps a failure of one of the last four blocks it marked from being marked or journaled twice. It needs two blocks of one die to fail within one die queue of programs, and no test reaches it |
 | superblock left with no good block | program failures on every die of a superblock leave it neither closed nor retired, so SB_RETIRED stays 0 and CAP_LIMIT stays 24 units above the rule in `pfail_retire` |
 | WA target missed | greedy 1.5820, 1.113 times the model, and cost-benefit 1.6054, 1.129 times (target 1.10), after two attempts. Of the 0.160 of WA between greedy and the model, 0.079 is extra relocation (more superblocks held out of the data pool: GC runs between higher levels than the model, map/journal superblocks and victims waiting for their erase), 0.039 map/journal padding (nearly every journal unit programmed in a group of its own), 0.021 checkpoint, 0.012 summary and 0.005 host padding (`doc/verification.rst`, Write amplification). The figure is over the second fill, while the drive is still filling; a third fill has not been run |
 | REPLAY rebuilds at most 16 summaries | the P2L rebuild uses the 16 P2L areas, so a REPLAY that finds more than 16 data superblocks open at the cut, or closed without a summary, leaves the rest without one and GC relocates each of them by a map scan (SUMMARY_SCANS). Seven streams are open at most, so only a cut that also lost many close records meets this, and no test reaches it |
 | a summary copy with an unreadable unit | a summary that a drain or a reclaim copies from NAND and that has an unreadable unit is left where it was. Once its map/journal superblock is released, or its die is gone, GC finds the summary wrong and relocates that superblock by a map scan |
 | layout | `make pnr` lays out `bft_ddr_arb` (20 minutes on two threads) and `bft_csr` (47 minutes on three), both pass at both corners with the port hold constraints of `syn/constraint.sdc`, and `make gate` and `make reset-x` pass on their routed netlists. The other units and a reduced-size `bft_top` have not been laid out: they hold 25,000 to 226,000 cells each in synthesis |
 | CI time | `taskset -c 0,1 ./.ci/run` (clean clone, empty `HOME`) took 60.0 minutes and 117 CPU-minutes on two cores, under the 120-minute limit but above the 110 CPU-minutes that CI aims at. It ran this tree before its last RTL change and before the mutant table followed the moved lines, so its mutant stage failed on six stale rows; those rows and the equivalence proofs were run again and pass (`doc/verification.rst`, Continuous integration). No two-core run of the final tree was made |
+| GC streams padded at DIE_RETIRE | the commit of a DIE_RETIRE still pads the open GC streams to their close while relocations are on their way to them (about 450 padding units in `limit_retire`). It costs space and program time, not progress, because the admission bound and the drain pacing hold the pool |
 | soak not complete | `make soak` ran its three seeds side by side on the RTL before the summary addresses and the pool counts, with every recovery check and audit on, until it was stopped for machine time: seed 3 reached power cut 21, seed 4 cut 29 and seed 5 cut 19 of their 50, with every recovery check held, every audit clean and no flushed write lost. The soak has not run to its end, and not on the final RTL |
 | default-geometry test | `default_geometry` runs a namespace of one extent, because a namespace of the whole user capacity fills 2^31 map entries before it commits (about 250 million cycles), and it reaches die 9, block 5, page 0 rather than the top of the table |
 | REPLAY time in the tests | after a cut REPLAY fills every map page of every extent in use at one DDR beat a cycle (131,072 beats an extent) and then rebuilds the counts and runs its closing round, about 245,000 to 330,000 cycles for one namespace on the small geometry, which is most of the cycles of the recovery tests. A smaller namespace saves nothing, since the fill covers whole extents. The harness runs about 5,000 cycles a CPU second without coverage counters, so each power cut in a test costs about a CPU minute. A profile of the harness spreads its time over the whole model, with the 64 die queues of the scheduler the largest part (about 30%), so no single change to the harness makes it much faster |
