@@ -433,10 +433,10 @@ built block at the capacity limit and with program failures.
      - A host group is padded on GROUP_TIMEOUT only in cycles in which no
        admitted unit waits for its context. bft_alloc counts the host
        contexts with nothing pending whose next unit owes a superblock
-       (host_owe, unused contexts included), and pacing admits a unit only
-       while the spendable count is above host_owe + 1, so GC keeps its take
-       whichever contexts the unseen admissions reach. GC runs while this
-       holds the host back.
+       (host_owe, unused contexts included). While the spendable count is
+       not above host_owe + 1, pacing admits one unit at a time, each only
+       once the last shows in the count, so GC keeps its take whichever
+       contexts the admissions reach.
      - top/gcpad_bufs, top/gcpad_levels (GC_BUF_COUNT 32 to 64, GROUP_TIMEOUT
        1 to reset), top/limit_retire (seeds 1, 8, 9 and 14)
    * - DR-36

@@ -346,17 +346,18 @@ Pacing sees an admission about six cycles late, because ``host_need`` is
 three cycles behind the counts and the spendable count and its compares add
 more. In those cycles a unit can reach every host context that has run out of
 room (or has never been used), and each such unit costs a whole superblock at
-once. ``host_owe`` from ``bft_alloc`` counts those contexts. Whatever else
-lets the host in, a unit is admitted only while the spendable count is above
-``host_owe`` + 1, so it is still at least 2 once each of them has taken its
-superblock, and GC can still take one above its floor. While the map/journal
-stream holds a parked successor the bound is one higher, because the
-spendable count holds that superblock as free and the stream opens it
-without a take. For example, after a
-DIE_RETIRE has padded all four host streams to their close at a spendable
-count of 4, the host waits until GC has raised the count to 6. GC runs while
-this holds the host back, whatever the watermarks say, because nothing else
-would raise the count.
+once. ``host_owe`` from ``bft_alloc`` counts those contexts. While the spendable
+count is not above ``host_owe`` + 1, we admit one unit at a time, and the next
+only ten cycles after the last, when it shows in the count. The rules above
+then decide each unit on a count that holds every earlier one, so GC can
+still take a superblock above its floor. While the map/journal stream holds a
+parked successor the bound is one higher, because the spendable count holds
+that superblock as free and the stream opens it without a take. For example,
+after a DIE_RETIRE has padded all four host streams to their close at a
+spendable count of 4, units come in one every ten cycles until GC has raised
+the count to 6. Holding the host back altogether would keep the pool above
+the low watermark in steady traffic, so GC would run between higher levels
+and WA would rise.
 
 A drain victim of a DIE_RETIRE moves units off the retired die and frees
 nothing until GC later takes the drained superblock, so it is paced like host

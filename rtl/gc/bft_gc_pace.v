@@ -112,14 +112,31 @@ module bft_gc_pace (
   end
 
   // Pacing sees an admission several cycles late, and in that time every host context that has
-  // run out of room can take a unit and with it a whole superblock. The host is therefore let in
-  // only while the pool would still give GC its take after all of them did, and after the
-  // map/journal stream opened a parked successor, which the spendable count holds as free.
+  // run out of room can take a unit and with it a whole superblock. While the pool would not
+  // give GC its take after all of them did (and after the map/journal stream opened a parked
+  // successor, which the spendable count holds as free), the host is let in one unit at a
+  // time, each only once the last one shows in the count.
+  localparam [3:0] ADMIT_LAG = 4'd10;
+
   reg [2:0] owe_reg;
+  reg [3:0] lag_reg;
+  reg       lag_busy_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) owe_reg <= 3'd0;
-    else owe_reg <= host_owe;
+    if (!rst_n) begin
+      owe_reg      <= 3'd0;
+      lag_reg      <= 4'd0;
+      lag_busy_reg <= 1'b0;
+    end else begin
+      owe_reg <= host_owe;
+      if (pace_spend) begin
+        lag_reg      <= ADMIT_LAG;
+        lag_busy_reg <= 1'b1;
+      end else if (lag_reg != 4'd0) begin
+        lag_reg      <= lag_reg - 1'b1;
+        lag_busy_reg <= (lag_reg != 4'd1);
+      end
+    end
   end
 
   wire [11:0] low_count = {3'd0, low_reg};
@@ -137,23 +154,21 @@ module bft_gc_pace (
       drain_room_reg    <= 1'b0;
       drain_hold_reg    <= 1'b0;
     end else begin
-      above_low_reg     <= free_count >= low_count;
+      above_low_reg <= free_count >= low_count;
       above_reserve_reg <= free_count > reserve_count;
-      above_floor_reg   <= pool_count > {{(11 - `BFT_SB_W) {1'b0}}, floor_gc_reg} + 12'd1;
-      room_two_reg      <= pool_count > {{(11 - `BFT_SB_W) {1'b0}}, floor_gc_reg} + 12'd2;
-      drain_room_reg    <= (free_count > reserve_count + 12'd1) || gc_starved;
+      above_floor_reg <= pool_count > {{(11 - `BFT_SB_W) {1'b0}}, floor_gc_reg} + 12'd1;
+      room_two_reg <= pool_count > {{(11 - `BFT_SB_W) {1'b0}}, floor_gc_reg} + 12'd2;
+      drain_room_reg <= (free_count > reserve_count + 12'd1) || gc_starved;
       // A drain frees nothing until GC takes the drained superblocks, so it is paced like host
       // writes: while its next victim waits for room above the reserve, the host waits too.
-      drain_hold_reg    <= drain_wait && !drain_room_reg;
+      drain_hold_reg <= drain_wait && !drain_room_reg;
       // Both on the spendable count, so GC never rests while the host waits at the reserve.
       // Victims that would free less than min_gain are turned down, so GC does not compact
       // nearly full superblocks for units that an idle stream only might still owe.
-      // GC also runs while only the owed superblocks hold the host back, since nothing else
-      // would raise the count.
       owe_safe_reg      <= (owe_reg == 3'd0) ||
           (free_count > {9'd0, owe_reg} + {11'd0, mj_parked} + 12'd1);
-      if ((free_count > high_count) && owe_safe_reg) run_reg <= 1'b0;
-      else if ((free_count < low_count) || !owe_safe_reg) run_reg <= 1'b1;
+      if (free_count > high_count) run_reg <= 1'b0;
+      else if (free_count < low_count) run_reg <= 1'b1;
     end
   end
 
@@ -314,7 +329,7 @@ module bft_gc_pace (
   // and only host writes that fill them and let them close can bring it out. The host then runs
   // until one superblock is left above the GC floor, so GC still has one for its stream once a
   // closed superblock is worth moving.
-  assign pace_allow = rst_n && owe_safe_reg && !drain_hold_reg && (above_low_reg ||
+  assign pace_allow = rst_n && (owe_safe_reg || !lag_busy_reg) && !drain_hold_reg && (above_low_reg ||
       ((above_reserve_reg || host_fit || (gc_starved && above_floor_reg)) && (credit_ok || gc_idle)));
 
   // Once pacing has held the host back for a while, bft_alloc pads the partial host groups as
