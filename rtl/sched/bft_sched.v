@@ -612,8 +612,18 @@ module bft_sched (
     end
   end
 
-  assign gt_rd_group = gt_group_sel;
-  assign gt_rd_index = gt_index_sel;
+  // The address is registered, because it fans out to every RAM macro of the group table.
+  // The unit reference then comes back two cycles after the grant.
+  reg [`BFT_GROUP_W-1:0] gt_rd_group_reg;
+  reg [`BFT_GUNIT_W-1:0] gt_rd_index_reg;
+
+  always @(posedge clk) begin
+    gt_rd_group_reg <= gt_group_sel;
+    gt_rd_index_reg <= gt_index_sel;
+  end
+
+  assign gt_rd_group = gt_rd_group_reg;
+  assign gt_rd_index = gt_rd_index_reg;
 
   // -------------------------------------------------------------------------
   // Status return

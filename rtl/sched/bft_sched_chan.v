@@ -61,6 +61,8 @@ module bft_sched_chan #(
   reg                       cur_group_reg;
   reg  [               4:0] beat_reg;
   reg  [               4:0] beats_reg;
+  reg                       issued_reg;
+  reg                       issued_last_reg;
   reg                       inflight_reg;
   reg                       inflight_last_reg;
 
@@ -261,9 +263,9 @@ module bft_sched_chan #(
   wire last_req = beat_reg == beats_reg - 5'd1;
   wire jrnl_beat = (state_reg == ST_PROG_DATA) && !cur_group_reg && fifo_s_ready;
   wire read_beat = (state_reg == ST_READ_DATA) && fifo_s_ready;
-  wire [3:0] gt_load = {1'b0, fifo_count} + {3'd0, inflight_reg};
+  wire [3:0] gt_load = {1'b0, fifo_count} + {3'd0, issued_reg} + {3'd0, inflight_reg};
 
-  // a group-table read is issued only when its beat is sure to find room next cycle
+  // a group-table read is issued only when its beat is sure to find room two cycles later
   assign gt_req = (state_reg == ST_PROG_DATA) && cur_group_reg && (beat_reg != beats_reg) &&
                   (gt_load <= 4'd3);
   assign gt_group = cur_ref_reg[`BFT_GROUP_W-1:0];
@@ -308,6 +310,8 @@ module bft_sched_chan #(
       state_reg         <= ST_IDLE;
       cur_die_reg       <= 3'd0;
       cur_kind_reg      <= `BFT_SQ_READ;
+      issued_reg        <= 1'b0;
+      issued_last_reg   <= 1'b0;
       inflight_reg      <= 1'b0;
       inflight_last_reg <= 1'b0;
       beat_reg          <= 5'd0;
@@ -315,8 +319,10 @@ module bft_sched_chan #(
       fenced_reg        <= 1'b0;
       strip_reg         <= 4'd0;
     end else begin
-      inflight_reg <= gt_take;
-      if (gt_take) inflight_last_reg <= last_req;
+      issued_reg        <= gt_take;
+      issued_last_reg   <= gt_take && last_req;
+      inflight_reg      <= issued_reg;
+      inflight_last_reg <= issued_last_reg;
       case (state_reg)
         ST_IDLE: begin
           fenced_reg <= 1'b0;
