@@ -340,6 +340,27 @@ superblock. The good map of the context is frozen from MARK on, so both passes
 walk the same positions. A block that fails after that stays in the map, and
 the summary unit placed on it fails again.
 
+A superblock can lose its last good block while a context still fills it (two
+dies of one plane, say, where both blocks fail one after the other). Its good
+map is then empty, and the next lookahead would give the cursor a page with an
+empty plane mask. So a flop per context records an empty map a cycle after the
+failure that empties it, which is before any lookahead answer for the new map
+can arrive. From then on the context treats its current page as the last one
+and asks for no new group id. The group being built keeps its mask and is
+completed and issued as usual, with data or pads. Its units on the failed
+block are stripped by the fence of ``bft_sched`` and come back as an abort, so
+the status walker places them again (see `Program status`_). In the data phase
+the cursor then stays where it is, and a context with an empty map and no
+group started is halted. It places nothing more, goes to closed, and the
+tracker of its superblock is marked full with a bad summary, without a
+placement. Once every group is back, a data superblock asks for its summary to
+be written again on the map/journal stream (see `Summary rewrite`_), and the
+map/journal context closes as at its last page, so its successor opens as
+usual. A summary that has already marked its first position walks to the end
+of the current group, places its units there and closes with a short summary.
+The cursor never moves to a position without a plane, so no group leaves with
+an empty mask. The halt and empty-map flags depend on flops only.
+
 ``close`` carries ``close_sum_ok`` and ``close_sum_pua``, the PUA of summary
 unit 0. The SB_CLOSE record carries the same address in bits 41:10, or
 UNMAPPED when ``close_sum_ok`` is low, so REPLAY can give the superblock its
@@ -350,8 +371,9 @@ only after its summary is on NAND or has been given up.
 Summary rewrite
 ---------------
 
-A summary is bad if a group holding summary units failed or fewer than
-``pages`` summary units were placed. Its P2L area is still whole in DDR, so
+A summary is bad if a group holding summary units failed, fewer than
+``pages`` summary units were placed, or the superblock was halted with no good
+block left. Its P2L area is still whole in DDR, so
 we ask ``bft_jrnl`` to write it again on the map/journal stream. Once every
 group of the superblock is back and its FLIPs are counted (the point where it
 would otherwise close), the tracker sends ``srw`` with the superblock and

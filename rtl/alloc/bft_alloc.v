@@ -294,6 +294,8 @@ module bft_alloc (
   wire                        sel_place;
   wire                        sel_beat_end;
   wire                        sel_sum_first;
+  wire                        dead_close;
+  wire    [              3:0] dead_trk;
   wire                        sel_sum_short;
   wire                        sb_full;
   wire                        new_urgent;
@@ -497,6 +499,8 @@ module bft_alloc (
       .bad_die        (bad_die),
       .bad_plane      (bad_plane),
       .p2l_busy       (p2l_busy),
+      .dead_close     (dead_close),
+      .dead_trk       (dead_trk),
       .retired_mask   (retired_mask),
       .strip_allow    (strip_allow),
       .mj_strip       (mj_strip),
@@ -922,6 +926,8 @@ module bft_alloc (
       .sum_bad_tracker  (p1_trk),
       .sum_fail_valid   (walk_sumfail),
       .sum_fail_tracker (release_tracker),
+      .dead_valid       (dead_close),
+      .dead_tracker     (dead_trk),
       .srw_valid        (srw_valid),
       .srw_ready        (srw_ready),
       .srw_sb           (srw_sb),

@@ -74,6 +74,9 @@ module bft_alloc_ctx (
     input  wire [   `BFT_DIE_W-1:0] bad_die,
     input  wire [ `BFT_PLANE_W-1:0] bad_plane,
     input  wire [              7:0] p2l_busy,
+    // a context closed with no good block left
+    output reg                      dead_close,
+    output reg  [              3:0] dead_trk,
     // retired dies in the open map/journal superblock
     input  wire [    `BFT_DIES-1:0] retired_mask,
     input  wire                     strip_allow,
@@ -174,6 +177,8 @@ module bft_alloc_ctx (
   reg [         OSBS-1:0] osb_look_pend_reg;
   reg [         OSBS-1:0] osb_grp_valid_reg;
   reg [         OSBS-1:0] osb_started_reg;
+  reg [         OSBS-1:0] osb_dead_reg;
+  reg [         OSBS-1:0] osb_halt_reg;
 
   // Only the map/journal context counts positions and marks its groups urgent, so the group
   // being built there has one set of these fields, off the pick's multiplexers.
@@ -242,7 +247,7 @@ module bft_alloc_ctx (
   wire mj_no_next = osb_look_valid_reg[`BFT_OSB_MJ] && !osb_next_valid_reg[`BFT_OSB_MJ] &&
       mj_last_page;
   wire mj_skip_want = mj_cursor_retired && !mj_strip_want && !osb_started_reg[`BFT_OSB_MJ] &&
-      osb_look_valid_reg[`BFT_OSB_MJ] && !mj_no_next;
+      osb_look_valid_reg[`BFT_OSB_MJ] && !mj_no_next && !osb_dead_reg[`BFT_OSB_MJ];
   wire mj_skip = mj_skip_want && !mj_commit;
 
   assign mj_strip        = mj_strip_want && strip_allow && !mj_commit;
@@ -262,6 +267,8 @@ module bft_alloc_ctx (
   reg     [       OSBS-1:0] osb_full;
   reg     [       OSBS-1:0] osb_sum_short;
   reg     [       OSBS-1:0] osb_sum_first;
+  reg     [       OSBS-1:0] osb_stop;
+  reg     [       OSBS-1:0] osb_idle_dead;
   reg     [`BFT_PLANES-1:0] above_mask;
 
   integer                   osb;
@@ -274,8 +281,13 @@ module bft_alloc_ctx (
       osb_open[osb] = (osb_state_reg[osb] == OS_OPEN);
       osb_closed[osb] = (osb_state_reg[osb] == OS_CLOSED);
       osb_completes[osb] = (osb_unit_reg[osb] == 2'd3) && !(|(osb_pmask_reg[osb] & above_mask));
-      osb_last_page[osb] = (osb_page_reg[osb] == geom_pages_last);
-      osb_full[osb] = osb_completes[osb] && !osb_next_valid_reg[osb] && osb_last_page[osb];
+      // A superblock with no good block left ends with the group being built. In the data
+      // phase the cursor stays there and the context closes once that group is issued.
+      osb_last_page[osb] = (osb_page_reg[osb] == geom_pages_last) || osb_dead_reg[osb];
+      osb_stop[osb] = osb_dead_reg[osb] && (osb_phase_reg[osb] == PH_DATA);
+      osb_idle_dead[osb] = osb_halt_reg[osb] && !osb_started_reg[osb];
+      osb_full[osb] = osb_completes[osb] && !osb_next_valid_reg[osb] && osb_last_page[osb] &&
+          !osb_stop[osb];
       osb_sum_short[osb] = osb_full[osb] && (osb_sumk_reg[osb] < geom_pages_last);
       osb_sum_first[osb] = (osb_sumk_reg[osb] == {`BFT_PAGE_W{1'b0}});
       // A context places nothing in the cycle a failed block leaves its map,
@@ -283,7 +295,7 @@ module bft_alloc_ctx (
       bad_hit[osb] = bad_valid && osb_open[osb] && (osb_sb_reg[osb] == bad_sb) &&
           (osb_phase_reg[osb] == PH_DATA);
       osb_ready[osb] = osb_open[osb] && osb_grp_valid_reg[osb] && !bad_hit[osb] &&
-          (osb_look_valid_reg[osb] || !osb_completes[osb]);
+          !osb_idle_dead[osb] && (osb_look_valid_reg[osb] || !osb_completes[osb]);
       // A commit only reaches a context that is not open, so the commit term of mj_skip,
       // which comes late from the opener, is left out here.
       if (osb == MJ_INDEX) osb_ready[osb] = osb_ready[osb] && !mj_strip_want && !mj_skip_want;
@@ -292,7 +304,7 @@ module bft_alloc_ctx (
           ((osb_phase_reg[osb] == PH_DATA) && (osb_left_reg[osb] != 24'd0));
       osb_sum_go[osb] = osb_sum_en[osb] && osb_ready[osb] &&
           ((osb_phase_reg[osb] == PH_MARK) || (osb_phase_reg[osb] == PH_PLACE));
-      need_group[osb] = osb_open[osb] && !osb_grp_valid_reg[osb];
+      need_group[osb] = osb_open[osb] && !osb_grp_valid_reg[osb] && !osb_dead_reg[osb];
     end
   end
 
@@ -346,6 +358,7 @@ module bft_alloc_ctx (
   reg                       hot_completes;
   reg                       hot_last_page;
   reg                       hot_full;
+  reg                       hot_stop;
 
   integer                   hot;
   always @(*) begin
@@ -362,6 +375,7 @@ module bft_alloc_ctx (
     hot_completes  = 1'b0;
     hot_last_page  = 1'b0;
     hot_full       = 1'b0;
+    hot_stop       = 1'b0;
     for (hot = 0; hot < OSBS; hot = hot + 1) begin
       hot_next_valid = hot_next_valid | (sel_hot[hot] & osb_next_valid_reg[hot]);
       hot_die        = hot_die | ({`BFT_DIE_W{sel_hot[hot]}} & osb_die_reg[hot]);
@@ -376,6 +390,7 @@ module bft_alloc_ctx (
       hot_completes  = hot_completes | (sel_hot[hot] & osb_completes[hot]);
       hot_last_page  = hot_last_page | (sel_hot[hot] & osb_last_page[hot]);
       hot_full       = hot_full | (sel_hot[hot] & osb_full[hot]);
+      hot_stop       = hot_stop | (sel_hot[hot] & osb_stop[hot]);
     end
   end
 
@@ -756,7 +771,7 @@ module bft_alloc_ctx (
             osb_plane_reg[sel_osb] <= low_plane(osb_first_pmask_reg[sel_osb]);
           end else if (sel_mark) begin
             osb_phase_reg[sel_osb] <= PH_WAIT;
-          end else begin
+          end else if (!hot_stop) begin
             osb_state_reg[sel_osb] <= OS_CLOSED;
           end
         end
@@ -796,6 +811,10 @@ module bft_alloc_ctx (
         end
       end
 
+      for (osb = 0; osb < OSBS; osb = osb + 1) begin
+        if (dead_done[osb]) osb_state_reg[osb] <= OS_CLOSED;
+      end
+
       if (ctx_commit) begin
         osb_state_reg[ctx_osb]      <= ctx_empty ? OS_CLOSED : OS_OPEN;
         osb_page_reg[ctx_osb]       <= {`BFT_PAGE_W{1'b0}};
@@ -815,6 +834,46 @@ module bft_alloc_ctx (
         osb_left_reg[ctx_osb]       <= ctx_data_units;
         osb_saved_reg[ctx_osb]      <= 1'b0;
       end
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Superblock with no good block left
+  // -------------------------------------------------------------------------
+  // Both flags come from flops, so they stay off the pick. The empty map is seen a cycle
+  // after the failure that empties it, which is still ahead of any lookahead answer, so the
+  // cursor never moves to a position without a plane. A halted context closes without a
+  // placement and marks its tracker full with a bad summary, which asks for the rewrite. A
+  // summary pass that has marked its first position walks to the end instead.
+  reg     [       OSBS-1:0] dead_pick;
+  reg     [       OSBS-1:0] dead_done;
+
+  always @(*) begin
+    for (osb = 0; osb < OSBS; osb = osb + 1) begin
+      dead_pick[osb] = osb_idle_dead[osb] && osb_open[osb];
+    end
+    dead_done = dead_pick & ~(dead_pick - {{(OSBS - 1) {1'b0}}, 1'b1});
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      osb_dead_reg <= {OSBS{1'b0}};
+      osb_halt_reg <= {OSBS{1'b0}};
+      dead_close   <= 1'b0;
+    end else begin
+      for (osb = 0; osb < OSBS; osb = osb + 1) begin
+        osb_dead_reg[osb] <= osb_open[osb] && (osb_good_reg[osb] == {`BFT_BADMAP_W{1'b0}});
+        osb_halt_reg[osb] <= osb_open[osb] && (osb_good_reg[osb] == {`BFT_BADMAP_W{1'b0}}) &&
+            ((osb_phase_reg[osb] == PH_DATA) ||
+             ((osb_phase_reg[osb] == PH_MARK) && !osb_saved_reg[osb])) && !dead_done[osb];
+      end
+      dead_close <= |dead_done;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (osb = OSBS - 1; osb >= 0; osb = osb - 1) begin
+      if (dead_done[osb]) dead_trk <= osb_trk_reg[osb];
     end
   end
 

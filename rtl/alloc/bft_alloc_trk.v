@@ -29,6 +29,8 @@ module bft_alloc_trk (
     input  wire [              3:0] sum_bad_tracker,
     input  wire                     sum_fail_valid,
     input  wire [              3:0] sum_fail_tracker,
+    input  wire                     dead_valid,
+    input  wire [              3:0] dead_tracker,
     output reg                      srw_valid,
     input  wire                     srw_ready,
     output reg  [    `BFT_SB_W-1:0] srw_sb,
@@ -197,6 +199,7 @@ module bft_alloc_trk (
           trk_out_reg[tracker] <= trk_out_reg[tracker] - 1'b1;
       end
       if (issue_valid && issue_full) trk_full_reg[issue_tracker] <= 1'b1;
+      if (dead_valid) trk_full_reg[dead_tracker] <= 1'b1;
       if (close_go) trk_valid_reg[close_index] <= 1'b0;
       if (release_valid) trk_flips_reg[release_tracker] <= flips_queued;
       if (srw_load) trk_srw_sent_reg[srw_index] <= 1'b1;
@@ -220,6 +223,7 @@ module bft_alloc_trk (
     end
     if (sum_bad_valid) trk_sum_bad_reg[sum_bad_tracker] <= 1'b1;
     if (sum_fail_valid) trk_sum_bad_reg[sum_fail_tracker] <= 1'b1;
+    if (dead_valid) trk_sum_bad_reg[dead_tracker] <= 1'b1;
     if (srw_answer) begin
       trk_sum_seen_reg[srw_wait_head] <= 1'b1;
       trk_sum_bad_reg[srw_wait_head]  <= !srw_done_ok;

@@ -178,6 +178,8 @@ struct Env {
   int badrd_pending = -1;
   std::deque<std::pair<int, int>> badmarks;
   std::deque<std::pair<int, int>> last_marks;  // the walker's last four marks, newest first
+  std::set<std::pair<int, int>> grown;           // blocks of the walker's marks
+  std::set<int> sb_all_bad;  // superblocks that lost every good block while open
   std::set<int> open_records;
   int area_sb[16];                 // superblock that last opened on each P2L area
   std::map<int, int> sb_area;      // area of each opened superblock
@@ -729,7 +731,7 @@ static void check_close(int sb) {
     if (pos.sum && sums++ == 0) first = pos.pua;
   bool want_ok = sums == m.c.pages && !m.sb_sum_failed.count(sb);
   // a summary that failed or came out short is written again and the close waits for it
-  bool rewrite = sums > 0 && !want_ok;
+  bool rewrite = !want_ok;
   CHECK(rewrite == bool(m.srw_asked.count(sb)), "sb %d closed with rewrite request %d want %d", sb,
         int(m.srw_asked.count(sb)), int(rewrite));
   if (rewrite) {
@@ -945,7 +947,7 @@ static void sample() {
           m.sb_pending[sb]);
     int sums = 0;
     for (auto& pos : m.sb_pos[sb]) sums += pos.sum;
-    CHECK(sums > 0 && (sums != m.c.pages || m.sb_sum_failed.count(sb)),
+    CHECK(sums != m.c.pages || m.sb_sum_failed.count(sb),
           "rewrite of sb %d with %d good summary units", sb, sums);
     if (area >= 0 && area < 12) {
       uint32_t want = P2L_BASE + uint32_t(area) * 4096;
@@ -1027,7 +1029,17 @@ static void sample() {
     CHECK(walk || open || strip, "badmark %d/%d", mark.first, mark.second);
     CHECK(bool(dut->retire_mark) == (open || strip), "retire_mark %d on badmark %d/%d",
           int(dut->retire_mark), mark.first, mark.second);
-    if (walk) m.badmarks.pop_front();
+    if (walk) {
+      if (debug)
+        printf("%llu badmark sb %d index %d\n", (unsigned long long)cyc, mark.first, mark.second);
+      m.badmarks.pop_front();
+      m.grown.insert(mark);
+      bool any = false;
+      for (int d = 0; d < m.c.dies; d++)
+        for (int p = 0; p < m.c.planes; p++)
+          any |= good_plane(mark.first, d, p) && !m.grown.count({mark.first, d * 4 + p});
+      if (!any && !m.closed.count(mark.first)) m.sb_all_bad.insert(mark.first);
+    }
     if (open) m.open_marks.pop_front();
     if (open || strip) m.retire_marks++;
   } else {
@@ -1037,6 +1049,11 @@ static void sample() {
   auto take_group = [&](int gid, Group g) {
     CHECK(!m.groups.count(gid), "group %d issued while in flight", gid);
     CHECK(m.open_records.count(g.block), "program to sb %d before its open record", g.block);
+    if (debug)
+      printf("%llu take group %d sb %d die %d page %d mask %x class %d\n", (unsigned long long)cyc,
+             gid, g.block, g.die, g.page, g.pmask, g.cls);
+    CHECK(g.pmask != 0, "group %d of sb %d die %d page %d with an empty plane mask", gid, g.block,
+          g.die, g.page);
     for (int p = 0; p < 4; p++)
       if (g.pmask >> p & 1) CHECK(good_plane(g.block, g.die, p), "program to bad plane");
     long slot_pos = long(g.page) * 64 + g.die;
@@ -1513,6 +1530,31 @@ static bool test_program_fail() {
   return ok && !failed;
 }
 
+// Two dies of one plane: a superblock whose two blocks both fail has no position left, so it
+// closes after the group being built, and its summary is written again on the journal.
+static bool test_fail_all_bad() {
+  Cfg c;
+  c.dies = 2;
+  c.planes = 1;
+  c.pages = 16;
+  c.writes = 4000;
+  c.gmis = 1000;
+  c.streams = 1;
+  c.pfail = 0.15;
+  c.bad = 0.0;
+  c.bad_die = false;
+  c.prog_min = 20;
+  c.prog_max = 120;
+  c.pool = 200;
+  start(c, 2222);
+  bool ok = drain_and_audit(600000);
+  Env& m = *e;
+  CHECK(m.sb_all_bad.size() >= 2, "%zu superblocks lost every block while open",
+        m.sb_all_bad.size());
+  CHECK(m.srw_requests >= 2, "only %d summary rewrites", m.srw_requests);
+  return ok && !failed;
+}
+
 static bool test_mj() {
   Cfg c;
   c.writes = 800;
@@ -1924,6 +1966,7 @@ int main(int argc, char** argv) {
       {"pad_timeout", [] { return pad_case(1); }},
       {"pad_pace_stop", [] { return pad_case(2); }},
       {"program_fail", test_program_fail},
+      {"fail_all_bad", test_fail_all_bad},
       {"mj_durable", test_mj},
       {"pool_empty", test_pool_empty},
       {"host_floor", test_host_floor},
