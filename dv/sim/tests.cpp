@@ -990,6 +990,7 @@ const std::vector<TestDef>& all_tests() {
     for (auto& t : mjret_tests()) all.push_back(t);
     for (auto& t : limit_tests()) all.push_back(t);
     for (auto& t : pfail_tests()) all.push_back(t);
+    for (auto& t : pfopen_tests()) all.push_back(t);
     for (auto& t : smap_tests()) all.push_back(t);
     for (auto& t : gcpad_tests()) all.push_back(t);
     for (auto& t : pace_tests()) all.push_back(t);

@@ -29,6 +29,7 @@ const std::vector<TestDef>& badmap_tests();
 const std::vector<TestDef>& mjret_tests();
 const std::vector<TestDef>& limit_tests();
 const std::vector<TestDef>& pfail_tests();
+const std::vector<TestDef>& pfopen_tests();
 const std::vector<TestDef>& smap_tests();
 const std::vector<TestDef>& gcpad_tests();
 const std::vector<TestDef>& pace_tests();
