@@ -359,7 +359,10 @@ map/journal context closes as at its last page, so its successor opens as
 usual. A summary that has already marked its first position walks to the end
 of the current group, places its units there and closes with a short summary.
 The cursor never moves to a position without a plane, so no group leaves with
-an empty mask. The halt and empty-map flags depend on flops only.
+an empty mask. The empty-map and halt flags are flops, so the pick only sees a
+flop. The halt is taken from the flags of the cycle before, so a unit placed
+in that cycle pauses the context for one cycle, and the close waits until no
+group has started.
 
 ``close`` carries ``close_sum_ok`` and ``close_sum_pua``, the PUA of summary
 unit 0. The SB_CLOSE record carries the same address in bits 41:10, or

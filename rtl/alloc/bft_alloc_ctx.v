@@ -268,7 +268,6 @@ module bft_alloc_ctx (
   reg     [       OSBS-1:0] osb_sum_short;
   reg     [       OSBS-1:0] osb_sum_first;
   reg     [       OSBS-1:0] osb_stop;
-  reg     [       OSBS-1:0] osb_idle_dead;
   reg     [`BFT_PLANES-1:0] above_mask;
 
   integer                   osb;
@@ -285,7 +284,6 @@ module bft_alloc_ctx (
       // phase the cursor stays there and the context closes once that group is issued.
       osb_last_page[osb] = (osb_page_reg[osb] == geom_pages_last) || osb_dead_reg[osb];
       osb_stop[osb] = osb_dead_reg[osb] && (osb_phase_reg[osb] == PH_DATA);
-      osb_idle_dead[osb] = osb_halt_reg[osb] && !osb_started_reg[osb];
       osb_full[osb] = osb_completes[osb] && !osb_next_valid_reg[osb] && osb_last_page[osb] &&
           !osb_stop[osb];
       osb_sum_short[osb] = osb_full[osb] && (osb_sumk_reg[osb] < geom_pages_last);
@@ -295,7 +293,7 @@ module bft_alloc_ctx (
       bad_hit[osb] = bad_valid && osb_open[osb] && (osb_sb_reg[osb] == bad_sb) &&
           (osb_phase_reg[osb] == PH_DATA);
       osb_ready[osb] = osb_open[osb] && osb_grp_valid_reg[osb] && !bad_hit[osb] &&
-          !osb_idle_dead[osb] && (osb_look_valid_reg[osb] || !osb_completes[osb]);
+          !osb_halt_reg[osb] && (osb_look_valid_reg[osb] || !osb_completes[osb]);
       // A commit only reaches a context that is not open, so the commit term of mj_skip,
       // which comes late from the opener, is left out here.
       if (osb == MJ_INDEX) osb_ready[osb] = osb_ready[osb] && !mj_strip_want && !mj_skip_want;
@@ -840,17 +838,18 @@ module bft_alloc_ctx (
   // -------------------------------------------------------------------------
   // Superblock with no good block left
   // -------------------------------------------------------------------------
-  // Both flags come from flops, so they stay off the pick. The empty map is seen a cycle
-  // after the failure that empties it, which is still ahead of any lookahead answer, so the
-  // cursor never moves to a position without a plane. A halted context closes without a
-  // placement and marks its tracker full with a bad summary, which asks for the rewrite. A
-  // summary pass that has marked its first position walks to the end instead.
+  // Both flags are flops, so the pick only sees a flop. The empty map is seen a cycle after
+  // the failure that empties it, which is still ahead of any lookahead answer, so the cursor
+  // never moves to a position without a plane. A halted context closes without a placement
+  // and marks its tracker full with a bad summary, which asks for the rewrite. A summary pass
+  // that has marked its first position walks to the end instead. The halt is a cycle late on
+  // a unit placed just before it, so the close also checks that no group has started.
   reg     [       OSBS-1:0] dead_pick;
   reg     [       OSBS-1:0] dead_done;
 
   always @(*) begin
     for (osb = 0; osb < OSBS; osb = osb + 1) begin
-      dead_pick[osb] = osb_idle_dead[osb] && osb_open[osb];
+      dead_pick[osb] = osb_halt_reg[osb] && !osb_started_reg[osb] && osb_open[osb];
     end
     dead_done = dead_pick & ~(dead_pick - {{(OSBS - 1) {1'b0}}, 1'b1});
   end
@@ -865,7 +864,8 @@ module bft_alloc_ctx (
         osb_dead_reg[osb] <= osb_open[osb] && (osb_good_reg[osb] == {`BFT_BADMAP_W{1'b0}});
         osb_halt_reg[osb] <= osb_open[osb] && (osb_good_reg[osb] == {`BFT_BADMAP_W{1'b0}}) &&
             ((osb_phase_reg[osb] == PH_DATA) ||
-             ((osb_phase_reg[osb] == PH_MARK) && !osb_saved_reg[osb])) && !dead_done[osb];
+             ((osb_phase_reg[osb] == PH_MARK) && !osb_saved_reg[osb])) &&
+            !osb_started_reg[osb] && !dead_done[osb];
       end
       dead_close <= |dead_done;
     end
