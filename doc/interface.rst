@@ -384,7 +384,9 @@ operations queued behind it wait too. A full queue holds ``s_cfg_ready`` low.
 GC_TUNE sets the free-superblock levels at which GC starts (low) and stops
 (high), the reserve below which host writes stop, and the victim policy. The
 values take effect at its commit. After reset they are low 8, high 12,
-reserve 3 and greedy, which suit the small geometry of 128 superblocks.
+reserve 3 and greedy, which suit the small geometry of 128 superblocks. A
+superblock with a failed program is collected whatever the levels, so the GC
+counters can move while the pool is above high.
 
 Capacity rule
 ~~~~~~~~~~~~~

@@ -40,6 +40,19 @@ superblock would look empty. While it runs and a context is idle, it sends
 ``vic_req`` with the committed policy and ``vic_req_prio`` set, so superblocks
 queued for priority GC come first.
 
+A superblock with a failed program is collected whatever the pool holds,
+because its data sits on a block that already failed and one left with no good
+block is retired only at its GC erase. So GC also asks for a victim while
+``prio_wait`` from ``bft_sbt`` says that the priority queue holds a
+superblock. Outside the watermarks such a request has a gain of all ones,
+above any capacity, so the victim index offers only a queued superblock and
+answers none otherwise (for example while the queued superblock is still
+OPEN). That answer backs requests off for 1,024 cycles like a greedy none, but
+never marks GC as starved. Above the low watermark the host is not paced, so
+such a victim takes NAND time from the host exactly as a victim of the band
+between low and high does. GC_VICTIMS, GC_RELOCATED and GC_ERASES can
+therefore move while the pool is full.
+
 Every request carries ``vic_req_gain``, the least number of units of the
 nominal superblock capacity that a victim must free. It is a share of the
 capacity plus the summary units (one a page), which are part of the nominal
@@ -77,8 +90,8 @@ is held at the floor still gets every victim that frees a few units.
 
 Near the GC floor we start at most one victim with units to move. While the
 other context holds such a victim and the pool is fewer than three
-superblocks above the GC floor, the free context asks with a gain of the whole
-capacity and without priority, so the victim index offers only a superblock
+superblocks above the GC floor, the free context asks with a gain of exactly
+the nominal capacity and without priority, so the victim index offers only a superblock
 of its lowest count class (below 8 valid units with 512-unit superblocks).
 Both victims could otherwise wait for a GC stream superblock that the pool no
 longer has, with an empty superblock queued behind them that needs no stream
@@ -443,6 +456,9 @@ Interfaces
    * - ``vic_req``, ``vic_rsp``
      - valid/ready, pulse
      - victim choice
+   * - ``prio_wait``
+     - level
+     - a superblock waits for priority GC
    * - ``vzero``
      - pulse
      - a victim's count reached zero

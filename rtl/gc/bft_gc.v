@@ -28,6 +28,8 @@ module bft_gc (
     input  wire                       gc_policy,
     // superblock table
     input  wire [        `BFT_SB_W:0] sbt_free_count,
+    // a superblock waits in the priority queue
+    input  wire                       prio_wait,
     output wire                       vic_req_valid,
     input  wire                       vic_req_ready,
     output wire                       vic_req_policy,
@@ -256,9 +258,12 @@ module bft_gc (
   // no closed superblock passes the gain check
   reg starved_reg;
   wire [`BFT_VCOUNT_W-1:0] min_gain;
+  wire [`BFT_VCOUNT_W-1:0] full_gain;
   reg [`BFT_VCOUNT_W-1:0] req_gain_reg;
   reg req_zero_reg;
   reg rsp_zero_reg;
+  reg req_only_reg;
+  reg rsp_only_reg;
   wire gc_room_two;
   wire drain_room;
 
@@ -272,6 +277,10 @@ module bft_gc (
   // superblock can still reach its erase.
   wire other_moving = !in_idle[!target] && !zero_vec[!target];
   wire zero_only = other_moving && !gc_room_two;
+
+  // A superblock queued for priority GC is collected whatever the pool holds. Outside the
+  // watermarks we ask with a gain above the capacity, which no ordinary victim meets.
+  wire prio_only = prio_wait && !gc_run;
 
   // -------------------------------------------------------------------------
   // Named victims of bft_wl: one at a time, sent on the next victim request
@@ -353,29 +362,35 @@ module bft_gc (
       starved_reg   <= 1'b0;
       req_zero_reg  <= 1'b0;
       rsp_zero_reg  <= 1'b0;
+      req_only_reg  <= 1'b0;
+      rsp_only_reg  <= 1'b0;
     end else begin
       if (req_fire) begin
         req_valid_reg <= 1'b0;
       end else if (!req_valid_reg && cfg_io_enable && (|in_idle) && !rsp_wait_reg &&
-                   (named_want || (gc_run && (backoff_reg == 10'd0)))) begin
+                   (named_want || ((gc_run || prio_wait) && (backoff_reg == 10'd0)))) begin
         req_valid_reg <= 1'b1;
         req_named_reg <= named_want;
         req_sb_reg    <= named_sb_reg;
-        req_gain_reg  <= zero_only ? {`BFT_VCOUNT_W{1'b1}} : min_gain;
+        req_gain_reg  <= zero_only ? full_gain : (prio_only ? {`BFT_VCOUNT_W{1'b1}} : min_gain);
         req_zero_reg  <= zero_only && !named_want;
+        req_only_reg  <= prio_only && !zero_only && !named_want;
       end
       if (req_fire) rsp_wait_reg <= 1'b1;
-      if (req_fire) rsp_zero_reg <= req_zero_reg;
       else if (vic_rsp_valid) rsp_wait_reg <= 1'b0;
-      if (vic_rsp_valid && vic_rsp_none && !rsp_named_reg && !rsp_greedy_reg) begin
+      if (req_fire) rsp_zero_reg <= req_zero_reg;
+      if (req_fire) rsp_only_reg <= req_only_reg;
+      if (vic_rsp_valid && vic_rsp_none && !rsp_named_reg && !rsp_greedy_reg && !rsp_only_reg) begin
         greedy_reg <= 1'b1;
       end else if (vic_rsp_valid) begin
         greedy_reg <= 1'b0;
       end
-      if (vic_rsp_valid && vic_rsp_none && !rsp_named_reg && rsp_greedy_reg && !rsp_zero_reg)
+      if (vic_rsp_valid && vic_rsp_none && !rsp_named_reg && rsp_greedy_reg && !rsp_zero_reg &&
+          !rsp_only_reg)
         starved_reg <= 1'b1;
       else if (got_victim || !gc_run) starved_reg <= 1'b0;
-      if (vic_rsp_valid && vic_rsp_none && !rsp_named_reg && rsp_greedy_reg) backoff_reg <= BACKOFF;
+      if (vic_rsp_valid && vic_rsp_none && !rsp_named_reg && (rsp_greedy_reg || rsp_only_reg))
+        backoff_reg <= BACKOFF;
       else if (backoff_reg != 10'd0) backoff_reg <= backoff_reg - 1'b1;
     end
   end
@@ -979,6 +994,7 @@ module bft_gc (
       .drain_wait     (drain_wait),
       .drain_room     (drain_room),
       .min_gain       (min_gain),
+      .full_gain      (full_gain),
       .ev_stall       (ev_stall)
   );
 

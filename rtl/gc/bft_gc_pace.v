@@ -51,6 +51,8 @@ module bft_gc_pace (
     output wire                     drain_room,
     // least number of units an ordinary victim must free
     output wire [`BFT_VCOUNT_W-1:0] min_gain,
+    // nominal superblock capacity
+    output wire [`BFT_VCOUNT_W-1:0] full_gain,
     output reg                      ev_stall
 );
 
@@ -215,7 +217,8 @@ module bft_gc_pace (
     else gain_reg <= gain_share + {12'd0, reg_geom_pages};
   end
 
-  assign min_gain = gain_reg[`BFT_VCOUNT_W-1:0];
+  assign min_gain  = gain_reg[`BFT_VCOUNT_W-1:0];
+  assign full_gain = capacity_reg[`BFT_VCOUNT_W-1:0];
 
   always @(posedge clk) begin
     if (mul_step_reg == 4'd15) begin

@@ -112,6 +112,7 @@ module bft_sbt #(
     input  wire [     `BFT_SB_W-1:0] gcnt_sb,
     input  wire                      gprio_valid,
     input  wire [     `BFT_SB_W-1:0] gprio_sb,
+    output wire                      prio_wait,
     input  wire                      sld_valid,
     output wire                      sld_ready,
     input  wire [     `BFT_SB_W-1:0] sld_sb,
@@ -592,6 +593,7 @@ module bft_sbt #(
       .vzero_sb       (vzero_sb),
       .gprio_valid    (gprio_valid),
       .gprio_sb       (gprio_sb),
+      .prio_wait      (prio_wait),
       .move_overflow  (move_overflow)
   );
 

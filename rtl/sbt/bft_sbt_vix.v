@@ -58,6 +58,7 @@ module bft_sbt_vix (
     output wire [    `BFT_SB_W-1:0] vzero_sb,
     input  wire                     gprio_valid,
     input  wire [    `BFT_SB_W-1:0] gprio_sb,
+    output wire                     prio_wait,
     output wire                     move_overflow
 );
 
@@ -336,6 +337,14 @@ module bft_sbt_vix (
     for (q = 0; q < PQ; q = q + 1) pq_sb_reg[q] <= pq_next[q];
   end
 
+  reg prio_wait_reg;
+  always @(posedge clk) begin
+    if (!rst_n || fmt_apply) prio_wait_reg <= 1'b0;
+    else prio_wait_reg <= pq_count_reg != {(PQ + 1) {1'b0}};
+  end
+
+  assign prio_wait = prio_wait_reg;
+
   // -------------------------------------------------------------------------
   // Selection
   // -------------------------------------------------------------------------
@@ -366,6 +375,8 @@ module bft_sbt_vix (
   reg     [    `BFT_SB_W-1:0] rsp_sb_reg;
   reg     [`BFT_VCOUNT_W-1:0] rsp_count_reg;
   reg     [`BFT_VCOUNT_W-1:0] limit_reg;
+  // a gain above the capacity leaves no ordinary victim, only the priority queue
+  reg                         over_reg;
   reg     [`BFT_VCOUNT_W-1:0] class_low_reg;
   reg                         rsp_cold_reg;
   reg                         rsp_sum_ok_reg;
@@ -430,7 +441,7 @@ module bft_sbt_vix (
   wire [`BFT_VCOUNT_W-1:0] class_base = (loc_class < 7'd8) ? {{(`BFT_VCOUNT_W - 3) {1'b0}}, loc_class[2:0]} :
       {{(`BFT_VCOUNT_W - `BFT_VB_W) {1'b0}}, loc_class - 7'd7};
   wire [4:0] class_shift = (loc_class < 7'd8) ? shift_reg - 5'd3 : shift_reg;
-  wire no_gain = class_low_reg > limit_reg;
+  wire no_gain = over_reg || (class_low_reg > limit_reg);
 
   always @(posedge clk) begin
     class_low_reg <= class_base << class_shift;
@@ -469,6 +480,7 @@ module bft_sbt_vix (
             named_sb_reg <= vic_req_sb;
             limit_reg     <= ({{(24 - `BFT_VCOUNT_W) {1'b0}}, vic_req_gain} >= cap_reg) ? {`BFT_VCOUNT_W{1'b0}} :
                              cap_reg[`BFT_VCOUNT_W-1:0] - vic_req_gain;
+            over_reg <= {{(24 - `BFT_VCOUNT_W) {1'b0}}, vic_req_gain} > cap_reg;
             sel_state_reg <= V_DRAIN;
           end
         end

@@ -350,6 +350,7 @@ module bft_top (
   wire [      `BFT_REC_W-1:0] srec_data;
   wire                        gprio_valid;
   wire [       `BFT_SB_W-1:0] gprio_sb;
+  wire                        prio_wait;
   wire                        gbad_done;
   wire                        sld_valid;
   wire                        sld_ready;
@@ -1381,6 +1382,7 @@ module bft_top (
       .gcnt_sb        (gcnt_sb),
       .gprio_valid    (gprio_valid),
       .gprio_sb       (gprio_sb),
+      .prio_wait      (prio_wait),
       .sld_valid      (sld_valid),
       .sld_ready      (sld_ready),
       .sld_sb         (sld_sb),
@@ -1780,6 +1782,7 @@ module bft_top (
       .gc_reserve        (gc_reserve),
       .gc_policy         (gc_policy),
       .sbt_free_count    (sbt_free_count),
+      .prio_wait         (prio_wait),
       .vic_req_valid     (vic_req_valid),
       .vic_req_ready     (vic_req_ready),
       .vic_req_policy    (vic_req_policy),

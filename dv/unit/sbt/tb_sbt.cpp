@@ -1567,6 +1567,55 @@ void test_priority() {
   report("priority");
 }
 
+// A gain above the capacity (2,048 here) passes no ordinary victim, so a priority request with it
+// takes only queued superblocks. The whole capacity still passes an empty superblock. prio_wait is
+// high while a superblock waits in the queue.
+void test_priority_only() {
+  Geometry g;
+  Env e(g, 59);
+  e.format();
+  open_with_counts(e, 8, [&](unsigned sb) { return sb == 1 ? 0u : 10u * sb; });
+  for (unsigned sb = 1; sb < 7; sb++) e.close(sb, true, 0x20000000u + sb);
+  e.run(20);
+  if (e.top->prio_wait) fail("prio_wait high with an empty queue");
+  auto refused = [&](const char* what) {
+    e.vic_on = true;
+    e.vic_policy = false;
+    e.vic_prio = true;
+    size_t before = e.vic_rsps.size();
+    if (!e.wait([&] { return e.vic_rsps.size() > before; }, 2000)) fail(strf("%s: never answered", what));
+    else if (!e.vic_rsps.back().none) fail(strf("%s: victim %u chosen", what, e.vic_rsps.back().sb));
+  };
+  e.vic_gain = 0x3FFFFF;
+  refused("gain above the capacity, empty queue");
+  auto prio = [&](unsigned sb) {
+    e.gprio_now = true;
+    e.gprio_sb = sb;
+    e.step();
+  };
+  prio(4);
+  prio(7);  // still open
+  e.run(3);
+  if (!e.top->prio_wait) fail("prio_wait low with two queued superblocks");
+  e.victim(false, true, 4);
+  if (!e.top->prio_wait) fail("prio_wait low with superblock 7 queued");
+  refused("gain above the capacity, queue head open");
+  e.close(7, true, 0x20000007u);
+  e.run(10);
+  e.victim(false, true, 7);
+  e.run(3);
+  if (e.top->prio_wait) fail("prio_wait high after the queue emptied");
+  refused("gain above the capacity, queue emptied");
+  e.vic_gain = 2049;
+  refused("gain 2,049, empty superblock");
+  e.vic_gain = 2048;
+  e.victim(false, true, 1);
+  e.run(10);
+  e.audit("priority_only");
+  e.check_vzero("priority_only");
+  report("priority_only");
+}
+
 // GC erase of emptied victims, with failures, a retirement and the return to the pool
 void test_gc_erase() {
   Geometry g;
@@ -2339,6 +2388,7 @@ int main(int argc, char** argv) {
   if (want("victim_moving")) test_victim_moving();
   if (want("pending_flips")) test_pending_flips();
   if (want("priority")) test_priority();
+  if (want("priority_only")) test_priority_only();
   if (want("gc_erase")) test_gc_erase();
   if (want("gc_retire")) test_gc_retire();
   if (want("retired_dies")) test_retired_dies();
