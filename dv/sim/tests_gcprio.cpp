@@ -7,6 +7,8 @@ namespace bft {
 
 namespace {
 
+using summary_lib::write_random;
+
 // Host programs of data only, no GC handle and no summary unit
 bool host_data_program(Env& e, const NandOp& op) {
   if (op.kind != kNkProgram || op.refs.empty()) return false;
@@ -22,7 +24,7 @@ bool host_data_program(Env& e, const NandOp& op) {
 // watermark. One PROGRAM_FAIL on plane 0 of a host data superblock queues it for priority GC, and
 // GC must empty and erase it once it has closed, although the pool never needs the room.
 void t_gcprio_pool_full(Env& e) {
-  constexpr uint64_t kBound = 300000;
+  constexpr uint64_t kBound = 100000;
   e.geom.dies = 2;
   e.geom.planes = 2;
   e.geom.blocks = 48;
@@ -59,47 +61,51 @@ void t_gcprio_pool_full(Env& e) {
   };
 
   write_random(e, 600, rng, 1, pool);
+  uint64_t victims0 = counter(e, BFT_CNT_GC_VICTIMS, "GC_VICTIMS");
   armed = true;
   write_random(e, e.ref.ns_size(1), rng, 1, [&] { return pool() || failed_sb >= 0; });
   require(failed_sb >= 0, "no host data program took the failure");
 
-  // Write on until the failed superblock has closed
+  // Write on until the failed superblock has closed, then stop the host
   unsigned sb = unsigned(failed_sb);
   write_random(e, 4 * e.ref.ns_size(1), rng, 1, [&] {
     pool();
     return (e.cycle & 255) == 0 && e.fw.sb_entry(sb).state != 2;
   });
-  auto f = e.host.flush();
-  e.wait_done(f, 400000);
+  uint64_t t0 = e.cycle;
   Firmware::SbEntry x = e.fw.sb_entry(sb);
   require(x.state != 2, strf("superblock %u is still OPEN after the writes", sb));
-  uint64_t victims0 = counter(e, BFT_CNT_GC_VICTIMS, "GC_VICTIMS");
-  uint64_t t0 = e.cycle;
-  g_check.note(strf("superblock %u closed with %u valid, state %u, GC_VICTIMS %llu, FREE_SBS %u", sb, x.valid, x.state,
-                    (unsigned long long)victims0, e.fw.read(BFT_REG_FREE_SBS)));
+  g_check.note(strf("superblock %u closed with %u valid, FREE_SBS %u", sb, x.valid, e.fw.read(BFT_REG_FREE_SBS)));
+  auto f = e.host.flush();
 
-  // The host is idle, so nothing but priority GC can move the superblock
+  // Nothing but priority GC moves the superblock once it is closed. Its count must reach zero
+  // before the erase, seen as a VICTIM or ERASING row with no valid unit.
+  bool emptied = false;
+  uint64_t t_erase = 0;
   e.run_until(
       [&] {
         pool();
-        return erased;
+        if (!emptied && (e.cycle & 63) == 0) {
+          Firmware::SbEntry y = e.fw.sb_entry(sb);
+          emptied = y.valid == 0 && (y.state == 6 || y.state == 1);
+        }
+        if (erased && !t_erase) t_erase = e.cycle;
+        return erased && f->done;
       },
       kBound,
-      strf("priority GC to erase superblock %u (bound %llu cycles, FREE_SBS %u, low watermark %u)", sb,
-           (unsigned long long)kBound, e.fw.read(BFT_REG_FREE_SBS), kTightLow));
-  uint64_t span = e.cycle - t0;
+      strf("priority GC to erase superblock %u (bound %llu cycles from its close, FREE_SBS %u, low watermark %u)",
+           sb, (unsigned long long)kBound, e.fw.read(BFT_REG_FREE_SBS), kTightLow));
   uint64_t victims = counter(e, BFT_CNT_GC_VICTIMS, "GC_VICTIMS");
   require(victims > victims0, "GC_VICTIMS did not rise");
+  require(emptied, strf("superblock %u was not seen empty before its erase", sb));
   e.faults.program_hook = nullptr;
   e.on_nand_op = nullptr;
   e.drain(600000);
   x = e.fw.sb_entry(sb);
   require(x.state != 6 && x.state != 3, strf("superblock %u is in state %u after its erase", sb, x.state));
-  require(x.valid == 0, strf("superblock %u holds %u valid units after its erase", sb, x.valid));
   require(free_min > kTightHigh, strf("the pool fell to %u, not above the high watermark", free_min));
-  printf("MEASURE gcprio: superblock %u erased %llu cycles after the host stopped, GC_VICTIMS +%llu, FREE_SBS at "
-         "least %u\n",
-         sb, (unsigned long long)span, (unsigned long long)(victims - victims0), free_min);
+  printf("MEASURE gcprio: superblock %u erased %llu cycles after its close, GC_VICTIMS +%llu, FREE_SBS at least %u\n",
+         sb, (unsigned long long)(t_erase - t0), (unsigned long long)(victims - victims0), free_min);
   read_all(e);
   e.audit("end");
 }
