@@ -41,17 +41,17 @@ superblock would look empty. While it runs and a context is idle, it sends
 queued for priority GC come first.
 
 A superblock with a failed program is collected whatever the pool holds,
-because its data sits on a block that already failed and one left with no good
-block is retired only at its GC erase. So GC also asks for a victim while
+because its data sits on a block that already failed, and one left with no
+good block is retired only at its GC erase. So GC also asks for a victim while
 ``prio_wait`` from ``bft_sbt`` says that the priority queue holds a
-superblock. Outside the watermarks such a request has a gain of all ones,
-above any capacity, so the victim index offers only a queued superblock and
-answers none otherwise (for example while the queued superblock is still
-OPEN). That answer backs requests off for 1,024 cycles like a greedy none, but
-never marks GC as starved. Above the low watermark the host is not paced, so
-such a victim takes NAND time from the host exactly as a victim of the band
-between low and high does. GC_VICTIMS, GC_RELOCATED and GC_ERASES can
-therefore move while the pool is full.
+superblock. When GC is not running for space, such a request has a gain of
+all ones, above any capacity, so the victim index offers only a queued
+superblock and answers none otherwise (for example while that superblock is
+still OPEN). The none backs requests off for 1,024 cycles like a greedy none
+but never marks GC as starved. Above the low watermark the host is not paced,
+so such a victim shares the NAND with the host like any victim between low
+and high. GC_VICTIMS, GC_RELOCATED and GC_ERASES can therefore move while the
+pool is above high.
 
 Every request carries ``vic_req_gain``, the least number of units of the
 nominal superblock capacity that a victim must free. It is a share of the
@@ -551,11 +551,19 @@ Results
        open superblocks hold the dead units (see Limits)
      - ``make test-top``
    * - gc_program_fail (seed 32)
-     - fails: host writes stall for 200,000 cycles after 8,305 units with one
-       free superblock (cycle 2,044,553). Without the timing registers of
-       this tree it passed at cycle 2,910,096, but its host writes also
-       stood still once for 195,128 cycles, so the run sits at the stall
-       limit either way
+     - passes: the failed superblock is erased by priority GC and the audit
+       is clean at cycle 130,870
+     - ``make test-top``
+   * - gcprio_pool_full (seed 1)
+     - passes: one PROGRAM_FAIL on a two-plane data superblock with FREE_SBS
+       at 41 or more against a low watermark of 4. The superblock closes
+       with 147 valid units and is erased 17,770 cycles later (the test
+       allows 100,000), and the audit is clean at cycle 122,293
+     - ``make test-top``
+   * - pfail_retire (seed 1)
+     - passes: superblock 5 loses both blocks, priority GC empties it with
+       the pool far above low, its GC erase retires it and CAP_LIMIT is the
+       8,112 that the capacity rule gives (cycle 157,727)
      - ``make test-top``
    * - gc_checkpoint (seed 33), dr18_fail_queued (seed 38)
      - pass
@@ -567,8 +575,7 @@ Results
        is clean at cycle 208,362
      - ``make test-top``
    * - wl_grown_bad (seed 62)
-     - fails: background work never stops through the six attempts of the
-       phase 1 audit (cycle 520,231)
+     - passes at cycle 303,352
      - ``make test-top``
 
 These are single runs of the tests with the listed options, not the whole
@@ -604,7 +611,7 @@ of the period after the clock edge:
      - ``GC_BUF_COUNT`` through the handle choice and the ``GC_BUF_BASE``
        adder to ``gcr_ref``
    * - this tree
-     - +114
+     - +116
      - 0
      - page count of the geometry through the word filter of the scan into
        the beat buffer count
