@@ -1,4 +1,6 @@
 // Top-level tests of priority GC with the pool above the watermarks
+#include <algorithm>
+
 #include "bft_regs.h"
 #include "testlib.h"
 #include "workload.h"
