@@ -414,10 +414,16 @@ built block at the capacity limit and with program failures.
        top/pfrand_cut
    * - DR-34
      - Program failures on every die of a superblock leave it with no good
-       block, and it is neither closed nor retired.
+       block, and the allocator offers a PROGRAM with an empty plane mask.
      - major
-     - Not built yet, it follows DR-33
-     - top/pfail_retire, listed as a known failure
+     - A context whose good map becomes empty treats its page as the last
+       one. The group being built is issued with its mask, and the fence of
+       DR-33 places its units again. The context then closes without a
+       placement: a data superblock with its summary rewritten on the
+       map/journal stream, a map/journal superblock as at its last page.
+       Priority GC (DR-37) empties the superblock and its erase retires it.
+     - wbuf_alloc/fail_all_bad, top/pfail_open_retire, top/pfail_retire;
+       top/pfrand_plane1 still fails, see the README known issues
    * - DR-35
      - At the capacity limit with GROUP_TIMEOUT 4, every host unit gets a
        group of its own, and the timeout pads it while admitted units still
@@ -455,3 +461,17 @@ built block at the capacity limit and with program failures.
        nothing from the pool (limit_retire seed 7).
      - top/limit_retire (seed 2, in make test-long, and seeds 1, 8, 9 and
        14), top/dr20_retire_io
+   * - DR-37
+     - A superblock with a PROGRAM_FAIL is queued for priority GC, but GC
+       asks for victims only below the low watermark. With room to spare it
+       is never collected, so its data stays on a failed block, and one left
+       with no good block is never erased, never retired, and CAP_LIMIT
+       never follows the capacity rule.
+     - major
+     - bft_sbt gives a registered prio_wait while its priority queue holds a
+       superblock. GC then asks for a victim at any pool level, with a gain
+       above the capacity, which the victim index meets only from the
+       priority queue. A none backs off 1,024 cycles and does not mark GC
+       starved. Above low the host is not paced, as for any victim between
+       low and high.
+     - top/gcprio_pool_full, top/pfail_retire, sbt/priority_only

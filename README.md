@@ -251,7 +251,7 @@ Continuous integration.
 | --- | --- |
 | timing at 575 MHz | `make synth` (bottom-up, whole design, slow corner, before placement) misses on 98 endpoints. Two are inside `bft_alloc`: the map/journal next-position register (-6.8 ps, from a context die register through the placement decision) and `p1_beat_end_reg` of `bft_alloc_place` (-2.8 ps, from the retired mask). The other 96, at -138.7 ps, are one path: the group-table read address from the channel arbiter of `bft_sched` into the 32 RAM macros of `bft_alloc_place`, on one gate with no buffer (about 1,067 ps for that gate). The bottom-up run has no design repair, so the net waits for the layout flow's buffering; a flop on the address at the input of `bft_alloc_place` would take it off the path in the RTL for one cycle of status latency. Each unit alone (`make synth SYNTH_TOP=<unit>`) meets the clock except the two `bft_alloc` paths above and two input-to-output paths that the whole design starts at flops: `bft_alloc` -69.1 ps (`retired_mask` to `open_clear`) and `bft_sbt` -30.9 ps (`sset_valid` to `rcnt_ready`). Hold is checked by the layouts only, and both layouts meet it at both corners |
 | one fence per die | `bft_sched` keeps the fence of one failed block per die. A failure in a second block of the same die replaces it, so a group for the first block still queued then would reach NAND, and the walker then keeps a failure of one of the last four blocks it marked from being marked or journaled twice. It needs two blocks of one die to fail within one die queue of programs, and no test reaches it |
-| superblock left with no good block | program failures on every die of a superblock leave it neither closed nor retired, so SB_RETIRED stays 0 and CAP_LIMIT stays 24 units above the rule in `pfail_retire` |
+| map/journal superblock left with no good block | when program failures take every block of the open map/journal superblock before its middle, the stream closes it and opens its successor, but the rest of the superblock is erased and no NEXT_MAP_SB record names the successor yet, so the replay walk stops at the erased positions and the journal units copied to the successor are lost to REPLAY. `pfrand_plane1` (two dies of one plane) shows it as flushed data read UNMAPPED. Data superblocks in the same case are closed, collected and retired (`pfail_retire`, `pfail_open_retire`) |
 | WA target missed | greedy 1.5820, 1.113 times the model, and cost-benefit 1.6054, 1.129 times (target 1.10), after two attempts. Of the 0.160 of WA between greedy and the model, 0.079 is extra relocation (more superblocks held out of the data pool: GC runs between higher levels than the model, map/journal superblocks and victims waiting for their erase), 0.039 map/journal padding (nearly every journal unit programmed in a group of its own), 0.021 checkpoint, 0.012 summary and 0.005 host padding (`doc/verification.rst`, Write amplification). The figure is over the second fill, while the drive is still filling; a third fill has not been run |
 | REPLAY rebuilds at most 16 summaries | the P2L rebuild uses the 16 P2L areas, so a REPLAY that finds more than 16 data superblocks open at the cut, or closed without a summary, leaves the rest without one and GC relocates each of them by a map scan (SUMMARY_SCANS). Seven streams are open at most, so only a cut that also lost many close records meets this, and no test reaches it |
 | a summary copy with an unreadable unit | a summary that a drain or a reclaim copies from NAND and that has an unreadable unit is left where it was. Once its map/journal superblock is released, or its die is gone, GC finds the summary wrong and relocates that superblock by a map scan |
