@@ -459,8 +459,8 @@ built block at the capacity limit and with program failures.
        DR-35 is one higher while the map/journal successor is parked,
        because the spendable count holds it as free and opening it takes
        nothing from the pool (limit_retire seed 7).
-     - top/limit_retire (seed 2, in make test-long, and seeds 1, 8, 9 and
-       14), top/dr20_retire_io
+     - top/limit_retire (seed 1 in CI, seed 14 in make test-long; seeds 2
+       and 7 were run too), top/dr20_retire_io
    * - DR-37
      - A superblock with a PROGRAM_FAIL is queued for priority GC, but GC
        asks for victims only below the low watermark. With room to spare it

@@ -1831,33 +1831,14 @@ these tests and since fixed are not listed.
      - stimulus
      - expected
      - seen
-   * - dr01_pacing_stop
-     - 15 data superblocks, GC_TUNE low 4 high 5 reserve 3, random
-       single-unit writes on four host streams, no FLUSH, group timeout off
-     - GC keeps the pool above the host floor and every write completes
-     - the host stops at the reserve after about 7,600 units; the dead units
-       sit in the six open superblocks (0 to 387 valid) while the closed
-       ones hold 489 to 497, so victims free little, and one stream short of
-       room holds the in-order write queue for every stream
-   * - wl_grown_bad
-     - program and erase failures on random blocks under traffic, in phases
-       with an audit after each
-     - every phase completes and its audit is clean
-     - background work does not stop through the six attempts of the phase
-       1 audit, so the count comparison is torn
-   * - dr20_retire_io, dr20_retire_root, dr20_retire_cut
-     - DIE_RETIRE of a good die under traffic, of the die of the newest root,
-       and with a cut during the drain
-     - the drain completes, writes continue, and after the die is made
-       unreadable and power cycled every write reads back
-     - the DIE_RETIRE completes (drain 241,000 to 536,000 cycles), then host
-       writes stall at FREE_SBS 0 to 3; dr20_retire_root recovers every
-       flushed write with the die unreadable and stalls after that REPLAY,
-       and in dr20_retire_cut the drain restarted after REPLAY does not
-       finish
-   * - commit_busy
-     - NS_CREATE and NS_RESIZE while pacing stops host writes
-     - every commit within 50,000 cycles
-     - NS_RESIZE takes 113,278 cycles: about 58,800 in the bank sync behind
-       an older-epoch WRITE held in the command front end, and about 54,400
-       until its config record is durable
+   * - pfrand_plane1
+     - two dies of one plane, 24 blocks, 32 pages, cost-benefit, random
+       traffic with PROGRAM_FAIL on random programs. Seed 1 fails both
+       blocks of the open map/journal superblock, at pages 4 and 5
+     - every flushed write survives, and the durability check after each
+       FLUSH finds it through the journal (the power-cut rule)
+     - the stream closes the superblock and copies its journal units to the
+       successor, but the rest of the superblock is erased and no
+       NEXT_MAP_SB record names the successor yet, so the walk stops at the
+       erased positions and a flushed LBA reads UNMAPPED at the first
+       durability check after the failures

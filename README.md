@@ -222,9 +222,9 @@ list and of the free superblock pool by k-induction; and the victim answer
 bound, bounded at depth 24 (`doc/formal.rst`).
 
 Test status: every unit testbench passes, and `dv/tests/known_failures.txt`
-is empty. The CI list holds 104 top-level tests (`dv/tests/cases/top.list`
-and `top_fast.list`), of which the three in `dv/tests/cases/top_known.list`
-fail for the reasons given there and under Known issues, and the 12
+is empty. The CI list holds 116 top-level tests (`dv/tests/cases/top.list`
+and `top_fast.list`), of which the one in `dv/tests/cases/top_known.list`
+fails for the reason given there and under Known issues, and the 11
 tests of `make test-long` (`dv/tests/cases/top_long.list`) are outside CI
 for their length. The table gives, for each, what the CI list exercises of
 the same feature. The CI figures of this tree are in `doc/verification.rst`,
@@ -243,7 +243,6 @@ Continuous integration.
 | limit_mix (seed 13, 12,000 operations) | limit_mix runs the same checks on seed 6 with fewer operations |
 | limit_retire (seed 14, 8,000 operations) | limit_retire runs the same checks on seed 1 with fewer operations |
 | gcpad_levels (seed 0, GC_BUF_COUNT 32, GROUP_TIMEOUT 1) | gcpad_bufs runs the same traffic at GROUP_TIMEOUT 4 |
-| limit_retire (seed 2) | limit_retire runs the same checks on seed 1 |
 
 ## Known issues
 
