@@ -147,7 +147,7 @@ Results
 Whole design, bottom-up
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The figures below are ``make synth SYNTH_JOBS=2`` on the RTL of this tree.
+The figures below are ``make synth SYNTH_JOBS=3`` on the RTL of this tree.
 The run reused the cached netlists of every unit whose files had not changed
 since an earlier run on this machine. Each unit is timed alone with the port delays of the
 constraint file. The synthesis time of a reused unit is that of the run that
@@ -172,23 +172,23 @@ is given in parentheses.
      - 40,775
      - +23.7
      - 0
-     - 6.4 (3.7)
-     - 516
+     - 5.5 (4.3)
+     - 513
    * - bft_cfg
      - 124,567
      - 112
      - 45,474
      - +170.4
      - 0
-     - 8.6 (6.1)
-     - 612
+     - 8.0 (6.2)
+     - 603
    * - bft_mapc
      - 193,212
      - 51
      - 122,328
      - +136.6
      - 0
-     - 6.4 (6.5)
+     - 10.8 (7.7)
      - 562
    * - bft_wbuf
      - 48,785
@@ -196,63 +196,63 @@ is given in parentheses.
      - 94,167
      - +83.2
      - 0
-     - 1.2 (1.2)
-     - 199
+     - 2.2 (1.4)
+     - 201
    * - bft_alloc
-     - 145,677
+     - 146,385
      - 110
-     - 49,685
-     - -69.1
-     - 3
-     - 5.1 (5.2)
-     - 470
+     - 49,756
+     - -116.1
+     - 1
+     - 6.7 (5.9)
+     - 477
    * - bft_sbt
-     - 136,313
+     - 138,652
      - 28
-     - 54,410
+     - 54,535
      - -30.9
      - 1
-     - 14.8 (14.9)
-     - 1,206
+     - 20.5 (19.6)
+     - 1,201
    * - bft_sched
-     - 176,291
+     - 189,185
      - 16
-     - 26,754
-     - +137.7
+     - 28,398
+     - +125.4
      - 0
-     - 6.8 (6.9)
-     - 817
+     - 8.5 (8.4)
+     - 829
    * - bft_jrnl
      - 226,369
      - 19
      - 42,661
      - +62.1
      - 0
-     - 9.6 (6.5)
-     - 881
+     - 8.8 (6.9)
+     - 877
    * - bft_trim
      - 25,959
      - 0
      - 3,700
      - +474.4
      - 0
-     - 0.9 (0.9)
+     - 1.7 (1.1)
      - 195
    * - bft_gc
-     - 54,049
+     - 54,459
      - 38
-     - 17,689
-     - +109.7
+     - 17,729
+     - +116.5
      - 0
-     - 3.1 (1.5)
-     - 211
+     - 2.1 (1.8)
+     - 212
    * - bft_wl
      - 3,741
      - 0
      - 493
      - +475.5
      - 0
-     - 0.3 (0.4)
+     - 0.8 (0.4)
      - 171
    * - bft_csr
      - 25,363
@@ -260,24 +260,25 @@ is given in parentheses.
      - 3,578
      - +274.0
      - 0
-     - 2.6 (1.3)
-     - 233
+     - 2.3 (1.6)
+     - 232
    * - bft_ddr_arb
      - 2,769
      - 0
      - 301
      - +81.5
      - 0
-     - 0.3 (0.3)
+     - 0.7 (0.3)
      - 171
 
-This run took 7.0 minutes. It synthesized ``bft_alloc`` again and reused
-every other netlist from earlier runs of this tree on this machine, which
-were made while other work loaded it. The glue took 0.4 minutes and the
-whole-design timing 1.6 minutes in 3.7 GB. From the recorded CPU times the
-report estimates a run without cached netlists at 31 minutes on two cores
-and 17 minutes on four or eight, where ``bft_sbt`` alone sets the time.
-After a change in one unit, only that unit is synthesized again.
+This run took 22.8 minutes. It synthesized ``bft_alloc``, ``bft_sbt`` and
+``bft_gc`` again and reused every other netlist from earlier runs of this
+tree on this machine, which were made while other work loaded it. The glue
+took 0.3 minutes and the whole-design timing 1.9 minutes in 3.8 GB. From the
+recorded CPU times the report estimates a run without cached netlists at 36
+minutes on two cores and 22 minutes on four or eight, where ``bft_sbt``
+alone sets the time. After a change in one unit, only that unit is
+synthesized again.
 
 The whole design (``make synth``):
 
@@ -290,12 +291,12 @@ The whole design (``make synth``):
      - worst slack (ps)
      - total negative slack (ps)
      - failing endpoints
-   * - 1,272,619
+   * - 1,288,970
      - 790
-     - 502,016
-     - -138.7
-     - -13,324.2
-     - 98
+     - 503,897
+     - +22.6
+     - 0.0
+     - 0
 
 The glue is two gates. Per unit in the whole design, where a path is timed
 from the flop that launches it:
@@ -306,11 +307,11 @@ from the flop that launches it:
    * - unit
      - worst slack of paths ending in it (ps)
      - failing endpoints
-   * - bft_alloc
-     - -138.7
-     - 98
    * - bft_jrnl
-     - +24.9
+     - +22.6
+     - 0
+   * - bft_alloc
+     - +40.6
      - 0
    * - bft_wbuf
      - +117.6
@@ -318,23 +319,23 @@ from the flop that launches it:
    * - bft_sbt
      - +124.6
      - 0
+   * - bft_sched
+     - +125.4
+     - 0
    * - bft_mapc
      - +136.6
-     - 0
-   * - bft_sched
-     - +137.7
      - 0
    * - bft_cfg
      - +170.4
      - 0
    * - bft_gc
-     - +259.1
+     - +218.1
      - 0
    * - bft_cmd_in
      - +330.9
      - 0
    * - bft_trim
-     - +348.4
+     - +346.3
      - 0
    * - bft_csr
      - +505.1
@@ -343,22 +344,17 @@ from the flop that launches it:
      - above the 50,000 worst endpoints
      - 0
 
-Two failing endpoints lie inside ``bft_alloc`` and fail there alone too:
-the map/journal next-position register of ``bft_alloc_mj`` (-6.8 ps, from a
-context die register through the placement decision) and ``p1_beat_end_reg``
-of ``bft_alloc_place`` (-2.8 ps, from the retired mask). Every other failing
-endpoint, and so each of the ten worst paths, is one path from
-``u_sched/g_chan[5].u_chan/beat_reg`` in ``bft_sched`` to the read address
-of the group-table RAM of ``bft_alloc_place`` (``u_gt_ram``, 96 endpoints on
-the address pins of its macros). The address leaves the channel arbiter of ``bft_sched`` on one
-AO221 gate that drives the 32 macros of the table without a buffer (about
-1,067 ps for that gate). Yosys buffers within a module but not a net that
-leaves it, and the bottom-up run has no design repair, so this net waits for
-the layout flow's buffering. In the RTL, a flop on the address at the input
-of ``bft_alloc_place`` would take it off the path for one cycle of status
-latency. The unit-alone input-to-output misses of ``bft_alloc`` (-69.1 ps) and
-``bft_sbt`` (-30.9 ps) are input-to-output paths that the whole design
-starts at flops, and there they meet the clock.
+Every endpoint meets the clock. The worst path runs inside ``bft_jrnl``,
+from the closed-unit pointer of ``bft_jrnl_units`` through ``bft_mapc`` back
+to the dirty-page count of the checkpoint (+22.6 ps), and the next is the
+unit-table write of ``bft_alloc_place`` (+40.6 ps). The group-table read
+address leaves a register of ``bft_sched``, because it drives the 32 macros
+of the table and Yosys buffers within a module but not a net that leaves it,
+so the reference comes back two cycles after the channel's grant. The
+unit-alone misses of ``bft_alloc`` (-116.1 ps, ``retired_mask`` to
+``open_clear``) and ``bft_sbt`` (-30.9 ps, ``sset_valid`` to ``rcnt_ready``)
+are input-to-output paths that the whole design starts at flops, and there
+they meet the clock.
 
 The same flow on the RTL before the unit fixes of this tree (the mapc
 client readies, the allocator's geometry registers and walker, the

@@ -212,7 +212,7 @@ run again.
 | layout of `bft_csr` (28,546 cells, 3,859 um2) | every net routed, no DRC violation, setup/hold slack +147.0/+41.9 ps at WC and +254.1/+42.2 ps at BC | all met | `make pnr PNR_DESIGNS=bft_csr:40 PNR_JOBS=3` |
 | gate-level write_read, routed `bft_ddr_arb` and `bft_csr` netlists, each in the top level | pass, 191,079 cycles each, audit clean | pass | `make gate GATE_DESIGNS="bft_ddr_arb bft_csr"` |
 | reset from X in Icarus, routed `bft_ddr_arb` and `bft_csr` netlists | 38 and 9 control outputs known in every cycle after reset | every control output known | `make reset-x GATE_DESIGNS="bft_ddr_arb bft_csr"` |
-| synthesis of the whole design at 575 MHz, slow corner, before placement | 1,272,619 cells, 790 macros, 502,016 um2, worst slack -138.7 ps on 98 endpoints: 96 on one path from `bft_sched` into the group-table RAM address of `bft_alloc`, and two inside `bft_alloc` at -6.8 and -2.8 ps (see Known issues). 7 minutes with cached netlists of the unchanged units, about 31 minutes on two cores without | slack 0 | `make synth` |
+| synthesis of the whole design at 575 MHz, slow corner, before placement | 1,288,970 cells, 790 macros, 503,897 um2, worst slack +22.6 ps, no failing endpoint. 23 minutes on three parallel runs with cached netlists of the unchanged units, about 36 minutes on two cores without | slack 0 | `make synth` |
 
 `doc/synthesis.rst` gives the unit figures of this tree. The five formal
 proofs (`make formal`) pass: the relocation compare-and-swap, bounded at depth
@@ -248,7 +248,7 @@ Continuous integration.
 
 | item | reason |
 | --- | --- |
-| timing at 575 MHz | `make synth` (bottom-up, whole design, slow corner, before placement) misses on 98 endpoints. Two are inside `bft_alloc`: the map/journal next-position register (-6.8 ps, from a context die register through the placement decision) and `p1_beat_end_reg` of `bft_alloc_place` (-2.8 ps, from the retired mask). The other 96, at -138.7 ps, are one path: the group-table read address from the channel arbiter of `bft_sched` into the 32 RAM macros of `bft_alloc_place`, on one gate with no buffer (about 1,067 ps for that gate). The bottom-up run has no design repair, so the net waits for the layout flow's buffering; a flop on the address at the input of `bft_alloc_place` would take it off the path in the RTL for one cycle of status latency. Each unit alone (`make synth SYNTH_TOP=<unit>`) meets the clock except the two `bft_alloc` paths above and two input-to-output paths that the whole design starts at flops: `bft_alloc` -69.1 ps (`retired_mask` to `open_clear`) and `bft_sbt` -30.9 ps (`sset_valid` to `rcnt_ready`). Hold is checked by the layouts only, and both layouts meet it at both corners |
+| timing after placement | `make synth` meets 575 MHz on the whole design before placement, with no design repair. Two units alone miss on input-to-output paths that the whole design starts at flops, where they meet the clock: `bft_alloc` -116.1 ps (`retired_mask` to `open_clear`) and `bft_sbt` -30.9 ps (`sset_valid` to `rcnt_ready`). Only `bft_ddr_arb` and `bft_csr` are laid out, so setup after placement and hold are checked for those two only |
 | one fence per die | `bft_sched` keeps the fence of one failed block per die. A failure in a second block of the same die replaces it, so a group for the first block still queued then would reach NAND, and the walker then keeps a failure of one of the last four blocks it marked from being marked or journaled twice. It needs two blocks of one die to fail within one die queue of programs, and no test reaches it |
 | map/journal superblock left with no good block | when program failures take every block of the open map/journal superblock before its middle, the stream closes it and opens its successor, but the rest of the superblock is erased and no NEXT_MAP_SB record names the successor yet, so the replay walk stops at the erased positions and the journal units copied to the successor are lost to REPLAY. `pfrand_plane1` (two dies of one plane) shows it as flushed data read UNMAPPED. Data superblocks in the same case are closed, collected and retired (`pfail_retire`, `pfail_open_retire`) |
 | WA target missed | greedy 1.5820, 1.113 times the model, and cost-benefit 1.6054, 1.129 times (target 1.10), after two attempts. Of the 0.160 of WA between greedy and the model, 0.079 is extra relocation (more superblocks held out of the data pool: GC runs between higher levels than the model, map/journal superblocks and victims waiting for their erase), 0.039 map/journal padding (nearly every journal unit programmed in a group of its own), 0.021 checkpoint, 0.012 summary and 0.005 host padding (`doc/verification.rst`, Write amplification). The figure is over the second fill, while the drive is still filling; a third fill has not been run |
