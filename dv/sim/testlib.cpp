@@ -4,6 +4,7 @@
 #include <algorithm>
 
 #include "bft_regs.h"
+#include "workload.h"
 
 namespace bft {
 
@@ -38,6 +39,25 @@ uint64_t small_pool(Env& e, unsigned pages, unsigned retire_dies, unsigned bad_b
 }
 
 uint32_t tune_word(unsigned low, unsigned high, unsigned reserve) { return low | (high << 8) | (reserve << 16); }
+
+uint64_t share_pool(Env& e, unsigned dies, unsigned planes, unsigned blocks, unsigned pages, unsigned share) {
+  e.geom.dies = dies;
+  e.geom.planes = planes;
+  e.geom.blocks = blocks;
+  e.geom.pages = pages;
+  e.opt.blocks = blocks;
+  e.nand.set_geometry(e.geom);
+  uint64_t cap = capacity_limit(e.geom, e.geom.dies, 0, BFT_REG_MJ_RECLAIM_RESET, kTightLow, kTightHigh,
+                                kTightReserve);
+  e.opt.user_capacity = cap / share;
+  e.opt.ns_units = cap / share;
+  e.opt.boot_gc_tune = tune_word(kTightLow, kTightHigh, kTightReserve);
+  boot(e);
+  uint64_t limit = reg(e, BFT_REG_CAP_LIMIT, "CAP_LIMIT");
+  require(limit == cap, strf("CAP_LIMIT %llu after boot, the rule gives %llu", (unsigned long long)limit,
+                             (unsigned long long)cap));
+  return cap;
+}
 
 void gc_tune(Env& e, unsigned low, unsigned high, unsigned reserve, unsigned policy) {
   bool check = e.fw.cfg_check;

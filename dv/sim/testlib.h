@@ -27,6 +27,10 @@ constexpr unsigned kPoolBlocks = 20;
 constexpr unsigned kTightLow = 4, kTightHigh = 5, kTightReserve = 2;
 uint64_t small_pool(Env& e, unsigned pages = 4, unsigned retire_dies = 0, unsigned bad_blocks = 0);
 
+// A pool of the given shape at the tightest GC_TUNE, with namespace 1 and the user capacity at
+// 1/share of the capacity rule's limit. Boots, checks CAP_LIMIT against the rule and returns it.
+uint64_t share_pool(Env& e, unsigned dies, unsigned planes, unsigned blocks, unsigned pages, unsigned share);
+
 uint32_t tune_word(unsigned low, unsigned high, unsigned reserve);
 void gc_tune(Env& e, unsigned low, unsigned high, unsigned reserve, unsigned policy = 0);
 

@@ -198,21 +198,7 @@ void t_pfail_die(Env& e) {
 // 2 dies of one plane: both blocks of one data superblock fail, so it has no good block left and
 // must be retired, and CAP_LIMIT falls by one pool superblock
 void t_pfail_retire(Env& e) {
-  e.geom.dies = 2;
-  e.geom.planes = 1;
-  e.geom.blocks = 96;
-  e.geom.pages = 16;
-  e.opt.blocks = 96;
-  e.nand.set_geometry(e.geom);
-  uint64_t cap = capacity_limit(e.geom, e.geom.dies, 0, BFT_REG_MJ_RECLAIM_RESET, kTightLow, kTightHigh,
-                                kTightReserve);
-  e.opt.user_capacity = cap / 2;
-  e.opt.ns_units = cap / 2;
-  e.opt.boot_gc_tune = tune_word(kTightLow, kTightHigh, kTightReserve);
-  boot(e);
-  uint64_t limit0 = reg(e, BFT_REG_CAP_LIMIT, "CAP_LIMIT");
-  require(limit0 == cap, strf("CAP_LIMIT %llu after boot, the rule gives %llu", (unsigned long long)limit0,
-                              (unsigned long long)cap));
+  share_pool(e, 2, 1, 96, 16, 2);
   FailWatch w(e);
   Rng rng(e.opt.seed);
   e.host.qd = 32;

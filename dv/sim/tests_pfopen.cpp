@@ -16,21 +16,7 @@ namespace {
 // empties it once the pool runs low, and the GC erase retires it. Its data stays readable
 // throughout, and CAP_LIMIT follows the capacity rule with one pool superblock less.
 void t_pfail_open_retire(Env& e) {
-  e.geom.dies = 2;
-  e.geom.planes = 1;
-  e.geom.blocks = 24;
-  e.geom.pages = 16;
-  e.opt.blocks = 24;
-  e.nand.set_geometry(e.geom);
-  uint64_t cap = capacity_limit(e.geom, e.geom.dies, 0, BFT_REG_MJ_RECLAIM_RESET, kTightLow, kTightHigh,
-                                kTightReserve);
-  e.opt.user_capacity = cap / 2;
-  e.opt.ns_units = cap / 2;
-  e.opt.boot_gc_tune = tune_word(kTightLow, kTightHigh, kTightReserve);
-  boot(e);
-  uint64_t limit0 = reg(e, BFT_REG_CAP_LIMIT, "CAP_LIMIT");
-  require(limit0 == cap, strf("CAP_LIMIT %llu after boot, the rule gives %llu", (unsigned long long)limit0,
-                              (unsigned long long)cap));
+  share_pool(e, 2, 1, 24, 16, 2);
 
   // PROGRAMs with an empty mask, and the summary address of every SB_CLOSE record
   unsigned empty_masks = 0;
