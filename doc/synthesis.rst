@@ -1042,6 +1042,11 @@ Results
      - pass, every net routed, no DRC violation, 47 minutes on 3 threads
      - ``make pnr PNR_DESIGNS=bft_csr:40 PNR_JOBS=3``
 
+Both units are unchanged since their layouts, and their synthesized
+netlists on this tree are the same in cells, area and slack. The
+gate-level checks below ran on their routed netlists inside the top-level
+RTL of this tree.
+
 The worst hold endpoint of ``bft_ddr_arb`` is a read-data bit that passes
 from its input port to an output port through wire only, so its arrival
 equals the 87 ps that the output needs at both corners. ``bft_trim`` and the
@@ -1056,7 +1061,7 @@ other units have not been laid out.
      - make target
    * - ``write_read`` at the top level
      - ``bft_ddr_arb`` after routing
-     - pass, 191,079 cycles, audit clean
+     - pass, 191,100 cycles, audit clean
      - ``make gate``
    * - exit from reset from X
      - ``bft_ddr_arb`` after routing
@@ -1065,7 +1070,7 @@ other units have not been laid out.
      - ``make reset-x``
    * - ``write_read`` at the top level
      - ``bft_csr`` after routing
-     - pass, 191,079 cycles, audit clean
+     - pass, 191,100 cycles, audit clean
      - ``make gate GATE_DESIGNS=bft_csr``
    * - exit from reset from X
      - ``bft_csr`` after routing
