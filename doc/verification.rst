@@ -885,12 +885,12 @@ from RTL before GC and the REPLAY rebuild and were not run again.
      - measure-wa-greedy (model line)
    * - WA of the block, greedy, over the second fill (whole run); see
        Write amplification for the units of each kind
-     - 1.5820 (1.3029), 1.113 times the model's 1.4217, so the target is
-       missed (7.1 million cycles)
+     - 1.6057 (1.3149), 1.129 times the model's 1.4217, so the target is
+       missed (7.0 million cycles)
      - at most 1.10 times the model's
      - measure-wa-greedy
    * - WA of the block, cost-benefit, over the second fill (whole run)
-     - 1.6054 (1.3147), 1.129 times the model's 1.4220, so the target is
+     - 1.6142 (1.3191), 1.135 times the model's 1.4220, so the target is
        missed (7.2 million cycles)
      - at most 1.10 times the model's
      - measure-wa-cb
@@ -997,104 +997,110 @@ Besides the two WA lines, the run prints these lines for the second fill:
      - 202,753
      - 202,752
    * - units programmed
-     - 320,752
+     - 325,568
      - 288,258
    * - host data programmed
      - 202,800
      - 202,752
    * - units relocated
-     - 101,613
+     - 106,206
      - 85,506
    * - padding units: host, GC, map/journal
-     - 864, 131, 7,857
+     - 928, 82, 7,980
      - none
    * - journal units
-     - 687
+     - 704
      - none
    * - summary units
-     - 2,400
+     - 2,448
      - none
    * - checkpoint units
-     - 4,320
+     - 4,340
      - none
    * - root units
      - 80
      - none
    * - victims chosen
-     - 137 (GC_VICTIMS), 131 seen at the NAND ports
+     - 141 (GC_VICTIMS), 135 seen at the NAND ports
      - 117
    * - valid units of a chosen victim, mean
-     - 791.7 (at its first READ)
+     - 803.6 (at its first READ)
      - 730.8
    * - units relocated per victim
-     - 741.8
+     - 753.4
      - 730.8
    * - superblocks held out of the data pool, mean
-     - FREE_SBS 4.65. Nothing programmed 5.37, map/journal only 2.38,
-       unprogrammed share of open data superblocks 0.77, victims 1.71
+     - FREE_SBS 5.10. Nothing programmed 5.81, map/journal only 2.39,
+       unprogrammed share of open data superblocks 0.83, victims 1.73
      - free 6.79, and about 1 in the unprogrammed part of its two open
        superblocks
    * - WA
-     - 1.5820
+     - 1.6057
      - 1.4217
 
 All figures in the table come from one run of ``make measure-wa-greedy``
-on the RTL of this tree (7,100,176 cycles), which gave 1.5820 against the
-model's 1.4217 (ratio 1.113). ``make measure-wa-cb`` on the same RTL gave
-1.6054 against the model's 1.4220 (ratio 1.129). Both policies miss the
-target. On the RTL before the map/journal program port and the pool
+on the RTL of this tree (7,035,621 cycles), which gave 1.6057 against the
+model's 1.4217 (ratio 1.129). ``make measure-wa-cb`` on the same RTL gave
+1.6142 against the model's 1.4220 (ratio 1.135). Both policies miss the
+target. The one-at-a-time admission near the owed bound (see the GC unit
+description, Pacing) costs part of it: a copy of this RTL without it gave
+1.5913 on the greedy run, and the RTL before the admission bound and the
+program-failure fence gave 1.5820. The closing audit of the greedy run found
+GC still relocating through its six attempts, and its count comparison
+showed two superblocks 24 units apart in opposite directions, which is one
+relocation group in flight. The cost-benefit run's audit was clean. On the RTL before the map/journal program port and the pool
 counts, the same report gave 1.6006 (ratio 1.126) for greedy, and an
 earlier form of the report, which took its totals after the closing audit
 and so also counted the audit's own units and the relocations that GC went
 on with during it, gave 1.6194 (ratio 1.139) for cost-benefit.
 
-The block writes 32,494 units more than the model, 0.160 of WA. The parts,
+The block writes 37,310 units more than the model, 0.184 of WA. The parts,
 largest first:
 
-#. Relocation, 16,107 units (0.079). The block takes 20 more
-   victims, each with 11 units more to move. Each superblock held out
+#. Relocation, 20,700 units (0.102). The block takes 24 more
+   victims, each with 23 units more to move. Each superblock held out
    of the data pool costs about 0.020 here (the model alone gives 1.4217 at
    reserve 4, 1.4405 at 5, 1.4602 at 6 and 1.5009 at 8, with
    ``--model-only --model-reserve``). The block holds more than the model
    for three reasons. GC runs from below 6 free to above 8 where the model
    collects at 4 and stops at 5, about 2.5 superblocks more, because the
    pacing keeps low at least two above the reserve. Map/journal
-   superblocks hold 2.38 on average and victims 1.71, since a victim is
+   superblocks hold 2.39 on average and victims 1.73, since a victim is
    erased only after its last relocations flip and the journal is durable,
    while the model frees a victim at once. And every data superblock gives
    16 of its 2,048 units to its summary, one superblock over the pool.
    These estimates add up to more than the measured relocation, because
    they are not independent and the model's free count is high early in
    the window.
-#. Map/journal padding, 7,857 units (0.039). That is about 11
-   pads for each of the 687 journal units, so nearly every journal unit
+#. Map/journal padding, 7,980 units (0.039). That is about 11
+   pads for each of the 704 journal units, so nearly every journal unit
    is programmed in a group of its own. A journal unit is closed early and
    marked urgent at every read fence of the GC erase gate, at every
    checkpoint record and at every NEXT_MAP_SB record, and the group that
    holds an urgent unit is padded at once. The other groups are padded by
    GROUP_TIMEOUT (16,384 cycles), in which only about three journal units
    arrive at this write rate.
-#. Checkpoint units, 4,320 (0.021), about 22 times the 198
+#. Checkpoint units, 4,340 (0.021), about 22 times the 198
    units that the namespace's map takes. With MJ_RECLAIM 1 every
    map/journal superblock that closes is reclaimed, and each reclaim waits
    for two rounds, so the padding above, which fills map/journal
    superblocks, also drives checkpoint rounds. Each round's CKPT_START is
    forced out and its tail padded in turn.
-#. Summary units, 2,400 (0.012), 16 for every data superblock closed
+#. Summary units, 2,448 (0.012), 16 for every data superblock closed
    in the window, part of the on-NAND format.
-#. Host padding, 864 units (0.004), from pacing stops.
-#. Journal units 687 (0.003), root units 80, GC padding
-   131, and 47 units of host data that were acknowledged in the
+#. Host padding, 928 units (0.005), from pacing stops.
+#. Journal units 704 (0.003), root units 80, GC padding
+   82, and 48 units of host data that were acknowledged in the
    first fill and still buffered when the window opened.
 
 Cost-benefit ranks the buckets by a constant table of (count class, age
 class), and the model scores by its formula. On this tree the block's
-cost-benefit run relocated 105,591 units over 135 victims (748.9 each) and
-padded 9,339 units, 3,978 and 487 more than its greedy run, while the
+cost-benefit run relocated 107,024 units over 136 victims (753.8 each) and
+padded 9,444 units, 818 and 454 more than its greedy run, while the
 model's two policies lie within 0.0003 of each other. The parts above hold
-for cost-benefit, with a larger relocation share, since its victims hold
-about 6 more valid units at their first READ than greedy's (798.1 against
-791.7).
+for cost-benefit, with a slightly larger relocation share, although its
+victims hold about the same valid units at their first READ as greedy's
+(801.7 against 803.6).
 
 Wear leveling
 -------------

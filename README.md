@@ -204,8 +204,8 @@ run again.
 | map scans of GC after an unreadable summary | 1, for that superblock only | 1 | `make test` (summary_uncorrectable) |
 | map scans of GC after a cut, 14 superblocks collected | 0: REPLAY rebuilds the summaries of the 3 superblocks open at the cut (SUMMARY_WRITES 3), and the 11 closed ones are read from their restored summary addresses | 0 | `make test` (dr25_open_cut_summary) |
 | GC model WA, randwrite, 2 fills, seed 11, greedy and cost-benefit, over the second fill | 1.4217 and 1.4220 | reference | `make measure-wa-greedy`, `make measure-wa-cb` |
-| block WA, greedy, same run | 1.5820, 1.113 x model (missed, earlier RTL) | at most 1.10 x model | `make measure-wa-greedy` |
-| block WA, cost-benefit, same run | 1.6054, 1.129 x model (missed, earlier RTL) | at most 1.10 x model | `make measure-wa-cb` |
+| block WA, greedy, same run | 1.6057, 1.129 x model (missed) | at most 1.10 x model | `make measure-wa-greedy` |
+| block WA, cost-benefit, same run | 1.6142, 1.135 x model (missed) | at most 1.10 x model | `make measure-wa-cb` |
 | p99.9 latency rise during a commit, longest commit, mixed 70/30 | no rise, longest commit 29,378 cycles (earlier RTL) | at most 4,096 and 50,000 cycles | `make measure-reconfig` |
 | line and branch coverage of the 26 tests of `top.list` on the coverage harness | 93.8% (lines 99.9%, branches 92.8%), 169 of 176 cover points hit, 7 excluded with reasons | 90%, every point hit or excluded | `make coverage` |
 | layout of `bft_ddr_arb` (4,857 cells, 413 um2) | every net routed, no DRC violation, setup/hold slack +22.9/+0.0 ps at WC and +194.1/+0.0 ps at BC, the hold figure on a feed-through from an input port to an output port | all met | `make pnr` |
@@ -251,7 +251,7 @@ Continuous integration.
 | timing after placement | `make synth` meets 575 MHz on the whole design before placement, with no design repair. Two units alone miss on input-to-output paths that the whole design starts at flops, where they meet the clock: `bft_alloc` -116.1 ps (`retired_mask` to `open_clear`) and `bft_sbt` -30.9 ps (`sset_valid` to `rcnt_ready`). Only `bft_ddr_arb` and `bft_csr` are laid out, so setup after placement and hold are checked for those two only |
 | one fence per die | `bft_sched` keeps the fence of one failed block per die. A failure in a second block of the same die replaces it, so a group for the first block still queued then would reach NAND, and the walker then keeps a failure of one of the last four blocks it marked from being marked or journaled twice. It needs two blocks of one die to fail within one die queue of programs, and no test reaches it |
 | map/journal superblock left with no good block | when program failures take every block of the open map/journal superblock before its middle, the stream closes it and opens its successor, but the rest of the superblock is erased and no NEXT_MAP_SB record names the successor yet, so the replay walk stops at the erased positions and the journal units copied to the successor are lost to REPLAY. `pfrand_plane1` (two dies of one plane) shows it as flushed data read UNMAPPED. Data superblocks in the same case are closed, collected and retired (`pfail_retire`, `pfail_open_retire`) |
-| WA target missed | greedy 1.5820, 1.113 times the model, and cost-benefit 1.6054, 1.129 times (target 1.10), after two attempts. Of the 0.160 of WA between greedy and the model, 0.079 is extra relocation (more superblocks held out of the data pool: GC runs between higher levels than the model, map/journal superblocks and victims waiting for their erase), 0.039 map/journal padding (nearly every journal unit programmed in a group of its own), 0.021 checkpoint, 0.012 summary and 0.005 host padding (`doc/verification.rst`, Write amplification). The figure is over the second fill, while the drive is still filling; a third fill has not been run |
+| WA target missed | greedy 1.6057, 1.129 times the model, and cost-benefit 1.6142, 1.135 times (target 1.10), after two attempts (`make measure-wa-greedy`, `make measure-wa-cb`). Of the 0.184 of WA between greedy and the model, 0.102 is extra relocation (more superblocks held out of the data pool: GC runs between higher levels than the model, map/journal superblocks and victims waiting for their erase), 0.039 map/journal padding (nearly every journal unit programmed in a group of its own), 0.021 checkpoint, 0.012 summary and 0.005 host padding (`doc/verification.rst`, Write amplification). The one-at-a-time host admission near the owed bound, which keeps GC's take at the capacity limit, costs about 0.014 of it (1.5913 without it on the greedy run). The closing audit of the greedy run found GC still relocating after six attempts. The figure is over the second fill, while the drive is still filling; a third fill has not been run |
 | REPLAY rebuilds at most 16 summaries | the P2L rebuild uses the 16 P2L areas, so a REPLAY that finds more than 16 data superblocks open at the cut, or closed without a summary, leaves the rest without one and GC relocates each of them by a map scan (SUMMARY_SCANS). Seven streams are open at most, so only a cut that also lost many close records meets this, and no test reaches it |
 | a summary copy with an unreadable unit | a summary that a drain or a reclaim copies from NAND and that has an unreadable unit is left where it was. Once its map/journal superblock is released, or its die is gone, GC finds the summary wrong and relocates that superblock by a map scan |
 | layout | `make pnr` lays out `bft_ddr_arb` (20 minutes on two threads) and `bft_csr` (47 minutes on three), both pass at both corners with the port hold constraints of `syn/constraint.sdc`, and `make gate` and `make reset-x` pass on their routed netlists. The other units and a reduced-size `bft_top` have not been laid out: they hold 25,000 to 226,000 cells each in synthesis |
