@@ -51,7 +51,8 @@ Env::Env(const Options& o)
       if (!b) return;
       // while REPLAY runs after a cut, the recovery check decides what had to survive
       if (!fw.replay_done && cuts > 0) return;
-      for (unsigned pg = 0; pg < b->pages.size() && pg < b->next_page; pg++)
+      unsigned pages = b->stripped_from >= 0 ? unsigned(b->stripped_from) : b->next_page;
+      for (unsigned pg = 0; pg < b->pages.size() && pg < b->next_page && pg < pages; pg++)
         for (unsigned u = 0; u < 4; u++) {
           const Data& d = b->pages[pg][u];
           if (d.kind != Data::kToken) continue;

@@ -52,6 +52,7 @@ void Nand::erase(unsigned die, unsigned plane, unsigned blk) {
       u = Data::erased();
     }
   b.next_page = 0;
+  b.stripped_from = -1;
   b.erases++;
 }
 
@@ -186,6 +187,13 @@ void ChannelCtrl::do_program(NandOp& op) {
       nand_.set_unit(a, d);
     }
     if (fail && p == fail_plane) nand_.block(op.pua.die, p, op.pua.block).grown_bad = true;
+  }
+  if (fail) {
+    for (unsigned p = 0; p < nand_.geometry().planes; p++) {
+      if (p == fail_plane) continue;
+      Nand::Block& b = nand_.block(op.pua.die, p, op.pua.block);
+      if (b.stripped_from < 0) b.stripped_from = int(op.pua.page) + 1;
+    }
   }
   op.status = fail ? kNsProgramFail : kNsOk;
   op.fail_plane = fail ? fail_plane : 0;

@@ -47,6 +47,10 @@ class Nand {
     unsigned erases = 0;
     bool factory_bad = false;
     bool grown_bad = false;
+    // First page written after another plane of the same die and block failed a program. The
+    // block then takes group programs without the failed plane, and the allocator places their
+    // units again, so these pages hold copies that nothing references. Cleared by an erase.
+    int stripped_from = -1;
   };
 
   explicit Nand(const Geometry& g) : geom_(g) {}

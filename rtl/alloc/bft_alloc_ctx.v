@@ -158,20 +158,20 @@ module bft_alloc_ctx (
   localparam PH_PLACE = 2'd3;
 
   // cursor and lookahead
-  reg [              1:0] osb_state_reg      [0:OSBS-1];
-  reg [    `BFT_SB_W-1:0] osb_sb_reg         [0:OSBS-1];
-  reg [              3:0] osb_trk_reg        [0:OSBS-1];
-  reg [`BFT_BADMAP_W-1:0] osb_good_reg       [0:OSBS-1];
-  reg [  `BFT_PAGE_W-1:0] osb_page_reg       [0:OSBS-1];
-  reg [   `BFT_DIE_W-1:0] osb_die_reg        [0:OSBS-1];
-  reg [  `BFT_PLANES-1:0] osb_pmask_reg      [0:OSBS-1];
-  reg [ `BFT_PLANE_W-1:0] osb_plane_reg      [0:OSBS-1];
-  reg [  `BFT_UNIT_W-1:0] osb_unit_reg       [0:OSBS-1];
-  reg [   `BFT_DIE_W-1:0] osb_next_die_reg   [0:OSBS-1];
-  reg [  `BFT_PLANES-1:0] osb_next_pmask_reg [0:OSBS-1];
-  reg [   `BFT_DIE_W-1:0] osb_first_die_reg  [0:OSBS-1];
-  reg [  `BFT_PLANES-1:0] osb_first_pmask_reg[0:OSBS-1];
-  reg [ `BFT_GROUP_W-1:0] osb_grp_reg        [0:OSBS-1];
+  reg [              1:0] osb_state_reg       [0:OSBS-1];
+  reg [    `BFT_SB_W-1:0] osb_sb_reg          [0:OSBS-1];
+  reg [              3:0] osb_trk_reg         [0:OSBS-1];
+  reg [`BFT_BADMAP_W-1:0] osb_good_reg        [0:OSBS-1];
+  reg [  `BFT_PAGE_W-1:0] osb_page_reg        [0:OSBS-1];
+  reg [   `BFT_DIE_W-1:0] osb_die_reg         [0:OSBS-1];
+  reg [  `BFT_PLANES-1:0] osb_pmask_reg       [0:OSBS-1];
+  reg [ `BFT_PLANE_W-1:0] osb_plane_reg       [0:OSBS-1];
+  reg [  `BFT_UNIT_W-1:0] osb_unit_reg        [0:OSBS-1];
+  reg [   `BFT_DIE_W-1:0] osb_next_die_reg    [0:OSBS-1];
+  reg [  `BFT_PLANES-1:0] osb_next_pmask_reg  [0:OSBS-1];
+  reg [   `BFT_DIE_W-1:0] osb_first_die_reg   [0:OSBS-1];
+  reg [  `BFT_PLANES-1:0] osb_first_pmask_reg [0:OSBS-1];
+  reg [ `BFT_GROUP_W-1:0] osb_grp_reg         [0:OSBS-1];
   reg [         OSBS-1:0] osb_next_valid_reg;
   reg [         OSBS-1:0] osb_look_valid_reg;
   reg [         OSBS-1:0] osb_look_pend_reg;
@@ -179,6 +179,8 @@ module bft_alloc_ctx (
   reg [         OSBS-1:0] osb_started_reg;
   reg [         OSBS-1:0] osb_dead_reg;
   reg [         OSBS-1:0] osb_halt_reg;
+  reg [         OSBS-1:0] dead_pick;
+  reg [         OSBS-1:0] dead_done;
 
   // Only the map/journal context counts positions and marks its groups urgent, so the group
   // being built there has one set of these fields, off the pick's multiplexers.
@@ -187,17 +189,17 @@ module bft_alloc_ctx (
   reg                     mj_grp_urgent_reg;
 
   // summary state of the data contexts
-  reg [              1:0] osb_phase_reg      [0:OSBS-1];
-  reg [             23:0] osb_left_reg       [0:OSBS-1];
-  reg [  `BFT_PAGE_W-1:0] osb_sumk_reg       [0:OSBS-1];
-  reg [`BFT_HANDLE_W-1:0] osb_sumref_reg     [0:OSBS-1];
+  reg [              1:0] osb_phase_reg       [0:OSBS-1];
+  reg [             23:0] osb_left_reg        [0:OSBS-1];
+  reg [  `BFT_PAGE_W-1:0] osb_sumk_reg        [0:OSBS-1];
+  reg [`BFT_HANDLE_W-1:0] osb_sumref_reg      [0:OSBS-1];
   reg [         OSBS-1:0] osb_copy_reg;
   reg [         OSBS-1:0] osb_saved_reg;
-  reg [  `BFT_PAGE_W-1:0] osb_save_page_reg  [0:OSBS-1];
-  reg [   `BFT_DIE_W-1:0] osb_save_die_reg   [0:OSBS-1];
-  reg [  `BFT_PLANES-1:0] osb_save_pmask_reg [0:OSBS-1];
-  reg [ `BFT_PLANE_W-1:0] osb_save_plane_reg [0:OSBS-1];
-  reg [  `BFT_UNIT_W-1:0] osb_save_unit_reg  [0:OSBS-1];
+  reg [  `BFT_PAGE_W-1:0] osb_save_page_reg   [0:OSBS-1];
+  reg [   `BFT_DIE_W-1:0] osb_save_die_reg    [0:OSBS-1];
+  reg [  `BFT_PLANES-1:0] osb_save_pmask_reg  [0:OSBS-1];
+  reg [ `BFT_PLANE_W-1:0] osb_save_plane_reg  [0:OSBS-1];
+  reg [  `BFT_UNIT_W-1:0] osb_save_unit_reg   [0:OSBS-1];
   reg [             15:0] area_busy_reg;
 
   function [`BFT_PLANE_W-1:0] low_plane;
@@ -222,16 +224,16 @@ module bft_alloc_ctx (
   // The mask is taken a cycle late, because it arrives late from the config unit and would
   // otherwise steer the pick. A unit placed on a die in the cycle of its retirement is then
   // handled as one placed just before it.
-  reg  [    `BFT_DIES-1:0] retired_mask_reg;
+  reg [`BFT_DIES-1:0] retired_mask_reg;
 
   always @(posedge clk) begin
     if (!rst_n) retired_mask_reg <= {`BFT_DIES{1'b0}};
     else retired_mask_reg <= retired_mask;
   end
 
-  wire                     mj_state_open = (osb_state_reg[`BFT_OSB_MJ] == OS_OPEN);
-  reg  [`BFT_BADMAP_W-1:0] retired_planes;
-  integer                  retired_die;
+  wire                        mj_state_open = (osb_state_reg[`BFT_OSB_MJ] == OS_OPEN);
+  reg     [`BFT_BADMAP_W-1:0] retired_planes;
+  integer                     retired_die;
   always @(*) begin
     for (retired_die = 0; retired_die < `BFT_DIES; retired_die = retired_die + 1) begin
       retired_planes[retired_die*4+:4] = {4{retired_mask_reg[retired_die]}};
@@ -250,8 +252,8 @@ module bft_alloc_ctx (
       osb_look_valid_reg[`BFT_OSB_MJ] && !mj_no_next && !osb_dead_reg[`BFT_OSB_MJ];
   wire mj_skip = mj_skip_want && !mj_commit;
 
-  assign mj_strip        = mj_strip_want && strip_allow && !mj_commit;
-  assign mj_strip_sb     = osb_sb_reg[`BFT_OSB_MJ];
+  assign mj_strip = mj_strip_want && strip_allow && !mj_commit;
+  assign mj_strip_sb = osb_sb_reg[`BFT_OSB_MJ];
   assign mj_strip_planes = osb_good_reg[`BFT_OSB_MJ] & retired_planes;
   assign mj_retired_busy = mj_strip_want || mj_cursor_retired;
   assign mj_retired_pad  = mj_cursor_retired && !mj_strip_want &&
@@ -309,14 +311,14 @@ module bft_alloc_ctx (
   assign mj_open = osb_open[`BFT_OSB_MJ];
 
   // summary pick
-  reg     [ `BFT_OSB_W-1:0] sum_osb;
-  wire                      sum_valid;
-  wire                      sum_mark;
-  wire                      sum_place;
-  wire                      sum_more;
+  reg     [   `BFT_OSB_W-1:0] sum_osb;
+  wire                        sum_valid;
+  wire                        sum_mark;
+  wire                        sum_place;
+  wire                        sum_more;
   wire    [`BFT_HANDLE_W-1:0] sum_ref;
 
-  integer sum_pick;
+  integer                     sum_pick;
   always @(*) begin
     sum_osb = {`BFT_OSB_W{1'b0}};
     for (sum_pick = OSBS - 1; sum_pick >= 0; sum_pick = sum_pick - 1) begin
@@ -331,34 +333,34 @@ module bft_alloc_ctx (
   assign sum_ref   = osb_sumref_reg[sum_osb];
 
   // cursor of the chosen context
-  wire                      cur_next_valid;
-  wire    [            4:0] cur_mjcnt;
-  wire    [           31:0] cur_posfirst;
-  wire                      cur_urgent;
-  wire                      sel_is_mj = (sel_osb == `BFT_OSB_MJ);
-  wire                      cur_last_page;
+  wire                       cur_next_valid;
+  wire    [             4:0] cur_mjcnt;
+  wire    [            31:0] cur_posfirst;
+  wire                       cur_urgent;
+  wire                       sel_is_mj = (sel_osb == `BFT_OSB_MJ);
+  wire                       cur_last_page;
   reg     [`BFT_PLANE_W-1:0] cur_next_plane;
 
   // The cursor of the picked context is an AND-OR over a one-hot pick, so each pick bit drives
   // one gate per field bit instead of a tree of multiplexers. With no pick every field is zero,
   // and nothing reads them then.
-  reg     [       OSBS-1:0] sel_hot;
-  reg                       hot_next_valid;
-  reg     [ `BFT_DIE_W-1:0] hot_die;
+  reg     [        OSBS-1:0] sel_hot;
+  reg                        hot_next_valid;
+  reg     [  `BFT_DIE_W-1:0] hot_die;
   reg     [`BFT_PLANE_W-1:0] hot_plane;
-  reg     [`BFT_UNIT_W-1:0] hot_unit;
-  reg     [`BFT_PAGE_W-1:0] hot_page;
-  reg     [`BFT_PLANES-1:0] hot_pmask;
-  reg     [  `BFT_SB_W-1:0] hot_sb;
+  reg     [ `BFT_UNIT_W-1:0] hot_unit;
+  reg     [ `BFT_PAGE_W-1:0] hot_page;
+  reg     [ `BFT_PLANES-1:0] hot_pmask;
+  reg     [   `BFT_SB_W-1:0] hot_sb;
   reg     [`BFT_GROUP_W-1:0] hot_grp;
-  reg     [            3:0] hot_trk;
-  reg                       hot_copy;
-  reg                       hot_completes;
-  reg                       hot_last_page;
-  reg                       hot_full;
-  reg                       hot_stop;
+  reg     [             3:0] hot_trk;
+  reg                        hot_copy;
+  reg                        hot_completes;
+  reg                        hot_last_page;
+  reg                        hot_full;
+  reg                        hot_stop;
 
-  integer                   hot;
+  integer                    hot;
   always @(*) begin
     hot_next_valid = 1'b0;
     hot_die        = {`BFT_DIE_W{1'b0}};
@@ -393,20 +395,20 @@ module bft_alloc_ctx (
   end
 
   assign cur_next_valid = hot_next_valid;
-  assign cur_die       = hot_die;
-  assign cur_plane     = hot_plane;
-  assign cur_unit      = hot_unit;
-  assign cur_page      = hot_page;
-  assign cur_pmask     = hot_pmask;
-  assign cur_sb        = hot_sb;
-  assign cur_grp       = hot_grp;
-  assign cur_trk       = hot_trk;
-  assign cur_mjcnt     = sel_is_mj ? mj_grp_cnt_reg : 5'd0;
-  assign cur_posfirst  = mj_grp_posfirst_reg;
-  assign cur_urgent    = sel_is_mj && mj_grp_urgent_reg;
-  assign cur_copy      = hot_copy;
-  assign cur_completes = hot_completes;
-  assign cur_last_page = hot_last_page;
+  assign cur_die        = hot_die;
+  assign cur_plane      = hot_plane;
+  assign cur_unit       = hot_unit;
+  assign cur_page       = hot_page;
+  assign cur_pmask      = hot_pmask;
+  assign cur_sb         = hot_sb;
+  assign cur_grp        = hot_grp;
+  assign cur_trk        = hot_trk;
+  assign cur_mjcnt      = sel_is_mj ? mj_grp_cnt_reg : 5'd0;
+  assign cur_posfirst   = mj_grp_posfirst_reg;
+  assign cur_urgent     = sel_is_mj && mj_grp_urgent_reg;
+  assign cur_copy       = hot_copy;
+  assign cur_completes  = hot_completes;
+  assign cur_last_page  = hot_last_page;
 
   integer next_plane;
   always @(*) begin
@@ -511,7 +513,7 @@ module bft_alloc_ctx (
   assign new_mjcnt    = cur_mjcnt + {4'd0, sel_mj};
   assign new_posfirst = (sel_mj && (cur_mjcnt == 5'd0)) ? mj_next_pos : cur_posfirst;
   assign new_urgent   = cur_urgent || sel_urgent || (sel_is_mj && mj_urgent);
-  assign sb_full = hot_full;
+  assign sb_full      = hot_full;
 
   // oldest source among the recovery copies of the group
   reg         mj_copies_reg;
@@ -519,7 +521,7 @@ module bft_alloc_ctx (
   wire [31:0] orig_diff = cp_orig - mj_orig_reg;
 
   assign new_copies = mj_copies_reg || sel_copy;
-  assign new_orig = (sel_copy && (!mj_copies_reg || orig_diff[31])) ? cp_orig : mj_orig_reg;
+  assign new_orig   = (sel_copy && (!mj_copies_reg || orig_diff[31])) ? cp_orig : mj_orig_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -621,7 +623,7 @@ module bft_alloc_ctx (
         removed = {geom_pages_last - osb_page_reg[osb], 2'b00} +
             ((bad_die > osb_die_reg[osb]) ? 14'd4 : 14'd0);
       end
-      left_kept = {1'b0, osb_left_reg[osb]} - {11'd0, removed};
+      left_kept  = {1'b0, osb_left_reg[osb]} - {11'd0, removed};
       left_taken = {1'b0, osb_left_reg[osb]} - {11'd0, removed} - 25'd1;
       if (left_kept[24]) left_kept = 25'd0;
       if (left_taken[24]) left_taken = 25'd0;
@@ -703,7 +705,7 @@ module bft_alloc_ctx (
         osb_good_reg[`BFT_OSB_MJ] <= osb_good_reg[`BFT_OSB_MJ] & ~retired_planes &
             ~(bad_hit[`BFT_OSB_MJ] ? bad_onehot : {`BFT_BADMAP_W{1'b0}});
         osb_look_valid_reg[`BFT_OSB_MJ] <= 1'b0;
-        osb_look_pend_reg[`BFT_OSB_MJ]  <= 1'b1;
+        osb_look_pend_reg[`BFT_OSB_MJ] <= 1'b1;
       end
 
       // step the idle map/journal cursor off a retired die
@@ -827,10 +829,10 @@ module bft_alloc_ctx (
           mj_grp_urgent_reg <= 1'b0;
           mj_grp_cnt_reg    <= 5'd0;
         end
-        osb_copy_reg[ctx_osb]       <= !osb_copy_reg[ctx_osb];
-        osb_phase_reg[ctx_osb]      <= PH_DATA;
-        osb_left_reg[ctx_osb]       <= ctx_data_units;
-        osb_saved_reg[ctx_osb]      <= 1'b0;
+        osb_copy_reg[ctx_osb]  <= !osb_copy_reg[ctx_osb];
+        osb_phase_reg[ctx_osb] <= PH_DATA;
+        osb_left_reg[ctx_osb]  <= ctx_data_units;
+        osb_saved_reg[ctx_osb] <= 1'b0;
       end
     end
   end
@@ -844,14 +846,12 @@ module bft_alloc_ctx (
   // and marks its tracker full with a bad summary, which asks for the rewrite. A summary pass
   // that has marked its first position walks to the end instead. The halt is a cycle late on
   // a unit placed just before it, so the close also checks that no group has started.
-  reg     [       OSBS-1:0] dead_pick;
-  reg     [       OSBS-1:0] dead_done;
 
   always @(*) begin
     for (osb = 0; osb < OSBS; osb = osb + 1) begin
       dead_pick[osb] = osb_halt_reg[osb] && !osb_started_reg[osb] && osb_open[osb];
     end
-    dead_done = dead_pick & ~(dead_pick - {{(OSBS - 1) {1'b0}}, 1'b1});
+    dead_done = dead_pick & ~(dead_pick -{{(OSBS - 1) {1'b0}}, 1'b1});
   end
 
   always @(posedge clk) begin

@@ -66,8 +66,11 @@ module bft_sched_status (
   generate
     for (c = 0; c < CH; c = c + 1) begin : g_skid
       wire [`BFT_NST_W-1:0] nstat = s_nstat_data[c*`BFT_NST_W+:`BFT_NST_W];
+      // only the die within the channel and the op class are read
+      /* verilator lint_off UNUSEDSIGNAL */
       wire [`BFT_DIE_W-1:0] nstat_die = nstat[`BFT_NST_DIE];
       wire [`BFT_OPID_W-1:0] nstat_opid = nstat[`BFT_NST_OPID];
+      /* verilator lint_on UNUSEDSIGNAL */
       wire [7:0] chan_stripped = stripped[c*8+:8];
       wire strip_ok = chan_stripped[nstat_die[`BFT_DIE_W-1:3]] &&
                       (nstat_opid[`BFT_OPID_CLASS] == `BFT_OIC_PROGRAM) &&
