@@ -905,10 +905,11 @@ from RTL before GC and the REPLAY rebuild and were not run again.
      - 4,096 and 50,000 cycles
      - measure-reconfig
    * - top-level tests
-     - 99 of the 104 tests of the CI list pass. The five listed in
-       ``dv/tests/cases/top_known.list`` fail for the reasons given there
-       (program failures, GROUP_TIMEOUT 4 and DIE_RETIRE at the capacity
-       limit). The 10 tests of ``make test-long`` were not run on this tree
+     - 115 of the 116 tests of the CI list pass. pfrand_plane1, listed in
+       ``dv/tests/cases/top_known.list``, fails for the reason given there
+       and under Findings. Of the 11 tests of ``make test-long``, run on
+       this tree on the harness without counters, mj_reclaim_cut and
+       summary_set_record fail (README, Known issues)
      - all
      - test
    * - model self-test (devices, reference model with epochs and rebase, GC

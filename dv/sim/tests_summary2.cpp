@@ -888,7 +888,9 @@ void t_summary_set_record(Env& e) {
   std::set<unsigned> open = counted(w, at_cut);
   bool failed_alive = w.live_blocks().count(failed) != 0;
   uint64_t replay_sets = led.sets_in_replay;
-  size_t want = open.size() + (failed_alive && foreign(pua, failed) ? 1 : 0);
+  // Priority GC can collect the failed superblock and reopen it before the cut, and then its old
+  // summary is gone and it counts among the open ones
+  size_t want = open.size() + (failed_alive && foreign(pua, failed) && !open.count(failed) ? 1 : 0);
   require(replay_sets > 0, strf("REPLAY appended no SUMMARY_SET record; %zu superblocks open at the cut hold counted "
                                 "data (%s) and superblock %u's summary %s",
                                 open.size(), list(open).c_str(), failed,
