@@ -312,10 +312,12 @@ void t_mj_reclaim_cut(Env& e) {
   const int kCuts = 4;
   for (int cut = 0; cut < kCuts; cut++) {
     std::string label = strf("cut %d", cut);
+    // The MAPJ list is read over APB, which runs cycles, so it is read before the cut is set
+    std::string mapj = list_str(mapj_list(e));
     uint64_t at = e.cycle + 1 + rng.below(3 * span);
     e.schedule_cut(at);
     g_check.note(strf("%s scheduled %llu cycles into the rounds, MAPJ %s", label.c_str(),
-                      (unsigned long long)(at - e.cycle), list_str(mapj_list(e)).c_str()));
+                      (unsigned long long)(at - e.cycle), mapj.c_str()));
     bool fired = false;
     try {
       for (int r = 0; r < 4; r++) quiet_round(e, free_min);
