@@ -907,9 +907,8 @@ from RTL before GC and the REPLAY rebuild and were not run again.
    * - top-level tests
      - 115 of the 116 tests of the CI list pass. pfrand_plane1, listed in
        ``dv/tests/cases/top_known.list``, fails for the reason given there
-       and under Findings. Of the 11 tests of ``make test-long``, run on
-       this tree on the harness without counters, mj_reclaim_cut and
-       summary_set_record fail (README, Known issues)
+       and under Findings. The 11 tests of ``make test-long`` pass on this
+       tree (run on the harness without counters)
      - all
      - test
    * - model self-test (devices, reference model with epochs and rebase, GC
