@@ -244,10 +244,13 @@ requirements' run and two more seeds form ``make soak``:
    bressay_sim --workload mixed70 --reconfig-every 100000 --powercuts 50 --seed 4
    bressay_sim --workload mixed70 --reconfig-every 100000 --powercuts 50 --seed 5
 
-The last ``make soak``, on the RTL before the summary addresses and the pool
-counts, was stopped for machine time after about 8.3 million cycles a seed.
-By then seed 3 had reached power cut 21, seed 4 cut 29 and seed 5 cut 19,
-with every recovery check held, every audit clean and no flushed write lost.
+``make soak`` on the RTL of this tree (the two later RTL edits are a lint
+waiver comment and a moved declaration) passed all three seeds, side by
+side on three cores: seed 3 had 51 power cuts, 17 of them inside REPLAY,
+over 44.8 million cycles in 7,719 s; seed 4 had 50 (16 in REPLAY) over 24.2
+million cycles in 4,320 s; seed 5 had 50 (17 in REPLAY) over 27.3 million
+cycles in 4,888 s. Every recovery check held, every audit was clean and no
+flushed write was lost.
 
 Tests
 -----

@@ -210,6 +210,7 @@ run again.
 | line and branch coverage of the 26 tests of `top.list` on the coverage harness | 93.8% (lines 99.9%, branches 92.8%), 169 of 176 cover points hit, 7 excluded with reasons | 90%, every point hit or excluded | `make coverage` |
 | layout of `bft_ddr_arb` (4,857 cells, 413 um2) | every net routed, no DRC violation, setup/hold slack +22.9/+0.0 ps at WC and +194.1/+0.0 ps at BC, the hold figure on a feed-through from an input port to an output port | all met | `make pnr` |
 | layout of `bft_csr` (28,546 cells, 3,859 um2) | every net routed, no DRC violation, setup/hold slack +147.0/+41.9 ps at WC and +254.1/+42.2 ps at BC | all met | `make pnr PNR_DESIGNS=bft_csr:40 PNR_JOBS=3` |
+| power-cut soak, mixed 70/30 with reconfiguration every 100,000 cycles, seeds 3, 4 and 5 | pass: 51, 50 and 50 power cuts (17, 16 and 17 inside REPLAY) over 44.8, 24.2 and 27.3 million cycles, every recovery check held and every audit clean | 50 cuts, no flushed write lost | `make soak` |
 | gate-level write_read, routed `bft_ddr_arb` and `bft_csr` netlists, each in the top level | pass, 191,100 cycles each, audit clean | pass | `make gate GATE_DESIGNS="bft_ddr_arb bft_csr"` |
 | reset from X in Icarus, routed `bft_ddr_arb` and `bft_csr` netlists | 38 and 9 control outputs known in every cycle after reset | every control output known | `make reset-x GATE_DESIGNS="bft_ddr_arb bft_csr"` |
 | synthesis of the whole design at 575 MHz, slow corner, before placement | 1,288,970 cells, 790 macros, 503,897 um2, worst slack +22.6 ps, no failing endpoint. 23 minutes on three parallel runs with cached netlists of the unchanged units, about 36 minutes on two cores without | slack 0 | `make synth` |
@@ -257,7 +258,6 @@ Continuous integration.
 | layout | `make pnr` lays out `bft_ddr_arb` (20 minutes on two threads) and `bft_csr` (47 minutes on three), both pass at both corners with the port hold constraints of `syn/constraint.sdc`, and `make gate` and `make reset-x` pass on their routed netlists. The other units and a reduced-size `bft_top` have not been laid out: they hold 25,000 to 226,000 cells each in synthesis |
 | CI time | `taskset -c 0,1 ./.ci/run` (clean clone, empty `HOME`) took 60.0 minutes and 117 CPU-minutes on two cores, under the 120-minute limit but above the 110 CPU-minutes that CI aims at. It ran this tree before its last RTL change and before the mutant table followed the moved lines, so its mutant stage failed on six stale rows; those rows and the equivalence proofs were run again and pass (`doc/verification.rst`, Continuous integration). No two-core run of the final tree was made |
 | GC streams padded at DIE_RETIRE | the commit of a DIE_RETIRE still pads the open GC streams to their close while relocations are on their way to them (about 450 padding units in `limit_retire`). It costs space and program time, not progress, because the admission bound and the drain pacing hold the pool |
-| soak not complete | `make soak` ran its three seeds side by side on the RTL before the summary addresses and the pool counts, with every recovery check and audit on, until it was stopped for machine time: seed 3 reached power cut 21, seed 4 cut 29 and seed 5 cut 19 of their 50, with every recovery check held, every audit clean and no flushed write lost. The soak has not run to its end, and not on the final RTL |
 | default-geometry test | `default_geometry` runs a namespace of one extent, because a namespace of the whole user capacity fills 2^31 map entries before it commits (about 250 million cycles), and it reaches die 9, block 5, page 0 rather than the top of the table |
 | REPLAY time in the tests | after a cut REPLAY fills every map page of every extent in use at one DDR beat a cycle (131,072 beats an extent) and then rebuilds the counts and runs its closing round, about 245,000 to 330,000 cycles for one namespace on the small geometry, which is most of the cycles of the recovery tests. A smaller namespace saves nothing, since the fill covers whole extents. The harness runs about 5,000 cycles a CPU second without coverage counters, so each power cut in a test costs about a CPU minute. A profile of the harness spreads its time over the whole model, with the 64 die queues of the scheduler the largest part (about 30%), so no single change to the harness makes it much faster |
 | map-cache pipeline model time | the model with the pass entry took 320 s with a load average of 30, over the five minutes that `make model` allows; it has not been run on a quiet machine |
