@@ -1321,10 +1321,9 @@ Measured times
 ~~~~~~~~~~~~~~
 
 The run below is ``taskset -c 0,1 ./.ci/run`` on a clean clone with an
-empty ``HOME``, so CI on two cores, while synthesis, gate-level and short
-simulation jobs ran on the other six cores. It ran this tree before its last
-RTL change (the map/journal next-position register of ``bft_alloc_mj``) and
-before the mutant table was brought up to date.
+empty ``HOME``, so CI on two cores, while the soak and short simulation jobs
+ran on the other six cores. It ran the RTL of this tree. Its coverage stage
+failed, and the tree was changed after it as described below.
 
 .. list-table::
    :header-rows: 1
@@ -1333,36 +1332,37 @@ before the mutant table was brought up to date.
      - wall seconds
      - CPU seconds
    * - test
-     - 3,282
-     - 6,369
+     - 3,815
+     - 7,564
    * - coverage
-     - 2
-     - 2
+     - 1
+     - 1
    * - formal
-     - 127
-     - 248
+     - 133
+     - 260
    * - mutants
-     - 187
-     - 372
+     - 404
+     - 671
    * - total
-     - 3,598
-     - 6,991
+     - 4,353
+     - 8,496
 
-The run took 60.0 minutes on the two cores and 117 CPU-minutes. The test
-stage passed with 297 tests and 0 failures, the six known failures of
-``dv/tests/cases/top_known.list`` included. pace_retire_gc_pad, then still
-listed there, passed, as it did in an earlier run of the merged tree, so it
-has left the list. The two harness builds took 7.6 CPU-minutes, the eleven
-unit targets 10.6 (unit-jrnl 205 s, unit-mapc 80, unit-sched 69, unit-cfg 68,
-unit-sbt 57, unit-wbuf_alloc 55, unit-cmd_in 40, unit-trim 19, unit-wl 19,
-unit-csr 16, sim-selftest 9) and the 104 top-level tests 87.0, the longest
-dr16_second_cut at 166 s. Coverage was 93.8% with every cover point hit, and
-the five proofs passed. The mutant stage failed: 21 rows were killed and six
-rows (2, 4, 14, 21, 25 and 31) stopped because the RTL changes had moved or
-rewritten their lines. The table now follows those lines, and the six rows,
-row 22 after the last RTL change, and ``make mutants-eqv`` were run again
-and all passed. The whole ``.ci/run`` was not repeated on two cores after
-those changes.
+The run took 72.6 minutes on the two cores and 142 CPU-minutes. The test
+stage passed with 317 tests and 0 failures, pfrand_plane1 of
+``dv/tests/cases/top_known.list`` included. The two harness builds took 7.5
+CPU-minutes, the eleven unit targets 12.0 (unit-jrnl 230 s, unit-sched 93,
+unit-mapc 87, unit-sbt 70, unit-wbuf_alloc 64, unit-cfg 57, unit-cmd_in 44,
+unit-wl 25, unit-trim 24, unit-csr 17, sim-selftest 9) and the 116 top-level
+tests 105.6, the longest dr16_second_cut at 193 s. The five proofs passed,
+and the mutant stage killed all 27 rows, with both equivalence proofs
+passing. The coverage stage failed because the cover point
+``sched.c_nstat_backpressure`` was not hit: seed 1 of
+cov_nstat_backpressure no longer fills a channel's status skid on this RTL.
+The list now runs seed 4, and ``make coverage`` on the results of this run
+with that test's seed 4 file gave 93.8% with every cover point hit. After
+the run, two tests of ``make test-long`` were corrected (mj_reclaim_cut and
+summary_set_record), which the CI list does not run. The whole ``.ci/run``
+was not repeated on two cores after those changes.
 
 Earlier runs, on earlier trees, follow.
 
