@@ -29,6 +29,7 @@ module bft_alloc_check (
     input wire [31:0] mj_durable_pos,
     input wire        jal_ready,
     input wire [ 1:0] prg_class,
+    input wire [ 2:0] prg_osb,
     input wire [31:0] prg_posfirst,
     input wire [ 4:0] prg_mjcnt,
     input wire [ 3:0] pst_status,
@@ -109,6 +110,10 @@ module bft_alloc_check (
   assert property (@(posedge clk) disable iff (!rst_n) mjp_valid |-> mjp_pmask != 4'd0);
   a_mj_own_port :
   assert property (@(posedge clk) disable iff (!rst_n) prg_valid |-> prg_class != 2'd2);
+  // The scheduler's fences rely on one list per context: host contexts 0 to 3, GC 4 and 5.
+  a_prg_context :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prg_valid |-> (prg_osb < 3'd4) ? prg_class == 2'd0 : (prg_osb < 3'd6 && prg_class == 2'd1));
   a_one_take :
   assert property (@(posedge clk) disable iff (!rst_n) taking |-> !take_valid);
   // Map/journal positions: announced id and program status, by position. The

@@ -343,6 +343,46 @@ module bft_sched_check (
   endgenerate
 
   // -------------------------------------------------------------------------
+  // Program fences: once a group program has returned PROGRAM_FAIL for a plane, no group
+  // PROGRAM with that plane in its mask goes to the block on that die until an ERASE of the
+  // block has gone out. A die runs one group program at a time, so a PROGRAM_FAIL is for the
+  // block of the die's last group PROGRAM header.
+  // -------------------------------------------------------------------------
+  logic [`BFT_BLOCK_W-1:0] last_block[DIES];
+  logic [3:0] failed_planes[int];
+  logic program_fence_ok;
+
+  always @(posedge clk) begin
+    program_fence_ok <= 1'b1;
+    if (!rst_n) begin
+      failed_planes.delete();
+    end else begin
+      for (int c = 0; c < CH; c++) begin
+        automatic logic [`BFT_NB_W-1:0] word = m_nand_data[c*`BFT_NB_W+:`BFT_NB_W];
+        automatic int head_key = {word[`BFT_PUA_DIE], word[`BFT_PUA_BLOCK]};
+        automatic logic group_head = head_fire[c] && beat_kind[c] == `BFT_NK_PROGRAM &&
+            word[32+`BFT_OPID_W-1-:3] == `BFT_OIC_PROGRAM;
+        automatic int fail_key = {st_die[c], last_block[st_die[c]]};
+        automatic logic group_fail = st_fire[c] && st_class[c] == `BFT_OIC_PROGRAM &&
+            s_nstat_data[c*`BFT_NST_W+16+:4] == `BFT_NSTS_PROGRAM_FAIL;
+        if (group_head) begin
+          if (failed_planes.exists(head_key) && (failed_planes[head_key] & word[56+:4]) != 4'd0)
+            program_fence_ok <= 1'b0;
+          last_block[word[`BFT_PUA_DIE]] = word[`BFT_PUA_BLOCK];
+        end
+        if (head_fire[c] && beat_kind[c] == `BFT_NK_ERASE) failed_planes.delete(head_key);
+        if (group_fail) begin
+          if (!failed_planes.exists(fail_key)) failed_planes[fail_key] = 4'd0;
+          failed_planes[fail_key] |= 4'd1 << s_nstat_data[c*`BFT_NST_W+26+:2];
+        end
+      end
+    end
+  end
+
+  a_program_fence :
+  assert property (@(posedge clk) disable iff (!rst_n) program_fence_ok);
+
+  // -------------------------------------------------------------------------
   // Read fence: an erase leaves only after every read accepted before it on its die. An
   // erase is counted from its acceptance to its header on the port, so a die can have
   // erases in the source slices, one queued and one picked but still waiting for the port.

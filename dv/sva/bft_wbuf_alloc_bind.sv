@@ -126,6 +126,7 @@ bind bft_alloc bft_alloc_check u_alloc_check (
     .mj_durable_pos(mj_durable_pos),
     .jal_ready     (jal_ready),
     .prg_class     (prg_class),
+    .prg_osb       (prg_osb),
     .prg_posfirst  (u_issue.ann_pos),
     .prg_mjcnt     (u_issue.ann_count),
     .pst_status    (pst_status),

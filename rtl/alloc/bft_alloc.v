@@ -70,6 +70,7 @@ module bft_alloc (
     output wire [     `BFT_PAGE_W-1:0] prg_page,
     output wire [    `BFT_GROUP_W-1:0] prg_group,
     output wire [     `BFT_PCLS_W-1:0] prg_class,
+    output wire [      `BFT_OSB_W-1:0] prg_osb,
     output wire                        prg_urgent,
     output wire                        mjp_valid,
     input  wire                        mjp_ready,
@@ -81,6 +82,7 @@ module bft_alloc (
     output wire                        mjp_urgent,
     input  wire [    `BFT_GROUP_W-1:0] gt_rd_group,
     input  wire [    `BFT_GUNIT_W-1:0] gt_rd_index,
+    input  wire                        gt_rd_valid,
     output wire [   `BFT_HANDLE_W-1:0] gt_rd_ref,
     output wire                        gt_rd_kind,
     input  wire                        pst_valid,
@@ -358,7 +360,6 @@ module bft_alloc (
   wire                        p1_mj;
   wire                        p1_table;
   wire                        p1_issue;
-  wire                        p1_pad;
   wire    [             31:0] p1_p2l_entry;
 
   wire                        mj_jal_ok;
@@ -568,6 +569,7 @@ module bft_alloc (
   wire              hdr_rd_en;
   wire [       7:0] hdr_rd_addr;
   wire [ HDR_W-1:0] hdr_rd_data;
+  wire              gt_rd_pad;
 
   assign rt_pop  = go_retry;
   assign jq_pop  = go_jal;
@@ -645,12 +647,12 @@ module bft_alloc (
       .p1_mj           (p1_mj),
       .p1_table        (p1_table),
       .p1_issue        (p1_issue),
-      .p1_pad          (p1_pad),
       .p1_p2l_entry    (p1_p2l_entry),
       .gt_rd_group     (gt_rd_group),
       .gt_rd_index     (gt_rd_index),
       .gt_rd_ref       (gt_rd_ref),
       .gt_rd_kind      (gt_rd_kind),
+      .gt_rd_pad       (gt_rd_pad),
       .unit_rd_en      (unit_rd_en),
       .unit_rd_addr    (unit_rd_addr),
       .unit_rd_data    (unit_rd_data),
@@ -730,6 +732,7 @@ module bft_alloc (
       .issue_page    (p1_page),
       .issue_group   (p1_grp),
       .issue_class   (p1_class),
+      .issue_osb     (p1_osb),
       .issue_urgent  (p1_urgent),
       .issue_mjcnt   (p1_mjcnt),
       .issue_posfirst(p1_posfirst),
@@ -745,6 +748,7 @@ module bft_alloc (
       .prg_page      (prg_page),
       .prg_group     (prg_group),
       .prg_class     (prg_class),
+      .prg_osb       (prg_osb),
       .prg_urgent    (prg_urgent),
       .mjp_valid     (mjp_valid),
       .mjp_ready     (mjp_ready),
@@ -1088,13 +1092,22 @@ module bft_alloc (
   // -------------------------------------------------------------------------
   // Events and fatal status
   // -------------------------------------------------------------------------
+  // A pad unit counts when bft_sched reads it for a DATA beat, so padding that a fence keeps
+  // off the NAND is not counted. The port reads one unit a cycle.
+  reg gt_read_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) gt_read_reg <= 1'b0;
+    else gt_read_reg <= gt_rd_valid;
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       alloc_events <= {`BFT_ALLOC_EVT_W{1'b0}};
       alloc_fatal  <= 1'b0;
     end else begin
       alloc_events[`BFT_AEV_PROGRAM_FAIL] <= walk_fail_event;
-      alloc_events[`BFT_AEV_PAD_UNIT]     <= p1_pad;
+      alloc_events[`BFT_AEV_PAD_UNIT]     <= gt_read_reg && gt_rd_pad;
       alloc_events[`BFT_AEV_SB_OPEN]      <= commit_valid && !commit_empty;
       alloc_events[`BFT_AEV_SB_CLOSE]     <= close_valid;
       if (p2l_write_error) alloc_fatal <= 1'b1;

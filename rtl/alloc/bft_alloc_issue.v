@@ -22,6 +22,7 @@ module bft_alloc_issue (
     input  wire [ `BFT_PAGE_W-1:0] issue_page,
     input  wire [`BFT_GROUP_W-1:0] issue_group,
     input  wire [ `BFT_PCLS_W-1:0] issue_class,
+    input  wire [  `BFT_OSB_W-1:0] issue_osb,
     input  wire                    issue_urgent,
     input  wire [             4:0] issue_mjcnt,
     input  wire [            31:0] issue_posfirst,
@@ -37,6 +38,7 @@ module bft_alloc_issue (
     output wire [ `BFT_PAGE_W-1:0] prg_page,
     output wire [`BFT_GROUP_W-1:0] prg_group,
     output wire [ `BFT_PCLS_W-1:0] prg_class,
+    output wire [  `BFT_OSB_W-1:0] prg_osb,
     output wire                    prg_urgent,
     output wire                    mjp_valid,
     input  wire                    mjp_ready,
@@ -50,8 +52,9 @@ module bft_alloc_issue (
 
   localparam OSBS = 8;
   localparam ISSUE_DEPTH = 8;
-  localparam ISSUE_W = `BFT_DIE_W + `BFT_PLANES + `BFT_BLOCK_W + `BFT_PAGE_W + `BFT_GROUP_W +
-      `BFT_PCLS_W + 1 + 5 + 32;
+  localparam ISSUE_W = `BFT_OSB_W + `BFT_DIE_W + `BFT_PLANES + `BFT_BLOCK_W + `BFT_PAGE_W +
+      `BFT_GROUP_W + `BFT_PCLS_W + 1 + 5 + 32;
+  localparam DIE_MSB = ISSUE_W - 1 - `BFT_OSB_W;
 
   // -------------------------------------------------------------------------
   // Group ids: fresh after reset, then recycled
@@ -101,6 +104,7 @@ module bft_alloc_issue (
   // -------------------------------------------------------------------------
   wire               issue_mj = (issue_class == `BFT_PCLS_MJ);
   wire [ISSUE_W-1:0] issue_word = {
+    issue_osb,
     issue_die,
     issue_pmask,
     issue_sb,
@@ -157,10 +161,11 @@ module bft_alloc_issue (
 
   // host and GC groups
   assign prg_valid  = iq_valid && active;
-  assign prg_die    = iq_head[ISSUE_W-1-:`BFT_DIE_W];
-  assign prg_pmask  = iq_head[ISSUE_W-1-`BFT_DIE_W-:`BFT_PLANES];
-  assign prg_block  = iq_head[ISSUE_W-1-`BFT_DIE_W-`BFT_PLANES-:`BFT_BLOCK_W];
-  assign prg_page   = iq_head[ISSUE_W-1-`BFT_DIE_W-`BFT_PLANES-`BFT_BLOCK_W-:`BFT_PAGE_W];
+  assign prg_osb    = iq_head[ISSUE_W-1-:`BFT_OSB_W];
+  assign prg_die    = iq_head[DIE_MSB-:`BFT_DIE_W];
+  assign prg_pmask  = iq_head[DIE_MSB-`BFT_DIE_W-:`BFT_PLANES];
+  assign prg_block  = iq_head[DIE_MSB-`BFT_DIE_W-`BFT_PLANES-:`BFT_BLOCK_W];
+  assign prg_page   = iq_head[DIE_MSB-`BFT_DIE_W-`BFT_PLANES-`BFT_BLOCK_W-:`BFT_PAGE_W];
   assign prg_group  = iq_head[38+`BFT_PCLS_W+:`BFT_GROUP_W];
   assign prg_class  = iq_head[38+:`BFT_PCLS_W];
   assign prg_urgent = iq_head[37];
@@ -170,10 +175,10 @@ module bft_alloc_issue (
   wire       mq_announce = (mq_mjcnt != 5'd0);
 
   assign mjp_valid  = mq_valid && active && (!mq_announce || ann_room);
-  assign mjp_die    = mq_head[ISSUE_W-1-:`BFT_DIE_W];
-  assign mjp_pmask  = mq_head[ISSUE_W-1-`BFT_DIE_W-:`BFT_PLANES];
-  assign mjp_block  = mq_head[ISSUE_W-1-`BFT_DIE_W-`BFT_PLANES-:`BFT_BLOCK_W];
-  assign mjp_page   = mq_head[ISSUE_W-1-`BFT_DIE_W-`BFT_PLANES-`BFT_BLOCK_W-:`BFT_PAGE_W];
+  assign mjp_die    = mq_head[DIE_MSB-:`BFT_DIE_W];
+  assign mjp_pmask  = mq_head[DIE_MSB-`BFT_DIE_W-:`BFT_PLANES];
+  assign mjp_block  = mq_head[DIE_MSB-`BFT_DIE_W-`BFT_PLANES-:`BFT_BLOCK_W];
+  assign mjp_page   = mq_head[DIE_MSB-`BFT_DIE_W-`BFT_PLANES-`BFT_BLOCK_W-:`BFT_PAGE_W];
   assign mjp_group  = mq_head[38+`BFT_PCLS_W+:`BFT_GROUP_W];
   assign mjp_urgent = mq_head[37];
 
@@ -183,7 +188,14 @@ module bft_alloc_issue (
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok = &{
-    1'b0, gq_count, gq_push_ready, iq_push_ready, mq_push_ready, iq_head[36:0], mq_head[38+:`BFT_PCLS_W]
+    1'b0,
+    gq_count,
+    gq_push_ready,
+    iq_push_ready,
+    mq_push_ready,
+    iq_head[36:0],
+    mq_head[38+:`BFT_PCLS_W],
+    mq_head[ISSUE_W-1-:`BFT_OSB_W]
   };
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -74,13 +74,13 @@ module bft_alloc_place #(
     output wire                     p1_mj,
     output wire                     p1_table,
     output wire                     p1_issue,
-    output wire                     p1_pad,
     output reg  [             31:0] p1_p2l_entry,
     // group table, unit table and group headers
     input  wire [ `BFT_GROUP_W-1:0] gt_rd_group,
     input  wire [ `BFT_GUNIT_W-1:0] gt_rd_index,
     output wire [`BFT_HANDLE_W-1:0] gt_rd_ref,
     output wire                     gt_rd_kind,
+    output wire                     gt_rd_pad,
     input  wire                     unit_rd_en,
     input  wire [             11:0] unit_rd_addr,
     output wire [       UNIT_W-1:0] unit_rd_data,
@@ -163,7 +163,6 @@ module bft_alloc_place #(
   // A marking pass only writes P2L words, so it leaves no unit and no group.
   assign p1_table = p1_valid_reg && !p1_mark_reg;
   assign p1_issue = p1_table && p1_completes_reg;
-  assign p1_pad = p1_table && (p1_kind_reg == KIND_PAD);
 
   // P2L word: a placing pass writes nothing, its words went in while marking
   always @(*) begin
@@ -200,16 +199,16 @@ module bft_alloc_place #(
   };
 
   bft_ram_1r1w #(
-      .WIDTH(`BFT_HANDLE_W + 1),
+      .WIDTH(`BFT_HANDLE_W + 2),
       .DEPTH(`BFT_GROUPS * `BFT_GROUP_UNITS)
   ) u_gt_ram (
       .clk    (clk),
       .rd_en  (1'b1),
       .rd_addr({gt_rd_group, gt_rd_index}),
-      .rd_data({gt_rd_kind, gt_rd_ref}),
+      .rd_data({gt_rd_pad, gt_rd_kind, gt_rd_ref}),
       .wr_en  (p1_table),
       .wr_addr({p1_grp_reg, p1_index}),
-      .wr_data({p1_ddr, p1_ref_reg})
+      .wr_data({p1_kind_reg == KIND_PAD, p1_ddr, p1_ref_reg})
   );
 
   bft_ram_1r1w #(

@@ -5,7 +5,8 @@
 // does not fit in the retry queue is walked twice: first for its mark and its tracker, keeping
 // its group id, and again from the parked queue once the retry queue has room for its units.
 // A group that bft_sched aborted at a fenced block is walked like a failed one, without the
-// mark, and a failure of a block marked by one of the last few walks is not marked again.
+// mark. The fence keeps every failed plane of a block off the NAND until the block is erased,
+// so each PROGRAM_FAIL names a plane that has not failed before and is marked.
 `include "bft_defs.vh"
 
 module bft_alloc_walk #(
@@ -82,8 +83,6 @@ module bft_alloc_walk #(
   localparam KIND_SUM = 2'd3;
 
   localparam FLIP_DEPTH = 4;
-  localparam MARKS = 4;
-  localparam MARK_W = `BFT_SB_W + 8;
   localparam FLIP_W = `BFT_SLOT_W + `BFT_PUA_W;
 
   // header fields
@@ -168,9 +167,8 @@ module bft_alloc_walk #(
   wire                       cur_fail = from_park || pq_fail;
   // first walk of a failed or aborted group: its units, positions and summary are redone
   wire                       cur_redo = pq_fail && !from_park;
-  // a NAND failure of a block not yet marked: bad mark, record and priority GC
-  reg                        repeat_reg;
-  wire                       cur_mark = cur_redo && !pq_abort && !repeat_reg;
+  // a NAND failure: bad mark, record and priority GC
+  wire                       cur_mark = cur_redo && !pq_abort;
 
   reg     [             2:0] state_reg;
   // the class field is read straight from the RAM output
@@ -227,41 +225,6 @@ module bft_alloc_walk #(
 
   wire last_read = (index_reg[1:0] == 2'd3) && !next_plane_found;
   wire end_fail_done = badmark_done_reg || (badmark_valid && badmark_ready);
-
-  // Blocks marked by the last walks. A group built before its block's mark can still fail
-  // on the block when the scheduler's fence has moved on, and that is not a new bad block.
-  reg [MARK_W-1:0] mark_reg[0:MARKS-1];
-  reg [MARKS-1:0] mark_valid_reg;
-  wire [MARK_W-1:0] mark_key = {hdr_reg[H_BLOCK+:`BFT_SB_W], hdr_reg[H_DIE+:`BFT_DIE_W], pq_plane};
-  reg mark_seen;
-  integer m;
-  always @(*) begin
-    mark_seen = 1'b0;
-    for (m = 0; m < MARKS; m = m + 1) begin
-      if (mark_valid_reg[m] && (mark_reg[m] == mark_key)) mark_seen = 1'b1;
-    end
-  end
-
-  wire mark_take = badmark_valid && badmark_ready;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      mark_valid_reg <= {MARKS{1'b0}};
-      repeat_reg     <= 1'b0;
-    end else begin
-      if (state_reg == ST_IDLE) repeat_reg <= 1'b0;
-      else if (state_reg == ST_DRAIN) repeat_reg <= mark_seen;
-      if (mark_take) mark_valid_reg <= {mark_valid_reg[MARKS-2:0], 1'b1};
-    end
-  end
-
-  integer shift;
-  always @(posedge clk) begin
-    if (mark_take) begin
-      mark_reg[0] <= mark_key;
-      for (shift = 1; shift < MARKS; shift = shift + 1) mark_reg[shift] <= mark_reg[shift-1];
-    end
-  end
 
   wire end_done = (state_reg == ST_END) && (!cur_mark || end_fail_done);
 
@@ -368,7 +331,7 @@ module bft_alloc_walk #(
       release_valid <= end_done && (mode_reg != MODE_MARK);
       release_trk_valid <= end_done && !from_park;
       bad_valid <= end_done && cur_mark;
-      // PROGRAM_FAIL counts every NAND failure, repeats included
+      // PROGRAM_FAIL counts every NAND failure
       fail_event <= end_done && cur_redo && !pq_abort;
       fail_data <= end_done && cur_mark && (hdr_reg[H_CLASS+:2] != `BFT_PCLS_MJ);
       sumfail_valid <= r1_valid_reg && (u_kind == KIND_SUM) && cur_redo;

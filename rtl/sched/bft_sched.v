@@ -38,6 +38,7 @@ module bft_sched (
     input  wire [             `BFT_PAGE_W-1:0] prg_page,
     input  wire [            `BFT_GROUP_W-1:0] prg_group,
     input  wire [             `BFT_PCLS_W-1:0] prg_class,
+    input  wire [              `BFT_OSB_W-1:0] prg_osb,
     input  wire                                prg_urgent,
     input  wire                                mjp_valid,
     output wire                                mjp_ready,
@@ -50,6 +51,7 @@ module bft_sched (
     input  wire                                mj_urgent,
     output wire [            `BFT_GROUP_W-1:0] gt_rd_group,
     output wire [            `BFT_GUNIT_W-1:0] gt_rd_index,
+    output wire                                gt_rd_valid,
     input  wire [           `BFT_HANDLE_W-1:0] gt_rd_ref,
     input  wire                                gt_rd_kind,
     output wire                                pst_valid,
@@ -163,7 +165,8 @@ module bft_sched (
       `BFT_OIC_PROGRAM,
       5'd0,
       prg_group,
-      24'd0,
+      21'd0,
+      prg_osb,
       prg_group,
       prg_die,
       2'd0,
@@ -199,7 +202,8 @@ module bft_sched (
       `BFT_OIC_PROGRAM,
       5'd0,
       mjp_group,
-      24'd0,
+      21'd0,
+      `BFT_OSB_MJ,
       mjp_group,
       mjp_die,
       2'd0,
@@ -614,16 +618,24 @@ module bft_sched (
 
   // The address is registered, because it fans out to every RAM macro of the group table.
   // The unit reference then comes back two cycles after the grant.
+  // The valid flag marks a read for a DATA beat that will be sent.
   reg [`BFT_GROUP_W-1:0] gt_rd_group_reg;
   reg [`BFT_GUNIT_W-1:0] gt_rd_index_reg;
+  reg                    gt_rd_valid_reg;
 
   always @(posedge clk) begin
     gt_rd_group_reg <= gt_group_sel;
     gt_rd_index_reg <= gt_index_sel;
   end
 
+  always @(posedge clk) begin
+    if (!rst_n) gt_rd_valid_reg <= 1'b0;
+    else gt_rd_valid_reg <= gt_any;
+  end
+
   assign gt_rd_group = gt_rd_group_reg;
   assign gt_rd_index = gt_rd_index_reg;
+  assign gt_rd_valid = gt_rd_valid_reg;
 
   // -------------------------------------------------------------------------
   // Status return

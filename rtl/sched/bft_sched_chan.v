@@ -4,10 +4,10 @@
 // the header beat the cycle after. Data beats follow without a gap when the port is ready:
 // one for a READ, and for a PROGRAM one per unit, taken from the group table (read port
 // shared by the channels) or counted up from the journal's DDR base.
-// Programs and erases take one more cycle to check their block against the die's fence,
-// which a PROGRAM_FAIL sets and an erase of the block clears. A group program that meets
-// the fence goes to NAND without the fenced planes, and one with no plane left never
-// reaches NAND and goes back as an ABORT status through the status path.
+// Programs and erases take one more cycle to check their block against the die's fences,
+// which PROGRAM_FAILs set and an erase of the block clears. A group program that meets a
+// fence goes to NAND without the fenced planes, and one with no plane left never reaches
+// NAND and goes back as an ABORT status through the status path.
 `include "bft_defs.vh"
 `include "bft_sched_defs.vh"
 
@@ -152,15 +152,24 @@ module bft_sched_chan #(
   // -------------------------------------------------------------------------
   // Fences of the channel's dies
   // -------------------------------------------------------------------------
-  // A die runs one group program at a time, so the block of its last one is the block of a
-  // PROGRAM_FAIL that comes back. The failure is applied a cycle after it shows at the head
-  // of the status skid, which is safe because the die stays busy until the status is taken
-  // and is picked again two cycles after that at the earliest.
+  // Each die keeps one fence per open superblock context: the block of the context's last
+  // PROGRAM_FAIL on the die and its failed planes. A context's group programs for a die leave
+  // its list in order and it never goes back to a block it has left, so by the time it fails
+  // in a newer block no group for its older one is left anywhere, and that fence can go.
+  // A die runs one group program at a time, so the block and context of its last one are
+  // those of a PROGRAM_FAIL that comes back. The failure is applied a cycle after it shows at
+  // the head of the status skid, which is safe because the die stays busy until the status is
+  // taken and is picked again two cycles after that at the earliest.
+  localparam CONTEXTS = 8;
+  localparam FENCES = 8 * CONTEXTS;
+
   reg [`BFT_BLOCK_W-1:0] run_block_reg[0:7];
-  reg [`BFT_BLOCK_W-1:0] fence_block_reg[0:7];
-  reg [3:0] fence_planes_reg[0:7];
+  reg [`BFT_OSB_W-1:0] run_context_reg[0:7];
+  reg [`BFT_BLOCK_W-1:0] fence_block_reg[0:FENCES-1];
+  reg [3:0] fence_planes_reg[0:FENCES-1];
   reg fail_valid_reg;
-  reg [2:0] fail_die_reg;
+  reg [5:0] fail_entry_reg;
+  reg [`BFT_BLOCK_W-1:0] fail_block_reg;
   reg [3:0] fail_planes_reg;
   reg fenced_reg;
   reg [3:0] strip_reg;
@@ -168,20 +177,34 @@ module bft_sched_chan #(
   reg [`BFT_PLANE_W-1:0] abort_plane_reg;
 
   wire [`BFT_BLOCK_W-1:0] check_block = payload[`BFT_PUA_BLOCK];
+  wire [`BFT_OSB_W-1:0] check_context = payload[`BFT_SQP_OSB];
   wire check_group = payload[`BFT_SQP_GROUP];
-  wire check_same = fence_block_reg[cur_die_reg] == check_block;
-  wire [3:0] check_meet = fence_planes_reg[cur_die_reg] & pmask;
-  wire check_hit = check_group && check_same && (check_meet != 4'd0);
-  wire check_left = (pmask & ~fence_planes_reg[cur_die_reg]) != 4'd0;
+
+  // The die's fences are selected by a flop, so only the block compares and the plane merge
+  // follow the payload RAM.
+  reg [CONTEXTS-1:0] check_same;
+  reg [3:0] check_fence;
+  integer k;
+  always @(*) begin
+    check_fence = 4'd0;
+    for (k = 0; k < CONTEXTS; k = k + 1) begin
+      check_same[k] = fence_block_reg[{cur_die_reg, k[2:0]}] == check_block;
+      if (check_same[k]) check_fence = check_fence | fence_planes_reg[{cur_die_reg, k[2:0]}];
+    end
+  end
+
+  wire [3:0] check_meet = check_fence & pmask;
+  wire check_hit = check_group && (check_meet != 4'd0);
+  wire check_left = (pmask & ~check_fence) != 4'd0;
   wire check_fenced = check_hit && !check_left;
   wire check_strip = check_hit && check_left;
-  wire check_erase = (cur_kind_reg == `BFT_SQ_ERASE) && check_same;
-  wire fail_same = (fence_planes_reg[fail_die_reg] != 4'd0) &&
-                   (fence_block_reg[fail_die_reg] == run_block_reg[fail_die_reg]);
+  wire check_erase = cur_kind_reg == `BFT_SQ_ERASE;
+  wire fail_same = (fence_planes_reg[fail_entry_reg] != 4'd0) &&
+                   (fence_block_reg[fail_entry_reg] == fail_block_reg);
 
   reg [`BFT_PLANE_W-1:0] meet_plane;
   integer q;
-  integer die;
+  integer entry;
   always @(*) begin
     meet_plane = {`BFT_PLANE_W{1'b0}};
     for (q = 3; q >= 0; q = q - 1) begin
@@ -193,7 +216,7 @@ module bft_sched_chan #(
     if (!rst_n) begin
       fail_valid_reg <= 1'b0;
       stripped_reg   <= 8'd0;
-      for (die = 0; die < 8; die = die + 1) fence_planes_reg[die] <= 4'd0;
+      for (entry = 0; entry < FENCES; entry = entry + 1) fence_planes_reg[entry] <= 4'd0;
     end else begin
       fail_valid_reg <= fail_valid;
 
@@ -203,15 +226,19 @@ module bft_sched_chan #(
         stripped_reg[cur_die_reg] <= check_strip;
       end
 
-      // an erase of the fenced block ends the fence
-      if ((state_reg == ST_CHECK) && check_erase) fence_planes_reg[cur_die_reg] <= 4'd0;
+      // an erase of a fenced block ends its fences
+      if ((state_reg == ST_CHECK) && check_erase) begin
+        for (k = 0; k < CONTEXTS; k = k + 1) begin
+          if (check_same[k]) fence_planes_reg[{cur_die_reg, k[2:0]}] <= 4'd0;
+        end
+      end
 
       // a second failure in the block adds its plane, one in another block replaces it
       if (fail_valid_reg) begin
         if (fail_same) begin
-          fence_planes_reg[fail_die_reg] <= fence_planes_reg[fail_die_reg] | fail_planes_reg;
+          fence_planes_reg[fail_entry_reg] <= fence_planes_reg[fail_entry_reg] | fail_planes_reg;
         end else begin
-          fence_planes_reg[fail_die_reg] <= fail_planes_reg;
+          fence_planes_reg[fail_entry_reg] <= fail_planes_reg;
         end
       end
     end
@@ -219,12 +246,14 @@ module bft_sched_chan #(
 
   always @(posedge clk) begin
     if (fail_valid) begin
-      fail_die_reg    <= fail_die;
+      fail_entry_reg  <= {fail_die, run_context_reg[fail_die]};
+      fail_block_reg  <= run_block_reg[fail_die];
       fail_planes_reg <= 4'd1 << fail_plane;
     end
-    if (fail_valid_reg && !fail_same) fence_block_reg[fail_die_reg] <= run_block_reg[fail_die_reg];
+    if (fail_valid_reg && !fail_same) fence_block_reg[fail_entry_reg] <= fail_block_reg;
     if ((state_reg == ST_CHECK) && check_group && !check_fenced) begin
-      run_block_reg[cur_die_reg] <= check_block;
+      run_block_reg[cur_die_reg]   <= check_block;
+      run_context_reg[cur_die_reg] <= check_context;
     end
     if (state_reg == ST_CHECK) abort_plane_reg <= meet_plane;
   end

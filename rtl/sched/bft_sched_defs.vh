@@ -22,6 +22,8 @@
 `define BFT_SQP_W 86
 `define BFT_SQP_PUA 31:0
 `define BFT_SQP_REF 63:32
+// open superblock context of a group program, above its group in the reference
+`define BFT_SQP_OSB 42:40
 `define BFT_SQP_OPID 79:64
 `define BFT_SQP_PMASK 83:80
 `define BFT_SQP_REFKIND 84

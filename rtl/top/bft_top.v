@@ -287,6 +287,7 @@ module bft_top (
   wire [     `BFT_PAGE_W-1:0] prg_page;
   wire [    `BFT_GROUP_W-1:0] prg_group;
   wire [     `BFT_PCLS_W-1:0] prg_class;
+  wire [      `BFT_OSB_W-1:0] prg_osb;
   wire                        prg_urgent;
   wire                        mjp_valid;
   wire                        mjp_ready;
@@ -298,6 +299,7 @@ module bft_top (
   wire                        mjp_urgent;
   wire [    `BFT_GROUP_W-1:0] gt_rd_group;
   wire [    `BFT_GUNIT_W-1:0] gt_rd_index;
+  wire                        gt_rd_valid;
   wire [   `BFT_HANDLE_W-1:0] gt_rd_ref;
   wire                        gt_rd_kind;
   wire                        take_valid;
@@ -1214,6 +1216,7 @@ module bft_top (
       .prg_page         (prg_page),
       .prg_group        (prg_group),
       .prg_class        (prg_class),
+      .prg_osb          (prg_osb),
       .prg_urgent       (prg_urgent),
       .mjp_valid        (mjp_valid),
       .mjp_ready        (mjp_ready),
@@ -1225,6 +1228,7 @@ module bft_top (
       .mjp_urgent       (mjp_urgent),
       .gt_rd_group      (gt_rd_group),
       .gt_rd_index      (gt_rd_index),
+      .gt_rd_valid      (gt_rd_valid),
       .gt_rd_ref        (gt_rd_ref),
       .gt_rd_kind       (gt_rd_kind),
       .pst_valid        (pst_valid),
@@ -1466,6 +1470,7 @@ module bft_top (
       .prg_page           (prg_page),
       .prg_group          (prg_group),
       .prg_class          (prg_class),
+      .prg_osb            (prg_osb),
       .prg_urgent         (prg_urgent),
       .mjp_valid          (mjp_valid),
       .mjp_ready          (mjp_ready),
@@ -1478,6 +1483,7 @@ module bft_top (
       .mj_urgent          (mj_urgent),
       .gt_rd_group        (gt_rd_group),
       .gt_rd_index        (gt_rd_index),
+      .gt_rd_valid        (gt_rd_valid),
       .gt_rd_ref          (gt_rd_ref),
       .gt_rd_kind         (gt_rd_kind),
       .pst_valid          (pst_valid),

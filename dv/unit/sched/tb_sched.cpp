@@ -66,6 +66,8 @@ struct Op {
   unsigned pmask = 1;
   unsigned group = 0;
   unsigned pclass = 0;
+  // open superblock context of a group program
+  unsigned osb = 0;
   bool urgent = false;
   unsigned jkind = 0;
   // scoreboard
@@ -107,19 +109,27 @@ struct Params {
   int sink_stall = 0;      // percent of cycles a destination is not ready
   double error_rate = 0.0;
   unsigned blocks = 1000;  // programs and erases pick blocks 1 to this
-  // Group programs fill each (die, block) page by page with one mask, host, GC and
-  // map/journal on separate blocks, and every good plane must see its pages in order.
+  // Each context fills blocks of a die page by page with one mask and then moves on to a
+  // fresh block, and every good plane must see its pages in order.
   bool sequential = false;
+  int dies = kDies;  // random traffic goes to dies 0 to this
   uint64_t seed = 1;
 };
 
-// A die's fence as the specification gives it: the block of the last group-program
-// PROGRAM_FAIL and every failed plane of that block, from one cycle to another
+// The fence of a (die, block) as the specification gives it: every plane that returned
+// PROGRAM_FAIL for a group program since the block's erase, from one cycle to another
 struct FenceSpan {
-  unsigned block = 0;
   unsigned planes = 0;
   uint64_t from = 0;
   uint64_t to = UINT64_MAX;
+};
+
+// A context's fill of its current block on a die in sequential traffic
+struct Stream {
+  unsigned block = 0;
+  unsigned page = 0;
+  unsigned pages = 0;
+  unsigned mask = 0;
 };
 
 // Page order of one (die, plane, block) since its erase
@@ -180,11 +190,18 @@ class Env {
   bool nand_hold[kChannels] = {};
   bool in_reset = false;
   int reset_cycles = 0;
-  std::vector<FenceSpan> fences[kDies];
+  std::map<uint32_t, std::vector<FenceSpan>> fences;  // by (die, block)
   unsigned aborts = 0;
   unsigned strips = 0;
+  unsigned fenced_now[kDies] = {};
+  unsigned most_fenced = 0;
   std::map<uint32_t, PageTrack> pages;
-  std::map<uint32_t, std::pair<unsigned, unsigned>> streams;  // (die, block): mask, next page
+  // The context rule that the fences rely on: a (die, block) takes group programs from one
+  // context for the whole test, and a context never goes back to a block of a die it has left.
+  std::map<uint32_t, unsigned> owner;
+  unsigned cur_block[kDies][8] = {};
+  Stream streams[kDies][8];
+  unsigned next_fresh[kDies] = {};
   bool trace = getenv("SCHED_TRACE") != nullptr;
 
   explicit Env(const Params& prm) : p(prm), rng(prm.seed) {
@@ -226,7 +243,8 @@ class Env {
     for (auto& kv : by_opid) ops[kv.second].status_seen = true;
     by_opid.clear();
     for (auto& d : die) d = DieModel();
-    for (auto& f : fences) f.clear();
+    fences.clear();
+    for (auto& n : fenced_now) n = 0;
     pages.clear();
     groups_used.clear();
     sbs_used.clear();
@@ -294,7 +312,21 @@ class Env {
     return 256;
   }
 
-  int program(int d, unsigned pclass, bool urgent = false, unsigned pmask = 0, unsigned blk = 0) {
+  static uint32_t die_block(int d, unsigned block) { return uint32_t(d) << 16 | block; }
+  static unsigned context_class(unsigned osb) { return osb < 4 ? 0 : osb < 6 ? 1 : 2; }
+
+  unsigned pick_context(unsigned pclass) {
+    return pclass == 2 ? 6u : pclass == 1 ? 4u + unsigned(rng() % 2) : unsigned(rng() % 4);
+  }
+
+  // A group for this (die, block) from the context keeps the rule.
+  bool context_ok(int d, unsigned block, unsigned osb) {
+    auto it = owner.find(die_block(d, block));
+    return it == owner.end() || (it->second == osb && cur_block[d][osb] == block);
+  }
+
+  int program(int d, unsigned pclass, bool urgent = false, unsigned pmask = 0, unsigned blk = 0,
+              int ctx = -1) {
     unsigned g = free_group();
     if (g > 255) return -1;
     Op o;
@@ -305,14 +337,36 @@ class Env {
     o.die = d;
     o.group = g;
     o.pmask = pmask ? pmask : 1 + rng() % 15;
-    unsigned block = blk ? blk : 1 + unsigned(rng() % p.blocks), page = rng() % 2000;
+    unsigned block = blk, page = rng() % 2000;
     if (p.sequential && !blk) {
-      unsigned share = std::max(1u, p.blocks / 3);
-      block = 1 + pclass * share + unsigned(rng() % share);
-      auto st = streams.emplace(uint32_t(d) << 16 | block, std::make_pair(o.pmask, 0u)).first;
-      o.pmask = st->second.first;
-      page = st->second.second++ % 2048;
+      // two host contexts, both GC contexts and the map/journal context
+      unsigned osb = pclass == 2 ? 6u : pclass == 1 ? 4u + unsigned(rng() % 2) : unsigned(rng() % 2);
+      Stream& st = streams[d][osb];
+      if (!st.block || st.page == st.pages) {
+        st.block = ++next_fresh[d];
+        st.page = 0;
+        st.pages = 16 + unsigned(rng() % 33);
+        st.mask = o.pmask;
+      }
+      if (st.block > 1023) return -1;
+      block = st.block;
+      page = st.page++;
+      o.pmask = st.mask;
+      o.osb = osb;
+    } else if (!blk) {
+      for (int tries = 0;; tries++) {
+        if (tries == 64) return -1;
+        block = 1 + unsigned(rng() % p.blocks);
+        auto it = owner.find(die_block(d, block));
+        o.osb = it != owner.end() ? it->second : pick_context(pclass);
+        if (context_class(o.osb) == pclass && context_ok(d, block, o.osb)) break;
+      }
+    } else {
+      auto it = owner.find(die_block(d, block));
+      o.osb = ctx >= 0 ? unsigned(ctx) : it != owner.end() ? it->second : pick_context(pclass);
     }
+    owner[die_block(d, block)] = o.osb;
+    cur_block[d][o.osb] = block;
     o.pua = pua_for(d, 0, block, page, 0);
     o.opid = uint16_t((kOicProgram << 13) | g);
     o.urgent = urgent;
@@ -321,7 +375,7 @@ class Env {
 
   int erase(int d, unsigned blk = 0) {
     unsigned sb = blk;
-    unsigned range = p.blocks < 1000 ? p.blocks : 1023;
+    unsigned range = p.sequential ? std::max(1u, next_fresh[d]) : p.blocks < 1000 ? p.blocks : 1023;
     for (unsigned i = 0; i < 1024 && !sb; i++) {
       unsigned c = 1 + ((i + unsigned(rng())) % range);
       if (!sbs_used.count(c)) sb = c;
@@ -390,6 +444,7 @@ class Env {
     top->prg_page = o ? (o->pua >> 2) & 0xFFF : 0;
     top->prg_group = o ? o->group : 0;
     top->prg_class = o ? o->pclass : 0;
+    top->prg_osb = o ? o->osb : 0;
     top->prg_urgent = o ? o->urgent : 0;
     o = cur[kSrcMjp];
     top->mjp_valid = o != nullptr;
@@ -677,41 +732,48 @@ class Env {
   static unsigned block_of(const Op& o) { return (o.pua >> 14) & 0x3FF; }
   static bool group_op(const Op& o) { return o.src == kSrcPrg || o.src == kSrcMjp; }
 
-  FenceSpan* open_fence(int d) {
-    if (fences[d].empty() || fences[d].back().to != UINT64_MAX) return nullptr;
-    return &fences[d].back();
+  FenceSpan* open_fence(int d, unsigned block) {
+    auto it = fences.find(die_block(d, block));
+    if (it == fences.end() || it->second.empty() || it->second.back().to != UINT64_MAX)
+      return nullptr;
+    return &it->second.back();
   }
 
   // a PROGRAM_FAIL of a group program taken from s_nstat
   void fence_fail(const Op& o) {
     pages[page_key(o.die, o.fail_plane, block_of(o))].failed = true;
-    FenceSpan* f = open_fence(o.die);
+    FenceSpan* f = open_fence(o.die, block_of(o));
     unsigned bit = 1u << o.fail_plane;
-    if (f && f->block == block_of(o)) {
-      if (f->planes & bit) return;
+    if (f && (f->planes & bit)) return;
+    unsigned planes = bit;
+    if (f) {
       f->to = cycle;
-      fences[o.die].push_back({f->block, f->planes | bit, cycle, UINT64_MAX});
-      return;
+      planes |= f->planes;
+    } else {
+      most_fenced = std::max(most_fenced, ++fenced_now[o.die]);
     }
-    if (f) f->to = cycle;
-    fences[o.die].push_back({block_of(o), bit, cycle, UINT64_MAX});
+    fences[die_block(o.die, block_of(o))].push_back({planes, cycle, UINT64_MAX});
   }
 
-  // an erase header of the fenced block ends the fence
+  // an erase header of a fenced block ends its fence
   void fence_erase(int d, unsigned block) {
-    FenceSpan* f = open_fence(d);
-    if (f && f->block == block) f->to = cycle;
+    FenceSpan* f = open_fence(d, block);
+    if (!f) return;
+    f->to = cycle;
+    fenced_now[d]--;
   }
 
   unsigned fence_planes(const Op& o) {
-    FenceSpan* f = open_fence(o.die);
-    return f && f->block == block_of(o) ? f->planes : 0;
+    FenceSpan* f = open_fence(o.die, block_of(o));
+    return f ? f->planes : 0;
   }
 
   // a group program whose planes were all fenced at some time since it was queued
   bool dropped_since(const Op& o, uint64_t from) {
-    for (auto& f : fences[o.die])
-      if (f.block == block_of(o) && (f.planes & o.pmask) == o.pmask && f.to >= from) return true;
+    auto it = fences.find(die_block(o.die, block_of(o)));
+    if (it == fences.end()) return false;
+    for (auto& f : it->second)
+      if ((f.planes & o.pmask) == o.pmask && f.to >= from) return true;
     return false;
   }
 
@@ -907,7 +969,7 @@ void random_traffic(const char* name, Params p, uint64_t cycles, int load_pct) {
   while (e.cycle < end) {
     for (int s = 0; s < kSrcs; s++) {
       if (e.pending[s].size() < 2 && e.pct(load_pct)) {
-        int d = int(e.rng() % kDies);
+        int d = int(e.rng() % unsigned(p.dies));
         if (s == kSrcHrd) e.host_read(d);
         if (s == kSrcGcr) e.gc_read(d);
         if (s == kSrcPrg) e.program(d, unsigned(e.rng() % 2), e.rng() % 5 == 0);
@@ -926,9 +988,13 @@ void random_traffic(const char* name, Params p, uint64_t cycles, int load_pct) {
   for (auto& o : e.ops)
     if (o.status_seen) n++;
   (void)accepted_before;
-  if (p.blocks < 1000 && e.aborts == 0) fail("no program met a fence");
-  if (p.blocks < 1000 && e.strips == 0) fail("no program was sent without its fenced planes");
-  report(name, e.aborts ? strf("(%zu operations, %u aborts, %u stripped)", n, e.aborts, e.strips)
+  if (p.sequential && e.aborts == 0) fail("no program met a fence");
+  if (p.sequential && e.strips == 0) fail("no program was sent without its fenced planes");
+  if (p.sequential && e.most_fenced < 3)
+    fail(strf("at most %u blocks of one die were fenced at once", e.most_fenced));
+  report(name, e.aborts ? strf("(%zu operations, %u aborts, %u stripped, at most %u blocks of a "
+                               "die fenced at once)",
+                               n, e.aborts, e.strips, e.most_fenced)
                         : strf("(%zu operations)", n));
 }
 
@@ -1318,8 +1384,9 @@ void test_nstat_errors() {
 
 // A PROGRAM_FAIL fences its block on its die: a queued group program that meets a failed
 // plane goes to NAND without it and comes back as ABORT, or never reaches NAND when no plane is
-// left, while other planes, blocks, dies and journal programs go on; a second failure adds its
-// plane, an erase of the block ends the fence and a failure in another block moves it.
+// left, while other planes, blocks, dies and journal programs go on. A second failure adds its
+// plane, every context of a die keeps its failed block fenced at once, an erase ends the fence
+// of its block alone, and a context's failure in a newer block leaves the others in place.
 void test_fence() {
   Params p;
   p.t_prog = 400;
@@ -1329,67 +1396,103 @@ void test_fence() {
   e.fault = [&](const Op& o) { return fail_ops.count(int(&o - &e.ops[0])) ? kNsProgramFail : kNsOk; };
   auto aborted = [&](int i) { return e.ops[i].status_seen && e.ops[i].status == kNsAbort; };
   auto issued = [&](int i) { return e.ops[i].is_dispatched && e.ops[i].status_seen; };
-  std::vector<int> want_abort, want_issue;
+  std::vector<int> want_abort, want_issue, failing;
   std::vector<std::pair<int, unsigned>> want_strip;
   auto strip = [&](int i, unsigned mask) {
     want_abort.push_back(i);
     want_strip.push_back({i, mask});
   };
+  // a program of context c (its class follows the context) that fails on its top plane
+  auto failing_program = [&](int d, unsigned c, unsigned mask, unsigned blk) {
+    int i = e.program(d, Env::context_class(c), false, mask, blk, int(c));
+    fail_ops.insert(i);
+    failing.push_back(i);
+    return i;
+  };
+  auto prog = [&](int d, unsigned c, unsigned mask, unsigned blk) {
+    return e.program(d, Env::context_class(c), false, mask, blk, int(c));
+  };
 
-  // the failing program runs while the rest queue behind it; its failed plane is its top plane
-  int p1 = e.program(5, 0, false, 0x6, 100);
-  fail_ops.insert(p1);
+  // the failing program runs while the rest queue behind it
+  failing_program(5, 0, 0x6, 100);
   e.run(40);
-  want_abort.push_back(e.program(5, 0, false, 0x4, 100));
-  want_issue.push_back(e.program(5, 1, false, 0x3, 100));
-  strip(e.program(5, 2, false, 0xF, 100), 0xB);
-  want_issue.push_back(e.program(5, 0, false, 0x4, 101));
-  want_issue.push_back(e.program(13, 0, false, 0x4, 100));
-  want_issue.push_back(e.program(6, 1, false, 0x4, 100));
+  want_abort.push_back(prog(5, 0, 0x4, 100));
+  want_issue.push_back(prog(5, 0, 0x3, 100));
+  strip(prog(5, 0, 0xF, 100), 0xB);
+  want_issue.push_back(prog(5, 1, 0x4, 101));
+  want_issue.push_back(prog(13, 0, 0x4, 100));
+  want_issue.push_back(prog(6, 4, 0x4, 100));
   if (!e.drain(20000)) fail("first round did not drain");
 
   // a second failure in the block adds plane 1
-  int p8 = e.program(5, 0, false, 0x3, 100);
-  fail_ops.insert(p8);
+  failing_program(5, 0, 0x3, 100);
   e.run(40);
-  want_abort.push_back(e.program(5, 1, false, 0x2, 100));
-  want_abort.push_back(e.program(5, 0, false, 0x4, 100));
-  want_issue.push_back(e.program(5, 0, false, 0x1, 100));
+  want_abort.push_back(prog(5, 0, 0x2, 100));
+  want_abort.push_back(prog(5, 0, 0x4, 100));
+  want_issue.push_back(prog(5, 0, 0x1, 100));
   if (!e.drain(20000)) fail("second round did not drain");
 
   // an erase of the block ends the fence
   int er = e.erase(5, 100);
+  failing.push_back(er);
   e.run(10);
-  want_issue.push_back(e.program(5, 0, false, 0x6, 100));
+  want_issue.push_back(prog(5, 0, 0x6, 100));
   if (!e.drain(20000)) fail("erase round did not drain");
 
-  // a failure in another block moves the fence there
-  int p12 = e.program(5, 1, false, 0x1, 300);
-  fail_ops.insert(p12);
-  e.run(40);
-  want_abort.push_back(e.program(5, 0, false, 0x1, 300));
-  if (!e.drain(20000)) fail("third round did not drain");
-  int p14 = e.program(5, 0, false, 0x8, 400);
-  fail_ops.insert(p14);
-  e.run(40);
-  want_issue.push_back(e.program(5, 0, false, 0x1, 300));
-  strip(e.program(5, 2, true, 0x9, 400), 0x1);
+  // Failures in two blocks with groups for both still queued: the second failure leaves the
+  // first block fenced.
+  failing_program(5, 1, 0x1, 300);
+  failing_program(5, 4, 0x8, 400);
+  e.run(10);
+  strip(prog(5, 1, 0x3, 300), 0x2);
+  strip(prog(5, 4, 0x9, 400), 0x1);
+  want_abort.push_back(prog(5, 1, 0x1, 300));
+  want_abort.push_back(prog(5, 4, 0x8, 400));
+  if (!e.drain(20000)) fail("two-block round did not drain");
+
+  // every other context of the die fails in a block of its own, seven fenced blocks at once
+  const unsigned others[] = {0, 2, 3, 5, 6};
+  for (unsigned c : others) failing_program(5, c, 0x2, 500 + c);
+  if (!e.drain(20000)) fail("seven-block round did not drain");
+  for (unsigned c : others) {
+    want_abort.push_back(prog(5, c, 0x2, 500 + c));
+    strip(prog(5, c, 0x6, 500 + c), 0x4);
+  }
+  want_abort.push_back(prog(5, 1, 0x1, 300));
+  want_abort.push_back(prog(5, 4, 0x8, 400));
   // journal programs are not group programs and never meet a fence
   int j = e.jop(5, kNkProgram);
   e.ops[j].pua = e.pua_for(5, 0, 400, 7, 0);
   e.ops[j].pmask = 0x8;
   want_issue.push_back(j);
-  if (!e.drain(20000)) fail("fourth round did not drain");
+  if (!e.drain(20000)) fail("fenced-die round did not drain");
+
+  // an erase frees the fence of its block only
+  int er2 = e.erase(5, 300);
+  failing.push_back(er2);
+  e.run(10);
+  want_issue.push_back(prog(5, 1, 0x1, 300));
+  want_abort.push_back(prog(5, 4, 0x8, 400));
+  want_abort.push_back(prog(5, 6, 0x2, 506));
+  if (!e.drain(20000)) fail("second erase round did not drain");
+
+  // A context that fails in a newer block gives up the fence of its older one, which it never
+  // programs again. The other contexts keep theirs.
+  failing_program(5, 4, 0x1, 410);
+  e.run(40);
+  want_abort.push_back(prog(5, 4, 0x1, 410));
+  strip(prog(5, 4, 0x3, 410), 0x2);
+  want_abort.push_back(prog(5, 5, 0x2, 505));
+  want_abort.push_back(prog(5, 0, 0x2, 500));
+  if (!e.drain(20000)) fail("replacement round did not drain");
 
   // a stripped program that fails stays a PROGRAM_FAIL and adds its plane
-  int p16 = e.program(5, 0, false, 0x1, 500);
-  fail_ops.insert(p16);
+  failing_program(5, 0, 0x1, 600);
   e.run(40);
-  int p17 = e.program(5, 0, false, 0x3, 500);
-  fail_ops.insert(p17);
-  strip(e.program(5, 0, false, 0x7, 500), 0x4);
-  want_abort.push_back(e.program(5, 0, false, 0x3, 500));
-  if (!e.drain(20000)) fail("fifth round did not drain");
+  int p17 = failing_program(5, 0, 0x3, 600);
+  strip(prog(5, 0, 0x7, 600), 0x4);
+  want_abort.push_back(prog(5, 0, 0x3, 600));
+  if (!e.drain(20000)) fail("last round did not drain");
   if (!e.ops[p17].stripped || e.ops[p17].status != kNsProgramFail || e.ops[p17].fail_plane != 1)
     fail("stripped program with a NAND failure did not fail on plane 1");
 
@@ -1401,9 +1504,11 @@ void test_fence() {
     if (e.ops[w.first].sent_mask != w.second || !e.ops[w.first].is_dispatched)
       fail(strf("program %04x went to NAND with mask %x, expected %x", e.ops[w.first].opid,
                 e.ops[w.first].sent_mask, w.second));
-  for (int i : {p1, p8, p12, p14, p16, p17, er})
+  for (int i : failing)
     if (!issued(i)) fail(strf("op %04x did not reach NAND", e.ops[i].opid));
-  report("fence", strf("(%u aborts, %u stripped)", e.aborts, e.strips));
+  if (e.most_fenced < 7) fail(strf("at most %u blocks of die 5 fenced at once", e.most_fenced));
+  report("fence", strf("(%u aborts, %u stripped, %u blocks of one die fenced at once)", e.aborts,
+                       e.strips, e.most_fenced));
 }
 
 void test_reset() {
@@ -1467,10 +1572,11 @@ int main(int argc, char** argv) {
   if (want("reset_midtraffic")) test_reset();
   if (want("fence")) test_fence();
   if (want("fence_random")) {
-    // few blocks, so failures fence blocks that later programs and erases meet
+    // Sixteen dies, so the queues stay deep and failures fence blocks that later programs
+    // and erases meet, with several contexts of a die fenced at once.
     Params p;
     p.seed = 31;
-    p.blocks = 6;
+    p.dies = 16;
     p.error_rate = 0.08;
     p.nand_stall = 20;
     p.nstat_delay = 20;

@@ -148,6 +148,8 @@ struct Group {
   bool read_done = false;
   uint64_t t_done = 0;
   bool fail = false;
+  // met the scheduler's fence: no plane left, or sent without its fenced planes and OK
+  bool abort = false;
   int fail_plane = 0;
   int area_out = 0;
 };
@@ -177,7 +179,6 @@ struct Env {
   int got_delay = -1, got_sb = -1;
   int badrd_pending = -1;
   std::deque<std::pair<int, int>> badmarks;
-  std::deque<std::pair<int, int>> last_marks;  // the walker's last four marks, newest first
   std::set<std::pair<int, int>> grown;           // blocks of the walker's marks
   std::set<int> sb_all_bad;  // superblocks that lost every good block while open
   std::set<int> open_records;
@@ -222,6 +223,9 @@ struct Env {
   std::map<int, long> sb_last_slot;
   std::map<int, int> sb_groups, sb_pending;
   std::set<int> sb_failed;
+  // the scheduler's fences: failed planes of each (die, block) since the block's erase
+  std::map<std::pair<int, int>, int> fenced;
+  int fence_aborts = 0, fence_strips = 0;
   std::map<uint32_t, int> pua_status;  // 1 ok, 2 failed
   int pads = 0, prg_count = 0, mj_groups = 0, prg_units = 0;
   int prg_class_count[4] = {0, 0, 0, 0};
@@ -454,16 +458,19 @@ static void drive() {
     m.gt_cur = m.gt_q.front();
     m.gt_q.pop_front();
   }
+  dut->gt_rd_valid = 0;
   if (m.gt_cur >= 0) {
+    Group& g = m.groups[m.gt_cur];
     dut->gt_rd_group = m.gt_cur;
-    dut->gt_rd_index = m.groups[m.gt_cur].read_index;
+    dut->gt_rd_index = g.read_index;
+    dut->gt_rd_valid = g.pmask >> (g.read_index >> 2) & 1;
   }
   dut->pst_valid = 0;
   if (!m.pst_q.empty() && m.pst_q.front() != ERASE_MARK) {
     Group& g = m.groups[m.pst_q.front()];
     dut->pst_valid = rdy();
     dut->pst_opid = (1u << 13) | uint32_t(m.pst_q.front());
-    dut->pst_status = g.fail ? 1 : 0;
+    dut->pst_status = g.abort ? 15 : g.fail ? 1 : 0;
     dut->pst_die = g.die;
     dut->pst_plane = g.fail_plane;
   }
@@ -661,22 +668,19 @@ static void group_read(int gid) {
 static void group_status(int gid) {
   Env& m = *e;
   Group& g = m.groups[gid];
-  // a failure of a block among the walker's last four marks is not marked again
+  // every NAND failure is of a plane not failed before, and an abort marks nothing
   std::pair<int, int> block{g.block, g.die * 4 + g.fail_plane};
-  bool mark = g.fail && std::find(m.last_marks.begin(), m.last_marks.end(), block) == m.last_marks.end();
-  if (mark) {
-    m.last_marks.push_front(block);
-    if (m.last_marks.size() > 4) m.last_marks.pop_back();
-  }
+  bool mark = g.fail;
+  bool redo = g.fail || g.abort;
   if (mark && g.cls != 2) m.gprio_want.push_back(g.block);
   for (int p = 0; p < 4; p++) {
     if (!(g.pmask >> p & 1)) continue;
     for (int u = 0; u < 4; u++) {
       int i = p * 4 + u;
       uint32_t pua = make_pua(g.die, p, g.block, g.page, u);
-      m.pua_status[pua] = g.fail ? 2 : 1;
-      if (g.kind[i] && g.cls != 2 && g.fail) m.sb_sum_failed.insert(g.block);
-      if (g.fail) continue;
+      m.pua_status[pua] = redo ? 2 : 1;
+      if (g.kind[i] && g.cls != 2 && redo) m.sb_sum_failed.insert(g.block);
+      if (redo) continue;
       uint32_t want;
       int osb;
       if (g.kind[i]) {
@@ -887,6 +891,8 @@ static void sample() {
       m.host_opening++;
     }
     m.got_sb = m.pool.front();
+    for (auto it = m.fenced.begin(); it != m.fenced.end();)
+      it = it->first.second == m.got_sb ? m.fenced.erase(it) : std::next(it);
     m.take_class_of[m.got_sb] = dut->take_class;
     m.pool.pop_front();
     m.got_delay = rnd(4);
@@ -1220,10 +1226,36 @@ static void post() {
     m.pst_q.pop_front();
     m.got_delay = 0;
   }
-  // groups finish in time order
+  // Groups finish in time order. A die runs one program at a time, so a group that ends after
+  // a failure of its block has met that block's fence: it is aborted when no plane is left, and
+  // otherwise programmed without the fenced planes, OK (an abort) or failing on a plane left.
   for (auto& kv : m.groups) {
     Group& g = kv.second;
     if (g.read_done && g.t_done && g.t_done <= cyc) {
+      int& fence = m.fenced[{g.die, g.block}];
+      int met = fence & g.pmask, left = g.pmask & ~fence;
+      if (met) {
+        int lowest = __builtin_ctz(met);
+        if (!left) {
+          g.fail = false;
+          g.abort = true;
+          g.fail_plane = lowest;
+          m.fence_aborts++;
+        } else {
+          m.fence_strips++;
+          if (g.fail && (met >> g.fail_plane & 1)) {
+            int planes[4], n = 0;
+            for (int p = 0; p < 4; p++)
+              if (left >> p & 1) planes[n++] = p;
+            g.fail_plane = planes[rnd(n)];
+          }
+          if (!g.fail) {
+            g.abort = true;
+            g.fail_plane = lowest;
+          }
+        }
+      }
+      if (g.fail) fence |= 1 << g.fail_plane;
       m.pst_q.push_back(kv.first);
       g.t_done = 0;
     }
@@ -1369,6 +1401,9 @@ static void report(const char* name) {
            "%d summary issue checks, %d gprio\n",
            name, m.gc_ok, m.gc_dead, m.sum_units, m.sum_closes_ok, m.sum_closes_bad,
            m.sum_issue_checks, m.gprio_seen);
+  if (m.fence_aborts + m.fence_strips)
+    printf("  %s: %d groups met a fence, %d of them with planes left\n", name,
+           m.fence_aborts + m.fence_strips, m.fence_strips);
   if (m.srw_requests)
     printf("  %s: %d summary rewrites, %d written, %d not written, %d closes after a rewrite, "
            "at most %zu waiting\n",
