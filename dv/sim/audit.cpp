@@ -134,6 +134,12 @@ bool Env::audit(const std::string& label) {
                             : "valid counts differ while work may be pending"));
     run(moved ? 20000 : 40000);
   }
+  if (msgs.empty() && audit_pad_units) {
+    bool compared = false;
+    std::string pad = pad_units_fault(40000, compared);
+    if (!pad.empty()) msgs.push_back(pad);
+    if (!compared) g_check.note(where + ": PAD_UNITS not compared, the NAND ports never stayed quiet");
+  }
   unsigned shown = 0;
   for (auto& m : msgs)
     if (shown++ < 20) g_check.fail(where, m);
@@ -141,6 +147,44 @@ bool Env::audit(const std::string& label) {
   g_check.note(strf("audit %s: %zu mapped units, %llu live LBAs, %s", label.c_str(), mapped,
                     (unsigned long long)ref.live_lbas(), ok ? "clean" : "FAILED"));
   return ok;
+}
+
+std::string Env::pad_units_fault(uint64_t limit, bool& compared) {
+  auto idle = [&] {
+    for (auto& c : ch)
+      if (!c->idle()) return false;
+    return true;
+  };
+  compared = false;
+  uint64_t got = fw.counter(BFT_CNT_PAD_UNITS);
+  uint64_t want = nand.stats.units_pad - pad_units_base;
+  if (got == want) {
+    compared = true;
+    return "";
+  }
+
+  // The counter may see a pad unit a little before its PROGRAM reaches the port, so a mismatch
+  // stands only from a stretch with the ports idle, no PROGRAM and a steady counter
+  uint64_t t0 = cycle;
+  while (cycle - t0 < limit) {
+    uint64_t programs = nand.stats.program_ops;
+    bool idle_before = idle();
+    uint64_t before = fw.counter(BFT_CNT_PAD_UNITS);
+    run(4096);
+    got = fw.counter(BFT_CNT_PAD_UNITS);
+    want = nand.stats.units_pad - pad_units_base;
+    if (got == want) {
+      compared = true;
+      return "";
+    }
+    if (idle_before && idle() && programs == nand.stats.program_ops && before == got) {
+      compared = true;
+      return strf("PAD_UNITS %llu, the channel controllers took %llu padding units from the pad handle since the "
+                  "last reset or COUNTER_CLEAR",
+                  (unsigned long long)got, (unsigned long long)want);
+    }
+  }
+  return "";
 }
 
 unsigned Env::extent_of(unsigned ns, uint32_t lba_extent) const {

@@ -186,6 +186,8 @@ void Firmware::write(uint32_t addr, uint32_t data, bool* err) {
   apb_phase_ = 0;
   apb_done_ = false;
   env_.run_until([&] { return apb_done_; }, 64, strf("APB write of 0x%03x", addr));
+  if (addr == BFT_REG_CONTROL && (data & BFT_CONTROL_COUNTER_CLEAR) && !apb_err_)
+    env_.pad_units_base = env_.nand.stats.units_pad;
   if (err)
     *err = apb_err_;
   else if (apb_err_)

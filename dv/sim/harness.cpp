@@ -233,6 +233,7 @@ void Env::tick() {
     nand_data[c] = (uint64_t(t.m_nand_data[2 * c + 1]) << 32) | t.m_nand_data[2 * c];
 
   rst_cycles_ = rst_asserted_ ? rst_cycles_ + 1 : 0;
+  if (rst_asserted_) pad_units_base = nand.stats.units_pad;
   if (rst_cycles_ > 1) {
     if (cmd_ready || cfg_ready || cpl_valid || req.awvalid || req.wvalid || req.arvalid || nand_valid)
       g_check.fail("reset", strf("a port is active during reset (cmd_ready %d cfg_ready %d cpl_valid %d "

@@ -300,6 +300,12 @@ class Env {
   // Checks at quiescent points and after FLUSH
   bool audit(const std::string& label);
   bool durability_check(const std::string& label);
+  // PAD_UNITS against the padding units the channel controllers took since the last reset or
+  // COUNTER_CLEAR: the fault, or empty. A mismatch stands only after a quiet stretch of the NAND
+  // ports; compared is false when none came within limit cycles.
+  std::string pad_units_fault(uint64_t limit, bool& compared);
+  uint64_t pad_units_base = 0;
+  bool audit_pad_units = true;
   unsigned extent_of(unsigned ns, uint32_t lba_extent) const;
 
   std::string hang_report() const;

@@ -54,6 +54,17 @@ void Nand::erase(unsigned die, unsigned plane, unsigned blk) {
   b.next_page = 0;
   b.stripped_from = -1;
   b.erases++;
+  fences_.erase(key(die, plane, blk));
+}
+
+void Nand::fence_fault(const std::string& where, const std::string& what) {
+  fence_fault_count++;
+  if (!defer_fence_faults) {
+    g_check.fail(where, what);
+    return;
+  }
+  g_check.note("deferred failure: " + where + ": " + what);
+  if (fence_faults.size() < 8) fence_faults.push_back(what);
 }
 
 bool Nand::is_bad(unsigned die, unsigned plane, unsigned blk) const {
@@ -349,6 +360,13 @@ void ChannelCtrl::accept_op(NandOp& op, uint64_t now) {
       if (!((op.pmask >> p) & 1)) continue;
       Nand::Block& b = nand_.block(op.die, p, op.pua.block);
       if (b.factory_bad) g_check.fail(where, strf("PROGRAM to factory bad block d%u/p%u/b%u", op.die, p, op.pua.block));
+      // A PROGRAM whose header went out in the cycle the status was taken, or earlier, was sent before it
+      const Nand::Fence* f = nand_.fence_of(op.die, p, op.pua.block);
+      if (f && f->taken_at < op.header_at)
+        nand_.fence_fault(where, strf("cycle %llu PROGRAM op %04x to d%u/b%u page %u mask %x includes plane %u, "
+                                      "whose PROGRAM_FAIL at page %u (op %04x) the block took at cycle %llu",
+                                      (unsigned long long)op.header_at, op.opid, op.die, op.pua.block, op.pua.page, op.pmask,
+                                      p, f->page, f->opid, (unsigned long long)f->taken_at));
       if (op.pua.page < b.next_page)
         g_check.fail(where, strf("PROGRAM to written page d%u/p%u/b%u/pg%u (next %u)", op.die, p,
                                  op.pua.block, op.pua.page, b.next_page));
@@ -422,6 +440,14 @@ void ChannelCtrl::edge(bool nand_valid, uint64_t nand_data, bool nand_ready, boo
     if (log)
       fprintf(stderr, "[%llu] nand ch%u status %08x\n", (unsigned long long)now, channel_, s.word);
     Die& d = die_state(s.die);
+    // Root candidates (block 0) are outside the fence rule, which covers data and map/journal blocks
+    if (s.op.kind == kNkProgram && s.op.status == kNsProgramFail && s.op.pua.block != 0) {
+      Nand::Fence f;
+      f.taken_at = now;
+      f.page = s.op.pua.page;
+      f.opid = s.op.opid;
+      nand_.fence(s.op.die, s.op.fail_plane, s.op.pua.block, f);
+    }
     if (s.suspend_read) {
       if (d.reads_outstanding) d.reads_outstanding--;
     } else {
@@ -441,6 +467,7 @@ void ChannelCtrl::edge(bool nand_valid, uint64_t nand_data, bool nand_ready, boo
       op.opid = unsigned(nand_data >> 32) & 0xFFFF;
       op.pua = Pua::decode(uint32_t(nand_data));
       op.die = op.pua.die;
+      op.header_at = now;
       switch (kind) {
         case kNkRead:
           beats_left_ = 1;
@@ -574,6 +601,7 @@ void ChannelCtrl::power_loss() {
     d = Die();
   }
   nand_.programs_in_flight.clear();
+  nand_.clear_fences();
   stq_.clear();
   st_held_ = false;
   in_op_ = false;

@@ -29,7 +29,8 @@ struct NandOp {
   unsigned pmask = 0;
   std::vector<std::pair<bool, uint32_t>> refs;  // (DDR reference, value)
   std::vector<Data> data;                       // program source, taken as the beats arrive
-  uint64_t accepted_at = 0;
+  uint64_t header_at = 0;    // cycle of the header beat
+  uint64_t accepted_at = 0;  // cycle of the last beat
   uint64_t done_at = 0;
   uint64_t remaining = 0;
   bool started = false;
@@ -92,6 +93,25 @@ class Nand {
 
   uint32_t life = 0;
 
+  // Fences of failed planes: once the block has taken a PROGRAM_FAIL status for plane p of a
+  // block, no later PROGRAM with p in its mask may reach that block until it is erased. A power
+  // cut clears them, because a block whose BAD_BLOCK record was not durable is used again.
+  struct Fence {
+    uint64_t taken_at = 0;
+    unsigned page = 0, opid = 0;
+  };
+  void fence(unsigned die, unsigned plane, unsigned blk, const Fence& f) { fences_[key(die, plane, blk)] = f; }
+  const Fence* fence_of(unsigned die, unsigned plane, unsigned blk) const {
+    auto it = fences_.find(key(die, plane, blk));
+    return it == fences_.end() ? nullptr : &it->second;
+  }
+  void clear_fences() { fences_.clear(); }
+  // A test that wants to see every fault of a run keeps these until its end instead of stopping
+  bool defer_fence_faults = false;
+  std::vector<std::string> fence_faults;
+  uint64_t fence_fault_count = 0;
+  void fence_fault(const std::string& where, const std::string& what);
+
   // In-flight programs per block number, to catch an erase of an open superblock
   std::unordered_map<unsigned, unsigned> programs_in_flight;
 
@@ -112,6 +132,7 @@ class Nand {
   Geometry geom_;
   std::unordered_map<uint32_t, Block> blocks_;
   std::unordered_map<uint64_t, unsigned> copies_;
+  std::unordered_map<uint32_t, Fence> fences_;
 };
 
 // Failures to inject, by rate and by test hooks that see each operation

@@ -68,6 +68,25 @@ void gc_tune(Env& e, unsigned low, unsigned high, unsigned reserve, unsigned pol
   require(st == kCfgsOk, strf("GC_TUNE low %u high %u reserve %u completed with status %u", low, high, reserve, st));
 }
 
+void quiesce(Env& e) {
+  auto f = e.host.flush();
+  e.wait_done(f, 2000000);
+  e.drain(2000000);
+  g_check.note("quiescent");
+}
+
+void wait_nand_quiet(Env& e, uint64_t quiet, uint64_t limit) {
+  uint64_t t0 = e.cycle, mark = 0, last = e.cycle;
+  while (e.cycle - last < quiet && e.cycle - t0 < limit) {
+    e.run(64);
+    uint64_t ops = e.nand.stats.program_ops + e.nand.stats.erase_ops + e.nand.stats.read_ops;
+    if (ops != mark) {
+      mark = ops;
+      last = e.cycle;
+    }
+  }
+}
+
 bool gc_read(Env& e, const NandOp& op) {
   return op.kind == kNkRead && !op.refs.empty() && !op.refs[0].first && e.ch[0]->is_gc_handle(op.refs[0].second);
 }

@@ -40,6 +40,14 @@ void fill_range(Env& e, uint32_t from, uint32_t to);
 // Strict READ of LBAs [0, to) of namespace 1 (all of it by default) against the reference model
 void read_all(Env& e, uint64_t to = 0);
 
+// FLUSH, then every command complete and every write handle released
+void quiesce(Env& e);
+
+// Runs until no NAND operation was seen for `quiet` cycles, or for at most `limit` cycles. GC and
+// checkpoint rounds go on for a while after the host stops, and an audit that sees NAND work
+// repeats itself.
+void wait_nand_quiet(Env& e, uint64_t quiet = 4000, uint64_t limit = 150000);
+
 // NAND operations that carry GC buffer handles
 bool gc_read(Env& e, const NandOp& op);
 bool gc_program(Env& e, const NandOp& op);

@@ -996,6 +996,7 @@ const std::vector<TestDef>& all_tests() {
     for (auto& t : pace_tests()) all.push_back(t);
     for (auto& t : gcbase_tests()) all.push_back(t);
     for (auto& t : pfrand_tests()) all.push_back(t);
+    for (auto& t : pfmulti_tests()) all.push_back(t);
     for (auto& t : limsweep_tests()) all.push_back(t);
     for (auto& t : gcprio_tests()) all.push_back(t);
   }

@@ -397,26 +397,9 @@ struct Stress {
       if (e.fw.sb_entry(sb).state == 5) restored.insert(sb);
   }
 
-  // GC and checkpoint rounds go on for a while after the host stops, and an audit that sees NAND
-  // work repeats itself, so it waits for a quiet stretch first
-  void settle() {
-    uint64_t t0 = e.cycle, mark = 0, quiet = e.cycle;
-    while (e.cycle - quiet < 4000 && e.cycle - t0 < 150000) {
-      e.run(64);
-      uint64_t ops = e.nand.stats.program_ops + e.nand.stats.erase_ops + e.nand.stats.read_ops;
-      if (ops != mark) {
-        mark = ops;
-        quiet = e.cycle;
-      }
-    }
-  }
+  void settle() { wait_nand_quiet(e); }
 
-  void quiesce() {
-    auto f = e.host.flush();
-    e.wait_done(f, 2000000);
-    e.drain(2000000);
-    g_check.note("quiescent");
-  }
+  void quiesce() { bft::quiesce(e); }
 
   // Port, counter, table and capacity checks at a quiescent point. Counters count from the last
   // reset, so only the failures since then are `counted`.

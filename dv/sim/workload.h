@@ -35,6 +35,7 @@ const std::vector<TestDef>& gcpad_tests();
 const std::vector<TestDef>& pace_tests();
 const std::vector<TestDef>& gcbase_tests();
 const std::vector<TestDef>& pfrand_tests();
+const std::vector<TestDef>& pfmulti_tests();
 const std::vector<TestDef>& limsweep_tests();
 const std::vector<TestDef>& gcprio_tests();
 bool known_workload(const std::string& name);
