@@ -11,7 +11,7 @@ holds it, in which case it runs in ``make test-long``. Rows DR-16 to DR-21 come 
 to DR-26 from a review of the capacity rule, the summary address and the
 split of the map-cache way compare. DR-27 to DR-30 come from a review of the
 erase gate, wear leveling under load and the moment the capacity limit is
-decided. DR-31 to DR-37 were found later, by cases run at the ports of the
+decided. DR-31 to DR-38 were found later, by cases run at the ports of the
 built block at the capacity limit and with program failures.
 
 .. list-table::
@@ -400,15 +400,14 @@ built block at the capacity limit and with program failures.
        already queued in bft_sched, or are built before the allocator takes
        the mark, and they are programmed into the failed block.
      - major
-     - Each channel of bft_sched keeps a fence per die: the block of a
+     - Each channel of bft_sched keeps fences per die: the block of a
        group program's PROGRAM_FAIL and its failed planes, cleared by an
-       erase of the block. A group program that meets the fence is sent
+       erase of the block (DR-38). A group program that meets a fence is sent
        without the fenced planes, so every good plane keeps its page order,
        and its status comes back as an internal ABORT. A group with no plane
        left is not sent and is aborted at once. The walker re-places the
        units of an aborted group, runs map/journal recovery and the summary
-       rewrite, and sends no bad mark. A failure of one of the last four
-       blocks the walker marked is not marked or journaled again.
+       rewrite, and sends no bad mark.
      - sched/fence, sched/fence_random, wbuf_alloc/summary_fail,
        top/pfail_stripe, top/pfail_die, top/pfrand_pool, top/pfrand_wide,
        top/pfrand_cut
@@ -475,3 +474,20 @@ built block at the capacity limit and with program failures.
        starved. Above low the host is not paced, as for any victim between
        low and high.
      - top/gcprio_pool_full, top/pfail_retire, sbt/priority_only
+   * - DR-38
+     - With one fence per die, a PROGRAM_FAIL in a second block of the die
+       replaces the fence of the first while groups for the first are still
+       queued, and they program its failed plane. Two failures on one die in
+       two open superblocks are ordinary under the corner case of a program
+       failing while other dies have programs in flight. The walker's list of
+       its last four marks, which kept a repeat failure from being marked
+       twice, has the same hole.
+     - major
+     - The die keeps one fence per open superblock context, and prg carries
+       the context. A context programs its blocks of a die in order through
+       one list and never goes back to a block it has left, so its fence is
+       replaced only when no group for the older block is left. Every failed
+       block therefore stays fenced, no PROGRAM_FAIL repeats a failed plane,
+       and the walker marks every one.
+     - sched/fence, sched/fence_random, wbuf_alloc/summary_fail,
+       top/pfmulti_page2, top/pfmulti_plane1

@@ -776,11 +776,10 @@ Pages of a block are programmed in ascending order, and a plane that has not
 failed in the block takes every page. Once a PROGRAM to a block
 of a data or map/journal superblock has returned PROGRAM_FAIL for plane p, no
 later PROGRAM with p in its mask goes to that block of that die until the block
-has been erased. A later PROGRAM of the block is sent without p in its mask
-instead, unless no plane is left. The block keeps this for the last failed block of each die
-only, so a PROGRAM built before the failure can still reach the block after a
-PROGRAM_FAIL of another block on the same die. The channel controller
-moves the data between NAND and the buffer manager or DDR by the reference.
+has been erased, however many other blocks of the die have failed. A later
+PROGRAM of the block is sent without p in its mask instead, unless no plane is
+left. The channel controller moves the data between NAND and the buffer
+manager or DDR by the reference.
 
 NAND status (s_nstat)
 ---------------------

@@ -281,13 +281,15 @@ Program path
      - alloc to sched
      - valid/ready
      - one program group for a die: plane mask, block, page, group id, class
-       (host, GC, map/journal), urgent. Its op id is {PROGRAM, group}
+       (host, GC, map/journal), open superblock context, urgent. Its op id is
+       {PROGRAM, group}
    * - gt_rd
      - sched to alloc
      - read port (combinational index, data next cycle)
      - data reference of unit ``index`` of ``group``, where index is {plane,
        unit} with the plane number itself, not its rank in the mask; kind 0
-       is a buffer handle, 1 a DDR unit address
+       is a buffer handle, 1 a DDR unit address. ``gt_rd_valid`` marks a
+       read for a DATA beat, which counts a pad unit
    * - pst
      - sched to alloc
      - valid/ready

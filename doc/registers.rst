@@ -401,7 +401,10 @@ Counters are read-only.
      - slot flips whose CAS failed
    * - 0x188
      - PAD_UNITS
-     - padding units programmed
+     - padding units programmed: the pad units of the PROGRAMs counted by
+       PROGRAMS, less those of planes left out at a fence. Each is counted as
+       its DATA beat is prepared, so while ``m_nand`` stalls the count can
+       run ahead of the beats on the port
    * - 0x190
      - JRNL_UNITS
      - journal units issued

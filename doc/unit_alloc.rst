@@ -211,7 +211,8 @@ Group table
 There are 256 group ids. Each group has 16 unit entries indexed by plane * 4 +
 unit, and the same index is used on ``gt_rd``. ``gt_rd_ref`` is the buffer
 handle (kind 0) or the DDR unit address of a map/journal unit (kind 1), read
-the cycle after the index. A second copy of the table keeps the slot, GMI and
+the cycle after the index. The table also keeps a pad flag per unit, which
+the allocator reads itself (see `Partial groups`_). A second copy of the table keeps the slot, GMI and
 reference for the status walker, and a header per group keeps its context,
 die, plane mask, page, superblock and map/journal positions.
 
@@ -269,7 +270,12 @@ one a cycle, and then issued. Padding starts:
   checkpoint pages that follow it fill their groups. A group with a ``jal_urgent`` unit or a recovery copy is
   urgent too.
 
-Each pad unit raises ``alloc_events[PAD_UNIT]`` for one cycle.
+A pad unit raises ``alloc_events[PAD_UNIT]`` for one cycle when it is
+programmed, not when it is placed. ``bft_sched`` raises ``gt_rd_valid`` with
+the index of every unit that it reads for a DATA beat, one a cycle, and the
+allocator pulses the event for a unit whose pad flag is set, three cycles
+after the index. A fence can send a group without some of its planes or drop
+it, and their pad units are never read, so they are not counted.
 
 P2L log
 -------
@@ -338,7 +344,8 @@ Once the summary has started, the context takes no data, retry or pad units.
 Data units that come back from a failed group wait and go to the stream's next
 superblock. The good map of the context is frozen from MARK on, so both passes
 walk the same positions. A block that fails after that stays in the map, and
-the summary unit placed on it fails again.
+the summary unit placed on it meets the fence of ``bft_sched`` and comes back
+as an abort, which asks for the rewrite.
 
 A superblock can lose its last good block while a context still fills it (two
 dies of one plane, say, where both blocks fail one after the other). Its good
@@ -435,11 +442,12 @@ the good planes:
   finds them stale, and the map/journal positions it wrote are copied again
   by the round and skipped by replay as out of sequence.
 
-The walker keeps the last four blocks it marked. A PROGRAM_FAIL on one of them
-(a group built before the mark that passed once the scheduler's fence had
-moved to another block) is walked as a failure and pulses
-``alloc_events[PROGRAM_FAIL]``, but sends no mark and no ``gprio``, so the
-block gets one BAD_BLOCK record and counts once in GROWN_BAD.
+Every PROGRAM_FAIL is marked. The fences of ``bft_sched`` keep each failed
+plane of a block off the NAND until the block is erased, whichever groups were
+built on it before the mark, so no PROGRAM_FAIL can name a plane that failed
+before, and each failed block gets one BAD_BLOCK record and counts once in
+GROWN_BAD. The fences rely on each context keeping to its class on ``prg`` and
+leaving its issue queue in order.
 
 The retry queue holds 32 units, two whole groups. The walker never waits for
 room in it, because a context that has started its summary keeps the units
@@ -620,10 +628,13 @@ Ports of note
      - notes
    * - ``prg``
      - host and GC groups: die, plane mask, block (the superblock), page,
-       group, class, urgent
+       group, class, context (``prg_osb``, 0 to 5), urgent
    * - ``mjp``
-     - map/journal groups, with the fields of ``prg`` less the class. A
-       group waits for room in the four-entry ``jpos`` queue.
+     - map/journal groups, with the fields of ``prg`` less the class and the
+       context. A group waits for room in the four-entry ``jpos`` queue.
+   * - ``gt_rd_valid``
+     - from ``bft_sched``, with ``gt_rd_group`` and ``gt_rd_index``: the unit
+       is read for a DATA beat of a PROGRAM
    * - ``take_cold``
      - high only for the GC cold context
    * - ``close``
@@ -701,9 +712,13 @@ models also check, in every test:
   superblock that used it has closed, and that ``take_class`` matches the
   context;
 * that ``gprio`` names the superblock of every failed host or GC group, in
-  order, and ``badmark`` the block of every failed group, except a failure of
-  a block among the last four marked, which the model's scheduler (no fence)
-  can program again while the mark is on its way;
+  order, and ``badmark`` the block of every failed group. The model's
+  scheduler keeps a fence per (die, block) from a failure to the erase of the
+  superblock: a group that ends after a failure of its block and has no plane
+  left comes back ABORT, and one with planes left is either OK (ABORT) or
+  fails on a plane left. An ABORT gets no mark and no ``gprio``;
+* that ``alloc_events[PAD_UNIT]`` pulses once for every pad unit that the
+  model's scheduler reads with ``gt_rd_valid`` high;
 * for summary rewrites, against the model's own record of which area each
   superblock opened on: that exactly the superblocks with a failed or short
   summary send ``srw``, once every group is back, with the reference of unit
@@ -747,6 +762,10 @@ testbench counts as killed. Run it with ``make unit-wbuf_alloc``. It builds with
        request must have lapsed, so no group goes out until the next flush
    * - program_fail
      - 8 % of groups fail with other dies in flight, badmark, re-placement
+   * - fail_all_bad
+     - two dies of one plane: a superblock whose two blocks both fail has no
+       position left, closes after the group being built and has its summary
+       written again; later groups on the failed blocks come back ABORT
    * - mj_durable
      - 600 journal units, forced and random failures, position order and
        the durable prefix
@@ -789,8 +808,8 @@ testbench counts as killed. Run it with ``make unit-wbuf_alloc``. It builds with
      - half of the last-page groups and 3 % of all groups fail, and every
        rewrite is answered not written at once: summaries closed with
        ``close_sum_ok`` low, data sent to the next superblock. Groups queued
-       before a failure fail again on the marked block, which must not be
-       marked twice
+       before a failure meet the model's fence and come back ABORT or fail on
+       another plane, and every failure is marked once
    * - summary_rewrite
      - four streams, 60 % of the last-page groups and 2 % of all groups fail,
        rewrites answered 200 to 3,000 cycles late and a quarter not written:
@@ -816,7 +835,7 @@ testbench counts as killed. Run it with ``make unit-wbuf_alloc``. It builds with
        other dies, positions stay continuous and the planes are marked bad
        for that superblock
 
-All 28 pass with random initial state on Verilator seed 7 (``make
+All 29 pass with random initial state on Verilator seed 7 (``make
 unit-wbuf_alloc``). A walker that waits for room in the retry queue in
 mid-group hangs in retry_full and fails on the watchdog.
 
@@ -839,5 +858,5 @@ connections and lone ``begin``, ``end`` and ``else``) stay well under the
      - 834
      - 353
    * - ``bft_alloc.v``
-     - 1,096
-     - 24
+     - 1,121
+     - 27

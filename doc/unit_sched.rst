@@ -31,9 +31,11 @@ Queues
 
 Each die queue holds 16 slots. The payload of a slot (PUA, data reference,
 op id, plane mask and reference kind, 86 bits) sits in the channel's payload
-RAM, ``bft_ram_1r1w`` of 128 x 86 bits, at address {die / 8, slot}. The
-flops of a die hold the slot valid bits, the next pointers and four FIFO
-lists threaded through the slots:
+RAM, ``bft_ram_1r1w`` of 128 x 86 bits, at address {die / 8, slot}. For a
+group program the data reference holds the group id in bits 7:0 and the open
+superblock context in bits 10:8 (``prg_osb``, or 6 for ``mjp``). The flops of
+a die hold the slot valid bits, the next pointers and four FIFO lists threaded
+through the slots:
 
 .. list-table::
    :header-rows: 1
@@ -62,7 +64,9 @@ Sources and admission
 Each of the six inputs is taken into its own two-entry slice, so every
 ``*_ready`` is a flop and only says that the slice has room. Host and GC
 groups come on ``prg`` and map/journal groups on ``mjp``, with the same fields
-less the class. ``bft_alloc`` keeps a separate issue queue for each, because a
+less the class and the context. ``prg_osb`` names the open superblock context
+of ``bft_alloc`` that built the group (0 to 3 host, 4 and 5 GC), which the
+fences need (see `Fences`_). ``bft_alloc`` keeps a separate issue queue for each, because a
 program group waits at the head of its slice while its die queue is full, and
 under a read-heavy load the host groups of one die can wait there for several
 program times. A journal unit that a FLUSH or a commit waits on must not queue
@@ -200,21 +204,59 @@ Fences
 A PROGRAM_FAIL leaves the later pages of its block queued behind it, and the
 allocator can build more groups on the block until the walker's bad mark has
 reached it. None of them may program the failed plane, while the good planes
-of the block must still take every page in order, so each die has a fence. A die
-runs one group program at a time, and its channel keeps the block of the last
-one it dispatched. When a PROGRAM_FAIL with a PROGRAM op id is at the head of
-the channel's status skid, the channel sets the die's fence to that block and
-the failed plane one cycle later, and again in each cycle the status waits
-there, which changes nothing. A second failure in the same block adds its plane, and
-a failure in another block of the die replaces the fence. The ERASE of the
-fenced block clears it, since the superblock has then been collected.
+of the block must still take every page in order. So a failed block stays
+fenced on its die until it is erased, however many blocks of the die fail.
 
-Programs and erases spend one cycle between the pick and the header, in which
-the block and plane mask from the payload RAM are compared with the die's
-registered fence. A group program (from ``prg`` or ``mjp``) whose block is
-fenced and whose mask holds a fenced plane is stripped: it goes to the NAND
-with the fenced planes removed from its mask, and with the DATA beats of the
-remaining planes only. The group's units are still placed again, so the
+Each die keeps one fence per open superblock context of ``bft_alloc``: the
+block of the context's last failed group program on the die and the failed
+planes of that block. A die runs one group program at a time, and its channel
+keeps the block and the context of the last one it dispatched. When a
+PROGRAM_FAIL with a PROGRAM op id is at the head of the channel's status skid,
+the channel writes that block and the failed plane into the fence of the die
+and context one cycle later, and again in each cycle the status waits there,
+which changes nothing. A second failure in the same block adds its plane, and
+a failure in another block of the context replaces the fence. An ERASE of a
+block clears every fence of the die that holds it.
+
+Replacing a fence loses nothing, because the allocator builds its groups by
+three rules:
+
+* between two erases a block of a die takes group programs from one context
+  only, since a superblock belongs to one context from its open until it is
+  collected;
+* a context fills its superblock page by page and opens the next one only
+  once it has placed its last group in the current one, so it never sends a
+  group for a block it has left;
+* a context's groups come on one port and go to one list of the die (host
+  contexts 0 to 3 to the host list, GC contexts 4 and 5 to the GC list, the
+  map/journal context on ``mjp`` to the map/journal list), and every list is
+  first in, first out.
+
+When a context's group for a newer block fails, that group has been
+dispatched, so every earlier group of the context for the die was dispatched
+before it, and no later one is for the older block. Nothing that the older
+fence could still meet is left in the queue, in the slices or in the
+allocator. Eight fences per die, one per context, therefore cover any number
+of failed blocks, and a failure never has to wait for a free fence.
+``bft_alloc_check`` asserts that each context on ``prg`` keeps to its class,
+and ``bft_sched_check`` asserts at the ports that no group PROGRAM reaches a
+failed plane before the block's ERASE (see `Checks`_).
+
+For example, die 5 runs host context 0 on block 100 and GC context 4 on block
+400, with groups for both queued. Block 100 fails on plane 2 and block 400 on
+plane 3, so the die has two fences and the queued groups of both blocks meet
+them. When context 0 later fails on plane 0 of block 108, its next superblock,
+its fence moves from block 100 to block 108, since no group for block 100 is
+left, and block 400 stays fenced.
+
+Programs and erases spend one cycle between the pick and the header. In that
+cycle the block from the payload RAM is compared with the blocks of the die's
+eight fences, which the registered die number selects, and the planes of every
+fence that holds the block are merged and compared with the plane mask. A
+group program (from ``prg`` or ``mjp``) whose mask holds a fenced plane is
+stripped: it goes to the NAND with the fenced planes removed from its mask,
+and with the DATA beats of the remaining planes only. The group's units are
+still placed again, so the
 channel records per die that its group program was stripped, and the OK
 status of that program enters the status skid as ABORT (``BFT_NSTS_ABORT``,
 never seen on a port). A PROGRAM_FAIL of a stripped program stays a
@@ -239,12 +281,10 @@ through its map check, as it does for the good planes of a failed program.
 
 The die stays busy until the status is taken and can pick a program two
 cycles after that at the earliest, so the fence is in place before the next
-check. A die keeps
-one fence, so a queued group for an earlier failed block can pass once a
-failure in another block has replaced it. That needs two failing blocks on
-one die within one queue's worth of programs. The per-die cost is 25 flops
-(the last block, the fenced block, the plane mask and the stripped bit),
-1,600 for 64 dies.
+check. The fences cost 126 flops per die (eight blocks and eight plane masks,
+the block and context of the last group program and the stripped bit), 8,064
+for 64 dies. The failure is written from registers that take the die's fence
+number and block while the status waits at the head of the skid.
 
 Beats
 -----
@@ -277,7 +317,9 @@ output FIFO the cycle after, or for a program or erase two cycles after. Data be
 The k-th DATA beat of a group takes its reference from the group table at
 ``gt_rd_index`` = k, counted over the planes present. The eight channels
 share the ``gt_rd`` port round robin, and a channel asks for a unit only when
-its FIFO is sure to have room for it the next cycle. A program's beats are
+its FIFO is sure to have room for it the next cycle. The index is registered
+with ``gt_rd_valid``, so every read marked valid becomes a DATA beat, and
+``bft_alloc`` counts its pad units from these reads. A program's beats are
 never interleaved with another operation on its channel, because the channel
 picks again only when its current operation has written its last beat.
 
@@ -347,8 +389,12 @@ statuses leave on the port of their class, beat framing per channel (headers
 only between operations, the DATA beat count and LAST), that no READ,
 PROGRAM or ERASE header goes to a die with an operation out unless a
 SUSPEND is outstanding, the read fence, at most one queued erase per die and
-the urgent suspend bound. The fence model counts every read and erase from
-its acceptance on the port, several per die and cycle.
+the urgent suspend bound. The read-fence model counts every read and erase
+from its acceptance on the port, several per die and cycle. For the program
+fences it records, per die and block, the plane of every group PROGRAM_FAIL
+taken on ``s_nstat`` (the block of the die's last group PROGRAM header) until
+an ERASE header of the block, and asserts that no group PROGRAM header has
+one of those planes in its mask. The same check runs at the top level.
 
 Testbench
 ---------
@@ -362,17 +408,22 @@ error statuses), answers ``gt_rd`` from a fixed function of group and index,
 and checks every dispatch against a scoreboard: kind, plane mask, PUA, op id,
 every data reference, FIFO order per die, list and source, no erase ahead of an
 older read, and one status per operation on the right port with the NAND's
-status, die and plane. A fence model follows the PROGRAM_FAIL statuses taken
-from ``s_nstat`` and the ERASE headers. A group program that meets the model's
-fence must go to the NAND with the fenced planes removed from its mask and
-their DATA beats left out, and never with no plane left. An ABORT is accepted
+status, die and plane. The test gives each group a context by the three rules
+of `Fences`_: a (die, block) takes groups from one context for the whole test,
+and a context never goes back to a block of a die it has left. A fence model
+keeps, for every (die, block), the planes that returned PROGRAM_FAIL on
+``s_nstat`` since the block's ERASE header, however many blocks are fenced. A
+group program that meets the model's fence must go to the NAND with the fenced
+planes removed from its mask and their DATA beats left out, and never with no
+plane left. An ABORT is accepted
 only on ``pst``, for a stripped program whose NAND status was OK, or for a
 group program that never went out, whose planes a fence covered since its
 acceptance, with its die and a plane of its mask. A stripped program's NAND
 failure must come back as PROGRAM_FAIL on a plane it was sent to.
-In ``fence_random`` the group programs of each (die, block) take its pages in
-order with one mask, and every plane of the block that has not failed since
-its erase must receive the pages without a gap.
+In ``fence_random`` each context fills a block of a die page by page with one
+mask, 16 to 48 pages, before it moves to a fresh block, and every plane of a
+block that has not failed since its erase must receive the pages without a
+gap.
 
 .. list-table::
    :header-rows: 1
@@ -429,15 +480,20 @@ its erase must receive the pages without a gap.
        behind it: a group with only plane 2 is aborted, one with mask 0xF goes
        out as 0xB and returns ABORT, others on plane 0 and 1, on block 101, on
        die 13 (same channel) and on die 6 go out. A second failure adds plane
-       1, an erase of block 100 clears the fence, and a failure in block 400
-       moves it from block 300, while a journal program to block 400 still
-       goes out. In block 500 a stripped group fails on its remaining plane 1
-       and returns PROGRAM_FAIL, which adds the plane to the fence
+       1 and an erase of block 100 clears the fence. Blocks 300 (host) and
+       400 (GC) fail with groups for both queued, and both are stripped or
+       aborted. Then the other five contexts fail in blocks of their own, so
+       seven blocks of die 5 are fenced at once, and every one of them strips
+       or aborts its next groups, while a journal program to block 400 goes
+       out. An erase of block 300 frees its fence alone. GC context 4 fails in
+       a newer block 410, which replaces its fence while the other contexts
+       keep theirs. In block 600 a stripped group fails on its remaining
+       plane 1 and returns PROGRAM_FAIL, which adds the plane to the fence
    * - fence_random
-     - random traffic over six blocks (two each for host, GC and map/journal
-       groups, filled page by page) with 8% error statuses and stalls on
-       every port, so failures fence blocks that later programs and erases
-       meet
+     - random traffic on 16 dies, five contexts per die filling blocks page
+       by page, with 8% error statuses and stalls on every port, so failures
+       fence blocks that later programs and erases meet, with at least three
+       blocks of a die fenced at once
 
 Results at seed 11 (also run with seeds 1 to 3):
 
@@ -499,5 +555,5 @@ connections and lone ``begin``, ``end`` and ``else``) stay well under the
      - lines
      - statements
    * - ``bft_sched.v``
-     - 694
-     - 197
+     - 716
+     - 203
