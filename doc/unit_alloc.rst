@@ -273,7 +273,7 @@ one a cycle, and then issued. Padding starts:
 A pad unit raises ``alloc_events[PAD_UNIT]`` for one cycle when it is
 programmed, not when it is placed. ``bft_sched`` raises ``gt_rd_valid`` with
 the index of every unit that it reads for a DATA beat, one a cycle, and the
-allocator pulses the event for a unit whose pad flag is set, three cycles
+allocator pulses the event for a unit whose pad flag is set, two cycles
 after the index. A fence can send a group without some of its planes or drop
 it, and their pad units are never read, so they are not counted.
 
