@@ -48,7 +48,11 @@ combinationally on an output of the block in the same cycle.
        the next operation or the RESUME; in-order programming within a
        block, no program or erase of a bad block, no erase of a superblock
        with programs in flight, no erase that takes the only copy of an
-       LBA's latest data, program sources that hold data
+       LBA's latest data, program sources that hold data; once the block has
+       taken a PROGRAM_FAIL status for a plane of a data or map/journal
+       block, no PROGRAM whose header beat follows it names that plane of
+       the block until the block is erased (a power cut clears this, because
+       a block whose BAD_BLOCK record was not durable is used again)
    * - NAND
      - sparse pages per (die, plane, block) holding a host token or a 4 KiB
        image per unit; tR 2,000, tPROG 8,000, tBERS 20,000 cycles and a
@@ -143,7 +147,13 @@ the audit fails and says so ahead of its findings. It checks that
 * every LBA with data is mapped,
 * no unit is referenced by two entries,
 * every superblock's valid count equals the entries that reference it,
-* each namespace extent lies at one GMI extent (learned from the data).
+* each namespace extent lies at one GMI extent (learned from the data),
+* PAD_UNITS equals the units that the channel controllers took from the pad
+  handle since the last reset or COUNTER_CLEAR. The counter may see a pad
+  unit a little before its PROGRAM reaches the port, so a difference stands
+  only once it holds over 4,096 cycles with every channel idle and no
+  PROGRAM. If no such stretch comes within 40,000 cycles, the audit notes
+  that it did not compare.
 
 Erases are checked as they happen in the NAND model (see the table above).
 
@@ -705,6 +715,27 @@ the reset GC_TUNE holds a user capacity of 0x300000.
        superblock was erased again, and no PROGRAM or ERASE on the NAND
        ports may name a bad block. Every LBA reads its token and the audit
        is clean
+   * - pfmulti_page2
+     - 8 dies of 4 planes, 24 blocks of 4 pages, GC_TUNE low 4, high 5,
+       reserve 2 and a namespace at CAP_LIMIT. For 150,000 cycles, random
+       4-unit WRITEs at QD 64 on streams 0 to 3 (WRITE_PROTECT allowed once
+       the failures pass the floor), tPROG 300 to 600 cycles, and
+       PROGRAM_FAIL on half of the data programs of page 2 at a random plane
+       of the mask, so open superblocks of several streams lose blocks of
+       one die within a few programs. A failed block fails again when
+       programmed. Then FLUSH, a READ of every LBA, PAD_UNITS against the
+       NAND model and the audit. Every fault of the run is reported at its
+       end, the PROGRAMs that reached a failed plane first
+   * - pfmulti_plane1
+     - as pfmulti_page2 on 2 dies of 1 plane, 96 blocks of 16 pages, a
+       namespace at half of CAP_LIMIT, WRITEs of 1 to 8 units at QD 32 and
+       the NAND times of ``--quick-nand``, with PROGRAM_FAIL on one in ten
+       data programs of pages 2 to 13
+   * - pfmulti_pad
+     - as pfmulti_plane1 with a FLUSH after every fourth WRITE, so that
+       groups waiting in the die queues carry padding, and no failure on a
+       die within 30,000 cycles of the one before, so that each failed block
+       is the only one of its die. Its subject is PAD_UNITS
    * - default_geometry
      - 64 dies, 4 planes, 1,024 blocks and 2,304 pages, a namespace of one
        extent: 8-unit WRITEs at both ends, every sixty-fourth of the range
@@ -1857,3 +1888,27 @@ these tests and since fixed are not listed.
        NEXT_MAP_SB record names the successor yet, so the walk stops at the
        erased positions and a flushed LBA reads UNMAPPED at the first
        durability check after the failures
+   * - pfmulti_page2
+     - the test's traffic on seed 1. Die 2 block 4 fails at page 2 on plane
+       2 (status taken at cycle 62,042), then die 2 block 5 at page 2 on
+       plane 0 (cycle 64,041)
+     - no PROGRAM names plane 2 of die 2 block 4 until that block is erased
+     - at cycle 64,047 the page-3 PROGRAM of die 2 block 4 goes out with
+       mask 0xF. The run sends 11 such PROGRAMs, and each of seeds 1 to 6
+       sends 11 to 15
+   * - pfmulti_plane1
+     - the test's traffic on seed 4. Die 1 block 4 fails at page 4 (status
+       taken at cycle 60,172), then die 1 block 2 at page 4 (cycle 61,035)
+     - no PROGRAM reaches die 1 block 4 until it is erased
+     - at cycle 61,900 page 6 of die 1 block 4 is programmed (mask 0x1), and
+       the channel model also finds page 5 skipped. Seeds 1 to 6 all show it
+   * - pfmulti_pad
+     - the test's traffic on seed 3. Die 1 block 3 fails at page 3 (a
+       PROGRAM at cycle 58,898 with one host unit and three padding units,
+       status taken at cycle 59,315), and eight more blocks fail later, one
+       per die at a time
+     - PAD_UNITS equals the padding units programmed (the units the channel
+       controllers take from the pad handle)
+     - PAD_UNITS ends at 582 against 579 padding units on NAND. The
+       difference of three stands from the first failure on. Seeds 1, 2, 4
+       and 6 also end above, by 3 to 12 units, and seed 5 ends equal

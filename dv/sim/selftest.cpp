@@ -493,9 +493,53 @@ void test_replay_decode() {
 
 }  // namespace
 
+// A failed plane stays fenced in its block until the block is erased, and a power cut clears it
+void test_fence() {
+  ChannelBench b;
+  const uint64_t page_time = 16 * 64 + 8000 + 20;
+  for (unsigned i = 0; i < 16; i++) b.bufs.put(0x100 + i, Data::of_token(kTokenTag | (2000 + i)));
+  b.faults.program_hook = [](const NandOp& op, unsigned& plane) {
+    plane = 1;
+    return op.opid == 0x3001 || op.opid == 0x3007;
+  };
+  uint64_t errors = g_check.count();
+  b.program(0, 20, 0, 0xF, 0x3001, 0x100);
+  b.run(page_time);
+  expect(((b.statuses.back() >> 16) & 0xF) == kNsProgramFail && ((b.statuses.back() >> 26) & 3) == 1,
+         "PROGRAM_FAIL on plane 1");
+  b.program(0, 20, 1, 0xD, 0x3002, 0x100);
+  b.run(page_time);
+  b.program(0, 21, 0, 0xF, 0x3003, 0x100);
+  b.run(page_time);
+  expect(g_check.count() == errors && b.nand.fence_fault_count == 0,
+         "PROGRAMs without the failed plane, and to another block, are legal");
+  b.program(0, 20, 1, 0x2, 0x3004, 0x100);
+  b.run(page_time);
+  expect(g_check.count() == errors + 1 && b.nand.fence_fault_count == 1,
+         "a PROGRAM with the failed plane in its mask is reported");
+
+  b.beats.push_back(ChannelBench::header(kNkErase, 0xF, 0x4005, Pua{0, 0, 20, 0, 0}.encode()));
+  b.run(20010);
+  b.program(0, 20, 0, 0xF, 0x3006, 0x100);
+  b.run(page_time);
+  expect(g_check.count() == errors + 1, "after an erase the block takes every plane again");
+
+  b.program(0, 22, 0, 0xF, 0x3007, 0x100);
+  b.run(page_time);
+  b.nand.defer_fence_faults = true;
+  b.program(0, 22, 1, 0x2, 0x3008, 0x100);
+  b.run(page_time);
+  expect(g_check.count() == errors + 1 && b.nand.fence_faults.size() == 1 && b.nand.fence_fault_count == 2,
+         "a deferred fence fault is kept for the end of the test");
+  b.ch.power_loss();
+  b.program(0, 22, 2, 0x2, 0x3009, 0x100);
+  b.run(page_time);
+  expect(b.nand.fence_fault_count == 2, "a power cut clears the fences");
+}
+
 int main() {
   g_check.set_quiet(true);
-  void (*tests[])() = {test_nand, test_ddr, test_ref, test_gc, test_journal, test_replay_decode};
+  void (*tests[])() = {test_nand, test_fence, test_ddr, test_ref, test_gc, test_journal, test_replay_decode};
   int passed = 0, failed = 0;
   for (auto t : tests) {
     int before = failures;

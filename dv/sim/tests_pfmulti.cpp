@@ -26,6 +26,8 @@ struct Case {
   unsigned percent;
   unsigned prog_min, prog_max;  // tPROG range, or 0 for the harness time
   uint64_t write_cycles;
+  unsigned flush_every;  // a FLUSH after every n-th WRITE, or 0
+  uint64_t die_gap;      // cycles after a failure before the same die may fail again, or 0
 };
 
 // Fails data programs of the chosen pages at a random plane of their mask. A failed block keeps
@@ -37,6 +39,7 @@ struct Injector {
   bool active = true;
   std::set<Block> failed;  // not erased since
   std::map<unsigned, std::vector<std::pair<uint64_t, unsigned>>> per_die;  // cycle, block
+  std::map<unsigned, uint64_t> last_fail;                                  // per die
   unsigned injected = 0, repeats = 0;
 
   Injector(Env& env, const Case& cs, uint64_t seed) : e(env), c(cs), rng(seed) {
@@ -65,6 +68,7 @@ struct Injector {
       }
     }
     if (!active || op.pua.page < c.first_page || op.pua.page > c.last_page || !data(op)) return false;
+    if (c.die_gap && last_fail.count(op.die) && e.cycle - last_fail[op.die] < c.die_gap) return false;
     if (!rng.percent(c.percent)) return false;
     std::vector<unsigned> planes;
     for (unsigned p = 0; p < 4; p++)
@@ -73,6 +77,7 @@ struct Injector {
     plane = planes[rng.below(planes.size())];
     failed.insert({op.die, plane, op.pua.block});
     per_die[op.die].push_back({e.cycle, op.pua.block});
+    last_fail[op.die] = e.cycle;
     injected++;
     g_check.note(strf("injected PROGRAM_FAIL at %s plane %u mask %x (op %04x)", op.pua.str().c_str(), plane,
                       op.pmask, op.opid));
@@ -111,8 +116,13 @@ void write_phase(Env& e, const Case& c, Rng& rng) {
   size_t done = e.host.stats.latency.size();
   uint64_t protect = 0;
   auto on_done = [&](Cmd& cmd) { protect += cmd.status == kStWriteProtect; };
+  uint64_t writes = 0;
   while (e.cycle < end) {
-    if (e.host.pending() == 0 && e.host.in_flight() < e.host.qd) {
+    if (e.host.pending() == 0 && e.host.in_flight() < e.host.qd && c.flush_every && writes == c.flush_every) {
+      e.host.flush();
+      writes = 0;
+    } else if (e.host.pending() == 0 && e.host.in_flight() < e.host.qd) {
+      writes++;
       Cmd w;
       w.opc = kOpcWrite;
       w.ns = 1;
@@ -200,14 +210,21 @@ void run_case(Env& e, const Case& c) {
 // of page 2, the page before the last, fail, so open superblocks of several streams lose blocks
 // of one die close together
 void t_pfmulti_page2(Env& e) {
-  static const Case c = {"pfmulti_page2", 8, 4, 24, 4, 1, 64, 4, 4, 4, 2, 2, 50, 300, 600, 150000};
+  static const Case c = {"pfmulti_page2", 8, 4, 24, 4, 1, 64, 4, 4, 4, 2, 2, 50, 300, 600, 150000, 0, 0};
   run_case(e, c);
 }
 
 // 2 dies of 1 plane, 16 pages, namespace at half the capacity limit: data programs of pages 2 to
 // 13 fail at a rate that fails two blocks of one die within a few programs
 void t_pfmulti_plane1(Env& e) {
-  static const Case c = {"pfmulti_plane1", 2, 1, 96, 16, 2, 32, 4, 1, 8, 2, 13, 10, 0, 0, 150000};
+  static const Case c = {"pfmulti_plane1", 2, 1, 96, 16, 2, 32, 4, 1, 8, 2, 13, 10, 0, 0, 150000, 0, 0};
+  run_case(e, c);
+}
+
+// As pfmulti_plane1 with a FLUSH after every fourth WRITE, so queued groups carry padding, and no
+// failure on a die within 30,000 cycles of the one before, so each failed block is the only one of its die
+void t_pfmulti_pad(Env& e) {
+  static const Case c = {"pfmulti_pad", 2, 1, 96, 16, 2, 32, 4, 1, 8, 2, 13, 10, 0, 0, 150000, 4, 30000};
   run_case(e, c);
 }
 
@@ -221,6 +238,9 @@ const std::vector<TestDef>& pfmulti_tests() {
       {"pfmulti_plane1", "PROGRAM_FAIL on data programs of pages 2 to 13, 2 dies of 1 plane, WRITEs of 1 to 8 units "
                          "on four streams: no PROGRAM reaches a failed block, PAD_UNITS exact",
        t_pfmulti_plane1},
+      {"pfmulti_pad", "PROGRAM_FAIL on data programs of pages 2 to 13, one block of a die at a time, 2 dies of 1 "
+                      "plane, a FLUSH after every fourth WRITE: PAD_UNITS counts only the padding programmed",
+       t_pfmulti_pad},
   };
   return tests;
 }
