@@ -365,8 +365,8 @@ void ChannelCtrl::accept_op(NandOp& op, uint64_t now) {
       if (f && f->taken_at < op.header_at)
         nand_.fence_fault(where, strf("cycle %llu PROGRAM op %04x to d%u/b%u page %u mask %x includes plane %u, "
                                       "whose PROGRAM_FAIL at page %u (op %04x) the block took at cycle %llu",
-                                      (unsigned long long)op.header_at, op.opid, op.die, op.pua.block, op.pua.page, op.pmask,
-                                      p, f->page, f->opid, (unsigned long long)f->taken_at));
+                                      (unsigned long long)op.header_at, op.opid, op.die, op.pua.block, op.pua.page,
+                                      op.pmask, p, f->page, f->opid, (unsigned long long)f->taken_at));
       if (op.pua.page < b.next_page)
         g_check.fail(where, strf("PROGRAM to written page d%u/p%u/b%u/pg%u (next %u)", op.die, p,
                                  op.pua.block, op.pua.page, b.next_page));

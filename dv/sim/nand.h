@@ -93,9 +93,9 @@ class Nand {
 
   uint32_t life = 0;
 
-  // Fences of failed planes: once the block has taken a PROGRAM_FAIL status for plane p of a
-  // block, no later PROGRAM with p in its mask may reach that block until it is erased. A power
-  // cut clears them, because a block whose BAD_BLOCK record was not durable is used again.
+  // Fences of failed planes: once the status of a PROGRAM_FAIL on plane p of a NAND block has been
+  // taken, no later PROGRAM with p in its mask may reach that NAND block until it is erased. A
+  // power cut clears them, because a block whose BAD_BLOCK record was not durable is used again.
   struct Fence {
     uint64_t taken_at = 0;
     unsigned page = 0, opid = 0;
