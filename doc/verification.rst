@@ -1912,3 +1912,10 @@ these tests and since fixed are not listed.
      - PAD_UNITS ends at 582 against 579 padding units on NAND. The
        difference of three stands from the first failure on. Seeds 1, 2, 4
        and 6 also end above, by 3 to 12 units, and seed 5 ends equal
+   * - gc_program_fail
+     - the small pool, one PROGRAM_FAIL of a page-2 program at die 0 block
+       2 while seven dies are busy (cycle 56,805), then writes until GC has
+       collected that superblock
+     - PAD_UNITS equals the padding units programmed
+     - the closing audit (cycle 135,035) reads PAD_UNITS 976 against 972
+       padding units on NAND
