@@ -14,6 +14,7 @@ rtl/common/bft_ram_1p.v
 rtl/common/bft_ram_1r1w.v
 rtl/jrnl/bft_jrnl_collect.v
 rtl/jrnl/bft_jrnl_units.v
+rtl/jrnl/bft_jrnl_reach.v
 rtl/jrnl/bft_jrnl_rpl_roots.v
 rtl/jrnl/bft_jrnl_rpl_load.v
 rtl/jrnl/bft_jrnl_rpl_walk.v

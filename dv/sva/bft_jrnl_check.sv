@@ -70,6 +70,9 @@ module bft_jrnl_check #(
 
     input wire [          31:0] append_count,
     input wire [          31:0] durable_count,
+    input wire [          31:0] reach_count,
+    input wire                  reach_hold,
+    input wire                  round_want,
     input wire                  take_cfg,
     input wire                  take_any,
     input wire                  rec_valid,
@@ -311,6 +314,18 @@ module bft_jrnl_check #(
   assert property (@(posedge clk) disable iff (!rst_n) ##1 (durable_count - $past(
       durable_count
   )) <= `BFT_JRNL_RECS);
+
+  // the count that FLUSH sees trails the ring's, never moves back, and moves past it only
+  // once no hold is left
+  wire [31:0] reach_gap = durable_count - reach_count;
+  a_reach_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !reach_gap[31]);
+  a_reach_monotonic :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 (reach_count - $past(
+      reach_count
+  )) < 32'h8000_0000);
+  a_reach_round :
+  assert property (@(posedge clk) disable iff (!rst_n) round_want |-> reach_hold);
 
   // -------------------------------------------------------------------------
   // Ring ownership

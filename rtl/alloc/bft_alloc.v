@@ -100,6 +100,7 @@ module bft_alloc (
     output wire                        close_sum_ok,
     output wire                        close_mj,
     output wire [      `BFT_PUA_W-1:0] close_sum_pua,
+    output wire                        close_dead,
     // rewrite of a failed summary from its P2L area, answered in request order
     output wire                        srw_valid,
     input  wire                        srw_ready,
@@ -313,6 +314,7 @@ module bft_alloc (
   wire    [         OSBS-1:0] need_grp;
   wire    [             15:0] area_busy;
   wire                        mj_half;
+  wire                        mj_dead_pad;
   wire    [   `BFT_DIE_W-1:0] cur_die;
   wire    [ `BFT_PLANE_W-1:0] cur_plane;
   wire    [  `BFT_UNIT_W-1:0] cur_unit;
@@ -517,6 +519,7 @@ module bft_alloc (
       .need_group     (need_grp),
       .area_busy      (area_busy),
       .mj_half        (mj_half),
+      .mj_dead_pad    (mj_dead_pad),
       .go             (go),
       .go_retry       (go_retry),
       .go_copy        (go_copy),
@@ -767,6 +770,7 @@ module bft_alloc (
   wire        walk_mjfail_copies;
   wire [31:0] walk_mjfail_orig;
   wire        mj_hold;
+  wire        mj_round_pad;
 
   bft_alloc_mj u_mj (
       .clk           (clk),
@@ -777,6 +781,7 @@ module bft_alloc (
       .jal_ok        (mj_jal_ok),
       .copy_ok       (mj_copy_ok),
       .hold          (mj_hold),
+      .round_pad     (mj_round_pad),
       .wr_valid      (p1_valid && p1_mj),
       .wr_pos        (p1_pos),
       .wr_ref        (p1_ref),
@@ -946,6 +951,7 @@ module bft_alloc (
       .close_sb         (close_sb),
       .close_sum_ok     (close_sum_ok),
       .close_sum_pua    (close_sum_pua),
+      .close_dead       (close_dead),
       .close_area       (close_area)
   );
 
@@ -1044,7 +1050,7 @@ module bft_alloc (
       .host_idle        (host_idle),
       .host_empty       (host_empty),
       .gc_pad           (gc_pad),
-      .mj_urgent        (mj_urgent),
+      .mj_urgent        (mj_urgent || mj_round_pad || mj_dead_pad),
       .wa_valid         (wa_valid || wa_gc_valid),
       .wq_valid         (wq_valid || gq_valid),
       .started          (osb_started),

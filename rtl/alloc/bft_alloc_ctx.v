@@ -95,6 +95,7 @@ module bft_alloc_ctx (
     output reg  [              7:0] need_group,
     output wire [             15:0] area_busy,
     output wire                     mj_half,
+    output wire                     mj_dead_pad,
     // the unit placed this cycle
     output wire                     go,
     output wire                     go_retry,
@@ -217,6 +218,8 @@ module bft_alloc_ctx (
   assign osb_copy    = osb_copy_reg;
   assign area_busy   = area_busy_reg;
   assign mj_half     = (osb_page_reg[`BFT_OSB_MJ] >= geom_pages_half);
+  // the group that a map/journal superblock with no good block left ends with is padded at once
+  assign mj_dead_pad = osb_dead_reg[`BFT_OSB_MJ] && osb_started_reg[`BFT_OSB_MJ];
 
   // Retired dies in the open map/journal superblock. Their planes leave the good map like a
   // failed block, so later groups skip them. A group already started on such a die is padded

@@ -15,6 +15,7 @@ module bft_alloc_mj (
     output wire                     jal_ok,
     output wire                     copy_ok,
     output wire                     hold,
+    output wire                     round_pad,
     input  wire                     wr_valid,
     input  wire [             31:0] wr_pos,
     input  wire [`BFT_HANDLE_W-1:0] wr_ref,
@@ -239,6 +240,10 @@ module bft_alloc_mj (
   assign copy_orig = copy_head[36:5];
   assign copy_last = copy_head[4];
   assign copy_gen  = copy_head[3:0];
+
+  // Once a round has placed its last copy, no unit can come to fill the group that holds it,
+  // because new units wait for the round to end. So that group is padded at once.
+  assign round_pad = hold_reg && !reading_reg && !rr_valid_reg && !copy_valid;
 
   // -------------------------------------------------------------------------
   // Positions, durable prefix and recovery rounds

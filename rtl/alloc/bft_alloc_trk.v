@@ -51,6 +51,7 @@ module bft_alloc_trk (
     output reg  [    `BFT_SB_W-1:0] close_sb,
     output reg                      close_sum_ok,
     output reg  [   `BFT_PUA_W-1:0] close_sum_pua,
+    output reg                      close_dead,
     output reg  [              3:0] close_area
 );
 
@@ -63,6 +64,7 @@ module bft_alloc_trk (
   reg     [  TRACKERS-1:0] trk_srw_sent_reg;
   reg     [  TRACKERS-1:0] trk_srw_done_reg;
   reg     [  TRACKERS-1:0] trk_srw_need;
+  reg     [  TRACKERS-1:0] trk_dead_reg;
   reg     [ `BFT_SB_W-1:0] trk_sb_reg       [0:TRACKERS-1];
   reg     [           3:0] trk_area_reg     [0:TRACKERS-1];
   reg     [`BFT_PUA_W-1:0] trk_sum_pua_reg  [0:TRACKERS-1];
@@ -223,7 +225,10 @@ module bft_alloc_trk (
     end
     if (sum_bad_valid) trk_sum_bad_reg[sum_bad_tracker] <= 1'b1;
     if (sum_fail_valid) trk_sum_bad_reg[sum_fail_tracker] <= 1'b1;
-    if (dead_valid) trk_sum_bad_reg[dead_tracker] <= 1'b1;
+    if (dead_valid) begin
+      trk_sum_bad_reg[dead_tracker] <= 1'b1;
+      trk_dead_reg[dead_tracker]    <= 1'b1;
+    end
     if (srw_answer) begin
       trk_sum_seen_reg[srw_wait_head] <= 1'b1;
       trk_sum_bad_reg[srw_wait_head]  <= !srw_done_ok;
@@ -234,12 +239,14 @@ module bft_alloc_trk (
       trk_area_reg[free_index]     <= commit_area;
       trk_sum_seen_reg[free_index] <= 1'b0;
       trk_sum_bad_reg[free_index]  <= 1'b0;
+      trk_dead_reg[free_index]     <= 1'b0;
     end
     if (close_go) begin
       close_sb      <= trk_sb_reg[close_index];
       close_area    <= trk_area_reg[close_index];
       close_sum_ok  <= close_has_sum;
       close_sum_pua <= trk_sum_pua_reg[close_index];
+      close_dead    <= trk_dead_reg[close_index];
     end
   end
 

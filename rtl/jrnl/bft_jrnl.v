@@ -118,10 +118,12 @@ module bft_jrnl (
     // reclaimed map/journal superblock
     input  wire                 mjc_valid,
     input  wire                 mjc_mj,
+    input  wire                 mjc_dead,
     input  wire [`BFT_SB_W-1:0] mjc_sb,
     output wire                 mjrel_valid,
     input  wire                 mjrel_ready,
     output wire [`BFT_SB_W-1:0] mjrel_sb,
+    output wire                 mjrel_dead,
 
     // superblock table format
     output wire fmt_start,
@@ -274,6 +276,13 @@ module bft_jrnl (
   wire                       mark_valid;
   wire [               31:0] open_seq;
   wire                       root_event;
+  wire [               31:0] ring_durable_count;
+  wire                       unit_retired;
+  wire                       reach_hold;
+  wire [               31:0] reach_hold_pos;
+  wire                       reach_round;
+  wire [               31:0] round_next;
+  wire [               31:0] root_round;
 
   wire                       u_jal_valid;
   wire                       u_jal_ready;
@@ -370,6 +379,7 @@ module bft_jrnl (
   wire                       reclaim_req;
   wire [      `BFT_SB_W-1:0] reclaim_sb;
   wire                       reclaim_rounds;
+  wire                       reclaim_dead_wait;
   wire                       reclaim_walk;
   wire                       round_begin;
   wire                       round_end;
@@ -562,7 +572,11 @@ module bft_jrnl (
       .jpos_id         (jpos_id),
       .jpos_pos        (jpos_pos),
       .mj_durable_pos  (mj_durable_pos),
-      .durable_count   (jrnl_durable_count),
+      .reach_hold      (reach_hold),
+      .reach_hold_pos  (reach_hold_pos),
+      .retired         (unit_retired),
+      .durable_count   (ring_durable_count),
+      .reach_count     (jrnl_durable_count),
       .in_use          (in_use),
       .tail_slot       (tail_slot),
       .issue_slot      (issue_slot),
@@ -696,18 +710,44 @@ module bft_jrnl (
 
 
   // the superblock that the map/journal stream opens next, as last recorded
-  reg       next_map_valid_reg;
+  wire next_map_take = arec_valid && arec_ready && !arec_data[63] &&
+      (arec_data[62:58] == `BFT_RT_NEXT_MAP_SB);
+
+  reg next_map_valid_reg;
   reg [9:0] next_map_sb_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
       next_map_valid_reg <= 1'b0;
       next_map_sb_reg    <= 10'd0;
-    end else if (arec_valid && arec_ready && !arec_data[63] &&
-                 (arec_data[62:58] == `BFT_RT_NEXT_MAP_SB)) begin
+    end else if (next_map_take) begin
       next_map_valid_reg <= 1'b1;
       next_map_sb_reg    <= arec_data[9:0];
     end
   end
+
+  // reach of the replay walk, and the hold of the durable count that FLUSH sees
+  bft_jrnl_reach #(
+      .RING_W(RING_W)
+  ) u_reach (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .jreset      (jreset),
+      .jpos_valid  (jpos_valid),
+      .jpos_id     (jpos_id),
+      .jpos_pos    (jpos_pos),
+      .jpos_pua    (jpos_pua),
+      .name_valid  (next_map_take),
+      .name_sb     (arec_data[9:0]),
+      .name_slot   (open_slot),
+      .retire_valid(unit_retired),
+      .retire_slot (tail_slot),
+      .round_next  (round_next),
+      .root_valid  (root_event),
+      .root_round  (root_round),
+      .hold        (reach_hold),
+      .hold_pos    (reach_hold_pos),
+      .round_want  (reach_round)
+  );
 
   // -------------------------------------------------------------------------
   // jop: REPLAY's reads while it runs, the rounds otherwise
@@ -782,6 +822,7 @@ module bft_jrnl (
       .clear         (rpl_req_valid && rpl_req_ready),
       .close_valid   (mjc_valid),
       .close_mj      (mjc_mj),
+      .close_dead    (mjc_dead),
       .close_sb      (mjc_sb),
       .copy_valid    (reclaim_copy_valid),
       .copy_done     (reclaim_copy_done),
@@ -790,12 +831,14 @@ module bft_jrnl (
       .walk_start    (full_mark_start && full_mark_reclaim),
       .walk_done     (full_mark_done && reclaim_walk),
       .rounds_wanted (reclaim_rounds),
+      .dead_wait     (reclaim_dead_wait),
       .round_begin   (round_begin),
       .round_end     (round_end),
       .round_ok      (round_ok),
       .rel_valid     (mjrel_valid),
       .rel_ready     (mjrel_ready),
       .rel_sb        (mjrel_sb),
+      .rel_dead      (mjrel_dead),
       .waiting       (reclaim_waiting),
       .overflow      (reclaim_overflow)
   );
@@ -850,7 +893,11 @@ module bft_jrnl (
       .ckrec_ready(ckrec_ready),
       .ckrec_data(ckrec_data),
       .append_count(jrnl_append_count),
-      .durable_count(jrnl_durable_count),
+      .durable_count(ring_durable_count),
+      .reach_count(jrnl_durable_count),
+      .reach_round(reach_round && !reclaim_dead_wait),
+      .round_next(round_next),
+      .root_round(root_round),
       .open_slot(open_slot),
       .open_seq(open_seq),
       .mark_valid       (rpl_mark_busy ? rpl_mark_valid : (mark_valid || full_mark_valid)),

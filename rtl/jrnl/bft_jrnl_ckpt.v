@@ -71,6 +71,10 @@ module bft_jrnl_ckpt (
     output wire [`BFT_REC_W-1:0] ckrec_data,
     input  wire [          31:0] append_count,
     input  wire [          31:0] durable_count,
+    input  wire [          31:0] reach_count,
+    input  wire                  reach_round,
+    output wire [          31:0] round_next,
+    output wire [          31:0] root_round,
     input  wire [           5:0] open_slot,
     input  wire [          31:0] open_seq,
     input  wire                  mark_valid,
@@ -192,6 +196,10 @@ module bft_jrnl_ckpt (
   reg [ 3:0] snap_unit_reg;
   reg [15:0] snap_fence_reg;
   reg        index_unit_reg;
+  reg        report_pend_reg;
+  reg        report_ripe_reg;
+  reg [31:0] report_info_reg;
+  reg [31:0] report_count_reg;
 
   reg [27:0] stage_base_reg;
   reg [27:0] snap_base_reg;
@@ -561,6 +569,7 @@ module bft_jrnl_ckpt (
   assign barrier_met = !mark_gap[31];
   wire [31:0] start_gap = durable_count - ckpt_start_count;
   wire start_durable = !start_gap[31];
+  wire [31:0] report_gap = reach_count - report_count_reg;
   wire [31:0] since_root = append_count - last_root_reg;
   wire [15:0] snap_gap = ack_count_reg - snap_fence_reg;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -590,7 +599,8 @@ module bft_jrnl_ckpt (
   wire        start_full = (state_reg == ST_IDLE) && !fmt_pending_reg && !ckpt_req_valid &&
                            !rpl_active && full_pend_reg;
   wire        start_auto = (state_reg == ST_IDLE) && !fmt_pending_reg && !ckpt_req_valid &&
-                           !rpl_active && formatted_reg && (length_hit_reg || reclaim_rounds) &&
+                           !rpl_active && formatted_reg &&
+                           (length_hit_reg || reclaim_rounds || (reach_round && round_ok)) &&
                            !full_pend_reg;
 
   // A reclaim walk may run during a round, so it only waits for a drain, which
@@ -604,6 +614,8 @@ module bft_jrnl_ckpt (
   // the round-start record carries the superblock most recently named by
   // NEXT_MAP_SB, so a walk from it can leave the superblock it starts in
   assign ckrec_data = {1'b0, `BFT_RT_CKPT_START, 15'd0, next_map_valid, round_reg, next_map_sb};
+  assign round_next = round_reg;
+  assign root_round = root_round_reg;
   assign busy = (state_reg != ST_IDLE) || !root_idle || fmt_pending_reg ||
                 ((full_state_reg != FS_IDLE) && (full_state_reg != FS_HOLD));
 
@@ -669,6 +681,8 @@ module bft_jrnl_ckpt (
       reclaim_walk      <= 1'b0;
       round_end         <= 1'b0;
       round_ok          <= 1'b0;
+      report_pend_reg   <= 1'b0;
+      report_ripe_reg   <= 1'b0;
     end else begin
       full_mark_start <= 1'b0;
       full_done       <= 1'b0;
@@ -709,6 +723,17 @@ module bft_jrnl_ckpt (
       first_root_valid <= 1'b0;
       force_out        <= 1'b0;
       root_event       <= 1'b0;
+
+      // The root of a CHECKPOINT is reported only once its first completion can have been
+      // posted, that is once the round-start record counts as durable, and a cycle later. A
+      // root that ends a hold of the reach count comes before that.
+      report_ripe_reg  <= report_pend_reg && !report_gap[31];
+      if (report_ripe_reg) begin
+        ckpt_root_valid <= 1'b1;
+        ckpt_root_info  <= report_info_reg;
+        report_pend_reg <= 1'b0;
+        report_ripe_reg <= 1'b0;
+      end
 
       if (fmt_round) begin
         fmt_pending_reg <= 1'b1;
@@ -813,8 +838,11 @@ module bft_jrnl_ckpt (
         ST_ROOT: state_reg <= ST_ROOT_WAIT;
         ST_ROOT_WAIT: begin
           if (root_done) begin
-            ckpt_root_valid   <= requested_reg;
-            ckpt_root_info    <= {root_status, root_seq};
+            if (requested_reg) begin
+              report_pend_reg  <= 1'b1;
+              report_info_reg  <= {root_status, root_seq};
+              report_count_reg <= ckpt_start_count;
+            end
             first_root_valid  <= fmt_round_reg;
             first_root_status <= root_status;
             root_event        <= (root_status == `BFT_CFGS_OK);

@@ -21,6 +21,7 @@ module bft_jrnl_reclaim #(
     // map/journal closes, as bft_alloc sends them to bft_sbt
     input wire                 close_valid,
     input wire                 close_mj,
+    input wire                 close_dead,
     input wire [`BFT_SB_W-1:0] close_sb,
 
     // summaries held by the target copied forward, then its marking walk
@@ -33,6 +34,7 @@ module bft_jrnl_reclaim #(
 
     // rounds: start, and end with or without a root
     output wire rounds_wanted,
+    output wire dead_wait,
     input  wire round_begin,
     input  wire round_end,
     input  wire round_ok,
@@ -41,6 +43,7 @@ module bft_jrnl_reclaim #(
     output reg                  rel_valid,
     input  wire                 rel_ready,
     output reg  [`BFT_SB_W-1:0] rel_sb,
+    output reg                  rel_dead,
 
     output wire [DEPTH_W:0] waiting,
     output wire             overflow
@@ -51,6 +54,7 @@ module bft_jrnl_reclaim #(
 
   reg [`BFT_SB_W-1:0] queue_reg[0:DEPTH-1];
   reg [STAMP_W-1:0] stamp_reg[0:DEPTH-1];
+  reg [DEPTH-1:0] dead_mem_reg;
   reg [DEPTH_W-1:0] head_reg;
   reg [DEPTH_W-1:0] tail_reg;
   reg [DEPTH_W:0] count_reg;
@@ -84,7 +88,15 @@ module bft_jrnl_reclaim #(
   assign overflow = close_valid && close_mj && full;
   assign waiting  = count_reg;
   assign target   = queue_reg[next_index];
-  wire want = (unmarked > {{(DEPTH_W - 3) {1'b0}}, reg_mj_reclaim}) && !walking_reg;
+  // A superblock that lost every block is reclaimed whatever MJ_RECLAIM says, and the entries
+  // ahead of it with it, so that it is retired instead of being kept as MAPJ.
+  reg dead_reg;
+  reg [DEPTH_W-1:0] dead_index_reg;
+  wire [DEPTH_W-1:0] dead_lead = dead_index_reg - head_reg;
+  wire dead_unmarked = dead_reg && ({1'b0, dead_lead} >= marked_reg);
+  assign dead_wait = dead_unmarked;
+  wire want = ((unmarked > {{(DEPTH_W - 3) {1'b0}}, reg_mj_reclaim}) || dead_unmarked) &&
+      !walking_reg;
   assign copy_valid = want && !copied_reg;
   assign req = want && copied_reg;
   assign rounds_wanted = (marked_reg != {(DEPTH_W + 1) {1'b0}});
@@ -131,7 +143,19 @@ module bft_jrnl_reclaim #(
   end
 
   always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      dead_reg <= 1'b0;
+    end else if (push && close_dead) begin
+      dead_reg       <= 1'b1;
+      dead_index_reg <= tail_reg;
+    end else if (pop && (head_reg == dead_index_reg)) begin
+      dead_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
     if (push) queue_reg[tail_reg] <= close_sb;
+    if (push) dead_mem_reg[tail_reg] <= close_dead;
     if (walk_taken) stamp_reg[walk_index_reg] <= walk_stamp;
   end
 
@@ -140,9 +164,11 @@ module bft_jrnl_reclaim #(
     if (!rst_n || clear) begin
       rel_valid <= 1'b0;
       rel_sb    <= {`BFT_SB_W{1'b0}};
+      rel_dead  <= 1'b0;
     end else if (pop) begin
       rel_valid <= 1'b1;
       rel_sb    <= queue_reg[head_reg];
+      rel_dead  <= dead_mem_reg[head_reg];
     end else if (rel_ready) begin
       rel_valid <= 1'b0;
     end

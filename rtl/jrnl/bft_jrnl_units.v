@@ -39,7 +39,12 @@ module bft_jrnl_units #(
     input  wire [             31:0] jpos_pos,
     input  wire [             31:0] mj_durable_pos,
 
+    // durability that FLUSH and the other users see
+    input  wire              reach_hold,
+    input  wire [      31:0] reach_hold_pos,
+    output wire              retired,
     output wire [      31:0] durable_count,
+    output wire [      31:0] reach_count,
     output wire [  RING_W:0] in_use,
     output wire [RING_W-1:0] tail_slot,
     output wire [RING_W-1:0] issue_slot,
@@ -149,6 +154,36 @@ module bft_jrnl_units #(
     if (!rst_n) durable_count_reg <= 32'd0;
     else if (retire) durable_count_reg <= durable_count_reg + {22'd0, count_mem[tail_at]};
   end
+
+  assign retired = retire;
+
+  // Records that REPLAY can reach. While the stream sits in a superblock that no walk from the
+  // last root reaches, units at or past the hold position retire from the ring as usual but are
+  // not counted here. The count follows the ring a cycle late otherwise, so it stops at the
+  // first such unit, since two retires are never in adjacent cycles.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] hold_gap = pos_mem[tail_at] - reach_hold_pos;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg         beyond_reg;
+  reg         frozen_reg;
+  reg  [31:0] reach_count_reg;
+  wire        freeze_now = retire && reach_hold && beyond_reg;
+
+  always @(posedge clk) begin
+    beyond_reg <= !hold_gap[31];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      frozen_reg      <= 1'b0;
+      reach_count_reg <= 32'd0;
+    end else begin
+      frozen_reg <= reach_hold && (frozen_reg || freeze_now);
+      if (!(reach_hold && (frozen_reg || freeze_now))) reach_count_reg <= durable_count_reg;
+    end
+  end
+
+  assign reach_count = reach_count_reg;
 
   // -------------------------------------------------------------------------
   // Pointers and urgency

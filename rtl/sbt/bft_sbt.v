@@ -86,6 +86,7 @@ module bft_sbt #(
     input  wire                      mjrel_valid,
     output wire                      mjrel_ready,
     input  wire [     `BFT_SB_W-1:0] mjrel_sb,
+    input  wire                      mjrel_dead,
     output wire                      swp_valid,
     output wire [     `BFT_SB_W-1:0] swp_sb,
     output wire [    `BFT_SBS_W-1:0] swp_state,
@@ -316,11 +317,14 @@ module bft_sbt #(
   wire sset_busy;
   wire port_core = free_core && !sweep_force;
   wire sel_rel = port_core && sld_clear && vrel_valid;
-  wire sel_mjrel = port_core && sld_clear && mjrel_valid && !vrel_valid;
+  // a release waits while the priority request of the one before is still held
+  reg mjprio_reg;
+  wire mjrel_open = mjrel_valid && !mjprio_reg;
+  wire sel_mjrel = port_core && sld_clear && mjrel_open && !vrel_valid;
   wire sel_sset = (port_core && !sset_busy) && sld_clear && sset_valid && !vrel_valid &&
-      !mjrel_valid;
+      !mjrel_open;
   // the arbiter sees the count valids alone and the slot is applied after it
-  wire count_clear = sld_clear && !vrel_valid && !mjrel_valid && (!sset_valid || sset_busy);
+  wire count_clear = sld_clear && !vrel_valid && !mjrel_open && (!sset_valid || sset_busy);
   wire count_slot = port_core && count_clear;
   wire [3:0] count_grant;
   wire count_request;
@@ -347,6 +351,21 @@ module bft_sbt #(
   assign vrel_ready  = sel_rel;
   assign sset_ready  = sel_sset;
   assign mjrel_ready = sel_mjrel;
+
+  // A released map/journal superblock with no good block left goes to priority GC, whose erase
+  // then retires it. The request waits a cycle when bft_alloc queues one at the same time.
+  reg [`BFT_SB_W-1:0] mjprio_sb_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mjprio_reg <= 1'b0;
+    end else if (sel_mjrel && mjrel_dead) begin
+      mjprio_reg    <= 1'b1;
+      mjprio_sb_reg <= mjrel_sb;
+    end else if (!gprio_valid) begin
+      mjprio_reg <= 1'b0;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n || fmt_apply) begin
@@ -591,8 +610,8 @@ module bft_sbt #(
       .vic_rsp_sum_pua(vic_rsp_sum_pua),
       .vzero_valid    (vzero_valid),
       .vzero_sb       (vzero_sb),
-      .gprio_valid    (gprio_valid),
-      .gprio_sb       (gprio_sb),
+      .gprio_valid    (gprio_valid || mjprio_reg),
+      .gprio_sb       (gprio_valid ? gprio_sb : mjprio_sb_reg),
       .prio_wait      (prio_wait),
       .move_overflow  (move_overflow)
   );

@@ -310,6 +310,7 @@ module bft_top (
   wire [       `BFT_SB_W-1:0] close_sb;
   wire                        close_sum_ok;
   wire                        close_mj;
+  wire                        close_dead;
   wire [      `BFT_PUA_W-1:0] close_sum_pua;
   wire                        srw_valid;
   wire                        srw_ready;
@@ -598,6 +599,7 @@ module bft_top (
   wire                        mjrel_valid;
   wire                        mjrel_ready;
   wire [       `BFT_SB_W-1:0] mjrel_sb;
+  wire                        mjrel_dead;
   wire                        vic_req_named;
   wire [       `BFT_SB_W-1:0] vic_req_sb;
   wire [   `BFT_VCOUNT_W-1:0] vic_req_gain;
@@ -1244,6 +1246,7 @@ module bft_top (
       .close_sum_ok     (close_sum_ok),
       .close_mj         (close_mj),
       .close_sum_pua    (close_sum_pua),
+      .close_dead       (close_dead),
       .srw_valid        (srw_valid),
       .srw_ready        (srw_ready),
       .srw_sb           (srw_sb),
@@ -1356,6 +1359,7 @@ module bft_top (
       .mjrel_valid    (mjrel_valid),
       .mjrel_ready    (mjrel_ready),
       .mjrel_sb       (mjrel_sb),
+      .mjrel_dead     (mjrel_dead),
       .swp_valid      (swp_valid),
       .swp_sb         (swp_sb),
       .swp_state      (swp_state),
@@ -1539,10 +1543,12 @@ module bft_top (
       .root_retired      (cfg_retired_mask[3:0]),
       .mjc_valid         (close_valid),
       .mjc_mj            (close_mj),
+      .mjc_dead          (close_dead),
       .mjc_sb            (close_sb),
       .mjrel_valid       (mjrel_valid),
       .mjrel_ready       (mjrel_ready),
       .mjrel_sb          (mjrel_sb),
+      .mjrel_dead        (mjrel_dead),
       .reg_mj_reclaim    (reg_mj_reclaim),
       .reg_geom_dies     (reg_geom_dies),
       .reg_geom_planes   (reg_geom_planes),

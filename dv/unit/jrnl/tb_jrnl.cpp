@@ -672,6 +672,7 @@ class Bench {
     dut_->reg_mj_reclaim = 2;
     dut_->mjc_valid = 0;
     dut_->mjc_mj = 0;
+    dut_->mjc_dead = 0;
     dut_->mjc_sb = 0;
     dut_->mjrel_ready = 1;
     dut_->fmt_done = 0;

@@ -1,7 +1,7 @@
 # Journal unit testbench
 JRNL_BUILD := $(BUILD)/unit/jrnl
 JRNL_SRCS  := rtl/common/bft_fifo.v rtl/common/bft_ram_1p.v rtl/common/bft_ram_1r1w.v \
-              rtl/jrnl/bft_jrnl_collect.v rtl/jrnl/bft_jrnl_units.v rtl/jrnl/bft_jrnl_fill.v \
+              rtl/jrnl/bft_jrnl_collect.v rtl/jrnl/bft_jrnl_units.v rtl/jrnl/bft_jrnl_reach.v rtl/jrnl/bft_jrnl_fill.v \
               rtl/jrnl/bft_jrnl_rpl_roots.v rtl/jrnl/bft_jrnl_rpl_load.v \
               rtl/jrnl/bft_jrnl_rpl_walk.v rtl/jrnl/bft_jrnl_rpl_snap.v \
               rtl/jrnl/bft_jrnl_rpl_scan.v rtl/jrnl/bft_jrnl_rpl_p2l.v rtl/jrnl/bft_jrnl_replay.v rtl/jrnl/bft_jrnl_restore.v \

@@ -423,6 +423,7 @@ class Env {
     bool mv = !mjrelq.empty() && !in_reset;
     top->mjrel_valid = mv;
     top->mjrel_sb = mv ? mjrelq.front() : unsigned(rng() % kSbs);
+    top->mjrel_dead = 0;
     top->gce_valid = gce_on && !in_reset;
     top->gce_sb = gce_sb;
     top->gprio_valid = gprio_now;
