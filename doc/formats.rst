@@ -68,6 +68,15 @@ consecutive erased units (``4 * GEOM_PLANES * GEOM_DIES``), or at the end of
 a superblock with no successor. Within an accepted unit it applies records 0
 to count - 1.
 
+Every journal unit that the block reports durable (JRNL_DURABLE, which FLUSH
+waits for) lies on this walk from the newest root. When the stream enters a
+superblock that no NEXT_MAP_SB record programmed in the superblock before it
+names, because every block of that superblock failed before its middle, it
+filled before its successor could be taken, or the record's unit was placed in
+the new superblock, the units from there on are reported durable only once a
+checkpoint round started after that point has written its root. Its
+CKPT_START lies past the entry, so the walk from it reaches them.
+
 Records
 -------
 

@@ -235,7 +235,14 @@ completion order is free: DONE and READ_UNIT records of different commands may
 come in any order.
 
 A FLUSH completes when every WRITE and TRIM accepted before it, and the map
-change it made, is durable on NAND, so it survives a power cut. A WRITE or
+change it made, is durable on NAND, so it survives a power cut: REPLAY
+recovers every write that was accepted before a FLUSH that completed. Program
+failures can leave the journal in a map/journal superblock that the replay
+walk from the newest root does not reach (every block of the superblock
+before it failed before its middle, for example, see :doc:`formats`, Journal
+unit). The block then starts a checkpoint round at once, and FLUSH
+completions, config completions and GC erases that depend on that part of
+the journal wait until the round has written its root. A WRITE or
 TRIM accepted after a FLUSH waits until that FLUSH completes when it overlaps
 a WRITE of an older flush generation that is not yet durable, and it may also
 wait without such an overlap. READs never wait for a FLUSH. At most four
@@ -697,7 +704,10 @@ A power cut at any point of a reclaim loses nothing: REPLAY
 recovers every flushed write. Rounds that a reclaim runs post no config
 completion, count as rounds for the CKPT_LENGTH trigger and write roots with
 the next root sequence numbers, so the root sequence of a CHECKPOINT
-completion can step by more than one.
+completion can step by more than one. A map/journal superblock that lost every
+block is reclaimed whatever MJ_RECLAIM says, and the GC erase that follows
+finds no good block and retires it (SB_RETIRED). Until then it stays in G with
+its blocks counted in B, like any superblock with no good block.
 
 Map memory (m_axi)
 ------------------

@@ -213,7 +213,8 @@ Configuration
      - RW
      - 1
      - closed map/journal superblocks (state MAPJ) kept before the oldest is
-       reclaimed, 0 reclaims every one
+       reclaimed, 0 reclaims every one. One that lost every block is
+       reclaimed whatever this value, and then retired
 
 A write to BAD_LOAD sends one bad-block update to the superblock table in the
 next cycle. The fields are the superblock in bits 9:0, the block index (die
@@ -517,7 +518,8 @@ Status
    * - 0x214
      - JRNL_DURABLE
      - 31:0
-     - journal records durable on NAND
+     - journal records durable on NAND that REPLAY reaches from the newest
+       root, which FLUSH waits for
    * - 0x218
      - MJ_DURABLE_POS
      - 31:0

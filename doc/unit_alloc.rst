@@ -268,6 +268,12 @@ one a cycle, and then issued. Padding starts:
   ``bft_jrnl``, which is high only until the forced unit has its position, so
   checkpoint pages that follow it fill their groups. A group with a ``jal_urgent`` unit or a recovery copy is
   urgent too.
+* for the partial map/journal group once a recovery round has placed its last
+  copy, because new ``jal`` units wait for the round to end and nothing else
+  can fill the group, and for the group that a map/journal superblock with no
+  good block left ends with (see `Summary units`_). Waiting for the timeout
+  instead would hold the durable prefix, and every FLUSH with it, for
+  ``GROUP_TIMEOUT`` cycles each time.
 
 Each pad unit raises ``alloc_events[PAD_UNIT]`` for one cycle.
 
@@ -354,9 +360,11 @@ the cursor then stays where it is, and a context with an empty map and no
 group started is halted. It places nothing more, goes to closed, and the
 tracker of its superblock is marked full with a bad summary, without a
 placement. Once every group is back, a data superblock asks for its summary to
-be written again on the map/journal stream (see `Summary rewrite`_), and the
-map/journal context closes as at its last page, so its successor opens as
-usual. A summary that has already marked its first position walks to the end
+be written again on the map/journal stream (see `Summary rewrite`_). The
+map/journal context pads the group it ends with at once, and its close carries
+``close_dead``. A successor already parked takes over as at the last page, and
+otherwise the next superblock opens lazily with no NEXT_MAP_SB to name it
+(see `Map/journal successor`_). A summary that has already marked its first position walks to the end
 of the current group, places its units there and closes with a short summary.
 The cursor never moves to a position without a plane, so no group leaves with
 an empty mask. The empty-map and halt flags are flops, so the pick only sees a
@@ -547,7 +555,8 @@ f. Every unit placed before the failure is taken in, including a unit placed
 in the very cycle the failure is taken, and each is placed again in order with
 new positions. ``mj_durable_pos`` stays at f until the last copy and every
 position before it are programmed. New ``jal`` units wait until the round
-ends. Failures during a round are handled like this:
+ends, so the group that takes the round's last copy is padded at once (see
+`Partial groups`_). Failures during a round are handled like this:
 
 * a failure of an original before f moves the round start back to it and
   copies everything again from there;
@@ -589,8 +598,12 @@ record is in, so that unit is handed over and placed while about half of X is
 still free. When X is full the context goes on at the first position of Y in
 the next cycle, with no take and no open record. If X fills before its
 successor was taken (an empty pool, or an open that started just as X
-filled), the context opens the next superblock lazily as before, and a walk
-ends at the end of X.
+filled), the context opens the next superblock lazily. No record in X names
+that one, and neither does any when every block of X fails before its middle.
+``bft_jrnl`` sees the stream enter a superblock that no record names and holds
+back the durable count that FLUSH waits for until a checkpoint round whose
+CKPT_START lies past the entry has written its root (:doc:`unit_jrnl`, "Reach
+of the replay walk").
 
 The margin is half a superblock: 1,024 positions on the small geometry.
 Ahead of the record's unit there can be the journal units and checkpoint
@@ -600,7 +613,9 @@ program of the record's unit is copied by the recovery round at most 629
 positions later (128 originals and fewer than 500 open copies), so the copy
 also lands in X while that many positions are left after the original. The
 small geometry keeps both with room to spare. A 4-page geometry (512 units
-a superblock, margin 256) does not guarantee it under a failure storm.
+a superblock, margin 256) does not guarantee it under a failure storm. A
+record's unit that lands in Y all the same leaves Y unnamed, and ``bft_jrnl``
+treats the entry into Y as above.
 
 The successor costs one superblock of the pool for the second half of X's
 life. Its take uses the map/journal class, which the table grants while any
@@ -628,7 +643,8 @@ Ports of note
      - high only for the GC cold context
    * - ``close``
      - one-cycle pulse after the SB_CLOSE record is queued, with
-       ``close_sum_ok`` and ``close_sum_pua``
+       ``close_sum_ok``, ``close_sum_pua`` and ``close_dead`` (the superblock
+       was closed with no good block left)
    * - ``srw``
      - summary rewrite request to ``bft_jrnl``: ``srw_sb`` and ``srw_ref``
        (DDR unit address of P2L unit 0 of the superblock's area)
@@ -836,8 +852,8 @@ connections and lone ``begin``, ``end`` and ``else``) stay well under the
      - lines
      - statements
    * - ``bft_alloc_ctx.v``
-     - 834
-     - 353
+     - 896
+     - 354
    * - ``bft_alloc.v``
-     - 1,096
+     - 1,114
      - 24

@@ -5,7 +5,8 @@ bft_jrnl
 4 KiB journal units (:doc:`formats`), stages the units in a DDR ring and hands
 them to ``bft_alloc`` for the map/journal stream. A unit stays in the ring
 until its stream position is durable, and ``jrnl_durable_count`` counts the
-records of the durable units, which is what FLUSH and config commits wait on.
+records of the durable units that a replay walk from the newest root reaches,
+which is what FLUSH, config commits and GC erases wait on.
 Checkpoint rounds copy the map pages dirtied since the previous round onto the
 same stream, with a directory, snapshots and a root on one of four root
 candidates. REPLAY rebuilds the map, the superblock table and the
@@ -22,7 +23,10 @@ The unit is split into these modules:
    * - bft_jrnl_collect
      - record selection, append count, unit assembly, DDR staging writes
    * - bft_jrnl_units
-     - ring bookkeeping, hand-off on jal, positions, durable count, urgency
+     - ring bookkeeping, hand-off on jal, positions, durable counts, urgency
+   * - bft_jrnl_reach
+     - reach of the replay walk: superblock entries that no NEXT_MAP_SB
+       names, the hold of ``jrnl_durable_count`` and the round it asks for
    * - bft_jrnl_restore
      - the REPLAY modules below, their NAND reads on jop, DDR reads and
        fills, and the extents seen by the load and the walk
@@ -169,9 +173,11 @@ position, which its recovery round does by holding the prefix at that position.
 
 Retirement is in sequence order, one unit every two cycles: the tail unit
 retires once its position is known and ``mj_durable_pos - pos`` is positive as
-a wrapping 32-bit difference. Retiring adds the unit's count to
-``jrnl_durable_count``, which is therefore monotonic, wraps at 32 bits, never
-passes ``jrnl_append_count`` and always counts whole units.
+a wrapping 32-bit difference. Retiring adds the unit's count to the ring's
+durable count, which is therefore monotonic, wraps at 32 bits, never passes
+``jrnl_append_count`` and always counts whole units. ``jrnl_durable_count``
+follows it a cycle later, except while the stream is held (see `Reach of the
+replay walk`_).
 
 A record cannot be taken while the open slot is still held by an issued
 unit. The collector then holds ``jrnl_mres_ready`` low for record results and
@@ -222,16 +228,80 @@ checkpoint pages arrive one by one, so most of the stream would be padding.
 With an idle die and tPROG 8,000, a FLUSH is durable within 9,424 cycles of
 the pulse (measured 9,048).
 
+Reach of the replay walk
+------------------------
+
+REPLAY walks the map/journal stream from the CKPT_START of the newest root,
+and it leaves a superblock only for the one that a NEXT_MAP_SB record inside
+it names (:doc:`formats`, Journal unit). So a unit can be durable on NAND and
+still out of the walk's reach. That is the case once the stream enters a
+superblock Y that no NEXT_MAP_SB programmed in the superblock before it, X,
+names: every block of X failed before the stream was half way through it, X
+filled before its successor could be taken, or the unit that holds
+NEXT_MAP_SB(Y), or its copy after a failed program, was placed in Y itself.
+FLUSH must not count such units, so ``bft_jrnl_reach`` watches the stream and
+holds ``jrnl_durable_count`` back while they exist.
+
+It keeps the last four NEXT_MAP_SB records in a ring of tags: the superblock
+named, the ring slot of the unit that took the record and, from jpos, the
+superblock in which that unit was last placed. A tag is good when its unit
+retires in a superblock other than the one it names. An entry is a jpos whose
+superblock differs from that of the jpos before. The entry is
+
+* safe when a good tag names the new superblock,
+* waiting when a tag names it whose unit has not retired yet, and
+* lost otherwise, and also when the tag it waits on turns out bad, is taken
+  by a newer record or is dropped at a journal restart.
+
+Units retire in sequence order, and their latest positions rise with the
+sequence, so a unit that lies before the entry retires before any unit at or
+past it. A waiting entry therefore holds nothing back unless it is about to be
+lost. The first entry after reset is not judged, and no entry is judged before
+REPLAY has started the journal of this life, because nothing waits for the
+count before REPLAY completes and REPLAY's own round starts after that point.
+
+The hold position is the position of the oldest entry that waits or is lost.
+``jrnl_durable_count`` follows the ring's durable count a cycle later while the
+last retired unit lies below that position, and stands still otherwise. A
+lost entry takes the number of the round that starts next and asks for a
+round, which starts as soon as no round runs. The first root written by a
+round with that number or a later one ends the hold of every entry lost so
+far, because the round's CKPT_START unit lies past them and its checkpoint
+covers everything before. A round that was already running when the entry was
+seen does not count. While the last round ended without a root, no round is
+asked for, since it would fail the same way, but a CHECKPOINT or the length
+trigger still runs one.
+
+The ring retires as usual during a hold, so records keep coming and the round
+finishes, and rule 7 uses the ring's count. What waits is everything that
+waits for ``jrnl_durable_count``: FLUSH completions, config completions, the
+first completion of CHECKPOINT and GC erases, so no victim is erased while the
+map records that moved its data are out of reach. A hold lasts the rest of any
+round that runs, one more round and the few cycles that a waiting entry needs
+to be judged.
+
+For example, take 2 dies of one plane with 16 pages, and superblock 4 as the
+open map/journal superblock. Program failures take both blocks of 4 at pages 3
+and 4, so ``bft_alloc`` closes 4 and opens 6 lazily, with SB_OPEN(6) and no
+NEXT_MAP_SB(6). The copies of the failed journal units are the first units
+placed in 6, at position 310 say. Their jpos makes the entry into 6 lost, the
+hold starts at 310, and a round starts at once with its CKPT_START in 6.
+FLUSHes that come meanwhile complete once that round's root is programmed. A
+power cut before that replays from the older root, whose walk ends in 4, and
+loses nothing that was reported durable.
+
 Checkpoint rounds
 -----------------
 
-A round starts on one of three triggers, checked in this order when no round
+A round starts on one of these triggers, checked in this order when no round
 runs: the end of a REPLAY format, a CHECKPOINT request (``ckpt_req``), and
-the journal length, when ``CKPT_LENGTH`` is not zero and at least that many
-records were appended since the CKPT_START of the round that wrote the last
-root. A CHECKPOINT that arrives during a round waits until the round ends, so
-its own round starts after the request. Only a round started by CHECKPOINT
-pulses ``ckpt_start_valid`` and ``ckpt_root_valid``.
+then, with the same priority, the journal length, a reclaim (see
+`Map/journal reclaim`_) and a lost superblock entry (see `Reach of the replay
+walk`_). The length trigger fires when ``CKPT_LENGTH`` is not zero and at
+least that many records were appended since the CKPT_START of the round that
+wrote the last root. A CHECKPOINT that arrives during a round waits until the
+round ends, so its own round starts after the request. Only a round started
+by CHECKPOINT pulses ``ckpt_start_valid`` and ``ckpt_root_valid``.
 
 A round runs these steps:
 
@@ -271,12 +341,15 @@ A round runs these steps:
    geometry are written as zero without a read.
 #. With every map page, directory unit and snapshot unit retired, hand both
    index units to jal and wait until they retire.
-#. Stage the root (below), and program it once ``jrnl_durable_count`` has
+#. Stage the root (below), and program it once the ring's durable count has
    reached the capture mark (the architecture, Ordering, rule 7).
-#. On the program status, pulse ``ckpt_root_valid`` with ``ckpt_root_info``
-   = ``{status[31:28], root sequence[27:0]}`` and record the CKPT_START count
-   for the length trigger. ``BFT_JEV_CKPT_DONE`` pulses for every root
-   written.
+#. On the program status, record the CKPT_START count for the length
+   trigger. ``BFT_JEV_CKPT_DONE`` pulses for every root written. A round
+   started by CHECKPOINT then pulses ``ckpt_root_valid`` with
+   ``ckpt_root_info`` = ``{status[31:28], root sequence[27:0]}``, two cycles
+   after ``jrnl_durable_count`` has reached its CKPT_START count. This is at
+   once when nothing was held, and it keeps the root's completion behind the
+   first completion of the CHECKPOINT when this root ends a hold.
 
 Records appended during a round are replayed on top of the pages the round
 wrote, so a page copied at any point after CKPT_START is consistent with its
@@ -356,6 +429,17 @@ start over from the head. REPLAY empties the queue when its request is taken,
 because its closing round rewrites every checkpointed page and ``bft_sbt``
 loads every MAPJ superblock as CLOSED anyway. A close that finds the queue full
 is dropped, and that superblock stays MAPJ until the next REPLAY.
+
+A superblock that lost every block comes with ``mjc_dead`` set (``bft_alloc``
+closes it as described in :doc:`unit_alloc`, "Summary units"). It is
+reclaimed whatever ``MJ_RECLAIM`` says, together with the entries ahead of it
+in the queue, and its release carries ``mjrel_dead``. ``bft_sbt`` then queues
+it for priority GC, whose erase finds no good block and retires it, so it
+leaves the pool as the capacity rule of :doc:`interface` counts a superblock
+with no good block. The round that the stream's lost entry asks for waits
+until the walk of such a superblock has been taken, so that this round counts
+for the reclaim too. On the small geometry the walk takes a few thousand
+cycles.
 
 The rule that verification checks is this: with I/O enabled, the host idle
 and CHECKPOINT rounds running, the number of superblocks in state MAPJ falls
@@ -877,10 +961,12 @@ What is not built
   rounds) keeps more than ``MJ_RECLAIM`` of them until it slows down.
 * ``cld_epoch`` is 0, because neither the snapshot nor the root holds the
   epoch.
-* A NEXT_MAP_SB record whose unit failed to program is copied by the
-  recovery round, and the copy lands in the superblock that the record
-  leaves only while that superblock still has room after the round (see
-  :doc:`unit_alloc`, "Map/journal successor").
+* A superblock of fewer units than the stream can have in flight (128
+  journal positions, more during a recovery round) can take the unit of the
+  NEXT_MAP_SB record that names it. Each such entry then costs a round before
+  FLUSH completes (see `Reach of the replay walk`_).
+* While no root candidate can take a root, a lost entry holds FLUSH until the
+  next REPLAY.
 
 Ports
 -----
@@ -941,7 +1027,8 @@ Ports
    * - jrnl_append_count, jrnl_durable_count
      - out
      - 32
-     - records appended, records in durable units
+     - records appended, records in durable units that the replay walk
+       reaches
    * - jrnl_map_*
      - out
      - 
@@ -1015,15 +1102,16 @@ Ports
      - in
      - 4
      - closed map/journal superblocks kept before the oldest is reclaimed
-   * - mjc_valid, mjc_mj, mjc_sb
+   * - mjc_valid, mjc_mj, mjc_dead, mjc_sb
      - in
-     - 1, 1, 10
+     - 1, 1, 1, 10
      - the closes of ``bft_alloc`` as ``bft_sbt`` receives them
-       (``close_valid``, ``close_mj``, ``close_sb``)
-   * - mjrel_valid, mjrel_ready, mjrel_sb
-     - out, in, out
-     - 1, 1, 10
-     - release of a reclaimed map/journal superblock to ``bft_sbt``
+       (``close_valid``, ``close_mj``, ``close_dead``, ``close_sb``)
+   * - mjrel_valid, mjrel_ready, mjrel_sb, mjrel_dead
+     - out, in, out, out
+     - 1, 1, 10, 1
+     - release of a reclaimed map/journal superblock to ``bft_sbt``, with
+       ``mjrel_dead`` set when it has no good block left
    * - fmt_start, fmt_done
      - 
      - 1
@@ -1141,8 +1229,10 @@ Assertions
 * the append count moves by exactly one on each record taken and holds
   otherwise;
 * a config record is taken alone and is the next record written;
-* the durable count never passes the append count and moves by at most one
-  unit's records;
+* the ring's durable count never passes the append count and moves by at most
+  one unit's records, and ``jrnl_durable_count`` never passes it and never
+  moves back;
+* a round is asked for only while the count is held;
 * ring ownership: at most 64 units held, no record taken with the ring full,
   the open slot is the one after the held units, no staging write lands in an
   issued unit, the beat and burst queues never refuse a push;
@@ -1206,7 +1296,10 @@ reads the durable prefix with the rules of :doc:`formats` and checks every
 record against the expected stream, the header sequence and first record
 number, the forced flag of partial units, that config and round-start records
 end their unit, and that ``jrnl_durable_count`` never runs ahead of the
-decoded prefix. At each program completion the model also checks that the
+decoded prefix. In the reach test it also walks NAND from the newest root on
+the candidates, superblock by superblock as :doc:`formats` describes, each
+time the count moves, and checks that the count never passes the last record
+of that walk. At each program completion the model also checks that the
 unit's ring slot or checkpoint staging page still holds what was read at
 issue, and at each root program completion that the root staging is unchanged.
 
@@ -1231,9 +1324,14 @@ burst.
 
 For REPLAY the stream model places its positions in stripe order over
 superblocks 1, 2 and so on, as ``bft_alloc`` does on a geometry without bad
-blocks, names the next superblock with a NEXT_MAP_SB record at the first
-position of each superblock (``bft_alloc`` names it half way through) and
-forces that record's unit out. Every
+blocks, names the next superblock with a NEXT_MAP_SB record when it places the
+position half way through each superblock, as ``bft_alloc`` does, and forces
+that record's unit out. A test can leave a superblock's successor unnamed, or
+name it only two positions before its end, so that the record's unit lands in
+the superblock it names, and it can give the stream superblocks more pages
+than the root candidate blocks have (ckpt_single_root takes 64, so that its
+three-page root blocks do not make every superblock smaller than the units in
+flight). Every
 program keeps its units on a NAND model that survives a cut (a failed
 program reads UNCORRECTABLE, an unfinished one reads erased), and the next
 life's stream starts in a fresh superblock. Single-unit reads on jop return
@@ -1358,6 +1456,16 @@ Run it with ``make unit-jrnl``. It builds with ``--assert``,
        random points after three releases each, each followed by a REPLAY
        checked as in replay_rebuild, then with the length trigger off the
        closed superblocks must fall to at most 1, then recovery
+   * - reach_hold
+     - 2 dies and 8 pages (256 positions a superblock) under traffic with
+       FLUSHes: six times, the superblock after the current one leaves its
+       successor unnamed or names it two positions before its end. The
+       count must never pass the walk from the newest root. With no other
+       trigger a round must start for an unnamed successor; the third time
+       a cut lands while the count is held and REPLAY must rebuild what the
+       older root reaches (checked as in replay_rebuild); the last three
+       times ``CKPT_LENGTH`` rounds run as well. Each time every record
+       appended must become durable, then recovery
 
 Round lengths measured (cycles from the CHECKPOINT handshake to the root
 report, with the model's partial-group timeout of 6,000 cycles and tPROG of
@@ -1407,11 +1515,11 @@ connections and lone ``begin``, ``end`` and ``else``) stay well under the
      - lines
      - statements
    * - ``bft_jrnl_ckpt.v``
-     - 818
-     - 224
+     - 873
+     - 238
    * - ``bft_jrnl.v``
-     - 1,214
-     - 111
+     - 1,292
+     - 113
    * - ``bft_jrnl_rpl_snap.v``
-     - 723
+     - 781
      - 312

@@ -282,6 +282,7 @@ module bft_jrnl (
   wire [               31:0] reach_hold_pos;
   wire                       reach_round;
   wire [               31:0] round_next;
+  wire                       ckpt_formatted;
   wire [               31:0] root_round;
 
   wire                       u_jal_valid;
@@ -732,6 +733,7 @@ module bft_jrnl (
       .clk         (clk),
       .rst_n       (rst_n),
       .jreset      (jreset),
+      .formatted   (ckpt_formatted),
       .jpos_valid  (jpos_valid),
       .jpos_id     (jpos_id),
       .jpos_pos    (jpos_pos),
@@ -897,6 +899,7 @@ module bft_jrnl (
       .reach_count(jrnl_durable_count),
       .reach_round(reach_round && !reclaim_dead_wait),
       .round_next(round_next),
+      .formatted(ckpt_formatted),
       .root_round(root_round),
       .open_slot(open_slot),
       .open_seq(open_seq),

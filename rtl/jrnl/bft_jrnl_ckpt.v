@@ -74,6 +74,7 @@ module bft_jrnl_ckpt (
     input  wire [          31:0] reach_count,
     input  wire                  reach_round,
     output wire [          31:0] round_next,
+    output wire                  formatted,
     output wire [          31:0] root_round,
     input  wire [           5:0] open_slot,
     input  wire [          31:0] open_seq,
@@ -615,6 +616,7 @@ module bft_jrnl_ckpt (
   // NEXT_MAP_SB, so a walk from it can leave the superblock it starts in
   assign ckrec_data = {1'b0, `BFT_RT_CKPT_START, 15'd0, next_map_valid, round_reg, next_map_sb};
   assign round_next = round_reg;
+  assign formatted = formatted_reg;
   assign root_round = root_round_reg;
   assign busy = (state_reg != ST_IDLE) || !root_idle || fmt_pending_reg ||
                 ((full_state_reg != FS_IDLE) && (full_state_reg != FS_HOLD));

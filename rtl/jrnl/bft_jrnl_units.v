@@ -157,29 +157,33 @@ module bft_jrnl_units #(
 
   assign retired = retire;
 
-  // Records that REPLAY can reach. While the stream sits in a superblock that no walk from the
-  // last root reaches, units at or past the hold position retire from the ring as usual but are
-  // not counted here. The count follows the ring a cycle late otherwise, so it stops at the
-  // first such unit, since two retires are never in adjacent cycles.
+  // Records that REPLAY can reach. While the stream holds a unit that no walk from the last root
+  // reaches, units at or past the hold position retire from the ring as usual but are not counted
+  // here. Units retire in stream order, so the count stops while the last retired unit lies at or
+  // past the hold position and follows the ring, a cycle late, otherwise. Two retires are never
+  // in adjacent cycles, so the cycle late never counts a held unit.
+  reg         beyond_reg;
+  reg  [31:0] last_pos_reg;
+  reg         last_valid_reg;
+  reg  [31:0] reach_count_reg;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] hold_gap = pos_mem[tail_at] - reach_hold_pos;
+  wire [31:0] last_gap = last_pos_reg - reach_hold_pos;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg         beyond_reg;
-  reg         frozen_reg;
-  reg  [31:0] reach_count_reg;
-  wire        freeze_now = retire && reach_hold && beyond_reg;
+  wire        held = reach_hold && ((retire && beyond_reg) || (last_valid_reg && !last_gap[31]));
 
   always @(posedge clk) begin
     beyond_reg <= !hold_gap[31];
+    if (retire) last_pos_reg <= pos_mem[tail_at];
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      frozen_reg      <= 1'b0;
+      last_valid_reg  <= 1'b0;
       reach_count_reg <= 32'd0;
     end else begin
-      frozen_reg <= reach_hold && (frozen_reg || freeze_now);
-      if (!(reach_hold && (frozen_reg || freeze_now))) reach_count_reg <= durable_count_reg;
+      if (retire) last_valid_reg <= 1'b1;
+      if (!held) reach_count_reg <= durable_count_reg;
     end
   end
 

@@ -9,6 +9,7 @@
 #include <map>
 #include <memory>
 #include <random>
+#include <set>
 #include <string>
 #include <unordered_map>
 #include <vector>
@@ -161,6 +162,15 @@ class Bench {
   bool generate = true;
   bool side_records = true;
   bool next_sb_records = true;
+  // pages of a stream superblock when not those of the root candidate blocks
+  uint32_t stream_pages = 0;
+  // superblocks whose successor is named by no NEXT_MAP_SB, or only in their last positions
+  std::set<uint32_t> unnamed_;
+  std::set<uint32_t> late_named_;
+  // every durable count must be reached by the walk from the newest root on NAND
+  bool reach_check = false;
+  uint64_t reach_checks_ = 0;
+  uint32_t reach_last_dur_ = 0;
   bool mj_closes = false;
   int mj_released_ = 0;
   std::deque<uint32_t> mjc_q_;
@@ -168,6 +178,9 @@ class Bench {
   void SetMjReclaim(uint32_t n) { dut_->reg_mj_reclaim = n; }
   size_t mj_closed() const { return mj_closed_.size(); }
   size_t stream_size() const { return stream_.size(); }
+  uint32_t append_count() const { return dut_->jrnl_append_count; }
+  uint32_t durable_count() const { return dut_->jrnl_durable_count; }
+  uint32_t StreamSuperblock() const { return static_cast<uint32_t>(1 + (pos_base_ + stream_.size()) / StripeUnits()); }
   std::string stream_mix() const {
     size_t n[4] = {0, 0, 0, 0};
     for (const auto& p : stream_) ++n[p.kind & 3];
@@ -187,9 +200,8 @@ class Bench {
   // page, die by die, plane by plane and unit by unit, as bft_alloc places
   // them on a geometry without bad blocks.
   // -------------------------------------------------------------------------
-  uint64_t StripeUnits() const {
-    return static_cast<uint64_t>(dut_->reg_geom_dies) * 16u * dut_->reg_geom_pages;
-  }
+  uint64_t StreamPages() const { return stream_pages ? stream_pages : dut_->reg_geom_pages; }
+  uint64_t StripeUnits() const { return static_cast<uint64_t>(dut_->reg_geom_dies) * 16u * StreamPages(); }
   uint32_t PuaOf(uint64_t pos) const {
     uint64_t g = pos_base_ + pos;
     uint64_t per_page = static_cast<uint64_t>(dut_->reg_geom_dies) * 16u;
@@ -204,7 +216,7 @@ class Bench {
   int64_t GlobalOf(uint32_t pua) const {
     uint32_t die = pua >> 26, plane = (pua >> 24) & 3, sb = (pua >> 14) & 1023,
              page = (pua >> 2) & 0xfff, unit = pua & 3;
-    if (sb == 0 || die >= dut_->reg_geom_dies || page >= dut_->reg_geom_pages) return -1;
+    if (sb == 0 || die >= dut_->reg_geom_dies || page >= StreamPages()) return -1;
     return static_cast<int64_t>((sb - 1) * StripeUnits() +
                                 page * static_cast<uint64_t>(dut_->reg_geom_dies) * 16u + die * 16u +
                                 plane * 4u + unit);
@@ -1093,6 +1105,14 @@ class Bench {
 
     Allocator();
     Decode();
+    if (reach_check && dur != reach_last_dur_) {
+      reach_last_dur_ = dur;
+      uint32_t end = 0;
+      ++reach_checks_;
+      if (ReachEnd(&end) && static_cast<int32_t>(dur - end) > 0)
+        Fail("durable count " + std::to_string(dur) + " past the walk from the newest root, which ends at record " +
+             std::to_string(end));
+    }
     if (dur > dec_records_) {
       Fail("durable count " + std::to_string(dur) + " ahead of the decoded prefix " +
            std::to_string(dec_records_));
@@ -1205,13 +1225,18 @@ class Bench {
     return out;
   }
 
-  // The stream names the superblock that follows while it is still in the
-  // current one, as the NEXT_MAP_SB record does.
+  // The stream names the superblock that follows half way through the current one, as bft_alloc
+  // appends NEXT_MAP_SB. A late name is appended two positions before the end, so its unit lands
+  // in the superblock it names.
   void NameNextSuperblock(uint64_t pos) {
     uint64_t g = pos_base_ + pos;
     // the stream leaves a superblock: bft_alloc closes it as a map/journal superblock
     if (mj_closes && pos > 0 && g % StripeUnits() == 0) mjc_q_.push_back(static_cast<uint32_t>(g / StripeUnits()));
-    if (g % StripeUnits() != 0 || !next_sb_records) return;
+    uint32_t sb = static_cast<uint32_t>(1 + g / StripeUnits());
+    bool half = g % StripeUnits() == StripeUnits() / 2;
+    bool late = late_named_.count(sb) && g % StripeUnits() == StripeUnits() - 2;
+    if (!next_sb_records || (!half && !late)) return;
+    if (half && (unnamed_.count(sb) || late_named_.count(sb))) return;
     uint64_t next_sb = 2 + g / StripeUnits();
     arec_q_.push_back((static_cast<uint64_t>(kRtNextMapSb) << 58) | next_sb);
     // its unit is forced out, so it lands in this superblock
@@ -2042,6 +2067,9 @@ void TestCkptSingleRoot(uint64_t seed) {
   b.Reset(4);
   b.SetGeomPages(3);
   b.SetGeomDies(1);
+  // the stream takes superblocks of 64 pages, so a NEXT_MAP_SB lands ahead of the superblock it
+  // names, as bft_alloc keeps it on the geometries that it supports
+  b.stream_pages = 64;
   std::string seq;
   int fatal_round = -1;
   if (FormatWithModel(b, 1, 8)) {
@@ -2173,6 +2201,70 @@ void TestMjReclaim(uint64_t seed) {
   }
   extra = "released=" + std::to_string(b.mj_released_) + " most_closed=" + std::to_string(most_closed);
   FinishRecover("mj_reclaim", b, extra);
+}
+
+// The stream enters superblocks that no NEXT_MAP_SB names, or whose NEXT_MAP_SB lands in the
+// superblock it names, on 32-unit stripes and 256-unit superblocks under traffic with FLUSHes. The
+// durable count must never pass what the walk from the newest root on NAND reaches. With no other
+// trigger a round must start by itself for an entry that no record names, and a cut while the
+// count is held must rebuild from what the older root reaches. The last steps add rounds started
+// by CKPT_LENGTH. Then everything must become durable and recover.
+void TestReachHold(uint64_t seed) {
+  Knobs k;
+  k.p_result = 0.3;
+  k.p_arec = 0.001;
+  k.p_srec = 0.001;
+  k.p_cfg = 0.0002;
+  k.p_map_ready = 0.7;
+  k.p_force = 0.002;
+  Bench b("reach_hold", seed, k, g_argc, g_argv);
+  b.Reset(4);
+  b.SetGeomDies(2);
+  b.SetGeomPages(8);
+  b.reach_check = true;
+  std::mt19937_64 rng(seed);
+  uint64_t auto_rounds = 0, held_cycles = 0;
+  int cuts = 0;
+  if (FormatWithModel(b, 1, 4)) {
+    for (int step = 0; step < 6 && !b.failed(); ++step) {
+      if (step == 3) b.SetCheckpointLength(3000);
+      // the superblock after the one the stream is in names its successor late or not at all
+      uint32_t sb = b.StreamSuperblock() + 1;
+      bool late = step % 2 == 1;
+      if (late) b.late_named_.insert(sb);
+      else b.unnamed_.insert(sb);
+      uint64_t rounds = b.rounds_seen();
+      uint64_t end = b.cycle() + 3000000;
+      while (!b.failed() && b.cycle() < end && b.StreamSuperblock() <= sb + 1) {
+        b.Cycle();
+        if (b.cycle() % 20000 == 0) b.PickHotGroups(4);
+      }
+      if (!b.failed() && b.StreamSuperblock() <= sb + 1) b.Fail("the stream never left superblock " + std::to_string(sb));
+      // a cut in the middle of the hold of one entry: REPLAY rebuilds from the root before it
+      if (!b.failed() && step == 2) {
+        uint64_t at = b.cycle() + rng() % 3000;
+        while (!b.failed() && b.cycle() < at) b.Cycle();
+        ++cuts;
+        CutAndRebuild(b, 1u << 20);
+        continue;
+      }
+      // the held count catches up once a round has written its root
+      uint64_t c0 = b.cycle();
+      uint32_t target = b.append_count();
+      auto caught_up = [&] { return static_cast<int32_t>(b.durable_count() - target) >= 0; };
+      end = b.cycle() + 3000000;
+      while (!b.failed() && b.cycle() < end && !caught_up()) b.Cycle();
+      if (!b.failed() && !caught_up())
+        b.Fail("the durable count never caught up after superblock " + std::to_string(sb + 1));
+      held_cycles += b.cycle() - c0;
+      if (step < 3 && !late && b.rounds_seen() == rounds)
+        b.Fail("no round started for an entry that no NEXT_MAP_SB names");
+      auto_rounds += b.rounds_seen() - rounds;
+    }
+  }
+  FinishRecover("reach_hold", b,
+                "rounds=" + std::to_string(auto_rounds) + " cuts=" + std::to_string(cuts) +
+                    " held=" + std::to_string(held_cycles) + " reach_checks=" + std::to_string(b.reach_checks_));
 }
 
 // Map page fills under journal traffic and a checkpoint round, then recovery
@@ -2352,6 +2444,7 @@ int main(int argc, char** argv) {
   if (want("ckpt_reset")) TestCkptReset(131);
   if (want("xfill")) TestXfill(141);
   if (want("mj_reclaim")) TestMjReclaim(191);
+  if (want("reach_hold")) TestReachHold(201);
   if (want("xfill_rate")) TestXfillRate(151);
 
   std::printf("jrnl unit tests: %s\n", g_fail ? "FAIL" : "PASS");
