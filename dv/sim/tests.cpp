@@ -998,6 +998,7 @@ const std::vector<TestDef>& all_tests() {
     for (auto& t : pfrand_tests()) all.push_back(t);
     for (auto& t : limsweep_tests()) all.push_back(t);
     for (auto& t : gcprio_tests()) all.push_back(t);
+    for (auto& t : mjlost_tests()) all.push_back(t);
   }
   return all;
 }

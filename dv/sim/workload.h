@@ -37,6 +37,7 @@ const std::vector<TestDef>& gcbase_tests();
 const std::vector<TestDef>& pfrand_tests();
 const std::vector<TestDef>& limsweep_tests();
 const std::vector<TestDef>& gcprio_tests();
+const std::vector<TestDef>& mjlost_tests();
 bool known_workload(const std::string& name);
 
 // Runs a workload to its op count or fill target, then drains; returns host units written
