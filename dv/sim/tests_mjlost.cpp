@@ -233,14 +233,26 @@ struct MjLoss {
     return s;
   }
 
-  void end(const std::string& test) {
+  void report(const std::string& test) const {
     printf("MEASURE %s: failures %s, %u programs passed over, longest stretch with commands in flight and no NAND "
            "operation %llu cycles (ending at cycle %llu)\n",
            test.c_str(), where().c_str(), skipped, (unsigned long long)longest_idle,
            (unsigned long long)longest_idle_end);
+  }
+
+  void end(const std::string& test) {
+    report(test);
     std::string all;
     for (auto& s : faults) all += (all.empty() ? "" : "; ") + s;
     require(faults.empty(), all);
+  }
+
+  // A failure that ends the run early, with the faults kept aside before it
+  [[noreturn]] void fail(const std::string& test, const TestFail& f) const {
+    report(test);
+    std::string all;
+    for (auto& m : faults) all += "; " + m;
+    throw TestFail(std::string(f.what()) + all);
   }
 };
 
@@ -311,12 +323,13 @@ struct Traffic {
     }
   }
 
-  // Every command completed, every CHECKPOINT with its root
-  void finish() {
+  // Every command completed, and every CHECKPOINT with its root when asked
+  void finish(bool rounds_done = true) {
     checkpoints = false;
     auto f = e.host.flush();
     e.wait_done(f, 2000000);
     e.drain(2000000);
+    if (!rounds_done) return;
     e.run_until(
         [&] {
           if (poll.due(e.cycle)) {
@@ -452,13 +465,13 @@ void lost_run(Env& e, Target target, const std::string& test) {
   require(cap == e.opt.user_capacity, strf("CAP_LIMIT %llu after boot, the rule gives %llu", (unsigned long long)cap,
                                            (unsigned long long)e.opt.user_capacity));
 
-  // CHECKPOINT rounds bring map pages to the stream. None starts after the failures, so the cut
-  // finds the newest root from before them, or from the round that they hit.
+  // CHECKPOINT rounds bring map pages to the stream. None starts after the failures, and the cut
+  // does not wait for the root of the round that they hit.
   try {
     fail_both(e, loss, traffic, false);
     uint64_t more = 20 + rng.below(381), until = traffic.writes + more;
     traffic.run([&] { return traffic.writes >= until; }, 2000000, "the WRITEs after the failures");
-    traffic.finish();
+    traffic.finish(false);
     g_check.note(strf("%llu WRITEs after the failures, all flushed", (unsigned long long)more));
 
     bool retired_before = e.fw.sb_entry(unsigned(loss.sb)).state == kStateRetired;
@@ -475,9 +488,7 @@ void lost_run(Env& e, Target target, const std::string& test) {
     e.fw.cfg_wait(s, true, 2000000);
     if (e.fw.sb_entry(unsigned(loss.sb)).state != kStateRetired) check_root_row(e, loss, "CHECKPOINT after REPLAY");
   } catch (TestFail& f) {
-    std::string all;
-    for (auto& m : loss.faults) all += "; " + m;
-    throw TestFail(std::string(f.what()) + all);
+    loss.fail(test, f);
   }
   loss.end(test);
 }
@@ -486,13 +497,14 @@ void t_mjlost_journal(Env& e) { lost_run(e, kJournalUnits, "mjlost_journal"); }
 
 void t_mjlost_ckpt(Env& e) { lost_run(e, kMapPages, "mjlost_ckpt"); }
 
-// SB_RETIRED and the capacity levels while the superblock that lost both blocks is held by the
-// map/journal stream, and once the stream has released it and GC has taken it
+// SB_RETIRED, the capacity levels and the bad-map rows of the roots while the superblock that lost
+// both blocks on checkpoint map pages is held by the map/journal stream, and once the stream has
+// released it and GC has taken it
 void t_mjlost_regs(Env& e) {
   configure(e);
   boot(e);
   e.host.qd = 32;
-  MjLoss loss(e, kJournalUnits, e.opt.seed * 7 + 1);
+  MjLoss loss(e, kMapPages, e.opt.seed * 7 + 1);
   Traffic traffic(e, loss, e.opt.seed);
   LevelCheck levels{e, loss, false};
 
@@ -538,9 +550,7 @@ void t_mjlost_regs(Env& e) {
     read_all(e);
     e.audit("end");
   } catch (TestFail& f) {
-    std::string all;
-    for (auto& m : loss.faults) all += "; " + m;
-    throw TestFail(std::string(f.what()) + all);
+    loss.fail("mjlost_regs", f);
   }
   loss.end("mjlost_regs");
 }
@@ -555,8 +565,8 @@ const std::vector<TestDef>& mjlost_tests() {
       {"mjlost_ckpt", "PROGRAM_FAIL on checkpoint map pages of both blocks of the open map/journal superblock before "
                       "its middle page, more flushed WRITEs, power cut and REPLAY",
        t_mjlost_ckpt},
-      {"mjlost_regs", "SB_RETIRED and the capacity levels while a map/journal superblock with no good block is held "
-                      "and after it is released",
+      {"mjlost_regs", "SB_RETIRED, the capacity levels and the roots' bad-map rows while a map/journal superblock "
+                      "with no good block is held and after it is released",
        t_mjlost_regs},
   };
   return tests;
