@@ -223,9 +223,9 @@ list and of the free superblock pool by k-induction; and the victim answer
 bound, bounded at depth 24 (`doc/formal.rst`).
 
 Test status: every unit testbench passes, and `dv/tests/known_failures.txt`
-is empty. The CI list holds 116 top-level tests (`dv/tests/cases/top.list`
-and `top_fast.list`), of which the one in `dv/tests/cases/top_known.list`
-fails for the reason given there and under Known issues, and the 11
+is empty. The CI list holds 119 top-level tests (`dv/tests/cases/top.list`
+and `top_fast.list`), of which the four in `dv/tests/cases/top_known.list`
+fail for the reasons given there and under Known issues, and the 11
 tests of `make test-long` (`dv/tests/cases/top_long.list`) are outside CI
 for their length. The table gives, for each, what the CI list exercises of
 the same feature. The CI figures of this tree are in `doc/verification.rst`,
@@ -251,7 +251,7 @@ Continuous integration.
 | --- | --- |
 | timing after placement | `make synth` meets 575 MHz on the whole design before placement, with no design repair. Two units alone miss on input-to-output paths that the whole design starts at flops, where they meet the clock: `bft_alloc` -116.1 ps (`retired_mask` to `open_clear`) and `bft_sbt` -30.9 ps (`sset_valid` to `rcnt_ready`). Only `bft_ddr_arb` and `bft_csr` are laid out, so setup after placement and hold are checked for those two only |
 | one fence per die | `bft_sched` keeps the fence of one failed block per die. A failure in a second block of the same die replaces it, so a group for the first block still queued then would reach NAND, and the walker then keeps a failure of one of the last four blocks it marked from being marked or journaled twice. It needs two blocks of one die to fail within one die queue of programs, and no test reaches it |
-| map/journal superblock left with no good block | when program failures take every block of the open map/journal superblock before its middle, the stream closes it and opens its successor, but the rest of the superblock is erased and no NEXT_MAP_SB record names the successor yet, so the replay walk stops at the erased positions and the journal units copied to the successor are lost to REPLAY. `pfrand_plane1` (two dies of one plane) shows it as flushed data read UNMAPPED. Data superblocks in the same case are closed, collected and retired (`pfail_retire`, `pfail_open_retire`) |
+| map/journal superblock left with no good block | when program failures take every block of the open map/journal superblock before its middle, the stream closes it and opens its successor, but the rest of the superblock is erased and no NEXT_MAP_SB record names the successor yet, so the replay walk stops at the erased positions and the journal units copied to the successor are lost to REPLAY. `pfrand_plane1` (two dies of one plane) shows it as flushed data read UNMAPPED. `mjlost_journal` and `mjlost_ckpt` fail journal or checkpoint programs on both blocks: the first FLUSH after the failures completes with map records that the walk does not reach, and after a cut REPLAY erases a data superblock that holds flushed data. Once the stream releases such a superblock it stays CLOSED, and GC neither collects nor retires it while the pool is above the GC levels (`mjlost_regs`). Data superblocks in the same case are closed, collected and retired (`pfail_retire`, `pfail_open_retire`) |
 | WA target missed | greedy 1.6057, 1.129 times the model, and cost-benefit 1.6142, 1.135 times (target 1.10), after two attempts (`make measure-wa-greedy`, `make measure-wa-cb`). Of the 0.184 of WA between greedy and the model, 0.102 is extra relocation (more superblocks held out of the data pool: GC runs between higher levels than the model, map/journal superblocks and victims waiting for their erase), 0.039 map/journal padding (nearly every journal unit programmed in a group of its own), 0.021 checkpoint, 0.012 summary and 0.005 host padding (`doc/verification.rst`, Write amplification). The one-at-a-time host admission near the owed bound, which keeps GC's take at the capacity limit, costs about 0.014 of it (1.5913 without it on the greedy run). The closing audit of the greedy run found GC still relocating after six attempts. The figure is over the second fill, while the drive is still filling; a third fill has not been run |
 | REPLAY rebuilds at most 16 summaries | the P2L rebuild uses the 16 P2L areas, so a REPLAY that finds more than 16 data superblocks open at the cut, or closed without a summary, leaves the rest without one and GC relocates each of them by a map scan (SUMMARY_SCANS). Seven streams are open at most, so only a cut that also lost many close records meets this, and no test reaches it |
 | a summary copy with an unreadable unit | a summary that a drain or a reclaim copies from NAND and that has an unreadable unit is left where it was. Once its map/journal superblock is released, or its die is gone, GC finds the summary wrong and relocates that superblock by a map scan |
