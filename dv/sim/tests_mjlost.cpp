@@ -1,7 +1,5 @@
 // Top-level tests of a map/journal superblock that loses every block before its middle page
-#include <algorithm>
-#include <cstring>
-#include <map>
+#include <functional>
 #include <set>
 
 #include "bft_regs.h"
@@ -76,8 +74,9 @@ struct MjLoss {
   // Observations
   std::vector<std::string> faults;
   unsigned erase_faults = 0, late_programs = 0;
-  uint64_t last_nand = 0, idle_from = 0, longest_idle = 0, longest_idle_end = 0;
+  uint64_t last_nand = 0, longest_idle = 0, longest_idle_end = 0;
   uint64_t marked_at = 0;
+  std::function<void(Cmd&)> harness_flush_check;
 
   MjLoss(Env& env, Target t, uint64_t seed) : e(env), target(t), rng(seed) {
     jrnl_base = reg(e, BFT_REG_JRNL_BASE, "JRNL_BASE") & 0x0FFFFFFFu;
@@ -86,11 +85,13 @@ struct MjLoss {
     last_nand = e.cycle;
     e.faults.program_hook = [this](const NandOp& op, unsigned& plane) { return hook(op, plane); };
     e.on_nand_op = [this](const NandOp& op, uint64_t now) { see(op, now); };
+    harness_flush_check = e.host.on_flush_done;
     e.host.on_flush_done = [this](Cmd&) { after_flush(); };
   }
   ~MjLoss() {
     e.faults.program_hook = nullptr;
     e.on_nand_op = nullptr;
+    e.host.on_flush_done = harness_flush_check;
   }
 
   void expect(bool cond, const std::string& msg) {
@@ -202,10 +203,10 @@ struct MjLoss {
           if (!ti || !e.ref.ns_active(ti->ns) || e.ref.latest(ti->ns, ti->lba) != d.token) continue;
           if (e.nand.copies(d.token) > 1) continue;
           if (erase_faults++ < 4)
-            expect(false, strf("cycle %llu: ERASE d%u/p%u/b%u %s takes the only copy of ns %u lba 0x%x (page %u "
-                               "unit %u), a flushed WRITE",
+            expect(false, strf("cycle %llu: ERASE d%u/p%u/b%u %s takes the only copy of the latest data of ns %u "
+                               "lba 0x%x (page %u unit %u)",
                                (unsigned long long)now, op.die, p, op.pua.block,
-                               e.fw.replay_done ? "after REPLAY" : "while REPLAY runs", ti->ns, ti->lba, pg, u));
+                               e.fw.replay_done ? "with I/O enabled" : "while REPLAY runs", ti->ns, ti->lba, pg, u));
           pg = pages;
           break;
         }
