@@ -278,7 +278,11 @@ waits for ``jrnl_durable_count``: FLUSH completions, config completions, the
 first completion of CHECKPOINT and GC erases, so no victim is erased while the
 map records that moved its data are out of reach. A hold lasts the rest of any
 round that runs, one more round and the few cycles that a waiting entry needs
-to be judged.
+to be judged. Pads keep the round's pages from waiting for the partial-group
+timeout meanwhile. In the mjlost_journal test (two dies of one plane, quick
+NAND timing) the FLUSHes after the failures waited about 40,000 cycles, of
+which the round's snapshot reads, one table entry at a time, took 29,000
+while no NAND operation ran.
 
 For example, take 2 dies of one plane with 16 pages, and superblock 4 as the
 open map/journal superblock. Program failures take both blocks of 4 at pages 3
@@ -1492,7 +1496,10 @@ group and its durability before it is reused, and the round ends with three
 waits for the stream (pages, index units, then the root). At each wait, and
 while staging is nearly full, the round asks ``bft_alloc`` to pad the partial
 group (``mj_pad``), but only once no checkpoint unit was handed over for 64
-cycles, so the pad request does not cost a group per page.
+cycles, so the pad request does not cost a group per page. While the durable
+count is held (see `Reach of the replay walk`_) it asks after every such quiet
+spell, because FLUSH waits for the root and a partial-group timeout would add
+to every FLUSH.
 
 Rule 7 also follows from the order of the round: the forced journal unit is
 handed over long before the index units, and the root waits for those to be

@@ -1834,68 +1834,5 @@ keeps ``mres_valid`` low.
 Findings
 --------
 
-Each row is a case where the block and the specification disagree on the
-RTL of this tree, from the last run of each test. Faults found earlier by
-these tests and since fixed are not listed.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 30 28 28
-
-   * - test
-     - stimulus
-     - expected
-     - seen
-   * - pfrand_plane1
-     - two dies of one plane, 24 blocks, 32 pages, cost-benefit, random
-       traffic with PROGRAM_FAIL on random programs. Seed 1 fails both
-       blocks of the open map/journal superblock, at pages 4 and 5
-     - every flushed write survives, and the durability check after each
-       FLUSH finds it through the journal (the power-cut rule)
-     - the stream closes the superblock and copies its journal units to the
-       successor, but the rest of the superblock is erased and no
-       NEXT_MAP_SB record names the successor yet, so the walk stops at the
-       erased positions and a flushed LBA reads UNMAPPED at the first
-       durability check after the failures
-   * - mjlost_journal
-     - two dies of one plane, 96 blocks, 16 pages, a namespace of half the
-       capacity limit, WRITEs of 1 to 8 units at QD 32 with a FLUSH after
-       every sixth. Seed 1 fails the journal programs of map/journal
-       superblock 1 at page 4 on die 0 (cycle 55,840) and on die 1 (cycle
-       72,667), then 99 more WRITEs are flushed and the power is cut at
-       cycle 165,084
-     - every FLUSH finds its data through the journal, REPLAY recovers every
-       flushed write, and no ERASE takes the only copy of one
-     - the first FLUSH after the failures completes at cycle 106,976 while
-       the walk stops at the erased positions of superblock 1 (page 5 of
-       die 1) before the journal unit that maps LBA 0x7FA. While REPLAY
-       runs, superblock 2 is erased on both dies (cycle 363,483) with the
-       only copies of flushed LBAs 0x7F8 and 0x7F9, and after REPLAY LBA
-       0x40 and others read ZERO
-   * - mjlost_ckpt
-     - as mjlost_journal, with CHECKPOINT rounds one after another until
-       the failures, which hit checkpoint map-page programs. Seed 38 fails
-       superblock 19 at page 3 on die 1 (cycle 226,004) and at page 4 on
-       die 0 (cycle 226,193), then 26 more WRITEs are flushed and the power
-       is cut at cycle 251,845, before the round that the failures hit has
-       reported its root
-     - as for mjlost_journal
-     - the FLUSH that completes at cycle 232,251 leaves the walk stopped at
-       page 5 of die 0 in superblock 19, before the journal unit that maps
-       LBA 0xDF7. While REPLAY runs, superblock 23 is erased on both dies
-       (cycle 476,186) with the only copies of flushed LBAs 0xE44 and 0x1DE,
-       and after REPLAY LBA 0xF and others read ZERO
-   * - mjlost_regs
-     - as mjlost_ckpt without a cut (seed 1: superblock 18, page 6 on both
-       dies at cycles 226,498 and 226,741), then WRITEs and CHECKPOINT
-       rounds until the stream releases the superblock, and half the
-       namespace more
-     - while the stream holds it, the superblock counts in the pool with
-       two bad blocks. A superblock with a failed program is collected
-       whatever the GC levels, so once released it is taken by GC and
-       retired, SB_RETIRED reads 1 and CAP_LIMIT leaves it out
-     - CAP_LIMIT (7,360), CAP_FLOOR, SB_RETIRED 0 and every root's bad-map
-       row follow the rule while the superblock is held. It is released
-       CLOSED at cycle 381,593 and is still CLOSED with count 0 at cycle
-       671,289, never collected, so SB_RETIRED stays 0. The FLUSH at cycle
-       232,103 fails the durability check as in mjlost_ckpt
+No test of this tree finds the block and the specification in disagreement.
+Faults found earlier by the tests and since fixed are not listed.

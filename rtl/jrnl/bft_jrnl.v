@@ -898,6 +898,7 @@ module bft_jrnl (
       .durable_count(ring_durable_count),
       .reach_count(jrnl_durable_count),
       .reach_round(reach_round && !reclaim_dead_wait),
+      .reach_hold(reach_hold),
       .round_next(round_next),
       .formatted(ckpt_formatted),
       .root_round(root_round),

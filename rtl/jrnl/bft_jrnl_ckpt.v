@@ -73,6 +73,7 @@ module bft_jrnl_ckpt (
     input  wire [          31:0] durable_count,
     input  wire [          31:0] reach_count,
     input  wire                  reach_round,
+    input  wire                  reach_hold,
     output wire [          31:0] round_next,
     output wire                  formatted,
     output wire [          31:0] root_round,
@@ -626,7 +627,9 @@ module bft_jrnl_ckpt (
   // group may be partial, so ask the allocator to pad it out rather than wait
   // for the partial-group timeout. The request waits until no unit was handed
   // over for 64 cycles, because the allocator pads its group on every unit
-  // that arrives while we ask, which would cost a whole group per page.
+  // that arrives while we ask, which would cost a whole group per page. While
+  // FLUSH waits for a root (a hold of the durable count), every quiet spell
+  // asks, since the partial-group timeout would add to every FLUSH.
   reg [6:0] handoff_quiet_reg;
   always @(posedge clk) begin
     if (!rst_n || (jal_valid && jal_ready)) handoff_quiet_reg <= 7'd0;
@@ -635,7 +638,7 @@ module bft_jrnl_ckpt (
 
   assign pad_request    = !ring_idle && handoff_quiet_reg[6] && ((state_reg == ST_INDEX_WAIT) ||
       ((state_reg == ST_PAGES) && pages_done && snaps_in && captured_reg) ||
-      (ring_held >= 8'd48));
+      (ring_held >= 8'd48) || reach_hold);
 
   always @(posedge clk) begin
     length_hit_reg <= (reg_ckpt_length != 24'd0) && (since_root >= {8'd0, reg_ckpt_length});
