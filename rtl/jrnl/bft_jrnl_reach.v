@@ -147,7 +147,10 @@ module bft_jrnl_reach #(
 
   // The newest lost entry decides which round ends the hold. Its round is the one stored with
   // its tag, or the round about to start when more than one entry is lost in a cycle. Its
-  // position is that of the oldest one. Both are registered before they join the orphan state.
+  // position is that of the oldest one, counted from the next tag to be written. Both are
+  // registered before they join the orphan state.
+  integer age;
+  reg [1:0] lost_index;
   reg lost_one;
   reg lost_many;
   reg [31:0] lost_round;
@@ -164,31 +167,31 @@ module bft_jrnl_reach #(
         lost_round = tag_round_reg[t];
       end
     end
-    for (t = TAGS - 1; t >= 0; t = t - 1) begin
-      if (wait_lost[t]) lost_pos = tag_pos_reg[t];
+    for (age = TAGS - 1; age >= 0; age = age - 1) begin
+      lost_index = tag_next_reg + age[1:0];
+      if (wait_lost[lost_index]) lost_pos = tag_pos_reg[lost_index];
     end
     if (lost_many) lost_round = round_next;
   end
 
-  wire           lost_any = enter_lost || lost_one;
-  reg            lost_reg;
-  reg     [31:0] lost_round_reg;
-  reg     [31:0] lost_pos_reg;
+  wire        lost_any = enter_lost || lost_one;
+  reg         lost_reg;
+  reg  [31:0] lost_round_reg;
+  reg  [31:0] lost_pos_reg;
 
-  wire           release_root = orphan_reg && root_valid && !older(root_round, orphan_round_reg);
-  wire           orphan_kept = orphan_reg && !release_root;
-  wire           orphan_next = orphan_kept || lost_reg;
-  wire           hold_next = orphan_next || lost_any || (wait_next != {TAGS{1'b0}});
+  wire        release_root = orphan_reg && root_valid && !older(root_round, orphan_round_reg);
+  wire        orphan_kept = orphan_reg && !release_root;
+  wire        orphan_next = orphan_kept || lost_reg;
+  wire        hold_next = orphan_next || lost_any || (wait_next != {TAGS{1'b0}});
 
   // The hold starts at the oldest entry that waits or is lost. Entries come in stream order and
   // take tags in record order, so the oldest waiting tag, counted from the next one to be
   // written, has the oldest position. The position is two stages behind the state, each with
   // one compare, and every stage sees a waiting entry that turns lost in one of its two places.
   // A hold that rises meets no unit at or past its position for far longer than that.
-  reg            wait_old_any;
-  reg     [31:0] wait_old_pos;
-  reg     [ 1:0] wait_index;
-  integer        age;
+  reg         wait_old_any;
+  reg  [31:0] wait_old_pos;
+  reg  [ 1:0] wait_index;
   always @(*) begin
     wait_old_any = 1'b0;
     wait_old_pos = seen_pos_reg;
