@@ -39,7 +39,12 @@ module bft_jrnl_units #(
     input  wire [             31:0] jpos_pos,
     input  wire [             31:0] mj_durable_pos,
 
+    // durability that FLUSH and the other users see
+    input  wire              reach_hold,
+    input  wire [      31:0] reach_hold_pos,
+    output wire              retired,
     output wire [      31:0] durable_count,
+    output wire [      31:0] reach_count,
     output wire [  RING_W:0] in_use,
     output wire [RING_W-1:0] tail_slot,
     output wire [RING_W-1:0] issue_slot,
@@ -149,6 +154,40 @@ module bft_jrnl_units #(
     if (!rst_n) durable_count_reg <= 32'd0;
     else if (retire) durable_count_reg <= durable_count_reg + {22'd0, count_mem[tail_at]};
   end
+
+  assign retired = retire;
+
+  // Records that REPLAY can reach. While the stream holds a unit that no walk from the last root
+  // reaches, units at or past the hold position retire from the ring as usual but are not counted
+  // here. Units retire in stream order, so the count stops while the last retired unit lies at or
+  // past the hold position and follows the ring, a cycle late, otherwise. Two retires are never
+  // in adjacent cycles, so the cycle late never counts a held unit.
+  reg         beyond_reg;
+  reg  [31:0] last_pos_reg;
+  reg         last_valid_reg;
+  reg  [31:0] reach_count_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] hold_gap = pos_mem[tail_at] - reach_hold_pos;
+  wire [31:0] last_gap = last_pos_reg - reach_hold_pos;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire        held = reach_hold && ((retire && beyond_reg) || (last_valid_reg && !last_gap[31]));
+
+  always @(posedge clk) begin
+    beyond_reg <= !hold_gap[31];
+    if (retire) last_pos_reg <= pos_mem[tail_at];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_valid_reg  <= 1'b0;
+      reach_count_reg <= 32'd0;
+    end else begin
+      if (retire) last_valid_reg <= 1'b1;
+      if (!held) reach_count_reg <= durable_count_reg;
+    end
+  end
+
+  assign reach_count = reach_count_reg;
 
   // -------------------------------------------------------------------------
   // Pointers and urgency
