@@ -60,6 +60,9 @@ module bft_alloc_mj (
 
   reg [    31:0] next_reg;
   reg [    31:0] next_plus_reg;
+  reg [    31:0] next_inc_reg;
+  reg [    31:0] next_inc2_reg;
+  reg            placed_reg;
   reg [    31:0] ptr_reg;
   reg [RING-1:0] done_reg;
   reg            hold_reg;
@@ -266,6 +269,9 @@ module bft_alloc_mj (
     if (!rst_n) begin
       next_reg            <= 32'd0;
       next_plus_reg       <= 32'd1;
+      next_inc_reg        <= 32'd2;
+      next_inc2_reg       <= 32'd3;
+      placed_reg          <= 1'b0;
       ptr_reg             <= 32'd0;
       done_reg            <= {RING{1'b0}};
       hold_reg            <= 1'b0;
@@ -279,10 +285,14 @@ module bft_alloc_mj (
     end else begin
       mj_durable_pos <= base;
       rr_valid_reg   <= read_go;
-      // place settles late, so the next position is kept ready and place only selects it
+      // Place settles late, so it only selects between registers. The sums lag the position
+      // by a cycle, which the second one covers after a place in the cycle before.
+      next_inc_reg  <= next_plus_reg + 32'd1;
+      next_inc2_reg <= next_plus_reg + 32'd2;
+      placed_reg    <= place;
       if (place) begin
         next_reg      <= next_plus_reg;
-        next_plus_reg <= next_plus_reg + 1'b1;
+        next_plus_reg <= placed_reg ? next_inc2_reg : next_inc_reg;
       end
       if (advance) begin
         done_reg[ptr_reg[8:0]] <= 1'b0;
