@@ -359,18 +359,20 @@ Pacing sees an admission about six cycles late, because ``host_need`` is
 three cycles behind the counts and the spendable count and its compares add
 more. In those cycles a unit can reach every host context that has run out of
 room (or has never been used), and each such unit costs a whole superblock at
-once. ``host_owe`` from ``bft_alloc`` counts those contexts. While the spendable
-count is not above ``host_owe`` + 1, we admit one unit at a time, and the next
-only ten cycles after the last, when it shows in the count. The rules above
-then decide each unit on a count that holds every earlier one, so GC can
-still take a superblock above its floor. While the map/journal stream holds a
-parked successor the bound is one higher, because the spendable count holds
-that superblock as free and the stream opens it without a take. For example,
-after a DIE_RETIRE has padded all four host streams to their close at a
-spendable count of 4, units come in one every ten cycles until GC has raised
-the count to 6. Holding the host back altogether would keep the pool above
-the low watermark in steady traffic, so GC would run between higher levels
-and WA would rise.
+once. ``host_owe`` from ``bft_alloc`` counts those contexts. While the
+spendable count is above ``host_owe`` + 1, units are admitted as the table
+below says. Otherwise we count each unit admitted in the last ten cycles as if
+it had taken a superblock, and admit another only while the spendable count
+stays above that count plus two, so GC can still take a superblock above its
+floor whichever contexts the admissions reach. One unit is always let in once
+the last has shown in the count. While the map/journal stream holds a parked
+successor the bound is one higher, because the spendable count holds that
+superblock as free and the stream opens it without a take. For example, after
+a DIE_RETIRE has padded all four host streams to their close at a spendable
+count of 4, two units can be let in every ten cycles until GC has raised the
+count to 6. Holding the host back altogether, or letting it in one unit at a
+time, would keep the pool above the reserve in steady traffic, so GC would
+run between higher levels and WA would rise.
 
 A drain victim of a DIE_RETIRE moves units off the retired die and frees
 nothing until GC later takes the drained superblock, so it is paced like host

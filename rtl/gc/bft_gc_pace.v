@@ -116,28 +116,27 @@ module bft_gc_pace (
   // Pacing sees an admission several cycles late, and in that time every host context that has
   // run out of room can take a unit and with it a whole superblock. While the pool would not
   // give GC its take after all of them did (and after the map/journal stream opened a parked
-  // successor, which the spendable count holds as free), the host is let in one unit at a
-  // time, each only once the last one shows in the count.
-  localparam [3:0] ADMIT_LAG = 4'd10;
+  // successor, which the spendable count holds as free), we count the admissions of the last
+  // ADMIT_LAG cycles as if each took a superblock. Another unit is let in only while the
+  // spendable count covers that too, and at least one at a time.
+  localparam ADMIT_LAG = 10;
+  localparam UNSEEN_W = 4;
 
-  reg [2:0] owe_reg;
-  reg [3:0] lag_reg;
-  reg       lag_busy_reg;
+  reg [          2:0] owe_reg;
+  reg [ADMIT_LAG-1:0] spend_hist_reg;
+  reg [ UNSEEN_W-1:0] unseen_reg;
+  reg [ UNSEEN_W-1:0] headroom_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      owe_reg      <= 3'd0;
-      lag_reg      <= 4'd0;
-      lag_busy_reg <= 1'b0;
+      owe_reg        <= 3'd0;
+      spend_hist_reg <= {ADMIT_LAG{1'b0}};
+      unseen_reg     <= {UNSEEN_W{1'b0}};
     end else begin
       owe_reg <= host_owe;
-      if (pace_spend) begin
-        lag_reg      <= ADMIT_LAG;
-        lag_busy_reg <= 1'b1;
-      end else if (lag_reg != 4'd0) begin
-        lag_reg      <= lag_reg - 1'b1;
-        lag_busy_reg <= (lag_reg != 4'd1);
-      end
+      spend_hist_reg <= {spend_hist_reg[ADMIT_LAG-2:0], pace_spend};
+      unseen_reg     <= unseen_reg + {{(UNSEEN_W - 1) {1'b0}}, pace_spend} -
+          {{(UNSEEN_W - 1) {1'b0}}, spend_hist_reg[ADMIT_LAG-1]};
     end
   end
 
@@ -155,6 +154,7 @@ module bft_gc_pace (
       owe_safe_reg      <= 1'b0;
       drain_room_reg    <= 1'b0;
       drain_hold_reg    <= 1'b0;
+      headroom_reg      <= {UNSEEN_W{1'b0}};
     end else begin
       above_low_reg <= free_count >= low_count;
       above_reserve_reg <= free_count > reserve_count;
@@ -169,6 +169,10 @@ module bft_gc_pace (
       // nearly full superblocks for units that an idle stream only might still owe.
       owe_safe_reg      <= (owe_reg == 3'd0) ||
           (free_count > {9'd0, owe_reg} + {11'd0, mj_parked} + 12'd1);
+      if (free_count > {11'd0, mj_parked} + 12'd17) headroom_reg <= {UNSEEN_W{1'b1}};
+      else if (free_count > {11'd0, mj_parked} + 12'd2)
+        headroom_reg <= free_count[UNSEEN_W-1:0] - {{(UNSEEN_W - 1) {1'b0}}, mj_parked} - 4'd2;
+      else headroom_reg <= {UNSEEN_W{1'b0}};
       if (free_count > high_count) run_reg <= 1'b0;
       else if (free_count < low_count) run_reg <= 1'b1;
     end
@@ -332,7 +336,8 @@ module bft_gc_pace (
   // and only host writes that fill them and let them close can bring it out. The host then runs
   // until one superblock is left above the GC floor, so GC still has one for its stream once a
   // closed superblock is worth moving.
-  assign pace_allow = rst_n && (owe_safe_reg || !lag_busy_reg) && !drain_hold_reg && (above_low_reg ||
+  assign pace_allow = rst_n && (owe_safe_reg || (unseen_reg == {UNSEEN_W{1'b0}}) ||
+      (unseen_reg < headroom_reg)) && !drain_hold_reg && (above_low_reg ||
       ((above_reserve_reg || host_fit || (gc_starved && above_floor_reg)) && (credit_ok || gc_idle)));
 
   // Once pacing has held the host back for a while, bft_alloc pads the partial host groups as
