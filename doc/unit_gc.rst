@@ -99,11 +99,17 @@ room at all. A turned-down request of this
 kind backs off like any other but does not mark GC as starved.
 
 There are two victim contexts, one per half of the GC staging area, so one
-victim can read its summary while the other is being scanned or waits for its
-last relocations. Each context keeps its superblock, the cold flag, and three
-counts: summary reads in flight, lookups in flight and relocations not yet
-resolved. The walker, the scan engine, the read fence and the erase port each
-serve one context at a time, context 0 first.
+victim can read its summary and be scanned while the other waits for its last
+relocations and its erase. There is one scan engine, so a context asks for a
+new victim only once the other context has left its summary walk and scan.
+A victim taken earlier would only wait for the engine, held out of the pool
+and chosen before the host had overwritten more of it. Priority victims and the
+empty victims near the GC floor (above) are asked for at any time.
+
+Each context keeps its superblock, the cold flag, and three counts: summary
+reads in flight, lookups in flight and relocations not yet resolved. The
+walker, the scan engine, the read fence and the erase port each serve one
+context at a time, context 0 first.
 
 A victim goes through these steps:
 

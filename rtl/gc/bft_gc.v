@@ -278,6 +278,16 @@ module bft_gc (
   wire other_moving = !in_idle[!target] && !zero_vec[!target];
   wire zero_only = other_moving && !gc_room_two;
 
+  // There is one scan engine, so a victim taken while the other context still walks or scans
+  // would only wait for it, held out of the pool and chosen before the host had emptied it
+  // further. Its request waits until the other context has streamed its last lookup.
+  wire [1:0] scanning;
+  assign scanning[0] = (state_reg[0] == V_BADRD) ||
+      ((state_reg[0] != V_IDLE) && (state_reg[0] < V_DRAIN));
+  assign scanning[1] = (state_reg[1] == V_BADRD) ||
+      ((state_reg[1] != V_IDLE) && (state_reg[1] < V_DRAIN));
+  wire scan_clear = !scanning[!target] || zero_only || prio_wait;
+
   // A superblock queued for priority GC is collected whatever the pool holds. Outside the
   // watermarks we ask with a gain above the capacity, which no ordinary victim meets.
   wire prio_only = prio_wait && !gc_run;
@@ -368,7 +378,7 @@ module bft_gc (
       if (req_fire) begin
         req_valid_reg <= 1'b0;
       end else if (!req_valid_reg && cfg_io_enable && (|in_idle) && !rsp_wait_reg &&
-                   (named_want || ((gc_run || prio_wait) && (backoff_reg == 10'd0)))) begin
+                   (named_want || ((gc_run || prio_wait) && (backoff_reg == 10'd0) && scan_clear))) begin
         req_valid_reg <= 1'b1;
         req_named_reg <= named_want;
         req_sb_reg    <= named_sb_reg;
