@@ -888,13 +888,13 @@ from RTL before GC and the REPLAY rebuild and were not run again.
      - measure-wa-greedy (model line)
    * - WA of the block, greedy, over the second fill (whole run); see
        Write amplification for the units of each kind
-     - 1.6057 (1.3149), 1.129 times the model's 1.4217, so the target is
+     - 1.5861 (1.3051), 1.116 times the model's 1.4217, so the target is
        missed (7.0 million cycles)
      - at most 1.10 times the model's
      - measure-wa-greedy
    * - WA of the block, cost-benefit, over the second fill (whole run)
-     - 1.6142 (1.3191), 1.135 times the model's 1.4220, so the target is
-       missed (7.2 million cycles)
+     - 1.5867 (1.3054), 1.116 times the model's 1.4220, so the target is
+       missed (7.0 million cycles)
      - at most 1.10 times the model's
      - measure-wa-cb
    * - translated commands and AXI read beats per cycle with GC active
@@ -1000,22 +1000,22 @@ Besides the two WA lines, the run prints these lines for the second fill:
      - 202,753
      - 202,752
    * - units programmed
-     - 325,568
+     - 321,584
      - 288,258
    * - host data programmed
      - 202,800
      - 202,752
    * - units relocated
-     - 106,206
+     - 102,374
      - 85,506
    * - padding units: host, GC, map/journal
-     - 928, 82, 7,980
+     - 752, 186, 7,956
      - none
    * - journal units
-     - 704
+     - 696
      - none
    * - summary units
-     - 2,448
+     - 2,400
      - none
    * - checkpoint units
      - 4,340
@@ -1024,59 +1024,59 @@ Besides the two WA lines, the run prints these lines for the second fill:
      - 80
      - none
    * - victims chosen
-     - 141 (GC_VICTIMS), 135 seen at the NAND ports
+     - 137 (GC_VICTIMS), 131 seen at the NAND ports
      - 117
    * - valid units of a chosen victim, mean
-     - 803.6 (at its first READ)
+     - 787.2 (at its first READ)
      - 730.8
    * - units relocated per victim
-     - 753.4
+     - 747.4
      - 730.8
    * - superblocks held out of the data pool, mean
-     - FREE_SBS 5.10. Nothing programmed 5.81, map/journal only 2.39,
-       unprogrammed share of open data superblocks 0.83, victims 1.73
+     - FREE_SBS 4.77. Nothing programmed 5.47, map/journal only 2.35,
+       unprogrammed share of open data superblocks 0.77, victims 1.10
      - free 6.79, and about 1 in the unprogrammed part of its two open
        superblocks
    * - WA
-     - 1.6057
+     - 1.5861
      - 1.4217
 
 All figures in the table come from one run of ``make measure-wa-greedy``
-on the RTL of this tree (7,035,621 cycles), which gave 1.6057 against the
-model's 1.4217 (ratio 1.129). ``make measure-wa-cb`` on the same RTL gave
-1.6142 against the model's 1.4220 (ratio 1.135). Both policies miss the
-target. The one-at-a-time admission near the owed bound (see the GC unit
-description, Pacing) costs part of it: a copy of this RTL without it gave
-1.5913 on the greedy run, and the RTL before the admission bound and the
-program-failure fence gave 1.5820. The closing audit of the greedy run found
-GC still relocating through its six attempts, and its count comparison
-showed two superblocks 24 units apart in opposite directions, which is one
-relocation group in flight. The cost-benefit run's audit was clean. On the RTL before the map/journal program port and the pool
-counts, the same report gave 1.6006 (ratio 1.126) for greedy, and an
-earlier form of the report, which took its totals after the closing audit
-and so also counted the audit's own units and the relocations that GC went
-on with during it, gave 1.6194 (ratio 1.139) for cost-benefit.
+on the RTL of this tree (7,039,085 cycles), which gave 1.5861 against the
+model's 1.4217 (ratio 1.116). ``make measure-wa-cb`` on the same RTL gave
+1.5867 against the model's 1.4220 (ratio 1.116). Both policies miss the
+target. The figure of one seed moves by about 0.01 with any change in the
+block's timing, so the held counts are the better guide to a change: the
+same greedy run with ``--seed 12`` gave 1.5940 (model 1.4293, ratio 1.115)
+and with ``--seed 13`` 1.5849 (model 1.4216, ratio 1.115), and the
+cost-benefit run with ``--seed 12`` gave 1.6089 (model 1.4294, ratio 1.126).
+The closing audit of both seed-11 runs found GC still relocating through its
+six attempts, because GC goes on until the pool is above high once the host
+stops, and their count comparisons showed superblocks apart by a relocation
+group in flight.
 
-The block writes 37,310 units more than the model, 0.184 of WA. The parts,
+The block writes 33,326 units more than the model, 0.164 of WA. The parts,
 largest first:
 
-#. Relocation, 20,700 units (0.102). The block takes 24 more
-   victims, each with 23 units more to move. Each superblock held out
-   of the data pool costs about 0.020 here (the model alone gives 1.4217 at
-   reserve 4, 1.4405 at 5, 1.4602 at 6 and 1.5009 at 8, with
-   ``--model-only --model-reserve``). The block holds more than the model
-   for three reasons. GC runs from below 6 free to above 8 where the model
-   collects at 4 and stops at 5, about 2.5 superblocks more, because the
-   pacing keeps low at least two above the reserve. Map/journal
-   superblocks hold 2.39 on average and victims 1.73, since a victim is
-   erased only after its last relocations flip and the journal is durable,
-   while the model frees a victim at once. And every data superblock gives
-   16 of its 2,048 units to its summary, one superblock over the pool.
-   These estimates add up to more than the measured relocation, because
-   they are not independent and the model's free count is high early in
-   the window.
-#. Map/journal padding, 7,980 units (0.039). That is about 11
-   pads for each of the 704 journal units, so nearly every journal unit
+#. Relocation, 16,868 units (0.083). The block takes 14 more victims, each
+   with 17 units more to move. Each superblock held out of the data pool
+   costs about 0.020 here (the model alone gives 1.4217 at reserve 4, 1.4405
+   at 5, 1.4602 at 6 and 1.5009 at 8, with ``--model-only
+   --model-reserve``). GC runs through the whole window and pacing keeps the
+   free pool near the reserve (FREE_SBS 4.77 on average, where the model
+   collects at 4 free and stops at 5), so the pool itself costs little. The
+   block holds more than the model for other reasons. Map/journal
+   superblocks hold 2.35 on average, and 0.70 more have nothing programmed
+   but are out of the pool (5.47 less 4.77), the successor that the
+   map/journal stream keeps parked among them. Victims hold 1.10, since GC nearly always
+   has one in its scan and a victim is erased only after its last
+   relocations flip and the journal is durable, while the model frees a
+   victim at once. And every data superblock gives 16 of its 2,048 units to
+   its summary, one superblock over the pool. These estimates add up to more
+   than the measured relocation, because they are not independent and the
+   model's free count is high early in the window.
+#. Map/journal padding, 7,956 units (0.039). That is about 11
+   pads for each of the 696 journal units, so nearly every journal unit
    is programmed in a group of its own. A journal unit is closed early and
    marked urgent at every read fence of the GC erase gate, at every
    checkpoint record and at every NEXT_MAP_SB record, and the group that
@@ -1089,21 +1089,20 @@ largest first:
    for two rounds, so the padding above, which fills map/journal
    superblocks, also drives checkpoint rounds. Each round's CKPT_START is
    forced out and its tail padded in turn.
-#. Summary units, 2,448 (0.012), 16 for every data superblock closed
+#. Summary units, 2,400 (0.012), 16 for every data superblock closed
    in the window, part of the on-NAND format.
-#. Host padding, 928 units (0.005), from pacing stops.
-#. Journal units 704 (0.003), root units 80, GC padding
-   82, and 48 units of host data that were acknowledged in the
+#. Host padding, 752 units (0.004), from pacing stops.
+#. Journal units 696 (0.003), root units 80, GC padding
+   186, and 48 units of host data that were acknowledged in the
    first fill and still buffered when the window opened.
 
 Cost-benefit ranks the buckets by a constant table of (count class, age
 class), and the model scores by its formula. On this tree the block's
-cost-benefit run relocated 107,024 units over 136 victims (753.8 each) and
-padded 9,444 units, 818 and 454 more than its greedy run, while the
-model's two policies lie within 0.0003 of each other. The parts above hold
-for cost-benefit, with a slightly larger relocation share, although its
-victims hold about the same valid units at their first READ as greedy's
-(801.7 against 803.6).
+cost-benefit run relocated 102,502 units over 131 victims (748.3 each) and
+padded 8,892 units, 128 more and 2 fewer than its greedy run, while the
+model's two policies lie within 0.0003 of each other. Its victims held about
+the same valid units at their first READ as greedy's (787.4 against 787.2),
+and it held the same superblocks out of the pool to within 0.02.
 
 Wear leveling
 -------------
