@@ -11,7 +11,7 @@ holds it, in which case it runs in ``make test-long``. Rows DR-16 to DR-21 come 
 to DR-26 from a review of the capacity rule, the summary address and the
 split of the map-cache way compare. DR-27 to DR-30 come from a review of the
 erase gate, wear leveling under load and the moment the capacity limit is
-decided. DR-31 to DR-38 were found later, by cases run at the ports of the
+decided. DR-31 to DR-39 were found later, by cases run at the ports of the
 built block at the capacity limit and with program failures.
 
 .. list-table::
@@ -439,9 +439,10 @@ built block at the capacity limit and with program failures.
        admitted unit waits for its context. bft_alloc counts the host
        contexts with nothing pending whose next unit owes a superblock
        (host_owe, unused contexts included). While the spendable count is
-       not above host_owe + 1, pacing admits one unit at a time, each only
-       once the last shows in the count, so GC keeps its take whichever
-       contexts the admissions reach.
+       not above host_owe + 1, pacing counts each unit admitted in the last
+       ten cycles as if it took a superblock and admits another only while
+       the spendable count stays above that count plus two, so GC keeps its
+       take whichever contexts the admissions reach.
      - top/gcpad_bufs, top/gcpad_levels (GC_BUF_COUNT 32 to 64, GROUP_TIMEOUT
        1 to reset), top/limit_retire (seeds 1, 8, 9 and 14)
    * - DR-36
@@ -491,3 +492,24 @@ built block at the capacity limit and with program failures.
        and the walker marks every one.
      - sched/fence, sched/fence_random, wbuf_alloc/summary_fail,
        top/pfmulti_page2, top/pfmulti_plane1
+   * - DR-39
+     - Program failures take both blocks of the open map/journal superblock
+       X (two dies of one plane) before its middle page, where the stream
+       names its successor. The stream closes X and opens Y, and the
+       recovery round copies the failed journal units into Y, but no
+       NEXT_MAP_SB record inside X names Y. A FLUSH completes on units that
+       the replay walk cannot reach, and after a cut REPLAY loses them, takes
+       data superblocks opened in Y's records as free and erases them. X
+       also stays in the pool after its release instead of being retired.
+     - critical
+     - bft_jrnl watches the stream for an entry into a superblock that no
+       durable NEXT_MAP_SB names and then holds the durable count (FLUSH,
+       config completions and GC erases) at that position until a
+       checkpoint round that starts after it has written its root, whose
+       CKPT_START lies past the entry. It asks for that round at once. The
+       partial map/journal groups of the recovery round and of the dead
+       superblock are padded at once. A map/journal superblock with no good
+       block is reclaimed whatever MJ_RECLAIM says, and its release queues it
+       for priority GC, whose erase retires it.
+     - top/mjlost_journal, top/mjlost_ckpt, top/mjlost_regs,
+       top/pfrand_plane1, jrnl/reach_hold

@@ -147,7 +147,7 @@ Results
 Whole design, bottom-up
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The figures below are ``make synth SYNTH_JOBS=3`` on the RTL of this tree.
+The figures below are ``make synth SYNTH_JOBS=2`` on the RTL of this tree.
 The run reused the cached netlists of every unit whose files had not changed
 since an earlier run on this machine. Each unit is timed alone with the port delays of the
 constraint file. The synthesis time of a reused unit is that of the run that
@@ -172,15 +172,15 @@ is given in parentheses.
      - 40,775
      - +23.7
      - 0
-     - 5.5 (4.3)
-     - 513
+     - 16.4 (6.5)
+     - 514
    * - bft_cfg
      - 124,567
      - 112
      - 45,474
      - +170.4
      - 0
-     - 8.0 (6.2)
+     - 22.0 (10.8)
      - 603
    * - bft_mapc
      - 193,212
@@ -188,7 +188,7 @@ is given in parentheses.
      - 122,328
      - +136.6
      - 0
-     - 10.8 (7.7)
+     - 23.0 (11.2)
      - 562
    * - bft_wbuf
      - 48,785
@@ -196,55 +196,55 @@ is given in parentheses.
      - 94,167
      - +83.2
      - 0
-     - 2.2 (1.4)
-     - 201
+     - 4.0 (2.1)
+     - 199
    * - bft_alloc
-     - 146,385
+     - 145,977
      - 110
-     - 49,756
-     - -116.1
+     - 49,724
+     - -69.9
      - 1
-     - 6.7 (5.9)
+     - 7.6 (7.1)
      - 477
    * - bft_sbt
-     - 138,652
+     - 140,674
      - 28
-     - 54,535
-     - -30.9
-     - 1
-     - 20.5 (19.6)
-     - 1,201
-   * - bft_sched
-     - 189,185
-     - 16
-     - 28,398
-     - +125.4
+     - 54,672
+     - +41.1
      - 0
-     - 8.5 (8.4)
-     - 829
+     - 24.5 (24.3)
+     - 1,202
+   * - bft_sched
+     - 236,439
+     - 16
+     - 34,456
+     - +97.6
+     - 0
+     - 16.7 (14.6)
+     - 857
    * - bft_jrnl
-     - 226,369
+     - 230,769
      - 19
-     - 42,661
+     - 43,326
      - +62.1
      - 0
-     - 8.8 (6.9)
-     - 877
+     - 12.4 (12.1)
+     - 898
    * - bft_trim
      - 25,959
      - 0
      - 3,700
      - +474.4
      - 0
-     - 1.7 (1.1)
-     - 195
+     - 2.6 (1.6)
+     - 194
    * - bft_gc
-     - 54,459
+     - 54,558
      - 38
-     - 17,729
-     - +116.5
+     - 17,754
+     - +84.8
      - 0
-     - 2.1 (1.8)
+     - 3.0 (2.5)
      - 212
    * - bft_wl
      - 3,741
@@ -252,7 +252,7 @@ is given in parentheses.
      - 493
      - +475.5
      - 0
-     - 0.8 (0.4)
+     - 0.6 (0.5)
      - 171
    * - bft_csr
      - 25,363
@@ -260,25 +260,24 @@ is given in parentheses.
      - 3,578
      - +274.0
      - 0
-     - 2.3 (1.6)
-     - 232
+     - 4.6 (2.4)
+     - 227
    * - bft_ddr_arb
      - 2,769
      - 0
      - 301
      - +81.5
      - 0
-     - 0.7 (0.3)
+     - 0.4 (0.4)
      - 171
 
-This run took 22.8 minutes. It synthesized ``bft_alloc``, ``bft_sbt`` and
-``bft_gc`` again and reused every other netlist from earlier runs of this
-tree on this machine, which were made while other work loaded it. The glue
-took 0.3 minutes and the whole-design timing 1.9 minutes in 3.8 GB. From the
-recorded CPU times the report estimates a run without cached netlists at 36
-minutes on two cores and 22 minutes on four or eight, where ``bft_sbt``
-alone sets the time. After a change in one unit, only that unit is
-synthesized again.
+This run took 6.0 minutes. It synthesized ``bft_gc`` again and reused every
+other netlist from earlier runs on this machine, which were made while other
+work loaded it. The glue took 0.5 minutes and the whole-design timing 2.7
+minutes in 3.9 GB. From the recorded CPU times the report estimates a run
+without cached netlists at 52 minutes on two cores and 27 minutes on four or
+eight, where ``bft_sbt`` alone sets the time. After a change in one unit,
+only that unit is synthesized again.
 
 The whole design (``make synth``):
 
@@ -291,10 +290,10 @@ The whole design (``make synth``):
      - worst slack (ps)
      - total negative slack (ps)
      - failing endpoints
-   * - 1,288,970
+   * - 1,342,337
      - 790
-     - 503,897
-     - +22.6
+     - 510,748
+     - +40.4
      - 0.0
      - 0
 
@@ -308,19 +307,19 @@ from the flop that launches it:
      - worst slack of paths ending in it (ps)
      - failing endpoints
    * - bft_jrnl
-     - +22.6
+     - +40.4
      - 0
    * - bft_alloc
-     - +40.6
+     - +46.8
+     - 0
+   * - bft_sched
+     - +97.6
      - 0
    * - bft_wbuf
      - +117.6
      - 0
    * - bft_sbt
      - +124.6
-     - 0
-   * - bft_sched
-     - +125.4
      - 0
    * - bft_mapc
      - +136.6
@@ -329,13 +328,13 @@ from the flop that launches it:
      - +170.4
      - 0
    * - bft_gc
-     - +218.1
+     - +257.6
      - 0
    * - bft_cmd_in
      - +330.9
      - 0
    * - bft_trim
-     - +346.3
+     - +364.0
      - 0
    * - bft_csr
      - +505.1
@@ -346,15 +345,17 @@ from the flop that launches it:
 
 Every endpoint meets the clock. The worst path runs inside ``bft_jrnl``,
 from the closed-unit pointer of ``bft_jrnl_units`` through ``bft_mapc`` back
-to the dirty-page count of the checkpoint (+22.6 ps), and the next is the
-unit-table write of ``bft_alloc_place`` (+40.6 ps). The group-table read
+to the dirty-page count of the checkpoint (+40.4 ps), and the next is the
+unit-table write of ``bft_alloc_place`` (+46.8 ps). The group-table read
 address leaves a register of ``bft_sched``, because it drives the 32 macros
 of the table and Yosys buffers within a module but not a net that leaves it,
 so the reference comes back two cycles after the channel's grant. The
-unit-alone misses of ``bft_alloc`` (-116.1 ps, ``retired_mask`` to
-``open_clear``) and ``bft_sbt`` (-30.9 ps, ``sset_valid`` to ``rcnt_ready``)
-are input-to-output paths that the whole design starts at flops, and there
-they meet the clock.
+unit-alone miss of ``bft_alloc`` (-69.9 ps, ``retired_mask`` to
+``open_clear``) is an input-to-output path that the whole design starts at
+flops, and there it meets the clock. The map/journal position counter of
+``bft_alloc_mj`` keeps the next two positions in registers, because the
+placement decision settles late in the cycle and may only select between
+them.
 
 The same flow on the RTL before the unit fixes of this tree (the mapc
 client readies, the allocator's geometry registers and walker, the

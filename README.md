@@ -93,14 +93,20 @@ checkpoints. It moves addresses and buffer handles, never data.
 - Die scheduler with 64 queues of 16 entries, reads ahead of programs,
   suspend and resume limits, a starvation bound, urgent journal groups on a
   program port of their own, so a config record never waits behind host
-  program groups, and a host/GC share.
+  program groups, and a host/GC share. Every block with a PROGRAM_FAIL stays
+  fenced on its die until it is erased: a queued group program for it goes
+  out without the failed planes, or not at all.
 - Journal of 64-bit records in 4 KiB units with a durable prefix, FLUSH and
   config durability, reissue after a journal program failure, incremental
   checkpoint rounds with a directory, SBT and config snapshots and alternating
   root candidates, reclaim of the oldest closed map/journal superblock once
   two rounds have rewritten its live pages, and a REPLAY that rebuilds the
   map, the superblock table and the configuration from the newest root and
-  the journal after a cut, or formats a drive without a valid root.
+  the journal after a cut, or formats a drive without a valid root. When the
+  stream enters a map/journal superblock that no durable NEXT_MAP_SB names
+  (one whose predecessor lost every block before its middle, say), FLUSH and
+  the other waits on durability are held until a checkpoint round started at
+  once has written a root that the replay walk reaches it from.
 - NS_CREATE, NS_RESIZE, NS_DELETE, GC_TUNE, DIE_RETIRE and STREAM_MAP commit
   at epoch boundaries with a config record in the journal and wait for no
   command. A shrink or a delete is unmapped in the background through the trim engine,
@@ -204,8 +210,8 @@ run again.
 | map scans of GC after an unreadable summary | 1, for that superblock only | 1 | `make test` (summary_uncorrectable) |
 | map scans of GC after a cut, 14 superblocks collected | 0: REPLAY rebuilds the summaries of the 3 superblocks open at the cut (SUMMARY_WRITES 3), and the 11 closed ones are read from their restored summary addresses | 0 | `make test` (dr25_open_cut_summary) |
 | GC model WA, randwrite, 2 fills, seed 11, greedy and cost-benefit, over the second fill | 1.4217 and 1.4220 | reference | `make measure-wa-greedy`, `make measure-wa-cb` |
-| block WA, greedy, same run | 1.6057, 1.129 x model (missed) | at most 1.10 x model | `make measure-wa-greedy` |
-| block WA, cost-benefit, same run | 1.6142, 1.135 x model (missed) | at most 1.10 x model | `make measure-wa-cb` |
+| block WA, greedy, same run | 1.5869, 1.116 x model (missed) | at most 1.10 x model | `make measure-wa-greedy` |
+| block WA, cost-benefit, same run | 1.5973, 1.123 x model (missed) | at most 1.10 x model | `make measure-wa-cb` |
 | p99.9 latency rise during a commit, longest commit, mixed 70/30 | no rise, longest commit 29,378 cycles (earlier RTL) | at most 4,096 and 50,000 cycles | `make measure-reconfig` |
 | line and branch coverage of the 26 tests of `top.list` on the coverage harness | 93.8% (lines 99.9%, branches 92.8%), 169 of 176 cover points hit, 7 excluded with reasons | 90%, every point hit or excluded | `make coverage` |
 | layout of `bft_ddr_arb` (4,857 cells, 413 um2) | every net routed, no DRC violation, setup/hold slack +22.9/+0.0 ps at WC and +194.1/+0.0 ps at BC, the hold figure on a feed-through from an input port to an output port | all met | `make pnr` |
@@ -213,7 +219,7 @@ run again.
 | power-cut soak, mixed 70/30 with reconfiguration every 100,000 cycles, seeds 3, 4 and 5 | pass: 51, 50 and 50 power cuts (17, 16 and 17 inside REPLAY) over 44.8, 24.2 and 27.3 million cycles, every recovery check held and every audit clean | 50 cuts, no flushed write lost | `make soak` |
 | gate-level write_read, routed `bft_ddr_arb` and `bft_csr` netlists, each in the top level | pass, 191,100 cycles each, audit clean | pass | `make gate GATE_DESIGNS="bft_ddr_arb bft_csr"` |
 | reset from X in Icarus, routed `bft_ddr_arb` and `bft_csr` netlists | 38 and 9 control outputs known in every cycle after reset | every control output known | `make reset-x GATE_DESIGNS="bft_ddr_arb bft_csr"` |
-| synthesis of the whole design at 575 MHz, slow corner, before placement | 1,288,970 cells, 790 macros, 503,897 um2, worst slack +22.6 ps, no failing endpoint. 23 minutes on three parallel runs with cached netlists of the unchanged units, about 36 minutes on two cores without | slack 0 | `make synth` |
+| synthesis of the whole design at 575 MHz, slow corner, before placement | 1,342,337 cells, 790 macros, 510,748 um2, worst slack +40.4 ps, no failing endpoint. 6 minutes on two parallel runs with cached netlists of the unchanged units, about 52 minutes on two cores without | slack 0 | `make synth` |
 
 `doc/synthesis.rst` gives the unit figures of this tree. The five formal
 proofs (`make formal`) pass: the relocation compare-and-swap, bounded at depth
@@ -248,13 +254,14 @@ Continuous integration.
 
 | item | reason |
 | --- | --- |
-| timing after placement | `make synth` meets 575 MHz on the whole design before placement, with no design repair. Two units alone miss on input-to-output paths that the whole design starts at flops, where they meet the clock: `bft_alloc` -116.1 ps (`retired_mask` to `open_clear`) and `bft_sbt` -30.9 ps (`sset_valid` to `rcnt_ready`). Only `bft_ddr_arb` and `bft_csr` are laid out, so setup after placement and hold are checked for those two only |
-| WA target missed | greedy 1.6057, 1.129 times the model, and cost-benefit 1.6142, 1.135 times (target 1.10), after two attempts (`make measure-wa-greedy`, `make measure-wa-cb`). Of the 0.184 of WA between greedy and the model, 0.102 is extra relocation (more superblocks held out of the data pool: GC runs between higher levels than the model, map/journal superblocks and victims waiting for their erase), 0.039 map/journal padding (nearly every journal unit programmed in a group of its own), 0.021 checkpoint, 0.012 summary and 0.005 host padding (`doc/verification.rst`, Write amplification). The one-at-a-time host admission near the owed bound, which keeps GC's take at the capacity limit, costs about 0.014 of it (1.5913 without it on the greedy run). The closing audit of the greedy run found GC still relocating after six attempts. The figure is over the second fill, while the drive is still filling; a third fill has not been run |
+| timing after placement | `make synth` meets 575 MHz on the whole design before placement, with no design repair. One unit alone misses on an input-to-output path that the whole design starts at flops, where it meets the clock: `bft_alloc` -69.9 ps (`retired_mask` to `open_clear`). Only `bft_ddr_arb` and `bft_csr` are laid out, so setup after placement and hold are checked for those two only |
+| FLUSH after a map/journal superblock that no NEXT_MAP_SB names | when the stream enters such a superblock (its predecessor lost every block before its middle, its successor could not be taken, or the record's unit landed in it), FLUSH, config completions and GC erases wait for the checkpoint round that the block starts at once: about 41,000 cycles in `mjlost_journal`, most of it the round's snapshot reads with every die idle. On a geometry whose superblock holds fewer units than the stream has in flight this can cost a round per superblock, and while no root candidate can take a root such a FLUSH does not complete until REPLAY |
+| WA target missed | greedy 1.5869, 1.116 times the model, and cost-benefit 1.5973, 1.123 times (target 1.10), after two attempts (`make measure-wa-greedy`, `make measure-wa-cb`). Greedy is also above the 1.113 that an earlier tree gave on the same run. Seeds 12 and 13 of the same run gave 1.115 (greedy) and seed 12 1.126 (cost-benefit), and one seed moves by about 0.01 with any change in the block's timing. Of the 0.165 of WA between greedy and the model, most is extra relocation from superblocks held out of the data pool (map/journal superblocks, a victim in its scan, the parked successor), then map/journal padding, checkpoint pages, summaries and host padding (`doc/verification.rst`, Write amplification). The closing audit of both runs found GC still relocating after six attempts, because GC goes on until the pool is above high once the host stops. The figure is over the second fill, while the drive is still filling; a third fill has not been run |
 | REPLAY rebuilds at most 16 summaries | the P2L rebuild uses the 16 P2L areas, so a REPLAY that finds more than 16 data superblocks open at the cut, or closed without a summary, leaves the rest without one and GC relocates each of them by a map scan (SUMMARY_SCANS). Seven streams are open at most, so only a cut that also lost many close records meets this, and no test reaches it |
 | a summary copy with an unreadable unit | a summary that a drain or a reclaim copies from NAND and that has an unreadable unit is left where it was. Once its map/journal superblock is released, or its die is gone, GC finds the summary wrong and relocates that superblock by a map scan |
 | layout | `make pnr` lays out `bft_ddr_arb` (20 minutes on two threads) and `bft_csr` (47 minutes on three), both pass at both corners with the port hold constraints of `syn/constraint.sdc`, and `make gate` and `make reset-x` pass on their routed netlists. The other units and a reduced-size `bft_top` have not been laid out: they hold 25,000 to 226,000 cells each in synthesis |
 | CI time | `taskset -c 0,1 ./.ci/run` (clean clone, empty `HOME`) took 72.6 minutes and 142 CPU-minutes on two cores, under the 120-minute limit but above the 110 CPU-minutes that CI aims at. Its coverage stage failed on one cover point that seed 1 of `cov_nstat_backpressure` no longer reaches, and the list now runs seed 4 (`doc/verification.rst`, Continuous integration). No two-core run of the final tree was made. A six-core run of the final tree passed every stage in 27.5 minutes |
-| priority victims still open | a superblock queued for priority GC while it is still OPEN (the host's open superblock after a failure, with the host stopped) gets a priority-only victim request every 1,024 cycles that the victim index answers with none until it closes. It costs a few cycles each time and no NAND work. A context whose superblock lost its last good block also waits for the group being built to fill or to reach GROUP_TIMEOUT before it closes |
+| priority victims still open | a superblock queued for priority GC while it is still OPEN (the host's open superblock after a failure, with the host stopped) gets a priority-only victim request every 1,024 cycles that the victim index answers with none until it closes. It costs a few cycles each time and no NAND work. A data context whose superblock lost its last good block also waits for the group being built to fill or to reach GROUP_TIMEOUT before it closes |
 | GC streams padded at DIE_RETIRE | the commit of a DIE_RETIRE still pads the open GC streams to their close while relocations are on their way to them (about 450 padding units in `limit_retire`). It costs space and program time, not progress, because the admission bound and the drain pacing hold the pool |
 | default-geometry test | `default_geometry` runs a namespace of one extent, because a namespace of the whole user capacity fills 2^31 map entries before it commits (about 250 million cycles), and it reaches die 9, block 5, page 0 rather than the top of the table |
 | REPLAY time in the tests | after a cut REPLAY fills every map page of every extent in use at one DDR beat a cycle (131,072 beats an extent) and then rebuilds the counts and runs its closing round, about 245,000 to 330,000 cycles for one namespace on the small geometry, which is most of the cycles of the recovery tests. A smaller namespace saves nothing, since the fill covers whole extents. The harness runs about 5,000 cycles a CPU second without coverage counters, so each power cut in a test costs about a CPU minute. A profile of the harness spreads its time over the whole model, with the 64 die queues of the scheduler the largest part (about 30%), so no single change to the harness makes it much faster |
