@@ -1043,10 +1043,11 @@ Results
      - pass, every net routed, no DRC violation, 47 minutes on 3 threads
      - ``make pnr PNR_DESIGNS=bft_csr:40 PNR_JOBS=3``
 
-Both units are unchanged since their layouts, and their synthesized
-netlists on this tree are the same in cells, area and slack. The
-gate-level checks below ran on their routed netlists inside the top-level
-RTL of this tree.
+Both layouts were made again from the netlists of this tree, which are the
+same as before in cells, area and slack, and gave the figures above. The
+run times are those of a quiet machine. Here, with other work loading it,
+they took 80 and 106 minutes. The gate-level checks below ran on the routed
+netlists inside the top-level RTL of this tree.
 
 The worst hold endpoint of ``bft_ddr_arb`` is a read-data bit that passes
 from its input port to an output port through wire only, so its arrival
@@ -1062,7 +1063,7 @@ other units have not been laid out.
      - make target
    * - ``write_read`` at the top level
      - ``bft_ddr_arb`` after routing
-     - pass, 191,100 cycles, audit clean
+     - pass, 191,104 cycles, audit clean
      - ``make gate``
    * - exit from reset from X
      - ``bft_ddr_arb`` after routing
@@ -1071,7 +1072,7 @@ other units have not been laid out.
      - ``make reset-x``
    * - ``write_read`` at the top level
      - ``bft_csr`` after routing
-     - pass, 191,100 cycles, audit clean
+     - pass, 191,104 cycles, audit clean
      - ``make gate GATE_DESIGNS=bft_csr``
    * - exit from reset from X
      - ``bft_csr`` after routing

@@ -919,12 +919,12 @@ from RTL before GC and the REPLAY rebuild and were not run again.
      - measure-wa-greedy (model line)
    * - WA of the block, greedy, over the second fill (whole run); see
        Write amplification for the units of each kind
-     - 1.5861 (1.3051), 1.116 times the model's 1.4217, so the target is
+     - 1.5869 (1.3054), 1.116 times the model's 1.4217, so the target is
        missed (7.0 million cycles)
      - at most 1.10 times the model's
      - measure-wa-greedy
    * - WA of the block, cost-benefit, over the second fill (whole run)
-     - 1.5867 (1.3054), 1.116 times the model's 1.4220, so the target is
+     - 1.5973 (1.3107), 1.123 times the model's 1.4220, so the target is
        missed (7.0 million cycles)
      - at most 1.10 times the model's
      - measure-wa-cb
@@ -939,10 +939,10 @@ from RTL before GC and the REPLAY rebuild and were not run again.
      - 4,096 and 50,000 cycles
      - measure-reconfig
    * - top-level tests
-     - 115 of the 116 tests of the CI list pass. pfrand_plane1, listed in
-       ``dv/tests/cases/top_known.list``, fails for the reason given there
-       and under Findings. The 11 tests of ``make test-long`` pass on this
-       tree (run on the harness without counters)
+     - all 122 tests of the CI list pass, and
+       ``dv/tests/cases/top_known.list`` is empty. The 11 tests of ``make
+       test-long`` pass on this tree (both runs on the harness without
+       counters)
      - all
      - test
    * - model self-test (devices, reference model with epochs and rebase, GC
@@ -1031,16 +1031,16 @@ Besides the two WA lines, the run prints these lines for the second fill:
      - 202,753
      - 202,752
    * - units programmed
-     - 321,584
+     - 321,744
      - 288,258
    * - host data programmed
      - 202,800
      - 202,752
    * - units relocated
-     - 102,374
+     - 102,481
      - 85,506
    * - padding units: host, GC, map/journal
-     - 752, 186, 7,956
+     - 720, 255, 7,972
      - none
    * - journal units
      - 696
@@ -1058,27 +1058,28 @@ Besides the two WA lines, the run prints these lines for the second fill:
      - 137 (GC_VICTIMS), 131 seen at the NAND ports
      - 117
    * - valid units of a chosen victim, mean
-     - 787.2 (at its first READ)
+     - 787.3 (at its first READ)
      - 730.8
    * - units relocated per victim
-     - 747.4
+     - 748.1
      - 730.8
    * - superblocks held out of the data pool, mean
-     - FREE_SBS 4.77. Nothing programmed 5.47, map/journal only 2.35,
-       unprogrammed share of open data superblocks 0.77, victims 1.10
+     - FREE_SBS 4.72. Nothing programmed 5.43, map/journal only 2.36,
+       unprogrammed share of open data superblocks 0.78, victims 1.09
      - free 6.79, and about 1 in the unprogrammed part of its two open
        superblocks
    * - WA
-     - 1.5861
+     - 1.5869
      - 1.4217
 
 All figures in the table come from one run of ``make measure-wa-greedy``
-on the RTL of this tree (7,039,085 cycles), which gave 1.5861 against the
+on the RTL of this tree (7,032,261 cycles), which gave 1.5869 against the
 model's 1.4217 (ratio 1.116). ``make measure-wa-cb`` on the same RTL gave
-1.5867 against the model's 1.4220 (ratio 1.116). Both policies miss the
+1.5973 against the model's 1.4220 (ratio 1.123). Both policies miss the
 target. The figure of one seed moves by about 0.01 with any change in the
-block's timing, so the held counts are the better guide to a change: the
-same greedy run with ``--seed 12`` gave 1.5940 (model 1.4293, ratio 1.115)
+block's timing, so the held counts are the better guide to a change. On the
+RTL before the map/journal reach changes of this tree (which left the GC
+and pacing logic as it is), the same greedy run with ``--seed 12`` gave 1.5940 (model 1.4293, ratio 1.115)
 and with ``--seed 13`` 1.5849 (model 1.4216, ratio 1.115), and the
 cost-benefit run with ``--seed 12`` gave 1.6089 (model 1.4294, ratio 1.126).
 The closing audit of both seed-11 runs found GC still relocating through its
@@ -1086,27 +1087,27 @@ six attempts, because GC goes on until the pool is above high once the host
 stops, and their count comparisons showed superblocks apart by a relocation
 group in flight.
 
-The block writes 33,326 units more than the model, 0.164 of WA. The parts,
+The block writes 33,486 units more than the model, 0.165 of WA. The parts,
 largest first:
 
-#. Relocation, 16,868 units (0.083). The block takes 14 more victims, each
+#. Relocation, 16,975 units (0.084). The block takes 14 more victims, each
    with 17 units more to move. Each superblock held out of the data pool
    costs about 0.020 here (the model alone gives 1.4217 at reserve 4, 1.4405
    at 5, 1.4602 at 6 and 1.5009 at 8, with ``--model-only
    --model-reserve``). GC runs through the whole window and pacing keeps the
-   free pool near the reserve (FREE_SBS 4.77 on average, where the model
+   free pool near the reserve (FREE_SBS 4.72 on average, where the model
    collects at 4 free and stops at 5), so the pool itself costs little. The
    block holds more than the model for other reasons. Map/journal
-   superblocks hold 2.35 on average, and 0.70 more have nothing programmed
-   but are out of the pool (5.47 less 4.77), the successor that the
-   map/journal stream keeps parked among them. Victims hold 1.10, since GC nearly always
+   superblocks hold 2.36 on average, and 0.71 more have nothing programmed
+   but are out of the pool (5.43 less 4.72), the successor that the
+   map/journal stream keeps parked among them. Victims hold 1.09, since GC nearly always
    has one in its scan and a victim is erased only after its last
    relocations flip and the journal is durable, while the model frees a
    victim at once. And every data superblock gives 16 of its 2,048 units to
    its summary, one superblock over the pool. These estimates add up to more
    than the measured relocation, because they are not independent and the
    model's free count is high early in the window.
-#. Map/journal padding, 7,956 units (0.039). That is about 11
+#. Map/journal padding, 7,972 units (0.039). That is about 11
    pads for each of the 696 journal units, so nearly every journal unit
    is programmed in a group of its own. A journal unit is closed early and
    marked urgent at every read fence of the GC erase gate, at every
@@ -1122,18 +1123,19 @@ largest first:
    forced out and its tail padded in turn.
 #. Summary units, 2,400 (0.012), 16 for every data superblock closed
    in the window, part of the on-NAND format.
-#. Host padding, 752 units (0.004), from pacing stops.
+#. Host padding, 720 units (0.004), from pacing stops.
 #. Journal units 696 (0.003), root units 80, GC padding
-   186, and 48 units of host data that were acknowledged in the
+   255, and 48 units of host data that were acknowledged in the
    first fill and still buffered when the window opened.
 
 Cost-benefit ranks the buckets by a constant table of (count class, age
 class), and the model scores by its formula. On this tree the block's
-cost-benefit run relocated 102,502 units over 131 victims (748.3 each) and
-padded 8,892 units, 128 more and 2 fewer than its greedy run, while the
-model's two policies lie within 0.0003 of each other. Its victims held about
-the same valid units at their first READ as greedy's (787.4 against 787.2),
-and it held the same superblocks out of the pool to within 0.02.
+cost-benefit run relocated 103,401 units over 132 victims (744.0 each),
+padded 9,544 units and programmed 4,924 checkpoint units, 920, 597 and 584
+more than its greedy run, while the model's two policies lie within 0.0003
+of each other. Its victims held about
+the same valid units at their first READ as greedy's (789.7 against 787.3),
+and it held the same superblocks out of the pool to within 0.07.
 
 Wear leveling
 -------------
