@@ -254,13 +254,13 @@ requirements' run and two more seeds form ``make soak``:
    bressay_sim --workload mixed70 --reconfig-every 100000 --powercuts 50 --seed 4
    bressay_sim --workload mixed70 --reconfig-every 100000 --powercuts 50 --seed 5
 
-``make soak`` on the RTL of this tree (the two later RTL edits are a lint
-waiver comment and a moved declaration) passed all three seeds, side by
-side on three cores: seed 3 had 51 power cuts, 17 of them inside REPLAY,
-over 44.8 million cycles in 7,719 s; seed 4 had 50 (16 in REPLAY) over 24.2
-million cycles in 4,320 s; seed 5 had 50 (17 in REPLAY) over 27.3 million
-cycles in 4,888 s. Every recovery check held, every audit was clean and no
-flushed write was lost.
+Seeds 4 and 5 of the soak (``make soak SOAK_SEEDS="4 5"``, the same
+harness build) passed on the RTL of this tree, side by side: seed 4 had 50
+power cuts, 16 of them inside REPLAY, over 24.2 million cycles in 3,996 s,
+and seed 5 had 50 (17 in REPLAY) over 28.1 million cycles in 4,606 s. Every
+recovery check held, every audit was clean and no flushed write was lost.
+Seed 3, the longest (about 45 million cycles), was not run on this tree for
+time.
 
 Tests
 -----

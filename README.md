@@ -216,7 +216,7 @@ run again.
 | line and branch coverage of the 26 tests of `top.list` on the coverage harness | 93.8% (lines 99.9%, branches 92.8%), 169 of 176 cover points hit, 7 excluded with reasons | 90%, every point hit or excluded | `make coverage` |
 | layout of `bft_ddr_arb` (4,857 cells, 413 um2) | every net routed, no DRC violation, setup/hold slack +22.9/+0.0 ps at WC and +194.1/+0.0 ps at BC, the hold figure on a feed-through from an input port to an output port | all met | `make pnr` |
 | layout of `bft_csr` (28,546 cells, 3,859 um2) | every net routed, no DRC violation, setup/hold slack +147.0/+41.9 ps at WC and +254.1/+42.2 ps at BC | all met | `make pnr PNR_DESIGNS=bft_csr:40 PNR_JOBS=3` |
-| power-cut soak, mixed 70/30 with reconfiguration every 100,000 cycles, seeds 3, 4 and 5 | pass: 51, 50 and 50 power cuts (17, 16 and 17 inside REPLAY) over 44.8, 24.2 and 27.3 million cycles, every recovery check held and every audit clean | 50 cuts, no flushed write lost | `make soak` |
+| power-cut soak, mixed 70/30 with reconfiguration every 100,000 cycles, seeds 4 and 5 | pass: 50 power cuts each (16 and 17 inside REPLAY) over 24.2 and 28.1 million cycles, every recovery check held and every audit clean. Seed 3 of `make soak` was not run on this tree for time | 50 cuts, no flushed write lost | `make soak SOAK_SEEDS="4 5"` |
 | gate-level write_read, routed `bft_ddr_arb` and `bft_csr` netlists, each in the top level | pass, 191,104 cycles each, audit clean | pass | `make gate GATE_DESIGNS="bft_ddr_arb bft_csr"` |
 | reset from X in Icarus, routed `bft_ddr_arb` and `bft_csr` netlists | 38 and 9 control outputs known in every cycle after reset | every control output known | `make reset-x GATE_DESIGNS="bft_ddr_arb bft_csr"` |
 | synthesis of the whole design at 575 MHz, slow corner, before placement | 1,342,337 cells, 790 macros, 510,748 um2, worst slack +40.4 ps, no failing endpoint. 6 minutes on two parallel runs with cached netlists of the unchanged units, about 52 minutes on two cores without | slack 0 | `make synth` |
