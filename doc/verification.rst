@@ -1352,10 +1352,9 @@ run.
 Measured times
 ~~~~~~~~~~~~~~
 
-The run below is ``taskset -c 0,1 ./.ci/run`` on a clean clone with an
-empty ``HOME``, so CI on two cores, while the soak and short simulation jobs
-ran on the other six cores. It ran the RTL of this tree. Its coverage stage
-failed, and the tree was changed after it as described below.
+The run below is ``taskset -c 0,1 ./.ci/run`` on a clean clone of the RTL of
+this tree with an empty ``HOME``, so CI on two cores, while the soak ran on
+other cores of the machine.
 
 .. list-table::
    :header-rows: 1
@@ -1364,43 +1363,32 @@ failed, and the tree was changed after it as described below.
      - wall seconds
      - CPU seconds
    * - test
-     - 3,815
-     - 7,564
+     - 4,137
+     - 8,204
    * - coverage
-     - 1
-     - 1
+     - 3
+     - 3
    * - formal
-     - 133
-     - 260
+     - 256
+     - 496
    * - mutants
-     - 404
-     - 671
+     - 730
+     - 1,215
    * - total
-     - 4,353
-     - 8,496
+     - 5,135
+     - 9,923
 
-The run took 72.6 minutes on the two cores and 142 CPU-minutes. The test
-stage passed with 317 tests and 0 failures, pfrand_plane1 of
-``dv/tests/cases/top_known.list`` included. The two harness builds took 7.5
-CPU-minutes, the eleven unit targets 12.0 (unit-jrnl 230 s, unit-sched 93,
-unit-mapc 87, unit-sbt 70, unit-wbuf_alloc 64, unit-cfg 57, unit-cmd_in 44,
-unit-wl 25, unit-trim 24, unit-csr 17, sim-selftest 9) and the 116 top-level
-tests 105.6, the longest dr16_second_cut at 193 s. The five proofs passed,
-and the mutant stage killed all 27 rows, with both equivalence proofs
-passing. The coverage stage failed because the cover point
-``sched.c_nstat_backpressure`` was not hit: seed 1 of
-cov_nstat_backpressure no longer fills a channel's status skid on this RTL.
-The list now runs seed 4, and ``make coverage`` on the results of this run
-with that test's seed 4 file gave 93.8% with every cover point hit. After
-the run, two tests of ``make test-long`` were corrected (mj_reclaim_cut and
-summary_set_record), which the CI list does not run. The whole ``.ci/run``
-was not repeated on two cores after those changes.
-
-A ``.ci/run`` of the final tree on six cores (clean clone, empty ``HOME``)
-passed every stage in 1,652 s and 138 CPU-minutes: test 1,266 s with 317
-passed and 0 failed (pfrand_plane1 among them as a known failure), coverage
-93.8% with every cover point hit, the five proofs in 125 s, and all 27
-mutant rows killed with both equivalence proofs passing in 259 s.
+Every stage passed, and the run took 85.6 minutes on the two cores and 165
+CPU-minutes, under the 120-minute limit but above the 110 CPU-minutes that
+CI aims at. The test stage passed with 325 tests and 0 failures, and
+``dv/tests/cases/top_known.list`` is empty. The two harness builds took 10.1
+CPU-minutes, the eleven unit targets 15.5 (unit-jrnl 287 s, unit-sched 132,
+unit-mapc 105, unit-wbuf_alloc 99, unit-sbt 90, unit-cfg 74, unit-cmd_in 54,
+unit-trim 33, unit-wl 30, unit-csr 17, sim-selftest 12) and the 122
+top-level tests 109.8, the longest limit_retire at 172 s. Coverage was 93.8%
+(lines 99.9%, branches 92.7%) with 169 of the 176 cover points hit and the
+other 7 excluded. The five proofs passed, and the mutant stage killed all 27
+rows in 16.3 CPU-minutes, with both equivalence proofs passing.
 
 Earlier runs, on earlier trees, follow.
 

@@ -260,7 +260,7 @@ Continuous integration.
 | REPLAY rebuilds at most 16 summaries | the P2L rebuild uses the 16 P2L areas, so a REPLAY that finds more than 16 data superblocks open at the cut, or closed without a summary, leaves the rest without one and GC relocates each of them by a map scan (SUMMARY_SCANS). Seven streams are open at most, so only a cut that also lost many close records meets this, and no test reaches it |
 | a summary copy with an unreadable unit | a summary that a drain or a reclaim copies from NAND and that has an unreadable unit is left where it was. Once its map/journal superblock is released, or its die is gone, GC finds the summary wrong and relocates that superblock by a map scan |
 | layout | `make pnr` lays out `bft_ddr_arb` (20 minutes on two threads) and `bft_csr` (47 minutes on three), both pass at both corners with the port hold constraints of `syn/constraint.sdc`, and `make gate` and `make reset-x` pass on their routed netlists. The other units and a reduced-size `bft_top` have not been laid out: they hold 25,000 to 226,000 cells each in synthesis |
-| CI time | `taskset -c 0,1 ./.ci/run` (clean clone, empty `HOME`) took 72.6 minutes and 142 CPU-minutes on two cores, under the 120-minute limit but above the 110 CPU-minutes that CI aims at. Its coverage stage failed on one cover point that seed 1 of `cov_nstat_backpressure` no longer reaches, and the list now runs seed 4 (`doc/verification.rst`, Continuous integration). No two-core run of the final tree was made. A six-core run of the final tree passed every stage in 27.5 minutes |
+| CI time | `taskset -c 0,1 ./.ci/run` (clean clone, empty `HOME`) of the RTL of this tree passed every stage in 85.6 minutes and 165 CPU-minutes on two cores, under the 120-minute limit but above the 110 CPU-minutes that CI aims at (`doc/verification.rst`, Continuous integration) |
 | priority victims still open | a superblock queued for priority GC while it is still OPEN (the host's open superblock after a failure, with the host stopped) gets a priority-only victim request every 1,024 cycles that the victim index answers with none until it closes. It costs a few cycles each time and no NAND work. A data context whose superblock lost its last good block also waits for the group being built to fill or to reach GROUP_TIMEOUT before it closes |
 | GC streams padded at DIE_RETIRE | the commit of a DIE_RETIRE still pads the open GC streams to their close while relocations are on their way to them (about 450 padding units in `limit_retire`). It costs space and program time, not progress, because the admission bound and the drain pacing hold the pool |
 | default-geometry test | `default_geometry` runs a namespace of one extent, because a namespace of the whole user capacity fills 2^31 map entries before it commits (about 250 million cycles), and it reaches die 9, block 5, page 0 rather than the top of the table |
